@@ -1,0 +1,69 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Jocassee-OFDM
+# =============================================================================
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+PYTHON     ?= python3
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+VARIANTS   := s d
+
+RTL_BASE   := rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+              rtl/common/jcs_ram_sp.sv rtl/common/jcs_fifo.sv
+CHECKERS   := $(sort $(wildcard dv/checkers/*.sv))
+
+# Verilator simulation build: $(call vbuild,dir,top,sources and flags)
+VSIM_FLAGS := --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
+              -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O2
+define vbuild
+	@mkdir -p $(1)
+	@$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) -Mdir $(1) -o V$(2) $(3) > $(1)/build.log 2>&1 \
+	  || { tail -40 $(1)/build.log; exit 1; }
+endef
+
+TESTS      :=
+KNOWN_FAIL :=
+
+.PHONY: all lint elab test model clean
+all: lint test elab
+
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tb/top.mk
+-include dv/model/model.mk
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	@for v in $(VARIANTS); do \
+	  echo "lint: verilator -Wall, variant $$v"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/*.vlt -f rtl/jcs_$$v.f --top-module jcs_ofdm || exit 1; \
+	  echo "lint: slang, variant $$v"; \
+	  $(SLANG) -q -f rtl/jcs_$$v.f --top jcs_ofdm || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	@for v in $(VARIANTS); do \
+	  echo "elab: yosys read_slang, variant $$v"; \
+	  mkdir -p $(BUILD); \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab_$$v.log \
+	    -p "read_slang -f rtl/jcs_$$v.f --top jcs_ofdm; script scripts/elab.ys" > /dev/null \
+	    || { tail -30 $(BUILD)/elab_$$v.log; exit 1; }; \
+	  echo "elab: variant $$v clean"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TESTS)) || true
+	@scripts/summary $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,34 @@
+// =============================================================================
+// jcs_acq_if.sv : acquisition results to jcs_loop and its requests
+// =============================================================================
+interface jcs_acq_if;
+  import jcs_pkg::*;
+
+  logic                        confirmed;  // pulse, a pair confirmed, windows started
+  logic                        change;     // pulse, another pair confirmed while running
+  mode_e                       mode;
+  guard_e                      guard;
+  logic signed [NCO_W-1:0]     frac_word;  // fractional carrier offset as an NCO word
+  logic [METRIC_W-1:0]         metric;     // normalized peak, Q0.16
+  logic                        reacquire;  // pulse from jcs_loop, stop windows and search
+
+  modport acq (
+    output confirmed,
+    output change,
+    output mode,
+    output guard,
+    output frac_word,
+    output metric,
+    input  reacquire
+  );
+
+  modport loop (
+    input  confirmed,
+    input  change,
+    input  mode,
+    input  guard,
+    input  frac_word,
+    input  metric,
+    output reacquire
+  );
+endinterface
