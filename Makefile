@@ -67,3 +67,20 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout (outside CI), VARIANT=s or d
+# -----------------------------------------------------------------------------
+VARIANT ?= s
+FLOW_MAKE = $(MAKE) -C $(BUILD)/flow_$(VARIANT) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
+            WORK_HOME=$(CURDIR)/$(BUILD)/flow_$(VARIANT) NUM_CORES=$(JOBS)
+
+.PHONY: synth pnr
+synth:
+	@mkdir -p $(BUILD)/flow_$(VARIANT)
+	TMPDIR=/tmp $(FLOW_MAKE) synth
+
+pnr:
+	@mkdir -p $(BUILD)/flow_$(VARIANT)
+	TMPDIR=/tmp $(FLOW_MAKE)

@@ -1,0 +1,30 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration, ASAP7
+# =============================================================================
+VARIANT ?= s
+
+export DESIGN_NAME        = jcs_ofdm
+export DESIGN_NICKNAME    = jcs_ofdm_$(VARIANT)
+export PLATFORM           = asap7
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export VERILOG_FILES      = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_ROOT)/rtl/jcs_$(VARIANT).f) \
+                            $(PLATFORM_DIR)/verilog/fakeram7_2048x39.v
+export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = BRANCHES $(if $(filter d,$(VARIANT)),2,1)
+export SDC_FILE           = $(JCS_ROOT)/syn/constraint.sdc
+
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+export ADDER_MAP_FILE     =
+
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.55
