@@ -1,0 +1,356 @@
+// =============================================================================
+// jcs_top_chk.sv : top-level stream, reset and synchronization invariants
+// =============================================================================
+module jcs_top_chk
+  import jcs_pkg::*;
+#(
+    parameter int BRANCHES = 1
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic        [BRANCHES-1:0] adc_valid,
+    input logic        [ TDATA_W-1:0] m_axis_tdata,
+    input logic        [ TUSER_W-1:0] m_axis_tuser,
+    input logic                       m_axis_tlast,
+    input logic                       m_axis_tvalid,
+    input logic                       m_axis_tready,
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pready,
+    input logic                       pslverr,
+    input logic                       irq,
+    input sync_state_e                state,
+    input mode_e                      sync_mode,
+    input guard_e                     sync_guard,
+    input logic                       running,
+    input logic                       collecting,
+    input logic                       boundary,
+    input logic                       land,
+    input logic                       win_valid,
+    input logic                       win_first,
+    input logic        [BRANCH_W-1:0] win_branch,
+    input desc_t                      win_desc,
+    input logic                       car_valid,
+    input logic        [BRANCH_W-1:0] car_branch,
+    input logic        [   CAR_W-1:0] car_index,
+    input logic signed [   FFT_W-1:0] car_i,
+    input logic signed [   FFT_W-1:0] car_q,
+    input logic        [   EXP_W-1:0] car_exponent,
+    input desc_t                      car_desc,
+    input logic                       drop_unlocked,
+    input logic                       drop_busy,
+    input logic                       drop_flush
+);
+
+  localparam int MAX_IN_FLIGHT = 6;
+
+  int unsigned errors;
+
+  // ---------------------------------------------------------------------------
+  // Stream handshake
+  // ---------------------------------------------------------------------------
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
+  else begin
+    errors++;
+    $error("top: TVALID dropped before the handshake");
+  end
+
+  a_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else begin
+    errors++;
+    $error("top: stream payload changed before the handshake");
+  end
+
+  a_tdata_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> m_axis_tdata[TDATA_W-1:44] == '0)
+  else begin
+    errors++;
+    $error("top: TDATA[63:44] not zero");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset and known outputs
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_axis_tvalid && !pready)
+  else begin
+    errors++;
+    $error("top: TVALID or PREADY high in reset");
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_axis_tvalid, pready, irq}))
+  else begin
+    errors++;
+    $error("top: unknown TVALID, PREADY or IRQ");
+  end
+
+  a_known_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tuser, m_axis_tlast}
+  ))
+  else begin
+    errors++;
+    $error("top: unknown stream payload");
+  end
+
+  a_known_apb :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
+      pslverr
+  ))
+  else begin
+    errors++;
+    $error("top: unknown PSLVERR");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commits land only at a boundary or with no window in collection
+  // ---------------------------------------------------------------------------
+  a_land_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !collecting || !running)
+  else begin
+    errors++;
+    $error("top: commit landed inside a window");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Every window leaves as one output symbol or one counted drop
+  // ---------------------------------------------------------------------------
+  longint entered;
+  longint delivered;
+  longint dropped;
+
+  function automatic logic [BRANCH_W-1:0] lowest(logic [MAX_BRANCHES-1:0] set);
+    for (int b = 0; b < MAX_BRANCHES; b++) if (set[b]) return BRANCH_W'(b);
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entered   <= 0;
+      delivered <= 0;
+      dropped   <= 0;
+    end else begin
+      if (win_valid && win_first && win_branch == lowest(win_desc.branches)) entered <= entered + 1;
+      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) delivered <= delivered + 1;
+      dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush);
+    end
+  end
+
+  a_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delivered + dropped <= entered && entered - delivered - dropped <= MAX_IN_FLIGHT)
+  else begin
+    errors++;
+    $error("top: %0d windows in, %0d symbols out, %0d drops", entered, delivered, dropped);
+  end
+
+  // Call after the input has stopped and the pipeline has drained.
+  task automatic final_check();
+    if (entered - delivered - dropped > 1) begin
+      errors++;
+      $error("top: %0d windows in, %0d symbols out, %0d drops after draining", entered, delivered,
+             dropped);
+    end
+    $display("top: %0d windows in, %0d symbols out, %0d drops", entered, delivered, dropped);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Locked window start inside the ISI-free region of the truth
+  // ---------------------------------------------------------------------------
+  real    isi_lo      [$];
+  real    isi_hi      [$];
+  real    useful      [$];
+  real    ddc_delay;
+  real    tolerance;
+  longint strobes;
+  int     win_fd;
+  int     fft_fd;
+  int     isi_checked;
+
+  initial begin
+    string path;
+    int    fd;
+    int    count;
+    int    index;
+    int    mode;
+    int    guard;
+    int    n;
+    int    ng;
+    real   guard_start;
+    real   useful_start;
+    real   lo;
+    real   hi;
+    string line;
+    errors      = 0;
+    isi_checked = 0;
+    win_fd      = 0;
+    fft_fd      = 0;
+    if (!$value$plusargs("ddc_delay=%f", ddc_delay)) ddc_delay = 0.0;
+    if (!$value$plusargs("isi_tolerance=%f", tolerance)) tolerance = 8.0;
+    if ($value$plusargs("truth=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "top: cannot open %s", path);
+      while (!$feof(
+          fd
+      )) begin
+        count = $fgets(line, fd);
+        if (count == 0 || line.len() == 0 || line[0] == "#") continue;
+        count = $sscanf(
+            line,
+            "%d %d %d %d %d %f %f %f %f",
+            index,
+            mode,
+            guard,
+            n,
+            ng,
+            guard_start,
+            useful_start,
+            lo,
+            hi
+        );
+        if (count != 9) continue;
+        isi_lo.push_back(lo);
+        isi_hi.push_back(hi);
+        useful.push_back(useful_start);
+      end
+      $fclose(fd);
+    end
+    if ($value$plusargs("windump=%s", path)) win_fd = $fopen(path, "w");
+    if ($value$plusargs("fftdump=%s", path)) fft_fd = $fopen(path, "w");
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) strobes <= 0;
+    else if (|adc_valid) strobes <= strobes + 1;
+  end
+
+  sync_state_e state_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_seen <= ST_SEARCH;
+    end else begin
+      state_seen <= state;
+      if (state == ST_LOCKED && state_seen != ST_LOCKED)
+        $display(
+            "top: LOCKED at ADC sample %0d, mode %0d guard %0d", strobes, sync_mode, sync_guard
+        );
+      if (state != ST_LOCKED && state_seen == ST_LOCKED)
+        $display("top: lock lost at ADC sample %0d", strobes);
+    end
+  end
+
+  function automatic int nearest(real position);
+    int  best = 0;
+    real distance;
+    for (int s = 0; s < useful.size(); s++) begin
+      distance = useful[s] - position;
+      if (distance < 0.0) distance = -distance;
+      if (s == 0 || distance < (useful[best] > position ? useful[best] - position
+                                                         : position - useful[best]))
+        best = s;
+    end
+    return best;
+  endfunction
+
+  always @(posedge clk) begin
+    real start;
+    int  s;
+    if (rst_n && win_valid && win_first && win_branch == lowest(win_desc.branches)) begin
+      start = real'(strobes - 1) - ddc_delay;
+      if (win_fd != 0)
+        $fdisplay(
+            win_fd,
+            "%0d %0d %.1f %0d %0d",
+            win_desc.symbol,
+            state,
+            start,
+            win_desc.shift,
+            win_desc.acc
+        );
+      if (state == ST_LOCKED && useful.size() > 0) begin
+        s = nearest(start);
+        isi_checked++;
+        if (start < isi_lo[s] - tolerance || start > isi_hi[s] + tolerance) begin
+          errors++;
+          $error("top: locked window %0d starts at ADC sample %.1f, ISI-free region %.1f to %.1f",
+                 win_desc.symbol, start, isi_lo[s], isi_hi[s]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FFT output record for the timing measurement
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && car_valid && fft_fd != 0)
+      $fdisplay(
+          fft_fd,
+          "%0d %0d %0d %0d %0d %0d %0d",
+          car_desc.symbol,
+          car_branch,
+          car_index,
+          car_i,
+          car_q,
+          car_exponent,
+          state
+      );
+  end
+
+  final begin
+    if (win_fd != 0) $fclose(win_fd);
+    if (fft_fd != 0) $fclose(fft_fd);
+  end
+
+endmodule
+
+bind jcs_ofdm jcs_top_chk #(
+    .BRANCHES(BRANCHES)
+) u_top_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .adc_valid    (adc_valid),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq),
+    .state        (ctl_bus.state),
+    .sync_mode    (sync_bus.mode),
+    .sync_guard   (sync_bus.guard),
+    .running      (sync_bus.running),
+    .collecting   (sync_bus.collecting),
+    .boundary     (sync_bus.boundary),
+    .land         (cfg_bus.land),
+    .win_valid    (win_bus.valid),
+    .win_first    (win_bus.first),
+    .win_branch   (win_bus.branch),
+    .win_desc     (win_bus.desc),
+    .car_valid    (car_bus.valid),
+    .car_branch   (car_bus.branch),
+    .car_index    (car_bus.index),
+    .car_i        (car_bus.i),
+    .car_q        (car_bus.q),
+    .car_exponent (car_bus.exponent),
+    .car_desc     (car_bus.desc),
+    .drop_unlocked(stat_bus.ev_drop_unlocked),
+    .drop_busy    (stat_bus.ev_drop_busy),
+    .drop_flush   (stat_bus.ev_drop_flush)
+);

@@ -1,0 +1,74 @@
+# =============================================================================
+# scenarios.py : named stimulus for the top-level tests
+# =============================================================================
+from .signal import Path, Scenario
+from .sync import Gains, Settings
+
+TWO_PATH = [Path(0.0, 0.0), Path(90.0, -6.0, 1.1)]
+
+
+def static_m3g8():
+    """Static two-path channel, window held by zero loop gains."""
+    sc = Scenario(mode=2, guard=1, symbols=26, snr_db=30.0, cfo=0.37,
+                  paths=TWO_PATH, seed=11)
+    return sc, held_settings()
+
+
+def held_settings():
+    zero = Gains(0, 0, 0, 0, 0)
+    return Settings(gain_acq=zero, gain_trk=zero, hold_window=True,
+                    terr_thr=1e9, cerr_thr=1e9)
+
+
+def pair(mode, guard, symbols=None):
+    """Clean single-path signal for one mode and guard pair."""
+    count = symbols or {0: 30, 1: 26, 2: 24}[mode]
+    sc = Scenario(mode=mode, guard=guard, symbols=count, ppm=5.0, cfo=1.6,
+                  seed=100 + 4 * mode + guard)
+    return sc, Settings()
+
+
+def stream(mode=0, guard=3):
+    sc = Scenario(mode=mode, guard=guard, symbols=40, snr_db=30.0, ppm=-7.0,
+                  cfo=-2.2, seed=21)
+    return sc, Settings()
+
+
+def use_case_1(ppm):
+    """Mode 3, guard 1/8, static two-path channel at 25 dB SNR."""
+    sc = Scenario(mode=2, guard=1, symbols=60, snr_db=25.0, ppm=ppm, cfo=4.3,
+                  paths=TWO_PATH, seed=31 if ppm > 0 else 32)
+    return sc, Settings()
+
+
+def use_case_3(mode, guard, trial):
+    """AWGN at 5 dB SNR, random start, carrier and sampling offsets."""
+    seed = 1000 + 100 * (4 * mode + guard) + trial
+    sc = Scenario(mode=mode, guard=guard, symbols=16, snr_db=5.0,
+                  ppm=(-1) ** trial * 10.0, cfo=-3.0 + 1.3 * trial, seed=seed)
+    return sc, Settings()
+
+
+def use_case_4():
+    """A 40-sample delay step in mode 3, guard 1/8."""
+    sc = Scenario(mode=2, guard=1, symbols=34, snr_db=30.0, ppm=3.0, cfo=0.8,
+                  delay_step=(18, 40.0), seed=41)
+    return sc, Settings()
+
+
+def lookup(name):
+    if name == "static_m3g8":
+        return static_m3g8()
+    if name.startswith("pair_m"):
+        return pair(int(name[6]) - 1, int(name[8]))
+    if name == "stream":
+        return stream()
+    if name == "uc1_pos":
+        return use_case_1(20.0)
+    if name == "uc1_neg":
+        return use_case_1(-20.0)
+    if name.startswith("uc3_m"):
+        return use_case_3(int(name[5]) - 1, int(name[7]), int(name[9:]))
+    if name == "uc4":
+        return use_case_4()
+    raise KeyError(name)

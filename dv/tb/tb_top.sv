@@ -1,0 +1,276 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of jcs_ofdm
+// =============================================================================
+
+module tb_top
+  import jcs_pkg::*;
+#(
+    parameter int BRANCHES = 1
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [PADDR_W-1:0] REG_CTRL = 12'h000;
+  localparam logic [PADDR_W-1:0] REG_COMMIT = 12'h004;
+  localparam logic [PADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [PADDR_W-1:0] REG_IF_WORD = 12'h010;
+  localparam logic [PADDR_W-1:0] REG_SPACING = 12'h040;
+  localparam logic [PADDR_W-1:0] REG_POLY = 12'h044;
+  localparam logic [PADDR_W-1:0] REG_BOOST = 12'h048;
+  localparam logic [PADDR_W-1:0] REG_CP_LEN = 12'h04C;
+  localparam logic [PADDR_W-1:0] REG_SEED0 = 12'h050;
+  localparam logic [PADDR_W-1:0] REG_GAIN_ACQ = 12'h100;
+  localparam logic [PADDR_W-1:0] REG_GAIN_TRK = 12'h120;
+  localparam logic [PADDR_W-1:0] REG_LOCK_THR = 12'h140;
+  localparam logic [PADDR_W-1:0] REG_LOCK_CNT = 12'h148;
+  localparam logic [PADDR_W-1:0] REG_TABLE = 12'h800;
+
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_RESTART = 1;
+  localparam int CTRL_BRANCH = 2;
+  localparam int GAIN_WORDS = 5;
+  localparam int PILOT_WORDS = 468;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ADC cadence
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic tick;
+  int   cadence;
+
+  initial clk = 1'b0;
+  always #1.2817 clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    cadence <= (cadence >= 5 || cadence < 0) ? 0 : cadence + 1;
+  end
+  assign tick = (cadence == 0);
+
+  // ---------------------------------------------------------------------------
+  // Device and bus-functional models
+  // ---------------------------------------------------------------------------
+  logic [ BRANCHES-1:0][ADC_W-1:0] adc_data;
+  logic [ BRANCHES-1:0]            adc_valid;
+  logic [  TDATA_W-1:0]            m_axis_tdata;
+  logic [  TUSER_W-1:0]            m_axis_tuser;
+  logic                            m_axis_tlast;
+  logic                            m_axis_tvalid;
+  logic                            m_axis_tready;
+  logic                            psel;
+  logic                            penable;
+  logic                            pwrite;
+  logic [  PADDR_W-1:0]            paddr;
+  logic [  PDATA_W-1:0]            pwdata;
+  logic [PDATA_W/8-1:0]            pstrb;
+  logic [  PDATA_W-1:0]            prdata;
+  logic                            pready;
+  logic                            pslverr;
+  logic                            irq;
+
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_adc
+    jcs_adc_bfm u_adc (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .tick (tick),
+        .data (adc_data[b]),
+        .valid(adc_valid[b])
+    );
+  end
+
+  jcs_ofdm #(
+      .BRANCHES(BRANCHES)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_data     (adc_data),
+      .adc_valid    (adc_valid),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  jcs_apb_bfm u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  jcs_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tlast (m_axis_tlast),
+      .tready(m_axis_tready)
+  );
+
+  jcs_scoreboard u_score (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle watchdog
+  // ---------------------------------------------------------------------------
+  longint cycles;
+  longint max_cycles;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (max_cycles > 0 && cycles > max_cycles) begin
+      $error("watchdog: %0d cycles without the end of the test", max_cycles);
+      $display("SIM CHECKS FAILED");
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration tasks
+  // ---------------------------------------------------------------------------
+  logic [15:0] pilot_words[PILOT_WORDS];
+
+  task automatic load_pilots(input string path);
+    $readmemh(path, pilot_words);
+    if ($isunknown(pilot_words[PILOT_WORDS-1])) $fatal(1, "tb: short pilot file %s", path);
+  endtask
+
+  task automatic write_pilots();
+    u_apb.write(REG_SPACING, {16'(pilot_words[1]), 16'(pilot_words[0])});
+    u_apb.write(REG_POLY, 32'(pilot_words[2]));
+    u_apb.write(REG_BOOST, 32'(pilot_words[3]));
+    for (int s = 0; s < NUM_SEGMENTS; s++)
+      u_apb.write(REG_SEED0 + PADDR_W'(4 * s), 32'(pilot_words[4+s]));
+    u_apb.write(REG_CP_LEN, {5'd0, 9'(pilot_words[19]), 9'(pilot_words[18]), 9'(pilot_words[17])});
+    for (int a = 0; a < CP_BANK_WORDS; a++)
+      u_apb.write(REG_TABLE + PADDR_W'(4 * a), 32'(pilot_words[20+a]));
+  endtask
+
+  task automatic write_gains(input logic [PADDR_W-1:0] base, input logic [GAIN_W-1:0] value);
+    for (int g = 0; g < GAIN_WORDS; g++) u_apb.write(base + PADDR_W'(4 * g), 32'(value));
+  endtask
+
+  task automatic commit();
+    u_apb.write(REG_COMMIT, 32'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  string  test_name;
+  string  path;
+  int     hold;
+  int     mode;
+  int     guard;
+  int     ready_percent;
+  int     hold_low;
+  int     hold_low_at;
+  int     min_packets;
+  int     reset_cycles;
+  longint drain;
+  int     failures;
+
+  initial begin
+    cycles = 0;
+    rst_n  = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "run";
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
+    if (!$value$plusargs("mode=%d", mode)) mode = 2;
+    if (!$value$plusargs("guard=%d", guard)) guard = 1;
+    if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("hold_low=%d", hold_low)) hold_low = 0;
+    if (!$value$plusargs("hold_low_at=%d", hold_low_at)) hold_low_at = 2;
+    if (!$value$plusargs("min_packets=%d", min_packets)) min_packets = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    drain = 3 * 48 * longint'(fft_size(mode_e'(mode)) + guard_len(mode_e'(mode), guard_e'(guard)));
+
+    // Stimulus
+    if (!$value$plusargs("adc0=%s", path)) $fatal(1, "tb: +adc0 missing");
+    g_adc[0].u_adc.load(path);
+    if (BRANCHES > 1) begin
+      if (!$value$plusargs("adc1=%s", path)) $fatal(1, "tb: +adc1 missing");
+      g_adc[BRANCHES-1].u_adc.load(path);
+    end
+    if ($value$plusargs("expected=%s", path)) begin
+      string dump;
+      if (!$value$plusargs("stream=%s", dump)) dump = "";
+      u_score.load(path, dump);
+    end
+    if (!$value$plusargs("pilots=%s", path)) path = "dv/tests/cases/pilot_default.hex";
+    load_pilots(path);
+    if (max_cycles == 0)
+      max_cycles = 6 * longint'(g_adc[0].u_adc.samples.size()) * 5 / 4 + 2 * drain + 100000;
+
+    // Reset of random length
+    reset_cycles = $urandom_range(20, 4);
+    repeat (reset_cycles) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+
+    // Configuration
+    u_sink.set_ready_percent(ready_percent);
+    write_pilots();
+    u_apb.write(REG_IF_WORD, 32'h3000_0000);
+    if (hold != 0) begin
+      write_gains(REG_GAIN_ACQ, '0);
+      write_gains(REG_GAIN_TRK, '0);
+      u_apb.write(REG_LOCK_THR, 32'hFFFF_FFFF);
+      u_apb.write(REG_LOCK_THR + 4, 32'h0000_FFFF);
+    end
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_ENABLE) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
+    commit();
+    $display("tb: %s configured after %0d cycles", test_name, cycles);
+
+    // Run the stimulus
+    for (int b = 0; b < BRANCHES; b++) begin
+      if (b == 0) g_adc[0].u_adc.start();
+      else g_adc[BRANCHES-1].u_adc.start();
+    end
+    fork
+      begin
+        if (hold_low > 0) begin
+          wait (u_sink.packets >= hold_low_at);
+          $display("tb: TREADY held low for %0d cycles", hold_low);
+          u_sink.hold_low(hold_low);
+        end
+      end
+    join_none
+    wait (g_adc[0].u_adc.finished());
+    repeat (drain) @(posedge clk);
+
+    // Checks
+    u_score.report(min_packets);
+    dut.u_top_chk.final_check();
+    failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors;
+    $display("tb: %0d APB, %0d scoreboard, %0d checker errors", u_apb.errors, u_score.errors,
+             dut.u_top_chk.errors);
+    if (failures == 0) $display("SIM CHECKS PASSED %s", test_name);
+    else $display("SIM CHECKS FAILED %s", test_name);
+    $finish;
+  end
+
+endmodule

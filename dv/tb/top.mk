@@ -1,0 +1,71 @@
+# =============================================================================
+# top.mk : top-level testbench, CI tests and acceptance runs
+# =============================================================================
+TB_DIR    := dv/tb
+TB_SRC    := $(TB_DIR)/jcs_adc_bfm.sv $(TB_DIR)/jcs_apb_bfm.sv $(TB_DIR)/jcs_axis_sink.sv \
+             $(TB_DIR)/jcs_scoreboard.sv $(TB_DIR)/tb_top.sv
+TOP_LIST  := $(wildcard rtl/jcs_s.f)
+TOP_RTL   := $(if $(TOP_LIST),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST)))
+TOP_SIM   := $(BUILD)/tb/s/Vtb_top
+TOP_RUN   := $(TB_DIR)/run_top
+
+# Output carrier scaling of the stream, LSB per unit amplitude
+TOP_SCALE := 4096
+
+$(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
+	@test -n "$(TOP_LIST)" || { echo "top: rtl/jcs_s.f is missing"; exit 1; }
+	$(call vbuild,$(BUILD)/tb/s,tb_top,--timescale 1ns/1ps -f rtl/jcs_s.f $(CHECKERS) $(TB_SRC))
+
+# -----------------------------------------------------------------------------
+# CI tests
+# -----------------------------------------------------------------------------
+TOP_PAIRS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
+TOP_TESTS := top_static_m3g8 top_stream $(TOP_PAIRS)
+TESTS     += $(TOP_TESTS)
+ifeq ($(TOP_LIST),)
+KNOWN_FAIL += $(TOP_TESTS)
+endif
+
+run-top_static_m3g8: $(TOP_SIM)
+	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
+	  +out_scale=$(TOP_SCALE) +min_packets=8 +verilator+seed+11 \
+	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
+
+run-top_stream: $(TOP_SIM)
+	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
+	  +out_scale=$(TOP_SCALE) +ready_percent=60 +hold_low=150000 +hold_low_at=3 \
+	  +min_packets=10 +verilator+seed+21 -- --scale $(TOP_SCALE) --min-symbols 10
+
+$(addprefix run-,$(TOP_PAIRS)): run-top_pair_m%: $(TOP_SIM)
+	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
+	  +out_scale=$(TOP_SCALE) +min_packets=2 +verilator+seed+3 \
+	  -- --scale $(TOP_SCALE) --min-symbols 2
+
+# -----------------------------------------------------------------------------
+# Acceptance runs of the use cases, outside CI
+# -----------------------------------------------------------------------------
+UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))
+UC_TESTS   := top_uc1_pos top_uc1_neg top_uc4 $(UC3_TRIALS)
+
+.PHONY: top-acceptance top-uc1 top-uc3 top-uc4
+top-acceptance: top-uc1 top-uc3 top-uc4
+top-uc1 top-uc3 top-uc4:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(filter top_$(subst top-,,$@)%,$(UC_TESTS))) || true
+	@scripts/summary $(BUILD)/results "$(filter top_$(subst top-,,$@)%,$(UC_TESTS))" ""
+
+run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
+	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
+	  +out_scale=$(TOP_SCALE) +min_packets=40 +verilator+seed+31 \
+	  -- --scale $(TOP_SCALE) --after-lock 40 --model-margin 0.5 --perfect-margin 1.5 \
+	  --rms-timing 0.0625
+
+$(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
+	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
+	  +out_scale=$(TOP_SCALE) +min_packets=1 +verilator+seed+7 \
+	  -- --scale $(TOP_SCALE) --model-margin 100 --lock-within 12
+
+run-top_uc4: $(TOP_SIM)
+	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
+	  +out_scale=$(TOP_SCALE) +min_packets=20 +verilator+seed+41 \
+	  -- --scale $(TOP_SCALE) --step-symbol 18 --step 40
