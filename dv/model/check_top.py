@@ -79,28 +79,38 @@ def moved(paths, sym, sc):
 
 
 def window_map(path, rows):
-    """Transmitted symbol of every window, from its start in ADC samples."""
+    """Transmitted symbol and guard-centering offset r of every window."""
     result = {}
     if not path.exists():
         return result
     useful = np.array([r["useful_start"] for r in rows])
     for line in path.read_text().split("\n"):
         fields = line.split()
-        if len(fields) >= 3:
-            result[int(fields[0])] = int(np.argmin(np.abs(useful - float(fields[2]))))
+        if len(fields) >= 6:
+            tx = int(np.argmin(np.abs(useful - float(fields[2]))))
+            result[int(fields[0])] = (tx, int(fields[5]) / 4096.0)
     return result
 
 
-def timing_errors(fft, windows, symbols, paths, sc):
-    """Window start minus the set-point for every tracked FFT symbol."""
+def timing_errors(fft, windows, symbols, paths, sc, loop_set_point):
+    """Window start minus the set-point for every tracked FFT symbol.
+
+    The set-point is either the centre of the ISI-free region or the loop's
+    own, half a guard before the strongest path moved by the r of the window.
+    """
     errors = {}
     for number, (index, carriers, state) in sorted(fft.items()):
-        if state < 3 or number not in windows or windows[number] >= len(symbols):
+        if state < 3 or number not in windows or windows[number][0] >= len(symbols):
             continue
-        sym = symbols[windows[number]]
+        tx, r = windows[number]
+        sym = symbols[tx]
         here = moved(paths, sym, sc)
-        errors[number] = (sym.index, window_offset(index, carriers, sym, here)
-                          - set_point(sym, here))
+        if loop_set_point:
+            strongest = max(here, key=lambda p: p.gain_db)
+            target = strongest.delay - ofdm.guard_len(sym.mode, sym.guard) / 2 - r
+        else:
+            target = set_point(sym, here)
+        errors[number] = (sym.index, window_offset(index, carriers, sym, here) - target)
     return errors
 
 
@@ -205,7 +215,8 @@ def main():
     # Timing error of the locked windows
     fft = read_fft(out / "fft.txt") if args.rms_timing or args.step else {}
     windows = window_map(out / "windows.txt", model["rows"])
-    timing = timing_errors(fft, windows, symbols, paths, sc)
+    timing = timing_errors(fft, windows, symbols, paths, sc, True)
+    centred = timing_errors(fft, windows, symbols, paths, sc, False)
     if args.rms_timing is not None:
         errors = [timing[n][1] for n in measured if n in timing]
         if not errors:
@@ -213,7 +224,10 @@ def main():
         else:
             rms = float(np.sqrt(np.mean(np.square(errors))))
             print(f"RMS timing error {rms:.4f} samples over {len(errors)} symbols, "
-                  f"mean {np.mean(errors):+.4f}")
+                  f"mean {np.mean(errors):+.4f}, against the loop set-point")
+            centre = [centred[n][1] for n in measured if n in centred]
+            print(f"RMS distance from the ISI-free centre {np.sqrt(np.mean(np.square(centre))):.4f} "
+                  f"samples, mean {np.mean(centre):+.4f}")
             if not rms < args.rms_timing:
                 failures.append(f"RMS timing error {rms:.4f} samples, limit {args.rms_timing}")
 

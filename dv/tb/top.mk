@@ -12,6 +12,9 @@ TOP_RUN   := $(TB_DIR)/run_top
 # Output carrier scaling of the stream, LSB per unit amplitude
 TOP_SCALE := 4096
 
+# ADC samples from the instant an fs sample represents to its window strobe
+TOP_DELAY := 69
+
 $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
 	@test -n "$(TOP_LIST)" || { echo "top: rtl/jcs_s.f is missing"; exit 1; }
 	$(call vbuild,$(BUILD)/tb/s,tb_top,--timescale 1ns/1ps -f rtl/jcs_s.f $(CHECKERS) $(TB_SRC))
@@ -28,17 +31,17 @@ endif
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
-	  +out_scale=$(TOP_SCALE) +min_packets=8 +verilator+seed+11 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +verilator+seed+11 \
 	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
 
 run-top_stream: $(TOP_SIM)
 	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
-	  +out_scale=$(TOP_SCALE) +ready_percent=60 +hold_low=150000 +hold_low_at=3 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +ready_percent=60 +hold_low=150000 +hold_low_at=3 \
 	  +min_packets=10 +verilator+seed+21 -- --scale $(TOP_SCALE) --min-symbols 10
 
 $(addprefix run-,$(TOP_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
-	  +out_scale=$(TOP_SCALE) +min_packets=2 +verilator+seed+3 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +verilator+seed+3 \
 	  -- --scale $(TOP_SCALE) --min-symbols 2
 
 # -----------------------------------------------------------------------------
@@ -56,16 +59,16 @@ top-uc1 top-uc3 top-uc4:
 
 run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
-	  +out_scale=$(TOP_SCALE) +min_packets=40 +verilator+seed+31 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=40 +verilator+seed+31 \
 	  -- --scale $(TOP_SCALE) --after-lock 40 --model-margin 0.5 --perfect-margin 1.5 \
 	  --rms-timing 0.0625
 
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
-	  +out_scale=$(TOP_SCALE) +min_packets=1 +verilator+seed+7 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +verilator+seed+7 \
 	  -- --scale $(TOP_SCALE) --model-margin 100 --lock-within 12
 
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
-	  +out_scale=$(TOP_SCALE) +min_packets=20 +verilator+seed+41 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=20 +verilator+seed+41 \
 	  -- --scale $(TOP_SCALE) --step-symbol 18 --step 40

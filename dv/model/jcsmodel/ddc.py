@@ -6,14 +6,17 @@ from scipy import signal as sps
 
 from . import ofdm
 
-STAGE1_TAPS = 31
-STAGE2_TAPS = 63
+STAGE1_TAPS = 17
+STAGE2_TAPS = 45
+BAND_EDGE = 2.79e6 / ofdm.FS_HZ
+FOLD_EDGE = 5.34e6 / ofdm.FS_HZ
 
 
 def stage_filters():
-    """Two decimate-by-2 low-pass filters, 8 Fs to 4 Fs and 4 Fs to 2 Fs."""
-    first = sps.firwin(STAGE1_TAPS, 1.2, window=("kaiser", 8.0), fs=8.0)
-    second = sps.firwin(STAGE2_TAPS, 0.5, window=("kaiser", 8.0), fs=4.0)
+    """Equiripple decimate-by-2 filters, 8 Fs to 4 Fs and 4 Fs to 2 Fs."""
+    first = sps.remez(STAGE1_TAPS, [0, BAND_EDGE, 2.0, 4.0], [1, 0], weight=[1, 20], fs=8.0)
+    second = sps.remez(STAGE2_TAPS, [0, BAND_EDGE, FOLD_EDGE, 2.0], [1, 0], weight=[1, 10],
+                       fs=4.0)
     return first, second
 
 
@@ -35,15 +38,15 @@ def mix_decimate(adc, if_word=ofdm.IF_WORD):
 
 
 def farrow_cubic(x, position):
-    """Cubic Lagrange Farrow interpolation at 2 Fs positions."""
+    """Catmull-Rom cubic (Keys, a = -1/2) at 2 Fs positions."""
     base = np.floor(position).astype(np.int64)
     mu = position - base
     base = np.clip(base, 1, x.size - 3)
     xm1, x0, x1, x2 = x[base - 1], x[base], x[base + 1], x[base + 2]
-    c3 = (x2 - xm1) / 6 + (x0 - x1) / 2
-    c2 = (xm1 + x1) / 2 - x0
-    c1 = x1 - x0 / 2 - xm1 / 3 - x2 / 6
-    return ((c3 * mu + c2) * mu + c1) * mu + x0
+    c1 = x1 - xm1
+    c2 = 2 * xm1 - 5 * x0 + 4 * x1 - x2
+    c3 = 3 * (x0 - x1) + x2 - xm1
+    return x0 + 0.5 * mu * (c1 + mu * (c2 + mu * c3))
 
 
 def interp_sinc(x, position, half=12):

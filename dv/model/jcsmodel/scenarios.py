@@ -36,7 +36,7 @@ def stream(mode=0, guard=3):
 
 def use_case_1(ppm):
     """Mode 3, guard 1/8, static two-path channel at 25 dB SNR."""
-    sc = Scenario(mode=2, guard=1, symbols=60, snr_db=25.0, ppm=ppm, cfo=4.3,
+    sc = Scenario(mode=2, guard=1, symbols=85, snr_db=25.0, ppm=ppm, cfo=4.3,
                   paths=TWO_PATH, seed=31 if ppm > 0 else 32)
     return sc, Settings()
 

@@ -23,7 +23,7 @@ class Gains:
     t_kd: float = 0.5        # timing differential into the Farrow rate
     c_kp: float = 0.5        # carrier proportional
     c_ki: float = 0.25       # carrier integral
-    r_k: float = 0.0         # guard centering
+    r_k: float = 0.25        # guard centering, share of the offset per symbol
 
 
 @dataclasses.dataclass
@@ -36,10 +36,11 @@ class Settings:
     search_range: int = 16   # integer carrier offset, carrier spacings
     gain_acq: Gains = dataclasses.field(default_factory=Gains)
     gain_trk: Gains = dataclasses.field(
-        default_factory=lambda: Gains(t_kp=0.25, t_kd=0.25, c_kp=0.25, c_ki=0.06))
+        default_factory=lambda: Gains(t_kp=0.25, t_kd=0.25, c_kp=0.25, c_ki=0.06, r_k=0.1))
     hold_window: bool = False  # every loop gain zero
     delay: int = 2
     slope_average: int = 4
+    gc_threshold: float = 0.1  # significant path power against the strongest
     terr_thr: float = 0.125  # samples
     cerr_thr: float = 0.05   # radians
     energy_thr: float = 1.5
@@ -169,6 +170,17 @@ def pattern_energy(carriers, cfg, mode, symbol):
     return energy
 
 
+def delay_profile(store, cfg, mode, threshold):
+    """First and last significant paths, samples from the strongest."""
+    size = 2048
+    power = np.abs(np.fft.ifft(store, size)) ** 2
+    strongest = int(np.argmax(power))
+    offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
+               + size // 2) % size - size // 2
+    scale = ofdm.fft_size(mode) / (cfg.shift * size)
+    return offsets.min() * scale, offsets.max() * scale
+
+
 def integer_offset(bins_now, bins_prev, cfg, mode, search):
     n = ofdm.fft_size(mode)
     cp_bins = (ofdm.carrier_offsets(mode)[cfg.cp[mode]])
@@ -199,6 +211,7 @@ class SyncModel:
         self.position = 2.0
         self.rate = 0.0
         self.windows = []
+        self.trace = []
 
     # Timeline --------------------------------------------------------------
     def rotation(self, index):
@@ -271,6 +284,7 @@ class SyncModel:
         cerr_prev = 0.0
         ol_hist = []
         rate_effect = 0.0
+        r = 0.0
         good = 0
         bad = 0
         eq = Equalizer(self.cfg, mode)
@@ -318,7 +332,7 @@ class SyncModel:
                         phase = phase_votes[-1]
                         state = TRACK
             else:
-                terr = timing_error(carriers, self.cfg, mode, guard, number, phase)
+                terr = timing_error(carriers, self.cfg, mode, guard, number, phase, r)
                 ramp = np.exp(2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2 - acc) / n)
                 rotated = carriers * ramp
                 cp = self.cfg.cp[mode]
@@ -336,7 +350,7 @@ class SyncModel:
                 total = int(round(command * 4096))
                 cmd_shift = (total + 2048) >> 12
                 cmd_step = total - cmd_shift * 4096
-                ol_hist.append(terr - acc - rate_effect)
+                ol_hist.append(terr - r - acc - rate_effect)
                 rate = self.rate
                 if len(ol_hist) > s.slope_average:
                     slope = (ol_hist[-1] - ol_hist[-1 - s.slope_average]) / s.slope_average
@@ -361,6 +375,10 @@ class SyncModel:
 
                 # Equalizer
                 eq.update(rotated, number, phase)
+                if eq.ready:
+                    first, last = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
+                    r += gains.r_k * (-(first + last) / 2 - r)
+                    self.trace.append((number, first, last, r))
                 if state == LOCKED and eq.ready:
                     record.carriers, record.csi = eq.equalize(rotated)
                     record.output = True
