@@ -39,7 +39,8 @@ module jcs_top_chk
     input desc_t                      car_desc,
     input logic                       drop_unlocked,
     input logic                       drop_busy,
-    input logic                       drop_flush
+    input logic                       drop_flush,
+    input logic                       overrun
 );
 
   localparam int MAX_IN_FLIGHT = 6;
@@ -82,10 +83,17 @@ module jcs_top_chk
   // Reset and known outputs
   // ---------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !m_axis_tvalid && !pready)
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
   else begin
     errors++;
-    $error("top: TVALID or PREADY high in reset");
+    $error("top: TVALID high in reset");
+  end
+
+  a_reset_apb :
+  assert property (@(posedge clk) !rst_n |=> !pready)
+  else begin
+    errors++;
+    $error("top: PREADY high in reset");
   end
 
   a_known :
@@ -143,7 +151,8 @@ module jcs_top_chk
     end else begin
       if (win_valid && win_first && win_branch == lowest(win_desc.branches)) entered <= entered + 1;
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) delivered <= delivered + 1;
-      dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush);
+      dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush)
+          + longint'(overrun);
     end
   end
 
@@ -352,5 +361,6 @@ bind jcs_ofdm jcs_top_chk #(
     .car_desc     (car_bus.desc),
     .drop_unlocked(stat_bus.ev_drop_unlocked),
     .drop_busy    (stat_bus.ev_drop_busy),
-    .drop_flush   (stat_bus.ev_drop_flush)
+    .drop_flush   (stat_bus.ev_drop_flush),
+    .overrun      (stat_bus.ev_overrun)
 );

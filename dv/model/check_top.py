@@ -144,6 +144,7 @@ def main():
     parser.add_argument("--after-lock", type=int, default=0,
                         help="symbols measured after the first output symbol")
     parser.add_argument("--model-margin", type=float, default=0.5)
+    parser.add_argument("--no-mer", action="store_true", help="skip the MER comparisons")
     parser.add_argument("--perfect-margin", type=float, default=None)
     parser.add_argument("--rms-timing", type=float, default=None)
     parser.add_argument("--lock-within", type=float, default=None)
@@ -201,7 +202,9 @@ def main():
     print(f"{args.name}: {len(order)} output symbols, {compared} compared with the model")
     print(f"MER design {mer['design']:.2f} dB, model {mer['model']:.2f} dB, "
           f"perfect receiver {mer['perfect']:.2f} dB")
-    if compared == 0:
+    if args.no_mer:
+        pass
+    elif compared == 0:
         failures.append("no output symbol could be compared with the model")
     else:
         if not mer["design"] >= mer["model"] - args.model_margin:

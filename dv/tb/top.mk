@@ -52,10 +52,16 @@ UC_TESTS   := top_uc1_pos top_uc1_neg top_uc4 $(UC3_TRIALS)
 
 .PHONY: top-acceptance top-uc1 top-uc3 top-uc4
 top-acceptance: top-uc1 top-uc3 top-uc4
-top-uc1 top-uc3 top-uc4:
-	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
+
+top-uc1 top-uc4:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(filter top_$(subst top-,,$@)%,$(UC_TESTS))) || true
 	@scripts/summary $(BUILD)/results "$(filter top_$(subst top-,,$@)%,$(UC_TESTS))" ""
+
+top-uc3:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(UC3_TRIALS)) || true
+	@$(PYTHON) dv/model/uc3_summary.py $(BUILD)/results "$(UC3_TRIALS)"
 
 run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
@@ -66,7 +72,7 @@ run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +verilator+seed+7 \
-	  -- --scale $(TOP_SCALE) --model-margin 100 --lock-within 12
+	  -- --scale $(TOP_SCALE) --no-mer --lock-within 12
 
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \

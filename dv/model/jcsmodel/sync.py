@@ -41,8 +41,9 @@ class Settings:
     delay: int = 2
     slope_average: int = 4
     gc_threshold: float = 0.1  # significant path power against the strongest
-    terr_thr: float = 0.125  # samples
-    cerr_thr: float = 0.05   # radians
+    phase_votes: int = 1
+    terr_thr: float = 0.25   # samples
+    cerr_thr: float = 0.25   # radians
     energy_thr: float = 1.5
     lock_count: int = 3
     loss_count: int = 4
@@ -328,7 +329,8 @@ class SyncModel:
                 if number >= clean_from:
                     energy = pattern_energy(carriers, self.cfg, mode, number)
                     phase_votes.append(int(np.argmax(energy)))
-                    if len(phase_votes) >= 2 and phase_votes[-1] == phase_votes[-2]:
+                    if len(phase_votes) >= s.phase_votes and \
+                            len(set(phase_votes[-s.phase_votes:])) == 1:
                         phase = phase_votes[-1]
                         state = TRACK
             else:
