@@ -1,0 +1,278 @@
+==============================
+Equalizer (jcs_eq)
+==============================
+
+.. sectnum::
+
+Design
+======
+
+jcs_eq takes the rotated carriers of every symbol from jcs_pilot, estimates
+the channel of each branch from the scattered pilots, divides every carrier by
+it and, in variant D, combines the two branches by maximal-ratio combining. The
+result is written into a one-symbol output buffer and sent as one AXI4-Stream
+packet per symbol. After every symbol in TRACK and LOCKED it also sends the
+grid channel of the primary branch to jcs_fft for the delay profile.
+
+A symbol arrives as one pass of carriers in ascending index. The channel
+estimator keeps a pilot store per branch and interpolates between the grid
+carriers on either side of each carrier. Because the pilot to the right of a
+carrier arrives after it, carriers wait in a short lookahead FIFO until the
+grid value to their right is known. The combiner forms ``conj(H) * Y`` and ``|H|^2``
+per branch, sums them over the branches in use and multiplies by the
+reciprocal of the power, which comes from a 128-entry seed table and one Newton
+step.
+
+.. code-block:: text
+
+    rot --> input register --> jcs_eq_est ----------------> jcs_eq_comb --> jcs_eq_out --> m_axis_*
+             (pass rules)      pilot store[b], lookahead,     products, MRC,   buffer RAM,
+                               interpolation                  1/P, scaling     stream FIFO
+                                   |
+                                   +--> jcs_eq_grid --> grid (to jcs_fft)
+
+The table lists the ports. The AXI4-Stream port is specified in the interface
+specification (stream.rst).
+
+=============== ============== =====================================================
+Port            Direction      Use
+=============== ============== =====================================================
+clk             in             48 Fs clock
+rst_n           in             synchronous reset, active low
+cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart
+ctl             jcs_ctl_if     state
+rot             jcs_car_if     carriers, exponent, desc, sp, sp_sign (cp unused)
+grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
+stat            jcs_stat_if    ev_symbol_out, ev_drop_unlocked, ev_drop_busy,
+                               ev_drop_flush (one-cycle pulses, registered)
+m_axis_*        stream         equalized carriers (stream.rst)
+=============== ============== =====================================================
+
+The table lists the parameters.
+
+=========== ======= ============================================================
+Parameter   Default Use
+=========== ======= ============================================================
+BRANCHES    1       1 for variant S, 2 for variant D
+CSI_SHIFT   28      scale of the CSI field, section "Equalizer and combining"
+=========== ======= ============================================================
+
+Input passes
+============
+
+A carrier value is the signed 18-bit word times 2^exponent, with the exponent
+of its symbol and branch from rot.exponent. A pass is the sequence of beats of
+one symbol, from the beat with rot.sos to the beat with rot.eos. The unit
+relies on the following order, and the bound checker jcs_eq_chk asserts the
+items marked (a):
+
+- Carriers come in ascending index from 0 to K - 1, and in variant D each
+  carrier has one beat per branch of desc.branches, in ascending branch order
+  (A(k) then B(k)).
+- rot.valid may be low between beats of a pass. There is no backpressure.
+- rot.desc is constant over a pass, and desc.bank is below 3 (a).
+- rot.sp is set only on carriers k with k mod shift = 0 (a).
+- A pass begins only after the previous pass has ended (a) and has left the
+  estimator and combiner, which takes at most 100 cycles after its last beat
+  (a). At the symbol rate of ISDB-T the gap is tens of thousands of cycles.
+
+The pass parameters are taken when the first beat is accepted, from the
+descriptor and from cfg.pilot[desc.bank]: the pilot shift s, the spacing, the
+boost and the mode. The live configuration is not read again during the pass.
+A beat in a cycle with cfg.restart, and the rest of a pass cut by a restart,
+are ignored.
+
+Channel estimate
+================
+
+The pilot store of each branch holds one entry per grid carrier k = g * s,
+g = 0 .. G - 1 with G = floor((K - 1) / s) + 1. The pilot shift must be at
+least 3 in mode 3 and at most 15, so G never exceeds 2048. Every scattered
+pilot (rot.sp) overwrites the entry of its grid carrier with the pilot value,
+its sign removed (negated when rot.sp_sign is set). An entry holds a 16-bit
+mantissa per part and an exponent, as given in the table.
+
+============= ======= ==========================================================
+Field         Bits    Content
+============= ======= ==========================================================
+exponent      [37:32] rot.exponent + 2
+I             [31:16] min(floor(+-word_i / 4), 32767)
+Q             [15:0]  min(floor(+-word_q / 4), 32767)
+============= ======= ==========================================================
+
+The store is written on every pass, whatever the fate of the symbol. The
+estimate for a carrier uses the newest observation of each grid carrier, the
+current symbol's pilots included, so an entry is at most P - 1 symbols old,
+with P = spacing / shift. Between grid carriers the estimate is linear in
+frequency. For carrier k = g * s + c with 0 <= c < s the estimate is::
+
+    H(k) = O(g) + (O(g + 1) - O(g)) * c / s
+
+where O(g) is the stored observation. Carriers above the last grid carrier
+hold O(G - 1). The two observations are aligned to the larger of their
+exponents by an arithmetic right shift of the other, and c / s is computed as
+c * round(2^16 / s) / 2^16, with the product floored.
+
+A branch is combined only when its store is valid. The unit counts, per
+branch, the passes that start in TRACK or LOCKED with the branch in
+desc.branches and with the pilot shift and mode of the previous pass. A pass
+that breaks this clears the count. A branch is used for a symbol when its count
+before the pass is at least P, with P = 1, 2 or 3 when the spacing is that
+multiple of the shift and P = 4 otherwise. A soft restart and a reset clear
+every count, so the first P symbols after them are never output.
+
+Equalizer and combining
+=======================
+
+For each carrier the output is computed over the set U of branches in use::
+
+    Z = (boost / 1024) * sum over U of conj(H_b) * Y_b / sum over U of |H_b|^2
+
+    P = sum over U of |H_b|^2
+
+with Y_b the carrier value of branch b, H_b its estimate and boost the Q2.10
+pilot boost of the bank. H_b is the received pilot with its sign removed, so it
+includes the boost, and the factor boost / 1024 returns the equalized carriers
+to the scale of the transmitted constellation. Both H_b and Y_b are in carrier
+units (word times 2^exponent). The output fields are::
+
+    I = sat16(floor(4096 * Re(Z) + 0.5)),  Q = sat16(floor(4096 * Im(Z) + 0.5))
+
+    CSI = min(4095, floor(P / 2^CSI_SHIFT))
+
+so CSI is the combined power of the received pilots, in squared carrier
+units, divided by 2^28 with the default parameter. With P = 0 the carrier is
+output as I = Q = CSI = 0. In variant S, U holds the one branch.
+
+The reciprocal of P is taken from a normalized 16-bit mantissa m of P: a seed
+table indexed by m[14:8] holds round(2^31 / (m0 + 128)) for the interval
+starting at m0, and one Newton step r = r0 * (2 - m * r0 / 2^31) leaves a
+relative error below 2^-15. The seed table is generated by
+rtl/eq/gen_jcs_eq_recip_rom.py. Every product is 18 x 18 bits or smaller.
+
+The pipeline is specified against a floating-point model of the equations
+above (dv/unit/eq/eq_ref.py). For every carrier, each of I and Q differs from
+the model's value by at most::
+
+    E = 2 + |Z_ref| * (24 / A + 2^-12)  LSB
+
+with ``|Z_ref|`` the model's output magnitude in LSB and A the smallest, over the
+branches in use, of ``|H_b| / 2^x_b``, where x_b is the larger stored exponent of
+the two observations behind H_b. A is the estimate's magnitude in store
+mantissa LSB, so the bound follows the truncation of the store. CSI obeys the
+same bound with the model's CSI in place of ``|Z_ref|``. The table gives the
+largest ratio of error to bound measured by each test.
+
+Symbol handling
+===============
+
+The fate of a symbol is decided when the first beat of its pass is accepted,
+in this order:
+
+1. If ctl.state is not LOCKED, or no branch is in use, the symbol is dropped
+   and ev_drop_unlocked pulses.
+2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
+   and ev_drop_busy pulses.
+3. Otherwise the symbol is written into the buffer and sent as one packet.
+   ev_symbol_out pulses when the beat with TLAST is accepted.
+
+The buffer is empty from the cycle after the TLAST beat of its packet is
+accepted. A soft restart while a written symbol is still being written
+discards it and pulses ev_drop_flush. A restart after the symbol has been
+written lets the packet finish, and it is counted by ev_symbol_out. A dropped
+symbol has been counted at its start, and a restart during its pass adds
+nothing. Every accepted pass therefore produces exactly one of the four
+pulses. A reset discards every symbol in the unit without a pulse.
+
+The discontinuity flag of a packet is defined in stream.rst.
+
+Grid channel
+============
+
+After the last beat of a pass that started in TRACK or LOCKED, if the primary
+branch (the lowest branch in desc.branches) has a valid store including this
+pass and no grid transfer is in progress, the unit sends the store of the
+primary branch on grid as 2048 beats, index 0 to 2047, last on index 2047.
+Beat g carries::
+
+    word = sat18(mantissa(g) * 2^(exponent(g) - e_ref))
+
+for each part, with an arithmetic right shift (floor) when the exponent
+difference is negative, and zero for g > G - 1. Every beat carries
+grid.exponent = e_ref, the block exponent of the primary branch in this pass.
+The transfer starts about 8 cycles after the last beat of the pass and uses
+store cycles the pass does not use. A soft restart or reset ends a transfer at
+once, without a last beat.
+
+Implementation
+==============
+
+The table lists the sub-modules.
+
+===================== =========================================================
+Module                Contents
+===================== =========================================================
+jcs_eq                input register, pass rules, warm-up counts, events
+jcs_eq_est            grid counters, pilot store, lookahead FIFO, interpolation
+jcs_eq_comb           products, branch alignment and sum, normalization,
+                      reciprocal, output and CSI scaling
+jcs_eq_recip_rom      seed table, generated
+jcs_eq_out            output buffer, packet fields, stream FIFO and register
+jcs_eq_grid           grid read sequence, exponent alignment, grid register
+===================== =========================================================
+
+The table lists the memories. Both sit behind jcs_ram_sp.
+
+================ ====================== ==========================================
+Memory           Size                   Macros (fakeram7_2048x39)
+================ ====================== ==========================================
+Pilot store      BRANCHES x 2048 x 38   one per branch
+Output buffer    5617 x 44              six (three rows of two)
+================ ====================== ==========================================
+
+Each branch's pilot store takes one access per grid carrier of its pass, a
+write for a pilot and a read otherwise, and the grid transfer uses the
+remaining cycles. The output buffer is written only while it is filling and
+read only while its packet is sent, so one port serves both. The lookahead
+FIFO holds 16 * BRANCHES + 8 beats, which covers a pilot shift of 15. The
+interpolation takes 6 stages after the FIFO and the combiner 15 stages.
+
+Verification
+============
+
+The unit testbench (dv/unit/eq/tb_eq.sv) drives passes from a command file,
+holds ctl.state and cfg.restart as scripted, and logs every stream beat, grid
+beat and event pulse. dv/unit/eq/eq_test.py writes the passes following the
+test-signal conventions (mode 1 unless stated, spacing 12, shift 3, boost 4/3,
+a static two-path channel per branch, 30 dB SNR, QPSK to 64QAM, block exponents
+drawn per symbol and branch from 3 to 5), runs the simulation and checks the
+log against eq_ref.py and the rules above: packet order and symbol numbers,
+carrier indices, TLAST, window shift, discontinuity flag, I, Q and CSI within
+E, event counts and every grid word exactly. The bound checker is active in
+every test. The table lists the tests, each run with make run-<test>, and the
+largest ratio of error to E that each measured.
+
+=============== ===== ==========================================================
+Test            Ratio Scenario
+=============== ===== ==========================================================
+eq_static       0.41  variant S, LOCKED, random TREADY (5/8 ready), random
+                      gaps in rot.valid (1/8), 10 symbols
+eq_mrc          0.34  variant D, branch B joins at symbol 2, both combined
+                      from symbol 6 (flag set on the branch-set change)
+eq_busy         0.35  TREADY held low for three symbol periods, three symbols
+                      dropped busy, the stalled packet sent intact afterwards
+eq_unlocked     0.40  TRACK and PHASE symbols dropped, warm-up restarted after
+                      PHASE, commit and lock bits of desc.disc on symbols
+                      that follow a packet
+eq_restart      0.40  soft restart mid-packet (packet completes), soft restart
+                      mid-symbol (flushed), reset mid-packet, a pass starting
+                      in the first cycle after the mid-packet restart and
+                      after the reset
+eq_mode3        0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
+                      2047/1024
+=============== ===== ==========================================================
+
+The six tests, with both Verilator builds, take about 40 s on one machine.
+Not covered by these tests: mode 2, pilot shifts other than 3 and 4, the loss
+of a branch in the middle of a pass in variant D, and timing at 390.1 MHz, for
+which the unit has not been synthesized.

@@ -1,0 +1,94 @@
+Output stream
+=============
+
+The equalized carriers leave on one AXI4-Stream master port in the clock
+domain of clk. Every output symbol is one packet, with the carriers in
+ascending index from 0 to K - 1, data carriers and pilots alike, and TLAST on
+carrier K - 1 (K = 1404 * 2^mode + 1). The stream has no TKEEP, TSTRB, TID or
+TDEST. The table lists the ports.
+
+================ ========= ===== ===============================================
+Port             Direction Width Use
+================ ========= ===== ===============================================
+m_axis_tdata     out       64    carrier value and CSI
+m_axis_tuser     out       42    symbol and carrier fields
+m_axis_tlast     out       1     last carrier of the symbol
+m_axis_tvalid    out       1     beat valid
+m_axis_tready    in        1     sink ready, any pattern
+================ ========= ===== ===============================================
+
+Beat format
+-----------
+
+The table gives the fields of TDATA and TUSER. I and Q are two's complement
+with 12 fractional bits (Q3.12), so a unit-power constellation has an RMS
+amplitude of 4096 LSB per complex carrier and a pilot of boost 4/3 reads
++-5461. CSI is unsigned. The equations behind each field are given in the
+equalizer specification (eq.rst).
+
+============== ======== =========================================================
+Field          Bits     Content
+============== ======== =========================================================
+I              [15:0]   in-phase part of the equalized carrier, Q3.12
+Q              [31:16]  quadrature part of the equalized carrier, Q3.12
+CSI            [43:32]  combined channel power, min(4095, floor(P / 2^28))
+(zero)         [63:44]  always zero
+Symbol         [15:0]   TUSER, symbol number of the window (desc.symbol)
+Carrier        [28:16]  TUSER, carrier index 0 to K - 1
+Window shift   [40:29]  TUSER, signed window shift applied at this window
+                        (desc.shift), whole Fs samples
+Discontinuity  [41]     TUSER, set on every beat of a packet that follows a
+                        discontinuity
+============== ======== =========================================================
+
+The symbol number, window shift and discontinuity flag are the same on every
+beat of a packet. Symbol numbers count windows since acquisition, so a dropped
+symbol shows as a gap.
+
+Handshake
+---------
+
+A beat is transferred in a cycle in which TVALID and TREADY are both high. Once
+TVALID is high, TVALID, TDATA, TUSER and TLAST hold their values until that
+cycle. TREADY may follow any pattern and may stay low for any time, including
+more than one symbol period. While the sink holds TREADY low the output buffer
+stays full and the following symbols are dropped whole and counted (section
+"Symbol handling" of eq.rst). The stream sends at most one beat per cycle, and
+with TREADY held high a packet leaves at one beat per cycle.
+
+A packet starts when the last carrier of its symbol has been written into the
+output buffer. In the test eq_busy (make run-eq_busy) its first beat was
+accepted 33 cycles after the last carrier of the symbol arrived from jcs_pilot
+with TREADY held high.
+
+Discontinuity flag
+------------------
+
+TUSER[41] is set on the packet of a symbol when at least one of the following
+holds:
+
+- any bit of the symbol's desc.disc is set (first symbol after lock, a symbol
+  dropped upstream, a restart or reacquisition, a commit, a change of the
+  branch set);
+- a symbol has been dropped by the equalizer, for any of the three causes,
+  since the previous packet;
+- a soft restart or a reset has occurred since the previous packet;
+- the set of branches combined differs from that of the previous packet (in
+  variant D, a branch joining after its warm-up or leaving).
+
+The first packet after a reset always has the flag set.
+
+Reset and soft restart
+----------------------
+
+While rst_n is low, TVALID is low, in the first reset cycle as well (the
+output register is masked by rst_n). A packet cut by a reset is not
+completed, and the next packet starts from carrier 0. TVALID is also low in
+the first cycle after rst_n rises, and no packet is presented before the pilot
+store of a branch has warmed up again (eq.rst, section "Channel estimate").
+
+A soft restart (cfg.restart) never cuts a packet. A symbol that has been
+completely written into the buffer is sent to its last beat and counted as an
+output symbol. A symbol that is still being
+written into the buffer is discarded and counted as a flushed drop, and no
+beat of it appears on the stream.

@@ -1,0 +1,135 @@
+# =============================================================================
+# eq_ref.py : NumPy reference of the jcs_eq channel estimate and equalizer
+# =============================================================================
+"""Floating-point reference of jcs_eq, written from doc/eq.rst.
+
+The pilot store, hold in time and linear interpolation in frequency are
+modelled in floating point on the carrier values as delivered (word times
+2^exponent). Only the grid transfer, which the specification defines as an
+integer transform, is modelled bit for bit.
+"""
+import numpy as np
+
+OUT_ONE = 4096          # output LSB per unit amplitude, Q3.12
+OUT_MAX = 32767
+CSI_MAX = 4095
+CSI_SHIFT = 28
+GRID_N = 2048
+FFT_MAX = (1 << 17) - 1
+
+
+def num_carriers(mode):
+    return 1404 * (1 << mode) + 1
+
+
+def pattern_period(spacing, shift):
+    for period in (1, 2, 3):
+        if spacing == period * shift:
+            return period
+    return 4
+
+
+# -----------------------------------------------------------------------------
+# Test-signal conventions
+# -----------------------------------------------------------------------------
+def pilot_bits(mode, poly, seeds):
+    """LFSR bit w_k of every carrier, reloaded at each segment start."""
+    count = num_carriers(mode)
+    segment = 108 * (1 << mode)
+    bits = np.zeros(count, dtype=np.int64)
+    state = 0
+    for k in range(count):
+        if k % segment == 0 and k // segment < 13:
+            state = seeds[k // segment]
+        bits[k] = state & 1
+        feedback = bin(state & poly).count("1") & 1
+        state = (feedback << 10) | (state >> 1)
+    return bits
+
+
+def scattered(mode, symbol, spacing, shift, phase):
+    period = spacing // shift
+    k = np.arange(num_carriers(mode))
+    return (k % spacing) == shift * ((symbol + phase) % period)
+
+
+# -----------------------------------------------------------------------------
+# Channel estimate and equalizer
+# -----------------------------------------------------------------------------
+class Store:
+    """Newest pilot observation per grid carrier of one branch."""
+
+    def __init__(self):
+        self.value = np.zeros(GRID_N, dtype=complex)      # absolute, sign removed
+        self.exponent = np.zeros(GRID_N, dtype=np.int64)  # stored exponent, e + 2
+        self.word_i = np.zeros(GRID_N, dtype=np.int64)    # 16-bit mantissa
+        self.word_q = np.zeros(GRID_N, dtype=np.int64)
+
+    def update(self, carriers, pitch):
+        """carriers: dict with y_i, y_q (int arrays), exponent, sp, sign."""
+        idx = np.nonzero(carriers["sp"])[0]
+        grid = idx // pitch
+        sign = np.where(carriers["sign"][idx] != 0, -1, 1)
+        y_i = carriers["y_i"][idx] * sign
+        y_q = carriers["y_q"][idx] * sign
+        exponent = carriers["exponent"]
+        self.value[grid] = (y_i + 1j * y_q) * 2.0 ** exponent
+        self.exponent[grid] = exponent + 2
+        self.word_i[grid] = np.minimum(y_i >> 2, 32767)
+        self.word_q[grid] = np.minimum(y_q >> 2, 32767)
+
+    def estimate(self, count, pitch):
+        """Interpolated channel, and the larger stored exponent of the two
+        neighbours, per carrier."""
+        k = np.arange(count)
+        left = k // pitch
+        phase = k % pitch
+        right = left + 1
+        has_right = right * pitch <= count - 1
+        right = np.where(has_right, right, left)
+        frac = np.where(has_right, phase / pitch, 0.0)
+        value = self.value[left] + (self.value[right] - self.value[left]) * frac
+        exponent = np.maximum(self.exponent[left], self.exponent[right])
+        return value, exponent
+
+    def grid_words(self, last_grid, reference):
+        """The grid transfer of doc/eq.rst: mantissa * 2^(e - reference),
+        saturated to 18 bits, zero beyond the last grid carrier."""
+        words = np.zeros((GRID_N, 2), dtype=np.int64)
+        for g in range(last_grid + 1):
+            distance = int(self.exponent[g]) - reference
+            for n, mantissa in enumerate((int(self.word_i[g]), int(self.word_q[g]))):
+                if distance < 0:
+                    word = mantissa >> min(-distance, 15)
+                else:
+                    word = mantissa << min(distance, 40)
+                words[g, n] = max(-FFT_MAX - 1, min(FFT_MAX, word))
+        return words
+
+
+def equalize(branch_carriers, estimates, used, boost, csi_shift=CSI_SHIFT):
+    """Expected I, Q (output LSB), CSI and the precision figure A per carrier.
+
+    branch_carriers[b]: carriers of branch b; estimates[b]: (H, exponent).
+    """
+    numerator = 0
+    power = 0
+    precision = None
+    for b in used:
+        carriers = branch_carriers[b]
+        y = (carriers["y_i"] + 1j * carriers["y_q"]) * 2.0 ** carriers["exponent"]
+        channel, exponent = estimates[b]
+        numerator = numerator + np.conj(channel) * y
+        power = power + np.abs(channel) ** 2
+        a = np.abs(channel) / 2.0 ** exponent
+        precision = a if precision is None else np.minimum(precision, a)
+    z = numerator / np.where(power > 0, power, 1) * (boost / 1024.0) * OUT_ONE
+    z_i = np.clip(np.floor(z.real + 0.5), -OUT_MAX - 1, OUT_MAX)
+    z_q = np.clip(np.floor(z.imag + 0.5), -OUT_MAX - 1, OUT_MAX)
+    csi = np.minimum(np.floor(power / 2.0 ** csi_shift), CSI_MAX)
+    return z_i, z_q, csi, z, precision
+
+
+def tolerance(reference, precision):
+    """Error bound of doc/eq.rst: 2 + |x| (24 / A + 2^-12)."""
+    return 2.0 + np.abs(reference) * (24.0 / precision + 2.0 ** -12)

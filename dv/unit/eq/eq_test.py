@@ -1,0 +1,559 @@
+#!/usr/bin/env python3
+# =============================================================================
+# eq_test.py : jcs_eq unit test scenarios, run and check
+# =============================================================================
+"""Write a command file for tb_eq, run the simulation and check its log
+against eq_ref.py and the symbol rules of doc/eq.rst."""
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+import eq_ref
+
+ST_PHASE, ST_TRACK, ST_LOCKED = 2, 3, 4
+
+SPACING = 12
+BOOST = 1365            # 4/3 in Q2.10
+POLY = 0x2C1
+SEEDS = [0x5A3, 0x1F0, 0x3C7, 0x0B9, 0x6E2, 0x24D, 0x7A1, 0x193, 0x4F6, 0x2B8, 0x61C, 0x0E5, 0x35A]
+PHASE = 1
+LEVEL = 2.0 ** 18       # absolute carrier amplitude of a unit symbol on a unit channel
+SNR_DB = 30.0
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+class Scenario:
+    def __init__(self, branches, seed, mode=0, shift=3, bank=0):
+        self.branches = branches
+        self.bank = bank
+        self.boost = {0: BOOST, 1: 1024, 2: 2047}[bank]
+        self.mode = mode
+        self.shift = shift
+        self.rng = np.random.default_rng(seed)
+        self.commands = []
+        self.passes = []
+        self.count = eq_ref.num_carriers(mode)
+        self.bits = eq_ref.pilot_bits(mode, POLY, SEEDS)
+        k = np.arange(self.count) - (self.count - 1) / 2
+        n_fft = 2048 << mode
+        self.channel = [
+            0.9 * (1 + 0.5 * np.exp(-2j * np.pi * k * 37 / n_fft)) * np.exp(0.7j),
+            0.7 * (1 + 0.6 * np.exp(2j * np.pi * k * 23 / n_fft)) * np.exp(-2.1j),
+        ]
+        self.commands.append(f"C 0 {SPACING} {shift if bank == 0 else 3} {BOOST}")
+        self.commands.append(f"C 1 {SPACING} {shift if bank == 1 else 4} 1024")
+        self.commands.append(f"C 2 {SPACING} {shift if bank == 2 else 3} 2047")
+
+    def state(self, value):
+        self.commands.append(f"S {value}")
+
+    def tready(self, mode, prob=0):
+        self.commands.append(f"T {mode} {prob}")
+
+    def gaps(self, prob):
+        self.commands.append(f"G {prob}")
+
+    def wait(self, cycles):
+        self.commands.append(f"W {cycles}")
+
+    def data_symbols(self):
+        order = self.rng.choice([2, 4, 8])
+        levels = np.arange(-order + 1, order, 2)
+        scale = np.sqrt(2 * np.mean(levels.astype(float) ** 2))
+        return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
+
+    def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0):
+        sp = eq_ref.scattered(self.mode, symbol, SPACING, self.shift, PHASE)
+        pilot = (self.boost / 1024.0) * (1 - 2 * self.bits)
+        x = np.where(sp, pilot, self.data_symbols())
+        carriers = {}
+        noise_rms = 10 ** (-SNR_DB / 20) / np.sqrt(2)
+        for b in range(self.branches):
+            if not present >> b & 1:
+                continue
+            exponent = int(self.rng.integers(3, 6))
+            noise = noise_rms * (self.rng.standard_normal(self.count)
+                                 + 1j * self.rng.standard_normal(self.count))
+            y = (self.channel[b] * x + noise) * LEVEL / 2.0 ** exponent
+            carriers[b] = {
+                "y_i": np.clip(np.round(y.real), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
+                "y_q": np.clip(np.round(y.imag), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
+                "exponent": exponent,
+                "sp": sp.astype(np.int64),
+                "sign": self.bits.copy(),
+            }
+        record = {
+            "symbol": symbol, "present": present, "disc": disc, "cut": cut,
+            "shift": shift_applied, "carriers": carriers,
+        }
+        self.passes.append(record)
+        used = sorted(carriers)
+        lines = [f"P {symbol} {self.mode} {shift_applied} {self.bank} {present} {disc} "
+                 f"{self.count * len(used)} {cut}"]
+        for k in range(self.count):
+            for b in used:
+                c = carriers[b]
+                lines.append(f"{b} {k} {c['y_i'][k]} {c['y_q'][k]} {c['exponent']} "
+                             f"{c['sp'][k]} {c['sign'][k]} 0")
+        self.commands.append("\n".join(lines))
+
+    def soft_restart_mid_packet(self, beats):
+        self.commands.append(f"R {beats}")
+
+    def hard_reset_mid_packet(self, beats):
+        self.commands.append(f"X {beats}")
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.commands + ["E"]) + "\n")
+
+
+def periodic(scenario, symbols, period, present=1, first=0, disc=None):
+    beats = scenario.count * bin(present).count("1")
+    for n in range(first, first + symbols):
+        scenario.add_pass(n, present, disc=(disc or {}).get(n, 0), shift_applied=(n % 7) - 3)
+        scenario.wait(period - beats)
+
+
+# -----------------------------------------------------------------------------
+# Scenarios
+# -----------------------------------------------------------------------------
+def scenario_static(seed):
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    s.gaps(32)
+    periodic(s, 10, 5000)
+    s.wait(4000)
+    return s
+
+
+def scenario_mrc(seed):
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    periodic(s, 2, 8000, present=1)
+    periodic(s, 10, 8000, present=3, first=2)
+    s.wait(6000)
+    return s
+
+
+def scenario_busy(seed):
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(2)
+    periodic(s, 5, 5000)
+    s.add_pass(5, 1)
+    s.tready(1)
+    s.wait(5000 - s.count)
+    periodic(s, 3, 5000, first=6)
+    s.tready(0, 160)
+    s.wait(4000)
+    periodic(s, 3, 5000, first=9)
+    s.wait(4000)
+    return s
+
+
+def scenario_unlocked(seed):
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    periodic(s, 7, 5000)
+    s.state(ST_TRACK)
+    periodic(s, 2, 5000, first=7)
+    s.state(ST_LOCKED)
+    periodic(s, 2, 5000, first=9)
+    s.state(ST_PHASE)
+    periodic(s, 1, 5000, first=11)
+    s.state(ST_LOCKED)
+    periodic(s, 8, 5000, first=12, disc={17: 0b00010, 18: 0b10000})
+    s.wait(4000)
+    return s
+
+
+def scenario_mode3(seed):
+    s = Scenario(1, seed, mode=2, shift=4, bank=2)
+    s.state(ST_LOCKED)
+    s.tready(0, 220)
+    periodic(s, 5, 16000)
+    s.wait(8000)
+    return s
+
+
+def scenario_restart(seed):
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    periodic(s, 5, 5000)
+    s.add_pass(5, 1)
+    s.soft_restart_mid_packet(300)
+    periodic(s, 5, 5000, first=6)
+    s.add_pass(11, 1, cut=700)
+    s.wait(5000 - 700)
+    periodic(s, 5, 5000, first=12)
+    s.add_pass(17, 1)
+    s.hard_reset_mid_packet(200)
+    periodic(s, 6, 5000, first=18)
+    s.wait(4000)
+    return s
+
+
+SCENARIOS = {
+    "eq_static": (scenario_static, 11),
+    "eq_mrc": (scenario_mrc, 12),
+    "eq_busy": (scenario_busy, 13),
+    "eq_unlocked": (scenario_unlocked, 14),
+    "eq_restart": (scenario_restart, 15),
+    "eq_mode3": (scenario_mode3, 16),
+}
+
+
+# -----------------------------------------------------------------------------
+# Log
+# -----------------------------------------------------------------------------
+def read_log(path):
+    log = {"B": [], "V": [], "G": [], "PS": [], "RS": [], "RR": [], "END": None}
+    with open(path) as handle:
+        for line in handle:
+            f = line.split()
+            if not f:
+                continue
+            if f[0] == "B":
+                log["B"].append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
+            elif f[0] == "V":
+                log["V"].append((int(f[1]), f[2]))
+            elif f[0] == "G":
+                log["G"].append(tuple(int(v) for v in f[1:]))
+            elif f[0] == "PS":
+                log["PS"].append((int(f[1]), int(f[2])))
+            elif f[0] in ("RS", "RR"):
+                log[f[0]].append(int(f[1]))
+            elif f[0] == "END":
+                log["END"] = int(f[1])
+    return log
+
+
+def packets_of(log):
+    """Complete packets (ending in TLAST); a packet cut by a hard reset is dropped."""
+    packets = []
+    current = []
+    resets = sorted(log["RR"])
+    for beat in log["B"]:
+        if current and any(current[-1][0] <= r < beat[0] for r in resets):
+            current = []
+        current.append(beat)
+        if beat[3]:
+            packets.append(current)
+            current = []
+    return packets
+
+
+# -----------------------------------------------------------------------------
+# Expected behaviour
+# -----------------------------------------------------------------------------
+class Checker:
+    MARGIN = 10
+
+    def __init__(self, scenario, log):
+        self.s = scenario
+        self.log = log
+        self.errors = []
+        self.packets = packets_of(log)
+        self.last_of = {}
+        for packet in self.packets:
+            self.last_of.setdefault(packet[0][2] & 0xFFFF, []).append(packet[-1][0])
+
+    def error(self, text):
+        if len(self.errors) < 30:
+            print("ERROR:", text)
+        self.errors.append(text)
+
+    def run(self):
+        s = self.s
+        period = eq_ref.pattern_period(SPACING, s.shift)
+        stores = [eq_ref.Store() for _ in range(s.branches)]
+        warm = [0] * s.branches
+        grid_known = False
+        pending = True
+        last_use = 0
+        owner = None            # pass writing or holding the buffer
+        expected_packets = []
+        expected_grid = []
+        counts = {"out": 0, "unlocked": 0, "busy": 0, "flush": 0}
+        states = self.state_timeline()
+
+        events = [(c, 0, "RS", None) for c in self.log["RS"]]
+        events += [(c, 0, "RR", None) for c in self.log["RR"]]
+        if len(self.log["PS"]) != len(s.passes):
+            self.error(f"{len(self.log['PS'])} passes driven, {len(s.passes)} written")
+            return
+        events += [(c, 1, "PS", rec) for (c, _), rec in zip(self.log["PS"], s.passes)]
+        events.sort(key=lambda e: (e[0], e[1]))
+
+        for cycle, _, kind, rec in events:
+            if kind in ("RS", "RR"):
+                # Restart inside a cut pass is part of that pass, handled below
+                if kind == "RS" and owner is not None and owner["cut"] >= 0 \
+                        and owner["start"] < cycle:
+                    counts["flush"] += 1
+                    expected_packets.remove(owner)
+                    owner = None
+                if kind == "RR" and owner is not None and owner in expected_packets:
+                    done = self.done_cycle(owner)
+                    if done is None or done > cycle:
+                        expected_packets.remove(owner)
+                    owner = None
+                warm = [0] * s.branches
+                grid_known = False
+                pending = True
+                last_use = 0
+                continue
+
+            rec["start"] = cycle
+            state = states(cycle)
+            tracking = state in (ST_TRACK, ST_LOCKED)
+            present = rec["present"]
+            ready = 0
+            warm_next = list(warm)
+            for b in range(s.branches):
+                is_present = present >> b & 1
+                if tracking and grid_known and is_present and warm[b] >= period:
+                    ready |= 1 << b
+                if is_present and tracking:
+                    warm_next[b] = min(warm[b] + 1, 7) if grid_known else 1
+                else:
+                    warm_next[b] = 0
+
+            # Buffer empty when the previous packet's last beat was accepted
+            busy = False
+            if owner is not None:
+                done = self.done_cycle(owner)
+                if done is None or done >= cycle + 2:
+                    busy = True
+                if done is not None and abs(done - cycle) < self.MARGIN:
+                    self.error(f"symbol {rec['symbol']}: buffer release too close to pass start")
+
+            locked = state == ST_LOCKED
+            if not locked or ready == 0:
+                fate = "unlocked"
+            elif busy:
+                fate = "busy"
+            else:
+                fate = "write"
+            rec["fate"] = fate
+            rec["disc_expected"] = int(pending or rec["disc"] != 0 or ready != last_use)
+            rec["use"] = [b for b in range(s.branches) if ready >> b & 1]
+            if fate == "write":
+                pending = False
+                last_use = ready
+                owner = rec
+                expected_packets.append(rec)
+            else:
+                pending = True
+                counts[fate] += 1
+
+            primary = 0 if present & 1 else 1
+            send_grid = tracking and warm_next[primary] >= period
+            warm = warm_next
+            grid_known = tracking
+
+            if rec["cut"] >= 0:
+                continue
+
+            for b, carriers in rec["carriers"].items():
+                stores[b].update(carriers, s.shift)
+            if fate == "write":
+                rec["expected"] = self.expected_values(rec, stores)
+            if send_grid:
+                last_grid = (s.count - 1) // s.shift
+                reference = rec["carriers"][primary]["exponent"]
+                expected_grid.append((rec, stores[primary].grid_words(last_grid, reference)))
+
+        counts["out"] = len(self.packets)
+        self.check_packets(expected_packets)
+        self.check_events(counts)
+        self.check_grid(expected_grid)
+
+    def state_timeline(self):
+        changes = []
+        with open(self.log["path"]) as handle:
+            for line in handle:
+                f = line.split()
+                if f and f[0] == "ST":
+                    changes.append((int(f[1]), int(f[2])))
+
+        def state_at(cycle):
+            value = 0
+            for c, v in changes:
+                if c <= cycle:
+                    value = v
+            return value
+        return state_at
+
+    def done_cycle(self, rec):
+        ends = self.last_of.get(rec["symbol"])
+        return ends[0] if ends else None
+
+    def expected_values(self, rec, stores):
+        estimates = {b: stores[b].estimate(self.s.count, self.s.shift) for b in rec["use"]}
+        return eq_ref.equalize(rec["carriers"], estimates, rec["use"], self.s.boost)
+
+    # -------------------------------------------------------------------------
+    def check_packets(self, expected):
+        got = [p[0][2] & 0xFFFF for p in self.packets]
+        want = [rec["symbol"] for rec in expected]
+        if got != want:
+            self.error(f"packets for symbols {got}, expected {want}")
+            return
+        worst = 0.0
+        for packet, rec in zip(self.packets, expected):
+            self.check_packet(packet, rec)
+            worst = max(worst, rec.get("worst", 0.0))
+        print(f"packets: {len(expected)}, worst error / bound: {worst:.3f}")
+
+    def check_packet(self, packet, rec):
+        count = self.s.count
+        symbol = rec["symbol"]
+        if len(packet) != count:
+            self.error(f"symbol {symbol}: {len(packet)} beats, {count} expected")
+            return
+        tdata = np.array([b[1] for b in packet], dtype=object)
+        tuser = np.array([b[2] for b in packet], dtype=object)
+        tlast = np.array([b[3] for b in packet])
+        index = np.array([(u >> 16) & 0x1FFF for u in tuser], dtype=np.int64)
+        shift = np.array([(u >> 29) & 0xFFF for u in tuser], dtype=np.int64)
+        shift = np.where(shift >= 2048, shift - 4096, shift)
+        disc = np.array([(u >> 41) & 1 for u in tuser])
+        if not np.array_equal(index, np.arange(count)):
+            self.error(f"symbol {symbol}: carrier indices out of order")
+        if not np.array_equal(tlast, (np.arange(count) == count - 1).astype(int)):
+            self.error(f"symbol {symbol}: TLAST misplaced")
+        if np.any(shift != rec["shift"]):
+            self.error(f"symbol {symbol}: window shift field {shift[0]}, {rec['shift']} expected")
+        if np.any(disc != rec["disc_expected"]):
+            self.error(f"symbol {symbol}: discontinuity {disc[0]}, {rec['disc_expected']} expected")
+        if any(d >> 44 for d in tdata):
+            self.error(f"symbol {symbol}: TDATA[63:44] not zero")
+
+        def signed16(v):
+            return v - 65536 if v >= 32768 else v
+        out_i = np.array([signed16(d & 0xFFFF) for d in tdata], dtype=float)
+        out_q = np.array([signed16((d >> 16) & 0xFFFF) for d in tdata], dtype=float)
+        csi = np.array([(d >> 32) & 0xFFF for d in tdata], dtype=float)
+        z_i, z_q, csi_ref, z, precision = rec["expected"]
+        bound = eq_ref.tolerance(np.abs(z), precision)
+        bound_csi = eq_ref.tolerance(csi_ref, precision)
+        ratio = np.maximum.reduce([np.abs(out_i - z_i) / bound, np.abs(out_q - z_q) / bound,
+                                   np.abs(csi - csi_ref) / bound_csi])
+        rec["worst"] = float(ratio.max())
+        bad = np.nonzero(ratio > 1)[0]
+        for k in bad[:5]:
+            self.error(f"symbol {symbol} carrier {k}: I {out_i[k]:.0f} Q {out_q[k]:.0f} "
+                       f"CSI {csi[k]:.0f}, expected {z_i[k]:.0f} {z_q[k]:.0f} {csi_ref[k]:.0f} "
+                       f"(bound {bound[k]:.1f}, CSI {bound_csi[k]:.1f})")
+        if len(bad):
+            self.error(f"symbol {symbol}: {len(bad)} carriers outside the bound")
+
+    def check_events(self, counts):
+        got = {name: 0 for name in counts}
+        for _, name in self.log["V"]:
+            got[name] += 1
+        print("events:", got)
+        if got != counts:
+            self.error(f"event counts {got}, expected {counts}")
+
+    def check_grid(self, expected):
+        transfers = []
+        for beat in self.log["G"]:
+            if beat[1] == 0:
+                transfers.append([])
+            if transfers:
+                transfers[-1].append(beat)
+        complete = [t for t in transfers if len(t) == eq_ref.GRID_N and t[-1][5] == 1]
+        interrupts = sorted(self.log["RS"] + self.log["RR"])
+        usable = []
+        for rec, words in expected:
+            end = rec["start"] + len(rec["carriers"]) * self.s.count
+            if any(end <= r <= end + 4000 for r in interrupts):
+                continue
+            usable.append((rec, words))
+        starts = sorted(rec["start"] for rec in self.s.passes)
+        owner = {}
+        for transfer in complete:
+            before = [c for c in starts if c < transfer[0][0]]
+            owner.setdefault(before[-1] if before else None, []).append(transfer)
+        matched = 0
+        for rec, words in usable:
+            candidates = owner.get(rec["start"], [])
+            if len(candidates) != 1:
+                self.error(f"symbol {rec['symbol']}: {len(candidates)} grid transfers")
+                continue
+            transfer = candidates[0]
+            got = np.array([[b[2], b[3]] for b in transfer], dtype=np.int64)
+            index = np.array([b[1] for b in transfer])
+            exponent = {b[4] for b in transfer}
+            reference = rec["carriers"][0 if rec["present"] & 1 else 1]["exponent"]
+            if not np.array_equal(index, np.arange(eq_ref.GRID_N)):
+                self.error(f"symbol {rec['symbol']}: grid indices out of order")
+            if exponent != {reference}:
+                self.error(f"symbol {rec['symbol']}: grid exponent {exponent}, {reference} expected")
+            bad = np.nonzero(np.any(got != words, axis=1))[0]
+            if len(bad):
+                g = bad[0]
+                self.error(f"symbol {rec['symbol']}: {len(bad)} grid words differ, first {g}: "
+                           f"{got[g].tolist()} expected {words[g].tolist()}")
+            matched += 1
+        extra = len(complete) - matched
+        if extra > sum(1 for rec, _ in expected) - len(usable):
+            self.error(f"{len(complete)} complete grid transfers, {len(usable)} expected")
+        print(f"grid transfers checked: {matched}")
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True, choices=sorted(SCENARIOS))
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default="build/eq")
+    args = parser.parse_args()
+
+    build, seed = SCENARIOS[args.test]
+    work = os.path.join(args.build, args.test)
+    os.makedirs(work, exist_ok=True)
+    scenario = build(seed)
+    stim = os.path.join(work, "stim.txt")
+    out = os.path.join(work, "sim.log")
+    scenario.write(stim)
+    run = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}",
+                          "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                         capture_output=True, text=True)
+    print(run.stdout[-3000:], run.stderr[-3000:])
+    if run.returncode != 0:
+        print(f"ERROR: simulation exit {run.returncode}")
+        return 1
+    if "%Error" in run.stdout or "%Error" in run.stderr or "ERROR" in run.stdout:
+        print("ERROR: simulation reported errors")
+        return 1
+    log = read_log(out)
+    log["path"] = out
+    if log["END"] is None:
+        print("ERROR: simulation log incomplete")
+        return 1
+    checker = Checker(scenario, log)
+    checker.run()
+    if checker.errors:
+        print(f"ERROR: {len(checker.errors)} errors")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

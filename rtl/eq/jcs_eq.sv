@@ -1,0 +1,463 @@
+// =============================================================================
+// jcs_eq.sv : channel estimation, equalizer and output stream
+// =============================================================================
+module jcs_eq
+  import jcs_pkg::*;
+#(
+    parameter int BRANCHES  = 1,
+    parameter int CSI_SHIFT = 28
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+           jcs_cfg_if.unit               cfg,
+           jcs_ctl_if.unit               ctl,
+           jcs_car_if.dst                rot,
+           jcs_cplx_if.src               grid,
+           jcs_stat_if.eq                stat,
+    output logic           [TDATA_W-1:0] m_axis_tdata,
+    output logic           [TUSER_W-1:0] m_axis_tuser,
+    output logic                         m_axis_tlast,
+    output logic                         m_axis_tvalid,
+    input  logic                         m_axis_tready
+);
+
+  localparam int STORE_W = 38;
+  localparam int HEXP_W = 6;
+  localparam int HM_W = 16;
+  localparam int PITCH_RECIP_W = 17;
+  localparam int COUNT_W = 3;
+
+  // round(2^16 / pitch), the interpolation step per carrier
+  function automatic logic [PITCH_RECIP_W-1:0] pitch_reciprocal(logic [PSHIFT_W-1:0] pitch);
+    case (pitch)
+      4'd1:    return 17'd65536;
+      4'd2:    return 17'd32768;
+      4'd3:    return 17'd21845;
+      4'd4:    return 17'd16384;
+      4'd5:    return 17'd13107;
+      4'd6:    return 17'd10923;
+      4'd7:    return 17'd9362;
+      4'd8:    return 17'd8192;
+      4'd9:    return 17'd7282;
+      4'd10:   return 17'd6554;
+      4'd11:   return 17'd5958;
+      4'd12:   return 17'd5461;
+      4'd13:   return 17'd5041;
+      4'd14:   return 17'd4681;
+      4'd15:   return 17'd4369;
+      default: return 17'd0;
+    endcase
+  endfunction
+
+  // Symbols between two observations of one grid carrier
+  function automatic logic [COUNT_W-1:0] pattern_period(logic [SPACING_W-1:0] spacing,
+                                                        logic [PSHIFT_W-1:0] pitch);
+    logic [SPACING_W+1:0] one;
+    one = (SPACING_W + 2)'(pitch);
+    if ((SPACING_W + 2)'(spacing) == one) begin
+      return 3'd1;
+    end
+    if ((SPACING_W + 2)'(spacing) == one + one) begin
+      return 3'd2;
+    end
+    if ((SPACING_W + 2)'(spacing) == one + one + one) begin
+      return 3'd3;
+    end
+    return 3'd4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  logic                           in_valid;
+  logic                           in_sos;
+  logic                           in_eos;
+  logic        [    BRANCH_W-1:0] in_branch;
+  logic        [       CAR_W-1:0] in_index;
+  logic signed [       FFT_W-1:0] in_i;
+  logic signed [       FFT_W-1:0] in_q;
+  logic        [       EXP_W-1:0] in_exponent;
+  logic        [       SYM_W-1:0] in_symbol;
+  mode_e                          in_mode;
+  logic signed [     SHIFT_W-1:0] in_shift;
+  logic        [      BANK_W-1:0] in_bank;
+  logic        [MAX_BRANCHES-1:0] in_branches;
+  disc_t                          in_disc;
+  logic                           in_sp;
+  logic                           in_sp_sign;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= rot.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_sos      <= rot.sos;
+    in_eos      <= rot.eos;
+    in_branch   <= (BRANCHES > 1) ? rot.branch : '0;
+    in_index    <= rot.index;
+    in_i        <= rot.i;
+    in_q        <= rot.q;
+    in_exponent <= rot.exponent;
+    in_symbol   <= rot.desc.symbol;
+    in_mode     <= rot.desc.mode;
+    in_shift    <= rot.desc.shift;
+    in_bank     <= rot.desc.bank;
+    in_branches <= rot.desc.branches;
+    in_disc     <= rot.desc.disc;
+    in_sp       <= rot.sp;
+    in_sp_sign  <= rot.sp_sign;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass acceptance and the symbol's fate
+  // ---------------------------------------------------------------------------
+  logic  [   SPACING_W-1:0]              pilot_spacing;
+  logic  [    PSHIFT_W-1:0]              pilot_shift;
+  logic  [     BOOST_W-1:0]              pilot_boost;
+  logic                                  accept;
+  logic                                  beat;
+  logic                                  in_pass;
+  logic                                  tracking;
+  logic                                  locked;
+  logic                                  grid_same;
+  logic  [     COUNT_W-1:0]              period;
+  logic  [MAX_BRANCHES-1:0]              ready_branches;
+  logic  [MAX_BRANCHES-1:0]              present;
+  logic  [    BRANCHES-1:0][COUNT_W-1:0] warm;
+  logic  [    BRANCHES-1:0][COUNT_W-1:0] warm_next;
+  logic  [    BRANCH_W-1:0]              primary;
+  logic                                  buffer_empty;
+  logic                                  write_pass;
+  logic                                  disc;
+  logic                                  pending_disc;
+  logic  [MAX_BRANCHES-1:0]              last_use;
+  logic                                  grid_known;
+  logic  [    PSHIFT_W-1:0]              last_pitch;
+  mode_e                                 last_mode;
+  logic                                  grid_busy;
+
+  assign pilot_spacing = cfg.pilot[in_bank].spacing;
+  assign pilot_shift   = cfg.pilot[in_bank].shift;
+  assign pilot_boost   = cfg.pilot[in_bank].boost;
+  assign accept        = in_valid && in_sos && !in_pass && !cfg.restart;
+  assign beat          = in_valid && (in_pass || accept) && !cfg.restart;
+  assign tracking      = (ctl.state == ST_TRACK) || (ctl.state == ST_LOCKED);
+  assign locked        = (ctl.state == ST_LOCKED);
+  assign grid_same     = grid_known && (pilot_shift == last_pitch) && (in_mode == last_mode);
+  assign period        = pattern_period(pilot_spacing, pilot_shift);
+  assign present       = in_branches & MAX_BRANCHES'((1 << BRANCHES) - 1);
+  assign primary       = (present[0] || BRANCHES == 1) ? '0 : BRANCH_W'(1);
+
+  // A branch joins the combination once every grid carrier has been observed
+  always_comb begin
+    ready_branches = '0;
+    for (int b = 0; b < BRANCHES; b++) begin
+      ready_branches[b] = tracking && grid_same && present[b] && (warm[b] >= period);
+      if (present[b] && tracking) begin
+        warm_next[b] = grid_same ? ((warm[b] == '1) ? warm[b] : warm[b] + 1'b1) : COUNT_W'(1);
+      end else begin
+        warm_next[b] = '0;
+      end
+    end
+  end
+
+  assign write_pass = locked && (ready_branches != '0) && buffer_empty;
+  assign disc       = pending_disc || (|in_disc) || (ready_branches != last_use);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      in_pass      <= 1'b0;
+      warm         <= '0;
+      grid_known   <= 1'b0;
+      pending_disc <= 1'b1;
+      last_use     <= '0;
+    end else begin
+      if (accept) begin
+        in_pass    <= !in_eos;
+        warm       <= warm_next;
+        grid_known <= tracking;
+        if (write_pass) begin
+          pending_disc <= 1'b0;
+          last_use     <= ready_branches;
+        end else begin
+          pending_disc <= 1'b1;
+        end
+      end else if (beat && in_eos) begin
+        in_pass <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass parameters
+  // ---------------------------------------------------------------------------
+  logic [     PSHIFT_W-1:0] pass_pitch;
+  logic [PITCH_RECIP_W-1:0] pass_pitch_recip;
+  logic [        CAR_W-1:0] pass_last_carrier;
+  logic [      BOOST_W-1:0] pass_boost;
+  logic [ MAX_BRANCHES-1:0] pass_use;
+  logic [     BRANCH_W-1:0] pass_top;
+  logic [     BRANCH_W-1:0] pass_primary;
+  logic [        EXP_W-1:0] pass_exponent;
+  logic                     pass_grid;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      pass_pitch        <= pilot_shift;
+      pass_pitch_recip  <= pitch_reciprocal(pilot_shift);
+      pass_last_carrier <= num_carriers(in_mode) - 1'b1;
+      pass_boost        <= pilot_boost;
+      pass_use          <= ready_branches;
+      pass_top          <= (BRANCHES > 1 && present[1]) ? BRANCH_W'(1) : '0;
+      pass_primary      <= primary;
+      pass_exponent     <= in_exponent;
+      last_pitch        <= pilot_shift;
+      last_mode         <= in_mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      pass_grid <= 1'b0;
+    end else if (accept) begin
+      pass_grid <= tracking && (warm_next[primary] >= period) && !grid_busy;
+    end else if (beat && in_eos) begin
+      pass_grid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat into the channel estimator
+  // ---------------------------------------------------------------------------
+  logic                       est_valid;
+  logic                       est_sop;
+  logic                       est_eop;
+  logic        [BRANCH_W-1:0] est_branch;
+  logic        [   CAR_W-1:0] est_index;
+  logic signed [   FFT_W-1:0] est_i;
+  logic signed [   FFT_W-1:0] est_q;
+  logic        [   EXP_W-1:0] est_exponent;
+  logic                       est_sp;
+  logic                       est_sp_sign;
+  logic                       est_grid_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      est_valid      <= 1'b0;
+      est_grid_start <= 1'b0;
+    end else begin
+      est_valid      <= beat;
+      est_grid_start <= beat && in_eos && pass_grid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    est_sop      <= accept;
+    est_eop      <= in_eos;
+    est_branch   <= in_branch;
+    est_index    <= in_index;
+    est_i        <= in_i;
+    est_q        <= in_q;
+    est_exponent <= in_exponent;
+    est_sp       <= in_sp;
+    est_sp_sign  <= in_sp_sign;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel estimate
+  // ---------------------------------------------------------------------------
+  logic                       est_busy;
+  logic        [  GRID_W-1:0] est_grid;
+  logic                       store_rd;
+  logic        [BRANCH_W-1:0] store_branch;
+  logic        [  GRID_W-1:0] store_addr;
+  logic                       store_ack;
+  logic        [ STORE_W-1:0] store_data;
+  logic                       chan_valid;
+  logic                       chan_eop;
+  logic                       chan_carrier_last;
+  logic        [BRANCH_W-1:0] chan_branch;
+  logic        [   CAR_W-1:0] chan_index;
+  logic signed [   FFT_W-1:0] chan_y_i;
+  logic signed [   FFT_W-1:0] chan_y_q;
+  logic        [   EXP_W-1:0] chan_y_exponent;
+  logic signed [    HM_W-1:0] chan_h_i;
+  logic signed [    HM_W-1:0] chan_h_q;
+  logic        [  HEXP_W-1:0] chan_h_exponent;
+
+  jcs_eq_est #(
+      .BRANCHES(BRANCHES)
+  ) u_est (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (cfg.restart),
+      .in_valid        (est_valid),
+      .in_sop          (est_sop),
+      .in_eop          (est_eop),
+      .in_carrier_last (est_branch == pass_top),
+      .in_branch       (est_branch),
+      .in_index        (est_index),
+      .in_i            (est_i),
+      .in_q            (est_q),
+      .in_exponent     (est_exponent),
+      .in_sp           (est_sp),
+      .in_sp_sign      (est_sp_sign),
+      .in_grid         (est_grid),
+      .pitch           (pass_pitch),
+      .pitch_recip     (pass_pitch_recip),
+      .last_carrier    (pass_last_carrier),
+      .grid_rd         (store_rd),
+      .grid_branch     (store_branch),
+      .grid_addr       (store_addr),
+      .grid_ack        (store_ack),
+      .grid_data       (store_data),
+      .out_valid       (chan_valid),
+      .out_eop         (chan_eop),
+      .out_carrier_last(chan_carrier_last),
+      .out_branch      (chan_branch),
+      .out_index       (chan_index),
+      .out_y_i         (chan_y_i),
+      .out_y_q         (chan_y_q),
+      .out_y_exponent  (chan_y_exponent),
+      .out_h_i         (chan_h_i),
+      .out_h_q         (chan_h_q),
+      .out_h_exponent  (chan_h_exponent),
+      .busy            (est_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Equalizer and combining
+  // ---------------------------------------------------------------------------
+  logic                    eq_valid;
+  logic                    eq_eop;
+  logic        [CAR_W-1:0] eq_index;
+  logic signed [OUT_W-1:0] eq_i;
+  logic signed [OUT_W-1:0] eq_q;
+  logic        [CSI_W-1:0] eq_csi;
+  logic                    comb_busy;
+
+  jcs_eq_comb #(
+      .CSI_SHIFT(CSI_SHIFT)
+  ) u_comb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (cfg.restart),
+      .use_branches   (pass_use),
+      .boost          (pass_boost),
+      .in_valid       (chan_valid),
+      .in_eop         (chan_eop),
+      .in_carrier_last(chan_carrier_last),
+      .in_branch      (chan_branch),
+      .in_index       (chan_index),
+      .in_y_i         (chan_y_i),
+      .in_y_q         (chan_y_q),
+      .in_y_exponent  (chan_y_exponent),
+      .in_h_i         (chan_h_i),
+      .in_h_q         (chan_h_q),
+      .in_h_exponent  (chan_h_exponent),
+      .out_valid      (eq_valid),
+      .out_eop        (eq_eop),
+      .out_index      (eq_index),
+      .out_i          (eq_i),
+      .out_q          (eq_q),
+      .out_csi        (eq_csi),
+      .busy           (comb_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output buffer and stream
+  // ---------------------------------------------------------------------------
+  logic ev_symbol_out;
+  logic ev_drop_flush;
+
+  jcs_eq_out u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (cfg.restart),
+      .begin_fill       (accept && write_pass),
+      .fill_symbol      (in_symbol),
+      .fill_shift       (in_shift),
+      .fill_disc        (disc),
+      .fill_last_carrier(num_carriers(in_mode) - 1'b1),
+      .empty            (buffer_empty),
+      .in_valid         (eq_valid),
+      .in_eop           (eq_eop),
+      .in_index         (eq_index),
+      .in_i             (eq_i),
+      .in_q             (eq_q),
+      .in_csi           (eq_csi),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tuser     (m_axis_tuser),
+      .m_axis_tlast     (m_axis_tlast),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .ev_symbol_out    (ev_symbol_out),
+      .ev_drop_flush    (ev_drop_flush)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Grid channel for the delay profile
+  // ---------------------------------------------------------------------------
+  logic [GRID_W-1:0] grid_last;
+  logic              est_grid_start_q;
+
+  // Grid index of the final carrier, known when the last beat enters
+  always_ff @(posedge clk) begin
+    if (est_valid && est_eop) begin
+      grid_last <= est_grid;
+    end
+  end
+
+  jcs_eq_grid u_grid (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (cfg.restart),
+      .start          (est_grid_start_q),
+      .start_branch   (pass_primary),
+      .start_last_grid(grid_last),
+      .start_exponent (pass_exponent),
+      .busy           (grid_busy),
+      .store_rd       (store_rd),
+      .store_branch   (store_branch),
+      .store_addr     (store_addr),
+      .store_ack      (store_ack),
+      .store_data     (store_data),
+      .grid           (grid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      est_grid_start_q <= 1'b0;
+    end else begin
+      est_grid_start_q <= est_grid_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.ev_drop_unlocked <= 1'b0;
+      stat.ev_drop_busy     <= 1'b0;
+    end else begin
+      stat.ev_drop_unlocked <= accept && !(locked && (ready_branches != '0));
+      stat.ev_drop_busy     <= accept && locked && (ready_branches != '0) && !buffer_empty;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.ev_symbol_out <= 1'b0;
+      stat.ev_drop_flush <= 1'b0;
+    end else begin
+      stat.ev_symbol_out <= ev_symbol_out;
+      stat.ev_drop_flush <= ev_drop_flush;
+    end
+  end
+
+endmodule

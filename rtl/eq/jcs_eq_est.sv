@@ -1,0 +1,401 @@
+// =============================================================================
+// jcs_eq_est.sv : pilot store and channel interpolation
+// =============================================================================
+module jcs_eq_est
+  import jcs_pkg::*;
+#(
+    parameter  int BRANCHES      = 1,
+    localparam int STORE_W       = 38,
+    localparam int HEXP_W        = 6,
+    localparam int HM_W          = 16,
+    localparam int FRAC_W        = 16,
+    localparam int PITCH_RECIP_W = 17
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Beat in
+    input  logic                       in_valid,
+    input  logic                       in_sop,
+    input  logic                       in_eop,
+    input  logic                       in_carrier_last,
+    input  logic        [BRANCH_W-1:0] in_branch,
+    input  logic        [   CAR_W-1:0] in_index,
+    input  logic signed [   FFT_W-1:0] in_i,
+    input  logic signed [   FFT_W-1:0] in_q,
+    input  logic        [   EXP_W-1:0] in_exponent,
+    input  logic                       in_sp,
+    input  logic                       in_sp_sign,
+    output logic        [  GRID_W-1:0] in_grid,
+
+    // Pass parameters
+    input logic [     PSHIFT_W-1:0] pitch,
+    input logic [PITCH_RECIP_W-1:0] pitch_recip,
+    input logic [        CAR_W-1:0] last_carrier,
+
+    // Grid read port
+    input  logic                grid_rd,
+    input  logic [BRANCH_W-1:0] grid_branch,
+    input  logic [  GRID_W-1:0] grid_addr,
+    output logic                grid_ack,
+    output logic [ STORE_W-1:0] grid_data,
+
+    // Beat out
+    output logic                       out_valid,
+    output logic                       out_eop,
+    output logic                       out_carrier_last,
+    output logic        [BRANCH_W-1:0] out_branch,
+    output logic        [   CAR_W-1:0] out_index,
+    output logic signed [   FFT_W-1:0] out_y_i,
+    output logic signed [   FFT_W-1:0] out_y_q,
+    output logic        [   EXP_W-1:0] out_y_exponent,
+    output logic signed [    HM_W-1:0] out_h_i,
+    output logic signed [    HM_W-1:0] out_h_q,
+    output logic        [  HEXP_W-1:0] out_h_exponent,
+    output logic                       busy
+);
+
+  localparam int WINDOW = 8;
+  localparam int WIN_W = 3;
+  localparam int FIFO_DEPTH = BRANCHES * 16 + 8;
+  localparam int COUNT_W = GRID_W + 1;
+
+  // Beat as carried from the push side to the interpolator
+  typedef struct packed {
+    logic                    eop;
+    logic                    carrier_last;
+    logic [BRANCH_W-1:0]     branch;
+    logic [CAR_W-1:0]        index;
+    logic signed [FFT_W-1:0] y_i;
+    logic signed [FFT_W-1:0] y_q;
+    logic [EXP_W-1:0]        y_exponent;
+  } beat_t;
+
+  typedef struct packed {
+    beat_t             beat;
+    logic [GRID_W-1:0] grid;
+    logic              has_right;
+    logic [FRAC_W-1:0] frac;
+  } entry_t;
+
+  // Store entry, value = mantissa * 2^exponent
+  typedef struct packed {
+    logic [HEXP_W-1:0]      exponent;
+    logic signed [HM_W-1:0] i;
+    logic signed [HM_W-1:0] q;
+  } grid_value_t;
+
+  function automatic logic signed [HM_W-1:0] pilot_mantissa(logic signed [FFT_W-1:0] value,
+                                                            logic negate);
+    logic signed [FFT_W:0] signed_value;
+    logic signed [FFT_W:0] scaled;
+    signed_value = negate ? -(FFT_W + 1)'(value) : (FFT_W + 1)'(value);
+    scaled       = signed_value >>> 2;
+    if (scaled > (FFT_W + 1)'(2 ** (HM_W - 1) - 1)) begin
+      return HM_W'(2 ** (HM_W - 1) - 1);
+    end
+    return HM_W'(scaled);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Grid position of each beat
+  // ---------------------------------------------------------------------------
+  logic [PSHIFT_W-1:0] phase;
+  logic [  GRID_W-1:0] grid;
+  logic [   CAR_W-1:0] grid_carrier;
+  logic [PSHIFT_W-1:0] beat_phase;
+  logic [  GRID_W-1:0] beat_grid;
+  logic [   CAR_W-1:0] beat_grid_carrier;
+  logic                beat_has_right;
+  logic [     CAR_W:0] next_grid_carrier;
+
+  assign beat_phase        = in_sop ? '0 : phase;
+  assign beat_grid         = in_sop ? '0 : grid;
+  assign beat_grid_carrier = in_sop ? '0 : grid_carrier;
+  assign next_grid_carrier = (CAR_W + 1)'(beat_grid_carrier) + (CAR_W + 1)'(pitch);
+  assign beat_has_right    = (next_grid_carrier <= (CAR_W + 1)'(last_carrier));
+  assign in_grid           = beat_grid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      phase        <= '0;
+      grid         <= '0;
+      grid_carrier <= '0;
+    end else if (in_valid) begin
+      if (in_carrier_last && beat_phase == pitch - 1'b1) begin
+        phase        <= '0;
+        grid         <= beat_grid + 1'b1;
+        grid_carrier <= CAR_W'(next_grid_carrier);
+      end else begin
+        phase        <= in_carrier_last ? beat_phase + 1'b1 : beat_phase;
+        grid         <= beat_grid;
+        grid_carrier <= beat_grid_carrier;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot store, one access per grid carrier
+  // ---------------------------------------------------------------------------
+  logic                                    event_now;
+  logic                                    event_write;
+  grid_value_t                             pilot_value;
+  logic        [BRANCHES-1:0][STORE_W-1:0] store_rdata;
+
+  assign event_now            = in_valid && (beat_phase == '0);
+  assign event_write          = event_now && in_sp;
+  assign grid_ack             = grid_rd && !(event_now && (in_branch == grid_branch));
+
+  assign pilot_value.exponent = HEXP_W'(in_exponent) + HEXP_W'(2);
+  assign pilot_value.i        = pilot_mantissa(in_i, in_sp_sign);
+  assign pilot_value.q        = pilot_mantissa(in_q, in_sp_sign);
+
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_store
+    logic              pass_access;
+    logic              grid_access;
+    logic [GRID_W-1:0] address;
+
+    assign pass_access = event_now && (in_branch == BRANCH_W'(b));
+    assign grid_access = grid_ack && (grid_branch == BRANCH_W'(b));
+    assign address     = pass_access ? beat_grid : grid_addr;
+
+    jcs_ram_sp #(
+        .DEPTH(GRID_N),
+        .WIDTH(STORE_W)
+    ) u_store (
+        .clk  (clk),
+        .en   (pass_access || grid_access),
+        .we   (pass_access && in_sp),
+        .addr (address),
+        .wdata(pilot_value),
+        .rdata(store_rdata[b])
+    );
+  end
+
+  if (BRANCHES > 1) begin : g_grid_mux
+    logic [BRANCH_W-1:0] grid_branch_q;
+
+    always_ff @(posedge clk) begin
+      grid_branch_q <= grid_branch;
+    end
+
+    assign grid_data = store_rdata[grid_branch_q];
+  end else begin : g_grid_one
+    assign grid_data = store_rdata[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grid values of the pass, newest observation per grid carrier
+  // ---------------------------------------------------------------------------
+  logic                                    event_q;
+  logic                                    event_write_q;
+  logic        [BRANCH_W-1:0]              event_branch_q;
+  logic        [  GRID_W-1:0]              event_grid_q;
+  grid_value_t                             event_value_q;
+  grid_value_t                             window         [BRANCHES][WINDOW];
+  logic        [BRANCHES-1:0][COUNT_W-1:0] produced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      event_q <= 1'b0;
+    end else begin
+      event_q <= event_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_write_q  <= event_write;
+    event_branch_q <= in_branch;
+    event_grid_q   <= beat_grid;
+    event_value_q  <= pilot_value;
+  end
+
+  // The store output goes straight into the window registers, which are its
+  // output register.
+  always_ff @(posedge clk) begin
+    if (event_q) begin
+      window[event_branch_q][event_grid_q[WIN_W-1:0]] <=
+          event_write_q ? event_value_q : grid_value_t'(store_rdata[event_branch_q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || (in_valid && in_sop)) begin
+      produced <= '0;
+    end else if (event_q) begin
+      produced[event_branch_q] <= COUNT_W'(event_grid_q) + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beats wait until the grid value to their right is known
+  // ---------------------------------------------------------------------------
+  localparam int ENTRY_W = $bits(entry_t);
+
+  entry_t                            push_entry;
+  entry_t                            head;
+  logic                              fifo_full;
+  logic                              fifo_empty;
+  logic                              pop;
+  logic   [             COUNT_W-1:0] need;
+  logic   [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+
+  assign push_entry.beat.eop          = in_eop;
+  assign push_entry.beat.carrier_last = in_carrier_last;
+  assign push_entry.beat.branch       = in_branch;
+  assign push_entry.beat.index        = in_index;
+  assign push_entry.beat.y_i          = in_i;
+  assign push_entry.beat.y_q          = in_q;
+  assign push_entry.beat.y_exponent   = in_exponent;
+  assign push_entry.grid              = beat_grid;
+  assign push_entry.has_right         = beat_has_right;
+  assign push_entry.frac              = FRAC_W'(beat_phase * pitch_recip);
+
+  jcs_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (in_valid),
+      .push_data(push_entry),
+      .full     (fifo_full),
+      .pop      (pop),
+      .pop_data (head),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
+
+  assign need = COUNT_W'(head.grid) + COUNT_W'(1) + COUNT_W'(head.has_right);
+  assign pop  = !fifo_empty && (produced[head.beat.branch] >= need);
+
+  // ---------------------------------------------------------------------------
+  // Interpolation pipeline
+  // ---------------------------------------------------------------------------
+  localparam int STAGES = 6;
+
+  logic        [   STAGES-1:1] stage_valid;
+  beat_t                       stage_beat   [STAGES-1:1];
+
+  // Stage 1, popped entry
+  logic        [    WIN_W-1:0] s1_slot;
+  logic                        s1_has_right;
+  logic        [   FRAC_W-1:0] s1_frac;
+
+  // Stage 2, neighbours
+  grid_value_t                 s2_left;
+  grid_value_t                 s2_right;
+  logic        [   FRAC_W-1:0] s2_frac;
+
+  // Stage 3, aligned neighbours
+  logic signed [     HM_W-1:0] s3_left_i;
+  logic signed [     HM_W-1:0] s3_left_q;
+  logic signed [     HM_W-1:0] s3_right_i;
+  logic signed [     HM_W-1:0] s3_right_q;
+  logic        [   HEXP_W-1:0] s3_exponent;
+  logic        [   FRAC_W-1:0] s3_frac;
+
+  // Stage 4, slope
+  logic signed [     HM_W-1:0] s4_left_i;
+  logic signed [     HM_W-1:0] s4_left_q;
+  logic signed [       HM_W:0] s4_diff_i;
+  logic signed [       HM_W:0] s4_diff_q;
+  logic        [   HEXP_W-1:0] s4_exponent;
+  logic        [   FRAC_W-1:0] s4_frac;
+
+  // Stage 5, slope times fraction
+  logic signed [     HM_W-1:0] s5_left_i;
+  logic signed [     HM_W-1:0] s5_left_q;
+  logic signed [HM_W+FRAC_W:0] s5_step_i;
+  logic signed [HM_W+FRAC_W:0] s5_step_q;
+  logic        [   HEXP_W-1:0] s5_exponent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage_valid <= '0;
+      out_valid   <= 1'b0;
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:1], pop};
+      out_valid   <= stage_valid[STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_beat[1] <= head.beat;
+    for (int s = 2; s < STAGES; s++) begin
+      stage_beat[s] <= stage_beat[s-1];
+    end
+  end
+
+  function automatic logic signed [HM_W-1:0] align(logic signed [HM_W-1:0] mantissa,
+                                                   logic [HEXP_W-1:0] distance);
+    if (distance >= HEXP_W'(HM_W)) begin
+      return mantissa >>> (HM_W - 1);
+    end
+    return mantissa >>> distance;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    // Stage 1
+    s1_slot <= head.grid[WIN_W-1:0];
+    s1_has_right <= head.has_right;
+    s1_frac <= head.frac;
+
+    // Stage 2
+    s2_left <= window[stage_beat[1].branch][s1_slot];
+    s2_right <= s1_has_right ? window[stage_beat[1].branch][s1_slot + 1'b1]
+                             : window[stage_beat[1].branch][s1_slot];
+    s2_frac <= s1_frac;
+
+    // Stage 3
+    if (s2_left.exponent >= s2_right.exponent) begin
+      s3_left_i   <= s2_left.i;
+      s3_left_q   <= s2_left.q;
+      s3_right_i  <= align(s2_right.i, s2_left.exponent - s2_right.exponent);
+      s3_right_q  <= align(s2_right.q, s2_left.exponent - s2_right.exponent);
+      s3_exponent <= s2_left.exponent;
+    end else begin
+      s3_left_i   <= align(s2_left.i, s2_right.exponent - s2_left.exponent);
+      s3_left_q   <= align(s2_left.q, s2_right.exponent - s2_left.exponent);
+      s3_right_i  <= s2_right.i;
+      s3_right_q  <= s2_right.q;
+      s3_exponent <= s2_right.exponent;
+    end
+    s3_frac        <= s2_frac;
+
+    // Stage 4
+    s4_left_i      <= s3_left_i;
+    s4_left_q      <= s3_left_q;
+    s4_diff_i      <= (HM_W + 1)'(s3_right_i) - (HM_W + 1)'(s3_left_i);
+    s4_diff_q      <= (HM_W + 1)'(s3_right_q) - (HM_W + 1)'(s3_left_q);
+    s4_exponent    <= s3_exponent;
+    s4_frac        <= s3_frac;
+
+    // Stage 5
+    s5_left_i      <= s4_left_i;
+    s5_left_q      <= s4_left_q;
+    s5_step_i      <= s4_diff_i * $signed({1'b0, s4_frac});
+    s5_step_q      <= s4_diff_q * $signed({1'b0, s4_frac});
+    s5_exponent    <= s4_exponent;
+
+    // Output
+    out_h_i        <= s5_left_i + HM_W'(s5_step_i >>> FRAC_W);
+    out_h_q        <= s5_left_q + HM_W'(s5_step_q >>> FRAC_W);
+    out_h_exponent <= s5_exponent;
+  end
+
+  always_ff @(posedge clk) begin
+    out_eop          <= stage_beat[STAGES-1].eop;
+    out_carrier_last <= stage_beat[STAGES-1].carrier_last;
+    out_branch       <= stage_beat[STAGES-1].branch;
+    out_index        <= stage_beat[STAGES-1].index;
+    out_y_i          <= stage_beat[STAGES-1].y_i;
+    out_y_q          <= stage_beat[STAGES-1].y_q;
+    out_y_exponent   <= stage_beat[STAGES-1].y_exponent;
+  end
+
+  assign busy = !fifo_empty || event_q || (|stage_valid) || out_valid;
+
+endmodule

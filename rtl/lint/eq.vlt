@@ -1,0 +1,13 @@
+// =============================================================================
+// eq.vlt : Verilator waivers for jcs_eq
+// =============================================================================
+`verilator_config
+
+// Pipeline occupancy flags, observed only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'est_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'comb_busy'*"
+
+// FIFO pushes are bounded by credits or by the pass schedule, so full is
+// never needed; jcs_fifo_chk asserts that no push meets a full FIFO
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_*.sv" -match "*'fifo_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'fifo_count'*"
