@@ -19,6 +19,7 @@ COEF_W = 18
 COEF_FRAC = 18
 
 SINE_ADDR_W = 10
+SINE_PART_W = 8
 SINE_W = 15
 SINE_PEAK = 32767
 
@@ -50,6 +51,9 @@ def main(path):
     fir2 = design(FIR2_TAPS, 4 * FS, STOP_EDGE_2, 30)
     sine = [int(round(SINE_PEAK * np.sin(2 * np.pi * (i + 0.5) / 4096)))
             for i in range(1 << SINE_ADDR_W)]
+    size = 1 << SINE_PART_W
+    parts = "\n\n".join(sv_array(f"SINE_TABLE_{k}", "SINE_W", sine[k * size:(k + 1) * size], False)
+                        for k in range(len(sine) // size))
 
     text = f"""// =============================================================================
 // jcs_ddc_coef_pkg.sv : decimator coefficients and quarter-wave sine table
@@ -70,12 +74,14 @@ package jcs_ddc_coef_pkg;
 {sv_array("FIR2_COEF", "COEF_W", fir2, True)}
 
   // ---------------------------------------------------------------------------
-  // Sine, first quadrant at (i + 0.5) / 4096 turn
+  // Sine, first quadrant at (i + 0.5) / 4096 turn, in four parts of 256
   // ---------------------------------------------------------------------------
+  // The parts keep every ROM under the synthesis flow's 4096-bit memory limit.
   localparam int SINE_ADDR_W = {SINE_ADDR_W};
+  localparam int SINE_PART_W = {SINE_PART_W};
   localparam int SINE_W = {SINE_W};
 
-{sv_array("SINE_TABLE", "SINE_W", sine, False)}
+{parts}
 
 endpackage
 """

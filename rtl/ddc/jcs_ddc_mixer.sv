@@ -41,6 +41,7 @@ module jcs_ddc_mixer
   logic        [SINE_ADDR_W-1:0] index;
   logic                          negate_2;
   logic signed [      ADC_W-1:0] sample_2;
+  logic        [     SINE_W-1:0] part      [4];
   logic        [     SINE_W-1:0] magnitude;
   logic                          negate_3;
   logic signed [      ADC_W-1:0] sample_3;
@@ -83,7 +84,7 @@ module jcs_ddc_mixer
     negate_2 <= address[ADDR_W-1];
     sample_2 <= sample_1;
 
-    magnitude <= SINE_TABLE[index];
+    magnitude <= part[index[SINE_ADDR_W-1-:2]];
     negate_3 <= negate_2;
     sample_3 <= sample_2;
 
@@ -91,6 +92,13 @@ module jcs_ddc_mixer
     sample_4 <= sample_3;
 
     product <= sample_4 * trig;
+  end
+
+  always_comb begin
+    part[0] = SINE_TABLE_0[index[SINE_PART_W-1:0]];
+    part[1] = SINE_TABLE_1[index[SINE_PART_W-1:0]];
+    part[2] = SINE_TABLE_2[index[SINE_PART_W-1:0]];
+    part[3] = SINE_TABLE_3[index[SINE_PART_W-1:0]];
   end
 
   // ---------------------------------------------------------------------------

@@ -54,7 +54,7 @@ def tone_plan(test):
 def read_package(path):
     text = open(path, encoding="ascii").read()
     tables = {}
-    for name in ("FIR1_COEF", "FIR2_COEF", "SINE_TABLE"):
+    for name in ("FIR1_COEF", "FIR2_COEF"):
         match = re.search(name + r"\s*\[\d+\]\s*=\s*'\{([^}]*)\}", text)
         tables[name] = [int(v) for v in match.group(1).replace("\n", " ").split(",")]
     frac = int(re.search(r"COEF_FRAC\s*=\s*(\d+)", text).group(1))
