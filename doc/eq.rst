@@ -67,8 +67,11 @@ relies on the following order, and the bound checker jcs_eq_chk asserts the
 items marked (a):
 
 - Carriers come in ascending index from 0 to K - 1, and in variant D each
-  carrier has one beat per branch of desc.branches, in ascending branch order
-  (A(k) then B(k)).
+  carrier has one beat per branch of the pass, in ascending branch order
+  (A(k) then B(k)). The branches of a pass are those whose beats it carries.
+  A beat is known to close its carrier when the next beat has another index
+  or carries rot.eos, so a pass that lacks a branch listed in desc.branches
+  (after a branch loss) is equalized from the branches present.
 - rot.valid may be low between beats of a pass. There is no backpressure.
 - rot.desc is constant over a pass, and desc.bank is below 3 (a).
 - rot.sp is set only on carriers k with k mod shift = 0 (a).
@@ -190,7 +193,7 @@ Grid channel
 ============
 
 After the last beat of a pass that started in TRACK or LOCKED, if the primary
-branch (the lowest branch in desc.branches) has a valid store including this
+branch (the branch of the pass's first beat) has a valid store including this
 pass and no grid transfer is in progress, the unit sends the store of the
 primary branch on grid as 2048 beats, index 0 to 2047, last on index 2047.
 Beat g carries::
@@ -257,8 +260,10 @@ Test            Ratio Scenario
 =============== ===== ==========================================================
 eq_static       0.41  variant S, LOCKED, random TREADY (5/8 ready), random
                       gaps in rot.valid (1/8), 10 symbols
-eq_mrc          0.34  variant D, branch B joins at symbol 2, both combined
-                      from symbol 6 (flag set on the branch-set change)
+eq_mrc          0.44  variant D, branch B joins at symbol 2, both combined
+                      from symbol 6 (flag set on the branch-set change), then
+                      one pass without branch B and one without branch A
+                      while desc.branches lists both
 eq_busy         0.35  TREADY held low for three symbol periods, three symbols
                       dropped busy, the stalled packet sent intact afterwards
 eq_unlocked     0.40  TRACK and PHASE symbols dropped, warm-up restarted after
@@ -273,6 +278,7 @@ eq_mode3        0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
 =============== ===== ==========================================================
 
 The six tests, with both Verilator builds, take about 40 s on one machine.
-Not covered by these tests: mode 2, pilot shifts other than 3 and 4, the loss
-of a branch in the middle of a pass in variant D, and timing at 390.1 MHz, for
-which the unit has not been synthesized.
+Not covered by these tests: mode 2, pilot shifts other than 3 and 4, a
+branch lost upstream in the middle of a window (only the resulting pass
+without that branch is driven), and timing at 390.1 MHz, for which the unit
+has not been synthesized.

@@ -129,7 +129,6 @@ module jcs_eq
   logic  [MAX_BRANCHES-1:0]              present;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm_next;
-  logic  [    BRANCH_W-1:0]              primary;
   logic                                  buffer_empty;
   logic                                  write_pass;
   logic                                  disc;
@@ -150,7 +149,6 @@ module jcs_eq
   assign grid_same     = grid_known && (pilot_shift == last_pitch) && (in_mode == last_mode);
   assign period        = pattern_period(pilot_spacing, pilot_shift);
   assign present       = in_branches & MAX_BRANCHES'((1 << BRANCHES) - 1);
-  assign primary       = (present[0] || BRANCHES == 1) ? '0 : BRANCH_W'(1);
 
   // A branch joins the combination once every grid carrier has been observed
   always_comb begin
@@ -200,7 +198,6 @@ module jcs_eq
   logic [        CAR_W-1:0] pass_last_carrier;
   logic [      BOOST_W-1:0] pass_boost;
   logic [ MAX_BRANCHES-1:0] pass_use;
-  logic [     BRANCH_W-1:0] pass_top;
   logic [     BRANCH_W-1:0] pass_primary;
   logic [        EXP_W-1:0] pass_exponent;
   logic                     pass_grid;
@@ -212,8 +209,7 @@ module jcs_eq
       pass_last_carrier <= num_carriers(in_mode) - 1'b1;
       pass_boost        <= pilot_boost;
       pass_use          <= ready_branches;
-      pass_top          <= (BRANCHES > 1 && present[1]) ? BRANCH_W'(1) : '0;
-      pass_primary      <= primary;
+      pass_primary      <= in_branch;
       pass_exponent     <= in_exponent;
       last_pitch        <= pilot_shift;
       last_mode         <= in_mode;
@@ -224,47 +220,59 @@ module jcs_eq
     if (!rst_n || cfg.restart) begin
       pass_grid <= 1'b0;
     end else if (accept) begin
-      pass_grid <= tracking && (warm_next[primary] >= period) && !grid_busy;
-    end else if (beat && in_eos) begin
-      pass_grid <= 1'b0;
+      pass_grid <= tracking && (warm_next[in_branch] >= period) && !grid_busy;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Beat into the channel estimator
   // ---------------------------------------------------------------------------
-  logic                       est_valid;
-  logic                       est_sop;
-  logic                       est_eop;
-  logic        [BRANCH_W-1:0] est_branch;
-  logic        [   CAR_W-1:0] est_index;
-  logic signed [   FFT_W-1:0] est_i;
-  logic signed [   FFT_W-1:0] est_q;
-  logic        [   EXP_W-1:0] est_exponent;
-  logic                       est_sp;
-  logic                       est_sp_sign;
-  logic                       est_grid_start;
+  // Each beat is held until the next one shows whether it closes its carrier.
+  // The branch set of a pass is taken from the beats, not from desc.branches,
+  // so a branch missing from a pass cannot stall the combiner.
+  logic                       held_valid;
+  logic                       held_sop;
+  logic                       held_eop;
+  logic        [BRANCH_W-1:0] held_branch;
+  logic        [   CAR_W-1:0] held_index;
+  logic signed [   FFT_W-1:0] held_i;
+  logic signed [   FFT_W-1:0] held_q;
+  logic        [   EXP_W-1:0] held_exponent;
+  logic                       held_sp;
+  logic                       held_sp_sign;
+  logic                       release_beat;
+  logic                       carrier_last;
+  logic                       grid_start;
+
+  assign release_beat = held_valid && (beat || held_eop);
+  assign carrier_last = held_eop || (held_index != in_index);
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
-      est_valid      <= 1'b0;
-      est_grid_start <= 1'b0;
+      held_valid <= 1'b0;
+      grid_start <= 1'b0;
     end else begin
-      est_valid      <= beat;
-      est_grid_start <= beat && in_eos && pass_grid;
+      if (beat) begin
+        held_valid <= 1'b1;
+      end else if (release_beat) begin
+        held_valid <= 1'b0;
+      end
+      grid_start <= release_beat && held_eop && pass_grid;
     end
   end
 
   always_ff @(posedge clk) begin
-    est_sop      <= accept;
-    est_eop      <= in_eos;
-    est_branch   <= in_branch;
-    est_index    <= in_index;
-    est_i        <= in_i;
-    est_q        <= in_q;
-    est_exponent <= in_exponent;
-    est_sp       <= in_sp;
-    est_sp_sign  <= in_sp_sign;
+    if (beat) begin
+      held_sop      <= accept;
+      held_eop      <= in_eos;
+      held_branch   <= in_branch;
+      held_index    <= in_index;
+      held_i        <= in_i;
+      held_q        <= in_q;
+      held_exponent <= in_exponent;
+      held_sp       <= in_sp;
+      held_sp_sign  <= in_sp_sign;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -295,17 +303,17 @@ module jcs_eq
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (cfg.restart),
-      .in_valid        (est_valid),
-      .in_sop          (est_sop),
-      .in_eop          (est_eop),
-      .in_carrier_last (est_branch == pass_top),
-      .in_branch       (est_branch),
-      .in_index        (est_index),
-      .in_i            (est_i),
-      .in_q            (est_q),
-      .in_exponent     (est_exponent),
-      .in_sp           (est_sp),
-      .in_sp_sign      (est_sp_sign),
+      .in_valid        (release_beat),
+      .in_sop          (held_sop),
+      .in_eop          (held_eop),
+      .in_carrier_last (carrier_last),
+      .in_branch       (held_branch),
+      .in_index        (held_index),
+      .in_i            (held_i),
+      .in_q            (held_q),
+      .in_exponent     (held_exponent),
+      .in_sp           (held_sp),
+      .in_sp_sign      (held_sp_sign),
       .in_grid         (est_grid),
       .pitch           (pass_pitch),
       .pitch_recip     (pass_pitch_recip),
@@ -403,11 +411,10 @@ module jcs_eq
   // Grid channel for the delay profile
   // ---------------------------------------------------------------------------
   logic [GRID_W-1:0] grid_last;
-  logic              est_grid_start_q;
 
   // Grid index of the final carrier, known when the last beat enters
   always_ff @(posedge clk) begin
-    if (est_valid && est_eop) begin
+    if (release_beat && held_eop) begin
       grid_last <= est_grid;
     end
   end
@@ -416,7 +423,7 @@ module jcs_eq
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (cfg.restart),
-      .start          (est_grid_start_q),
+      .start          (grid_start),
       .start_branch   (pass_primary),
       .start_last_grid(grid_last),
       .start_exponent (pass_exponent),
@@ -432,14 +439,6 @@ module jcs_eq
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.restart) begin
-      est_grid_start_q <= 1'b0;
-    end else begin
-      est_grid_start_q <= est_grid_start;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat.ev_drop_unlocked <= 1'b0;

@@ -67,14 +67,14 @@ class Scenario:
         scale = np.sqrt(2 * np.mean(levels.astype(float) ** 2))
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
-    def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0):
+    def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None):
         sp = eq_ref.scattered(self.mode, symbol, SPACING, self.shift, PHASE)
         pilot = (self.boost / 1024.0) * (1 - 2 * self.bits)
         x = np.where(sp, pilot, self.data_symbols())
         carriers = {}
         noise_rms = 10 ** (-SNR_DB / 20) / np.sqrt(2)
         for b in range(self.branches):
-            if not present >> b & 1:
+            if not (present if beats_from is None else beats_from) >> b & 1:
                 continue
             exponent = int(self.rng.integers(3, 6))
             noise = noise_rms * (self.rng.standard_normal(self.count)
@@ -138,7 +138,13 @@ def scenario_mrc(seed):
     s.state(ST_LOCKED)
     s.tready(0, 160)
     periodic(s, 2, 8000, present=1)
-    periodic(s, 10, 8000, present=3, first=2)
+    periodic(s, 8, 8000, present=3, first=2)
+    # Branch B missing from the pass although the descriptor still lists it
+    s.add_pass(10, 3, disc=0b00001, beats_from=1)
+    s.wait(8000 - s.count)
+    s.add_pass(11, 3, disc=0b00001, beats_from=2)
+    s.wait(8000 - s.count)
+    periodic(s, 3, 8000, present=3, first=12)
     s.wait(6000)
     return s
 
@@ -357,7 +363,7 @@ class Checker:
                 pending = True
                 counts[fate] += 1
 
-            primary = 0 if present & 1 else 1
+            primary = min(rec["carriers"]) if rec["carriers"] else 0
             send_grid = tracking and warm_next[primary] >= period
             warm = warm_next
             grid_known = tracking
@@ -400,8 +406,9 @@ class Checker:
         return ends[0] if ends else None
 
     def expected_values(self, rec, stores):
-        estimates = {b: stores[b].estimate(self.s.count, self.s.shift) for b in rec["use"]}
-        return eq_ref.equalize(rec["carriers"], estimates, rec["use"], self.s.boost)
+        used = [b for b in rec["use"] if b in rec["carriers"]]
+        estimates = {b: stores[b].estimate(self.s.count, self.s.shift) for b in used}
+        return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost)
 
     # -------------------------------------------------------------------------
     def check_packets(self, expected):
@@ -497,7 +504,7 @@ class Checker:
             got = np.array([[b[2], b[3]] for b in transfer], dtype=np.int64)
             index = np.array([b[1] for b in transfer])
             exponent = {b[4] for b in transfer}
-            reference = rec["carriers"][0 if rec["present"] & 1 else 1]["exponent"]
+            reference = rec["carriers"][min(rec["carriers"])]["exponent"]
             if not np.array_equal(index, np.arange(eq_ref.GRID_N)):
                 self.error(f"symbol {rec['symbol']}: grid indices out of order")
             if exponent != {reference}:
