@@ -1,0 +1,145 @@
+// =============================================================================
+// jcs_loop_chk.sv : jcs_loop assertions, bound into the unit
+// =============================================================================
+module jcs_loop_chk
+  import jcs_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input sync_state_e               state_q,
+    input logic                      enter_search,
+    input logic                      boundary,
+    input logic                      confirmed,
+    input logic                      err_valid,
+    input logic                      err_pending_q,
+    input logic                      calc_wait_q,
+    input logic                      calc_done,
+    input logic                      cmd_valid,
+    input logic signed [SHIFT_W-1:0] shift,
+    input logic signed [ STEP_W-1:0] step,
+    input logic signed [  NCO_W-1:0] nco_corr,
+    input logic signed [ RATE_W-1:0] rate,
+    input logic signed [ TERR_W-1:0] r,
+    input logic signed [ TERR_W-1:0] r_limit,
+    input logic                      sp_phase_ok,
+    input logic                      reacquire,
+    input logic                      ev_lock,
+    input logic                      ev_unlock
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // State sequence
+  // ---------------------------------------------------------------------------
+  a_state_legal :
+  assert property (state_q inside {ST_SEARCH, ST_FREQ, ST_PHASE, ST_TRACK, ST_LOCKED});
+
+  a_state_order :
+  assert property ($changed(
+      state_q
+  ) |-> (state_q == ST_SEARCH) || ($past(
+      state_q
+  ) == ST_SEARCH && state_q == ST_FREQ) || ($past(
+      state_q
+  ) == ST_FREQ && state_q == ST_PHASE) || ($past(
+      state_q
+  ) == ST_PHASE && state_q == ST_TRACK) || ($past(
+      state_q
+  ) == ST_TRACK && state_q == ST_LOCKED));
+
+  a_phase_only_tracking :
+  assert property (sp_phase_ok |-> state_q inside {ST_TRACK, ST_LOCKED});
+
+  a_lock_event :
+  assert property (ev_lock |-> state_q == ST_LOCKED && $past(state_q) == ST_TRACK);
+
+  a_unlock_event :
+  assert property (ev_unlock |-> state_q == ST_SEARCH && $past(state_q) == ST_LOCKED);
+
+  a_reacquire_pulse :
+  assert property (reacquire |=> !reacquire);
+
+  a_reacquire_search :
+  assert property (reacquire |-> state_q == ST_SEARCH);
+
+  // ---------------------------------------------------------------------------
+  // Commands land at a boundary and never straddle one
+  // ---------------------------------------------------------------------------
+  a_cmd_cleared :
+  assert property (boundary |=> !cmd_valid);
+
+  a_cmd_stable :
+  assert property (cmd_valid && !boundary && !enter_search |=> $stable(shift) && $stable(step));
+
+  a_cmd_idle_zero :
+  assert property (!cmd_valid |-> shift == '0 && step == '0);
+
+  a_step_range :
+  assert property (step >= -STEP_W'(2048) && step <= STEP_W'(2047));
+
+  a_cmd_tracking :
+  assert property (cmd_valid |-> state_q inside {ST_TRACK, ST_LOCKED});
+
+  // ---------------------------------------------------------------------------
+  // Actuators move only at a boundary, a confirmation or a return to SEARCH
+  // ---------------------------------------------------------------------------
+  a_rate_at_boundary :
+  assert property ($changed(rate) |-> $past(boundary || enter_search));
+
+  a_r_at_boundary :
+  assert property ($changed(r) |-> $past(boundary || enter_search));
+
+  a_nco_at_boundary :
+  assert property ($changed(nco_corr) |-> $past(boundary || enter_search || confirmed));
+
+  a_r_range :
+  assert property (r >= -r_limit && r <= r_limit);
+
+  // ---------------------------------------------------------------------------
+  // One error per symbol, finished before the next one
+  // ---------------------------------------------------------------------------
+  a_error_spacing :
+  assert property (err_valid |-> !err_pending_q && !calc_wait_q);
+
+  a_done_expected :
+  assert property (calc_done |-> calc_wait_q);
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_locked :
+  cover property (ev_lock);
+  c_unlocked :
+  cover property (ev_unlock);
+  c_clipped_cmd :
+  cover property (cmd_valid && boundary && shift < -SHIFT_W'(64));
+
+endmodule
+
+bind jcs_loop jcs_loop_chk u_loop_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .state_q      (state_q),
+    .enter_search (enter_search),
+    .boundary     (sync.boundary),
+    .confirmed    (acq.confirmed),
+    .err_valid    (err.valid),
+    .err_pending_q(err_pending_q),
+    .calc_wait_q  (calc_wait_q),
+    .calc_done    (calc_done),
+    .cmd_valid    (cmd_valid_q),
+    .shift        (cmd_shift_q),
+    .step         (cmd_step_q),
+    .nco_corr     (nco_q),
+    .rate         (rate_q),
+    .r            (r_q),
+    .r_limit      (TERR_W'(jcs_pkg::guard_len(mode_q, guard_q)) <<< 11),
+    .sp_phase_ok  (sp_phase_ok_q),
+    .reacquire    (reacquire_q),
+    .ev_lock      (ev_lock_q),
+    .ev_unlock    (ev_unlock_q)
+);

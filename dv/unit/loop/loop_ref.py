@@ -1,0 +1,807 @@
+#!/usr/bin/env python3
+# =============================================================================
+# loop_ref.py : jcs_loop reference equations and test scenarios
+# =============================================================================
+"""Bit-exact reference of the jcs_loop equations, a symbol-level plant and the
+scenarios of the loop unit tests.
+
+Usage: loop_ref.py <scenario> <output file>
+
+The scenario runs the reference in closed loop with the plant and writes the
+stimulus and the expected outputs for the testbench, one event per line. The
+measured figures are printed, and the script exits non-zero when a target of
+the scenario is missed.
+"""
+import math
+import random
+import sys
+
+# -----------------------------------------------------------------------------
+# Constants
+# -----------------------------------------------------------------------------
+SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
+STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
+AUTO, FORCE_ACQ, FORCE_TRK = 0, 1, 2
+
+FREQ_LIMIT = 4
+PHASE_LIMIT = 5
+TRACK_LIMIT = 16
+MA_LEN = 16
+OUTLIER = 4096
+SLOPE_MAX = 8192
+
+# 2^15 / (1 + 2^-(2+guard)) and 2^15 / count
+GUARD_RECIP = [26214, 29127, 30840, 31775]
+COUNT_RECIP = [0] + [round(32768 / k) for k in range(1, MA_LEN + 1)]
+
+DEFAULT_ACQ = dict(t_kp=12288, t_kd=8192, c_kp=1024, c_ki=4096, r_k=2048)
+DEFAULT_TRK = dict(t_kp=8192, t_kd=4096, c_kp=512, c_ki=3072, r_k=1024)
+DEFAULT_LOCK = dict(terr_thr=8192, cerr_thr=8192, energy_thr=5120,
+                    lock_count=2, loss_count=8)
+
+
+def sat(x, width):
+    lo = -(1 << (width - 1))
+    hi = (1 << (width - 1)) - 1
+    return max(lo, min(hi, x))
+
+
+def wrap(x, width):
+    x &= (1 << width) - 1
+    return x - (1 << width) if x >> (width - 1) else x
+
+
+def mulr(a, g, s):
+    """Product of a signed operand and an unsigned gain, rounded, shifted by s."""
+    return sat((a * g + (1 << (s - 1))) >> s, 32)
+
+
+def rshift_round(v, s):
+    return (v + (1 << (s - 1))) >> s
+
+
+def guard_len(mode, guard):
+    return (2048 << mode) >> (2 + guard)
+
+
+class Config:
+    def __init__(self):
+        self.enable = 1
+        self.gain_force = AUTO
+        self.acq = dict(DEFAULT_ACQ)
+        self.trk = dict(DEFAULT_TRK)
+        self.delay = 2
+        self.lock = dict(DEFAULT_LOCK)
+
+    def line(self):
+        a, t, k = self.acq, self.trk, self.lock
+        fields = [self.enable, self.gain_force,
+                  a["t_kp"], a["t_kd"], a["c_kp"], a["c_ki"], a["r_k"],
+                  t["t_kp"], t["t_kd"], t["c_kp"], t["c_ki"], t["r_k"],
+                  self.delay, k["terr_thr"], k["cerr_thr"], k["energy_thr"],
+                  k["lock_count"], k["loss_count"]]
+        return "K " + " ".join(str(v) for v in fields)
+
+
+class Detector:
+    def __init__(self):
+        self.flag = 0
+        self.count = 0
+
+    def update(self, good, bad, lock_count, loss_count):
+        if not self.flag:
+            if good:
+                self.count += 1
+                if self.count >= max(lock_count, 1):
+                    self.flag, self.count = 1, 0
+            else:
+                self.count = 0
+        else:
+            if bad:
+                self.count += 1
+                if self.count >= max(loss_count, 1):
+                    self.flag, self.count = 0, 0
+            else:
+                self.count = 0
+
+
+# -----------------------------------------------------------------------------
+# Reference of the loop equations
+# -----------------------------------------------------------------------------
+class LoopRef:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.reset()
+
+    def reset(self):
+        self.state = SEARCH
+        self.mode = 0
+        self.guard = 0
+        self.reacquire = 0
+        self.ev_lock = 0
+        self.ev_unlock = 0
+        self.clear()
+
+    def clear(self):
+        self.nco = self.nco_next = 0
+        self.rate = self.rate_next = 0
+        self.r = self.r_next = 0
+        self.cmd_valid = self.shift = self.step = 0
+        self.sp_phase = self.sp_phase_ok = 0
+        self.a_hist = [0, 0]
+        self.c_hist = [0, 0, 0]
+        self.last_bsym = 0
+        self.bcount = 0
+        self.landed = 0
+        self.land_symbol = 0
+        self.track_init()
+
+    def track_init(self):
+        self.det = [Detector(), Detector(), Detector()]
+        self.eabs_prev = 0
+        self.eabs_prev_valid = 0
+        self.prev_sym = 0
+        self.hist = [0] * MA_LEN
+        self.wr = 0
+        self.cnt = 0
+        self.sum = 0
+        self.ma = 0
+        self.f4_prev = 0
+
+    def locks(self):
+        return [d.flag for d in self.det]
+
+    def enter_search(self, pulse):
+        if self.state == LOCKED and pulse:
+            self.ev_unlock += 1
+        if self.state != SEARCH:
+            self.reacquire += 1
+        self.state = SEARCH
+        self.clear()
+
+    def gains(self):
+        force = self.cfg.gain_force
+        if force == FORCE_ACQ:
+            return self.cfg.acq
+        if force == FORCE_TRK:
+            return self.cfg.trk
+        return self.cfg.trk if self.state == LOCKED else self.cfg.acq
+
+    def delay(self):
+        return max(self.cfg.delay, 1)
+
+    # Events ------------------------------------------------------------------
+    def restart(self):
+        self.enter_search(False)
+
+    def disable(self):
+        self.enter_search(False)
+
+    def confirmed(self, mode, guard, frac):
+        if self.state != SEARCH or not self.cfg.enable:
+            return
+        self.state = FREQ
+        self.mode, self.guard = mode, guard
+        self.nco = self.nco_next = wrap(frac, 32)
+        self.bcount = 0
+
+    def change(self):
+        if self.state != SEARCH:
+            self.enter_search(True)
+
+    def boundary(self, shift_applied, step_applied, symbol):
+        rate_old = self.rate
+        self.cmd_valid = self.shift = self.step = 0
+        self.rate = self.rate_next
+        self.nco = self.nco_next
+        self.r = self.r_next
+        m, g = self.mode, self.guard
+        a = shift_applied * 4096 + step_applied
+        v = (rate_old << (2 + g)) + self.rate
+        rd = rshift_round(v, 11 + g - m)
+        self.a_hist = [a, self.a_hist[0]]
+        self.c_hist = [a + rd, self.c_hist[0], self.c_hist[1]]
+        self.last_bsym = symbol
+        self.bcount = min(self.bcount + 1, 31)
+        if self.state == FREQ and self.bcount >= FREQ_LIMIT:
+            self.enter_search(True)
+        elif self.state == PHASE:
+            if not self.landed:
+                self.landed, self.land_symbol = 1, symbol
+            if self.bcount >= PHASE_LIMIT:
+                self.enter_search(True)
+        elif self.state == TRACK and self.bcount >= TRACK_LIMIT:
+            self.enter_search(True)
+
+    def error(self, e):
+        m, g = self.mode, self.guard
+        if self.state == FREQ:
+            if e["ioff_ok"]:
+                self.nco_next = wrap(self.nco + (e["ioff"] << (18 - m)), 32)
+                self.state = PHASE
+                self.bcount = 0
+                self.landed = 0
+            return
+        if self.state == PHASE:
+            if self.landed and e["symbol"] != self.land_symbol and e["phase_ok"]:
+                self.sp_phase, self.sp_phase_ok = e["phase"], 1
+                self.state = TRACK
+                self.bcount = 0
+                self.track_init()
+            return
+        if self.state not in (TRACK, LOCKED):
+            return
+
+        gains = self.gains()
+        sym_ok = e["symbol"] == self.last_bsym
+        if sym_ok and e["terr_ok"]:
+            self.timing(e, gains)
+        else:
+            self.eabs_prev_valid = 0
+        if sym_ok and e["cerr_ok"]:
+            f4 = mulr(e["cerr"], GUARD_RECIP[g], 11 + m)
+            pi = mulr(f4, gains["c_ki"], 18)
+            pp = mulr(f4 - self.f4_prev, gains["c_kp"], 18)
+            self.nco_next = wrap(self.nco + pi + pp, 32)
+            self.f4_prev = f4
+
+        # Lock detectors
+        lk = self.cfg.lock
+        t, c = abs(e["terr"]), abs(e["cerr"])
+        if e["terr_ok"]:
+            self.det[0].update(t <= lk["terr_thr"], t > 2 * lk["terr_thr"],
+                               lk["lock_count"], lk["loss_count"])
+        if e["cerr_ok"]:
+            self.det[1].update(c <= lk["cerr_thr"], c > 2 * lk["cerr_thr"],
+                               lk["lock_count"], lk["loss_count"])
+        thr = lk["energy_thr"]
+        self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
+                           lk["lock_count"], lk["loss_count"])
+        if self.state == TRACK and all(self.locks()):
+            self.state = LOCKED
+            self.ev_lock += 1
+        elif self.state == LOCKED and not all(self.locks()):
+            self.enter_search(True)
+
+    def timing(self, e, gains):
+        m, g = self.mode, self.guard
+        ng = guard_len(m, g)
+        eabs = e["terr"] - self.r
+
+        # Guard centering
+        rn = self.r
+        if e["prof_ok"]:
+            target = -((e["first"] + e["last"]) << 11)
+            rn = self.r + mulr(target - self.r, gains["r_k"], 14)
+            rn = max(-(ng << 11), min(ng << 11, rn))
+        self.r_next = rn
+
+        # Proportional term on the Smith-predicted error
+        pend = 0
+        if self.delay() >= 2:
+            pend += self.a_hist[0]
+        if self.delay() >= 3:
+            pend += self.a_hist[1]
+        ep = sat(eabs + rn + pend, 24)
+        u = mulr(-ep, gains["t_kp"], 14)
+        u = max(-2048 * 4096, min(2047 * 4096, u))
+        shift = (u + 2048) >> 12
+        self.cmd_valid, self.shift, self.step = 1, shift, u - (shift << 12)
+
+        # Open-loop slope and Farrow rate
+        if self.eabs_prev_valid and e["symbol"] == (self.prev_sym + 1) & 0xFFFF:
+            o = eabs - self.eabs_prev - self.c_hist[self.delay() - 1]
+            if abs(o - self.ma) > OUTLIER:
+                o = self.ma
+            o = max(-SLOPE_MAX, min(SLOPE_MAX, o))
+            self.sum += o - self.hist[self.wr]
+            self.hist[self.wr] = o
+            self.wr = (self.wr + 1) % MA_LEN
+            self.cnt = min(self.cnt + 1, MA_LEN)
+            self.ma = mulr(self.sum, COUNT_RECIP[self.cnt], 15)
+        if self.cnt:
+            target = sat(-mulr(self.ma << (9 - m), GUARD_RECIP[g], 15), 24)
+            self.rate_next = sat(self.rate + mulr(target - self.rate, gains["t_kd"], 14), 24)
+        self.eabs_prev = eabs
+        self.eabs_prev_valid = 1
+        self.prev_sym = e["symbol"]
+
+
+# -----------------------------------------------------------------------------
+# Plant and scenario writer
+# -----------------------------------------------------------------------------
+ERR_KEYS = ("symbol", "terr", "terr_ok", "cerr", "cerr_ok", "energy", "ioff", "ioff_ok",
+            "phase", "phase_ok", "prof_ok", "first", "last")
+
+
+def err_fields(**kw):
+    e = dict(symbol=0, terr=0, terr_ok=0, cerr=0, cerr_ok=0, energy=0,
+             ioff=0, ioff_ok=0, phase=0, phase_ok=0, prof_ok=0, first=0, last=0)
+    e.update(kw)
+    return e
+
+
+class Bench:
+    """Symbol-level plant around the reference, writing the event file."""
+
+    def __init__(self, cfg, seed=1):
+        self.cfg = cfg
+        self.ref = LoopRef(cfg)
+        self.lines = [cfg.line()]
+        self.rng = random.Random(seed)
+        self.symbol = 0
+        self.mode = 0
+        self.guard = 0
+        self.x = 0             # window start from the half-guard point, 2^-32 sample
+        self.drift = 0         # open-loop drift, 2^-32 sample per sample
+        self.f_true = 0        # carrier offset, NCO LSB
+        self.word_pair = (0, 0)
+        self.terr_noise = 0.0  # samples RMS
+        self.cerr_noise = 0.0  # ANG LSB RMS
+        self.energy = 7000
+        self.prof = (0, 0, 0)  # prof_ok, first, last
+        self.trace = []        # (symbol, state, x in samples, shift, rate, nco, r)
+
+    def expect(self):
+        r = self.ref
+        lk = r.locks()
+        self.lines.append(
+            "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" %
+            (r.state, r.nco, r.rate, r.r, r.cmd_valid, r.shift, r.step,
+             r.sp_phase, r.sp_phase_ok, lk[0], lk[1], lk[2],
+             r.reacquire, r.ev_lock, r.ev_unlock))
+        r.reacquire = r.ev_lock = r.ev_unlock = 0
+
+    def config(self):
+        self.lines.append(self.cfg.line())
+        self.expect()
+
+    def confirm(self, mode, guard, frac, x0_samples):
+        self.mode, self.guard = mode, guard
+        self.x = round(x0_samples * 2 ** 32)
+        self.symbol = 0
+        self.lines.append("C %d %d %d" % (mode, guard, frac))
+        self.ref.confirmed(mode, guard, frac)
+        self.expect()
+
+    def restart(self):
+        self.lines.append("S")
+        self.ref.restart()
+        self.expect()
+
+    def reset(self):
+        self.lines.append("R")
+        self.ref.reset()
+        self.expect()
+
+    def change(self):
+        self.lines.append("H")
+        self.ref.change()
+        self.expect()
+
+    def boundary_step(self, tag="B", disturb=0.0):
+        """Boundary at the end of the current window and the plant behind it."""
+        r = self.ref
+        m, g = self.mode, self.guard
+        big_n = 2048 << m
+        ng = guard_len(m, g)
+        shift = r.shift if r.cmd_valid else 0
+        step = r.step if r.cmd_valid else 0
+        shift = max(shift, -ng)
+        rate_before, nco_before = r.rate, r.nco
+        symbol = self.symbol
+        self.lines.append("%s %d %d %d" % (tag, shift, step, symbol))
+        r.boundary(shift, step, symbol)
+        if tag == "B":
+            self.expect()
+        x_window = self.x
+        # Next window start
+        self.x += (shift * 4096 + step) * 2 ** 20
+        self.x += big_n * (self.drift + rate_before) + ng * (self.drift + r.rate)
+        self.x += round(disturb * 2 ** 32)
+        # Carrier error between the centers of the previous and this window
+        w_prev, w_this = self.word_pair
+        self.word_pair = (nco_before, r.nco)
+        phase = (big_n // 2) * (self.f_true - w_prev) + (ng + big_n // 2) * (self.f_true - w_this)
+        cerr = wrap(round(phase / 2 ** 11 + self.rng.gauss(0, 1) * self.cerr_noise), 18)
+        self.symbol = (self.symbol + 1) & 0xFFFF
+        return x_window, cerr, symbol, shift
+
+    def make_error(self, x_window, cerr, symbol, override):
+        r = self.ref
+        terr = sat(rshift_round(x_window, 20) + r.r +
+                   round(self.rng.gauss(0, 1) * self.terr_noise * 4096), 24)
+        e = err_fields(symbol=symbol, terr=terr, terr_ok=1, cerr=cerr,
+                       cerr_ok=1, energy=self.energy, prof_ok=self.prof[0],
+                       first=self.prof[1], last=self.prof[2])
+        if r.state in (SEARCH, FREQ, PHASE):
+            e.update(terr_ok=0, cerr_ok=0)
+        e.update(override)
+        return e
+
+    def symbol_step(self, disturb=0.0, **override):
+        """One window: its boundary, then its error, then the expected outputs."""
+        r = self.ref
+        x_window, cerr, symbol, shift = self.boundary_step("B", disturb)
+        e = self.make_error(x_window, cerr, symbol, override)
+        self.error(e)
+        self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
+        return e
+
+    def late_step(self):
+        """The next boundary arrives while the error of this window is processed."""
+        r = self.ref
+        x_window, cerr, symbol, shift = self.boundary_step("B")
+        e = self.make_error(x_window, cerr, symbol, {})
+        before = (list(r.a_hist), list(r.c_hist), r.last_bsym)
+        x_next, cerr_next, symbol_next, shift_next = self.boundary_step("J")
+        after = (r.a_hist, r.c_hist, r.last_bsym)
+        r.a_hist, r.c_hist, r.last_bsym = before
+        self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
+        r.error(e)
+        r.a_hist, r.c_hist, r.last_bsym = after
+        r.cmd_valid = r.shift = r.step = 0
+        self.expect()
+        self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
+        e_next = self.make_error(x_next, cerr_next, symbol_next, {})
+        self.error(e_next)
+        self.trace.append((symbol_next, r.state, x_next / 2 ** 32, shift_next, r.rate, r.nco,
+                           r.r))
+
+    def error(self, e):
+        self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
+        self.ref.error(e)
+        self.expect()
+
+    def acquire(self, mode, guard, frac, ioff, x0, phase=1):
+        """SEARCH to TRACK: confirm, integer offset, pattern phase."""
+        self.confirm(mode, guard, frac, x0)
+        self.symbol_step(ioff=ioff, ioff_ok=1)
+        self.symbol_step()
+        self.symbol_step(phase=phase, phase_ok=1)
+
+    def write(self, path):
+        with open(path, "w") as f:
+            f.write("\n".join(self.lines) + "\nQ\n")
+
+
+def check(ok, text, failures):
+    print(("  ok    " if ok else "  MISS  ") + text)
+    if not ok:
+        failures.append(text)
+
+
+def ppm_word(ppm):
+    return round(ppm * 1e-6 * 2 ** 32)
+
+
+# -----------------------------------------------------------------------------
+# Scenarios
+# -----------------------------------------------------------------------------
+def scenario_states(b, fails):
+    r = b.ref
+    # Normal sequence in mode 3 guard 1/8
+    b.f_true = (3 << 16) + 21000
+    b.drift = ppm_word(20)
+    b.acquire(2, 1, 21000, 3, 5.0, phase=2)
+    check(r.state == TRACK and r.sp_phase == 2, "PHASE latches the pattern phase", fails)
+    check(r.nco_next == (3 << 16) + 21000 or r.nco == (3 << 16) + 21000,
+          "frac_word and ioff*2^(18-mode) loaded", fails)
+    first_locked = None
+    for k in range(12):
+        b.symbol_step()
+        if r.state == LOCKED and first_locked is None:
+            first_locked = k + 1
+    check(first_locked is not None and first_locked <= 4,
+          "TRACK reaches LOCKED within 4 symbols (took %s)" % first_locked, fails)
+    # Loss of the pattern: lock lost after loss_count symbols, back to SEARCH
+    b.energy = 3000
+    for _ in range(8):
+        b.symbol_step()
+    check(r.state == SEARCH, "pattern loss returns to SEARCH", fails)
+    # Reacquire, then a pair change
+    b.energy = 7000
+    b.acquire(1, 3, -5000, -2, -3.0)
+    check(r.state == TRACK, "second acquisition reaches TRACK", fails)
+    b.symbol_step()
+    b.change()
+    check(r.state == SEARCH and r.nco == 0, "acq.change reacquires", fails)
+    # FREQ time-out
+    b.confirm(0, 0, 1234, 0.0)
+    for _ in range(FREQ_LIMIT):
+        b.symbol_step()
+    check(r.state == SEARCH, "FREQ time-out after %d windows" % FREQ_LIMIT, fails)
+    # PHASE time-out; a phase_ok before the integer correction landed is ignored
+    b.confirm(0, 1, 100, 0.0)
+    b.symbol_step(ioff=1, ioff_ok=1)
+    b.symbol_step(phase=3, phase_ok=1)
+    check(r.state == PHASE, "phase_ok of the window in flight at the landing is ignored", fails)
+    for _ in range(PHASE_LIMIT - 1):
+        b.symbol_step()
+    check(r.state == SEARCH, "PHASE time-out", fails)
+    # TRACK time-out
+    b.energy = 3000
+    b.acquire(0, 2, 0, 0, 0.0)
+    for _ in range(TRACK_LIMIT):
+        b.symbol_step()
+    check(r.state == SEARCH, "TRACK time-out after %d windows" % TRACK_LIMIT, fails)
+    # Soft restart and disable from LOCKED
+    b.energy = 7000
+    b.f_true = 0
+    b.acquire(2, 1, 0, 0, 1.0)
+    for _ in range(4):
+        b.symbol_step()
+    check(r.state == LOCKED, "locked before restart", fails)
+    b.restart()
+    check(r.state == SEARCH and r.rate == 0 and r.nco == 0, "soft restart clears the loops", fails)
+    b.acquire(2, 1, 0, 0, 1.0)
+    for _ in range(4):
+        b.symbol_step()
+    b.cfg.enable = 0
+    b.ref.disable()
+    b.config()
+    b.confirm(2, 1, 0, 0.0)
+    check(r.state == SEARCH, "disabled: confirmation ignored", fails)
+    b.cfg.enable = 1
+    b.config()
+    # Reset in mid-operation, then a full acquisition
+    b.acquire(2, 1, 0, 0, 1.0)
+    b.symbol_step()
+    b.reset()
+    b.f_true = (1 << 16) + 500
+    b.acquire(2, 1, 500, 1, 2.0)
+    for _ in range(4):
+        b.symbol_step()
+    check(r.state == LOCKED, "lock after reset", fails)
+
+
+def settle_metrics(xs, size):
+    """Symbols until |x| < 1 for good, and overshoot against the step size."""
+    settle = None
+    for k in range(len(xs)):
+        if all(abs(v) < 1.0 for v in xs[k:]):
+            settle = k
+            break
+    over = max(0.0, max(-v * (1 if size > 0 else -1) for v in xs)) / abs(size)
+    return settle, over
+
+
+def step_case(b, size, label, fails, symbols=24):
+    b.symbol_step(disturb=size)
+    xs = []
+    for _ in range(symbols):
+        b.symbol_step()
+        xs.append(b.trace[-1][2])
+    settle, over = settle_metrics(xs, size)
+    print("  %s: x after the step %s" % (label, " ".join("%.2f" % v for v in xs[:12])))
+    check(settle is not None and settle <= 10,
+          "%s settles within 1 sample in %s symbols (target 10)" % (label, settle), fails)
+    check(over < 0.25, "%s overshoot %.1f%% (target under 25%%)" % (label, 100 * over), fails)
+
+
+def scenario_step(b, fails):
+    b.drift = ppm_word(20)
+    b.terr_noise = 0.02
+    b.acquire(2, 1, 0, 0, 0.5)
+    for _ in range(30):
+        b.symbol_step()
+    check(b.ref.state == LOCKED, "locked before the step", fails)
+    step_case(b, 40.0, "mode 3 +40, tracking set", fails)
+    step_case(b, -40.0, "mode 3 -40, tracking set", fails)
+    b.cfg.gain_force = FORCE_ACQ
+    b.config()
+    step_case(b, 40.0, "mode 3 +40, acquisition set", fails)
+    b.cfg.gain_force = AUTO
+    b.config()
+    xs = [t[2] for t in b.trace[-40:]]
+    rms = math.sqrt(sum(v * v for v in xs[-16:]) / 16)
+    check(rms < 1 / 16, "RMS timing error %.4f sample at 20 ppm (target 1/16)" % rms, fails)
+    rate_err = b.ref.rate + b.drift
+    check(abs(rate_err) < ppm_word(0.5), "rate within 0.5 ppm of the drift (%d LSB)" % rate_err,
+          fails)
+
+
+def scenario_clip(b, fails):
+    for mode, size, kp in ((1, 153.6, None), (1, 153.6, 16384), (0, 76.8, 16384),
+                           (1, -153.6, 16384)):
+        b.ref.reset()
+        b.reset()
+        b.cfg.gain_force = AUTO if kp is None else FORCE_ACQ
+        b.cfg.acq["t_kp"] = kp or DEFAULT_ACQ["t_kp"]
+        b.config()
+        b.acquire(mode, 3, 0, 0, 0.0)
+        for _ in range(6):
+            b.symbol_step()
+        ng = guard_len(mode, 3)
+        b.symbol_step(disturb=size)
+        xs = []
+        clipped = 0
+        for _ in range(16):
+            b.symbol_step()
+            xs.append(b.trace[-1][2])
+            clipped += b.trace[-1][3] == -ng
+        settle, over = settle_metrics(xs, size)
+        label = "mode %d guard 1/32 step %+.1f, t_kp %.2f" % (
+            mode + 1, size, (kp or b.cfg.trk["t_kp"]) / 16384)
+        print("  %s: x %s" % (label, " ".join("%.1f" % v for v in xs[:10])))
+        if kp and size > 0:
+            check(clipped == 1, "%s: shift clipped to -Ng at %d boundary" % (label, clipped), fails)
+        check(over < 0.25, "%s: overshoot %.1f%% (target under 25%%)" % (label, 100 * over), fails)
+        check(settle is not None and settle <= 10, "%s: settles in %s symbols" % (label, settle),
+              fails)
+    b.cfg.acq["t_kp"] = DEFAULT_ACQ["t_kp"]
+
+
+def scenario_gain(b, fails):
+    b.drift = ppm_word(-15)
+    b.f_true = 1 << 14
+    b.acquire(2, 2, (1 << 14) - 300, 0, 2.0)
+    for _ in range(40):
+        b.symbol_step()
+    r = b.ref
+    worst = 0
+    for force in (FORCE_ACQ, FORCE_TRK, AUTO, FORCE_ACQ, AUTO):
+        before = (r.nco, r.rate, r.r)
+        b.cfg.gain_force = force
+        b.config()
+        b.symbol_step()
+        after = (r.nco, r.rate, r.r)
+        jump = max(abs(after[0] - before[0]), abs(after[1] - before[1]) >> 4,
+                   abs(after[2] - before[2]))
+        worst = max(worst, jump)
+        for _ in range(6):
+            b.symbol_step()
+    check(worst <= 64, "actuator change at a gain switch %d LSB (no step)" % worst, fails)
+    check(r.state == LOCKED, "lock kept through the switches", fails)
+
+
+def scenario_lock(b, fails):
+    r = b.ref
+    b.acquire(0, 0, 0, 0, 0.0)
+    lk = b.cfg.lock
+    thr = lk["terr_thr"]
+    # Timing error just inside, then between the thresholds, then outside
+    seq_in = [thr, -thr, thr // 2]
+    seq_band = [2 * thr] * 10
+    seq_out = [2 * thr + 1] * lk["loss_count"]
+    flags = []
+    for v in seq_in + seq_band + seq_out:
+        b.symbol_step(terr=v)
+        flags.append(r.det[0].flag)
+    lc = lk["lock_count"]
+    check(flags[lc - 1] == 1 and flags[lc - 2] == 0, "timing lock after %d good symbols" % lc,
+          fails)
+    check(all(flags[len(seq_in):len(seq_in) + len(seq_band)]),
+          "lock held between the thresholds", fails)
+    check(flags[-1] == 0 and flags[-2] == 1, "lock lost after %d bad symbols" % lk["loss_count"],
+          fails)
+    check(r.state == SEARCH, "loss in LOCKED returns to SEARCH", fails)
+    # Carrier and pattern detectors with invalid symbols in between
+    b.acquire(0, 0, 0, 0, 0.0)
+    cthr = lk["cerr_thr"]
+    b.symbol_step(cerr=cthr + 1)
+    b.symbol_step(cerr=cthr)
+    b.symbol_step(cerr_ok=0, cerr=100000)
+    b.symbol_step(cerr=-cthr)
+    check(r.det[1].flag == 1, "carrier lock across an invalid symbol", fails)
+    ethr = lk["energy_thr"]
+    for v in [ethr - (ethr >> 3)] * 9 + [ethr - (ethr >> 3) - 1] * 7 + [ethr] + \
+             [ethr - (ethr >> 3) - 1] * 8:
+        b.symbol_step(energy=v, terr=0, cerr=0)
+    check(r.state == SEARCH, "pattern loss after loss_count low symbols", fails)
+
+
+def scenario_carrier(b, fails):
+    for mode, offset in ((0, 0.3), (2, -0.25)):
+        b.ref.reset()
+        b.reset()
+        spacing = 1 << (18 - mode)
+        b.f_true = round(offset * spacing)
+        b.acquire(mode, 1, 0, 0, 0.0)
+        res = []
+        for _ in range(30):
+            b.symbol_step()
+            res.append((b.f_true - b.ref.nco) / spacing)
+        settle = next((k for k in range(len(res)) if all(abs(v) < 0.01 * abs(offset)
+                                                        for v in res[k:])), None)
+        over = max(0.0, max(-v / offset for v in res))
+        label = "mode %d carrier %+.2f spacing" % (mode + 1, offset)
+        print("  %s: residual %s" % (label, " ".join("%.3f" % v for v in res[:14])))
+        check(settle is not None and settle <= 16, "%s: within 1%% in %s symbols" % (label, settle),
+              fails)
+        check(over < 0.25, "%s: overshoot %.1f%%" % (label, 100 * over), fails)
+        check(abs(res[-1]) * spacing <= 4, "%s: final residual %d LSB" %
+              (label, round(res[-1] * spacing)), fails)
+
+
+def scenario_guard(b, fails):
+    r = b.ref
+    b.acquire(2, 1, 0, 0, 0.0)
+    b.prof = (1, 0, 100)
+    for _ in range(70):
+        b.symbol_step()
+    check(abs(r.r + 50 * 4096) < 4096, "echo at +100: r = %.2f samples (target -50)" %
+          (r.r / 4096), fails)
+    xs = b.trace[-1][2]
+    check(abs(xs - 50) < 1, "window start %.2f samples after the half-guard point (target 50)" %
+          xs, fails)
+    b.prof = (1, 0, 0)
+    for _ in range(80):
+        b.symbol_step()
+    check(abs(r.r) < 4096, "single path: r back to %.2f samples (target 0)" % (r.r / 4096), fails)
+    check(r.state == LOCKED, "lock kept while r moves", fails)
+    b.prof = (1, -60, 0)
+    for _ in range(80):
+        b.symbol_step()
+    check(abs(r.r - 30 * 4096) < 4096, "pre-echo at -60: r = %.2f samples (target 30)" %
+          (r.r / 4096), fails)
+
+
+def scenario_delay(b, fails):
+    b.drift = ppm_word(10)
+    for delay in (3, 1, 0, 2):
+        b.ref.reset()
+        b.reset()
+        b.cfg.delay = delay
+        b.config()
+        b.acquire(2, 1, 0, 0, 0.0)
+        for _ in range(20):
+            b.symbol_step()
+        b.symbol_step(disturb=40.0)
+        xs = []
+        for _ in range(24):
+            b.symbol_step()
+            xs.append(b.trace[-1][2])
+        settle, over = settle_metrics(xs, 40.0)
+        label = "Smith delay %d against a plant delay of 2" % delay
+        print("  %s: x %s" % (label, " ".join("%.2f" % v for v in xs[:12])))
+        check(settle is not None and settle <= 20,
+              "%s: settles in %s symbols, overshoot %.1f%%" % (label, settle, 100 * over), fails)
+
+
+def scenario_late(b, fails):
+    r = b.ref
+    b.drift = ppm_word(20)
+    b.f_true = 3000
+    b.acquire(1, 0, 2000, 0, 3.0)
+    for _ in range(12):
+        b.symbol_step()
+    b.symbol_step(disturb=10.0)
+    b.symbol_step()
+    for _ in range(4):
+        b.late_step()
+    for _ in range(16):
+        b.symbol_step()
+    x = b.trace[-1][2]
+    check(abs(x) < 0.5, "loop recovers after late errors (window at %.2f samples)" % x, fails)
+    check(r.state == LOCKED, "lock kept through late errors", fails)
+
+
+SCENARIOS = {
+    "late": scenario_late,
+    "delay": scenario_delay,
+    "states": scenario_states,
+    "step": scenario_step,
+    "clip": scenario_clip,
+    "gain": scenario_gain,
+    "lock": scenario_lock,
+    "carrier": scenario_carrier,
+    "guard": scenario_guard,
+}
+
+
+def main():
+    name, path = sys.argv[1], sys.argv[2]
+    bench = Bench(Config(), seed=sum(map(ord, name)))
+    fails = []
+    print("scenario %s" % name)
+    SCENARIOS[name](bench, fails)
+    bench.write(path)
+    print("%d events written to %s" % (len(bench.lines), path))
+    if fails:
+        print("reference misses %d target(s)" % len(fails))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,517 @@
+// =============================================================================
+// jcs_loop.sv : synchronization state machine and closed loops
+// =============================================================================
+module jcs_loop
+  import jcs_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          jcs_cfg_if.unit  cfg,
+          jcs_acq_if.loop  acq,
+          jcs_sync_if.dst  sync,
+          jcs_err_if.dst   err,
+          jcs_ctl_if.loop  ctl,
+          jcs_stat_if.loop stat
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int COUNT_W = 5;
+  localparam logic [COUNT_W-1:0] FREQ_LIMIT = COUNT_W'(4);
+  localparam logic [COUNT_W-1:0] PHASE_LIMIT = COUNT_W'(5);
+  localparam logic [COUNT_W-1:0] TRACK_LIMIT = COUNT_W'(16);
+  localparam int APPLIED_W = 25;  // shift and step, Q.12 samples
+  localparam int MOVED_W = 26;  // applied plus rate drift, Q.12 samples
+  localparam int MIX_W = 30;
+  localparam int ABS_W = TERR_W;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  sync_state_e                 state_q;
+  mode_e                       mode_q;
+  guard_e                      guard_q;
+  logic signed [    NCO_W-1:0] nco_q;
+  logic signed [    NCO_W-1:0] nco_next_q;
+  logic signed [   RATE_W-1:0] rate_q;
+  logic signed [   RATE_W-1:0] rate_next_q;
+  logic signed [   TERR_W-1:0] r_q;
+  logic signed [   TERR_W-1:0] r_next_q;
+  logic                        cmd_valid_q;
+  logic signed [  SHIFT_W-1:0] cmd_shift_q;
+  logic signed [   STEP_W-1:0] cmd_step_q;
+  logic        [          1:0] sp_phase_q;
+  logic                        sp_phase_ok_q;
+  logic                        reacquire_q;
+  logic                        ev_lock_q;
+  logic                        ev_unlock_q;
+  logic        [  COUNT_W-1:0] windows_q;
+  logic                        landed_q;
+  logic        [    SYM_W-1:0] land_symbol_q;
+  logic        [    SYM_W-1:0] last_symbol_q;
+  logic signed [APPLIED_W-1:0] applied_q       [2];
+  logic signed [  MOVED_W-1:0] moved_q         [3];
+
+  // Error snapshot
+  logic                        err_pending_q;
+  logic                        err_late_q;
+  logic                        calc_wait_q;
+  logic        [    SYM_W-1:0] err_symbol_q;
+  logic signed [   TERR_W-1:0] err_terr_q;
+  logic                        err_terr_ok_q;
+  logic signed [    ANG_W-1:0] err_cerr_q;
+  logic                        err_cerr_ok_q;
+  logic        [ METRIC_W-1:0] err_energy_q;
+  logic signed [   IOFF_W-1:0] err_ioff_q;
+  logic                        err_ioff_ok_q;
+  logic        [          1:0] err_phase_q;
+  logic                        err_phase_ok_q;
+  logic                        err_prof_ok_q;
+  logic signed [  SHIFT_W-1:0] err_first_q;
+  logic signed [  SHIFT_W-1:0] err_last_q;
+  logic        [    ABS_W-1:0] terr_abs_q;
+  logic        [    ANG_W-1:0] cerr_abs_q;
+
+  // Lock detector inputs
+  logic                        det_update_q;
+  logic        [          2:0] det_valid_q;
+  logic        [          2:0] det_good_q;
+  logic        [          2:0] det_bad_q;
+  logic        [          2:0] locked;
+  logic        [ METRIC_W-1:0] energy_loss_q;
+
+  // Symbol parameters held for the datapath
+  gains_t                      gains_q;
+  logic        [          1:0] delay_q;
+
+  // ---------------------------------------------------------------------------
+  // Datapath handshake
+  // ---------------------------------------------------------------------------
+  logic                        calc_start;
+  logic                        calc_clear;
+  logic                        calc_busy;
+  logic                        calc_done;
+  logic                        calc_cmd_ok;
+  logic signed [  SHIFT_W-1:0] calc_shift;
+  logic signed [   STEP_W-1:0] calc_step;
+  logic signed [   TERR_W-1:0] calc_r;
+  logic                        calc_rate_ok;
+  logic signed [   RATE_W-1:0] calc_rate;
+  logic                        calc_nco_ok;
+  logic signed [    NCO_W-1:0] calc_nco;
+
+  // ---------------------------------------------------------------------------
+  // Boundary bookkeeping pipeline
+  // ---------------------------------------------------------------------------
+  logic        [          3:0] book_valid_q;
+  logic signed [  SHIFT_W-1:0] book_shift_q;
+  logic signed [   STEP_W-1:0] book_step_q;
+  logic signed [   RATE_W-1:0] book_rate_old_q;
+  logic signed [   RATE_W-1:0] book_rate_new_q;
+  logic signed [APPLIED_W-1:0] book_applied_q;
+  logic signed [    MIX_W-1:0] book_mix_q;
+  logic signed [    MIX_W-1:0] book_half_q;
+  logic signed [  MOVED_W-1:0] book_drift_q;
+  logic                        book_busy;
+
+  assign book_busy = sync.boundary || (book_valid_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  logic firmware_stop;
+  logic change_stop;
+  logic timeout;
+  logic commit;
+  logic commit_loss;
+  logic enter_search;
+  logic take_error;
+  logic tracking;
+  logic symbol_ok;
+  logic [COUNT_W-1:0] windows_next;
+
+  assign tracking      = (state_q == ST_TRACK) || (state_q == ST_LOCKED);
+  assign firmware_stop = !cfg.cfg.enable || cfg.restart;
+  assign change_stop   = acq.change && (state_q != ST_SEARCH);
+  assign windows_next  = (windows_q == '1) ? windows_q : windows_q + 1'b1;
+
+  always_comb begin
+    timeout = 1'b0;
+    if (sync.boundary) begin
+      case (state_q)
+        ST_FREQ:  timeout = (windows_next >= FREQ_LIMIT);
+        ST_PHASE: timeout = (windows_next >= PHASE_LIMIT);
+        ST_TRACK: timeout = (windows_next >= TRACK_LIMIT);
+        default:  timeout = 1'b0;
+      endcase
+    end
+  end
+
+  assign commit = calc_wait_q && calc_done;
+  assign commit_loss = commit && (state_q == ST_LOCKED) && (locked != 3'b111);
+  assign enter_search = firmware_stop || change_stop || timeout || commit_loss;
+  assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
+  assign symbol_ok = (err_symbol_q == last_symbol_q);
+  assign calc_start = take_error && tracking && !enter_search;
+  assign calc_clear   = enter_search ||
+                        (take_error && (state_q == ST_PHASE) && landed_q &&
+                         (err_symbol_q != land_symbol_q) && err_phase_ok_q);
+
+  // ---------------------------------------------------------------------------
+  // Gain set
+  // ---------------------------------------------------------------------------
+  gains_t gains_sel;
+
+  always_comb begin
+    case (cfg.cfg.gain_force)
+      GAIN_FORCE_ACQ:   gains_sel = cfg.cfg.gain_acq;
+      GAIN_FORCE_TRACK: gains_sel = cfg.cfg.gain_trk;
+      default:          gains_sel = (state_q == ST_LOCKED) ? cfg.cfg.gain_trk : cfg.cfg.gain_acq;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error capture
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_symbol_q   <= '0;
+      err_terr_q     <= '0;
+      err_terr_ok_q  <= 1'b0;
+      err_cerr_q     <= '0;
+      err_cerr_ok_q  <= 1'b0;
+      err_energy_q   <= '0;
+      err_ioff_q     <= '0;
+      err_ioff_ok_q  <= 1'b0;
+      err_phase_q    <= '0;
+      err_phase_ok_q <= 1'b0;
+      err_prof_ok_q  <= 1'b0;
+      err_first_q    <= '0;
+      err_last_q     <= '0;
+      terr_abs_q     <= '0;
+      cerr_abs_q     <= '0;
+      energy_loss_q  <= '0;
+    end else begin
+      if (err.valid) begin
+        err_symbol_q   <= err.symbol;
+        err_terr_q     <= err.terr;
+        err_terr_ok_q  <= err.terr_ok;
+        err_cerr_q     <= err.cerr;
+        err_cerr_ok_q  <= err.cerr_ok;
+        err_energy_q   <= err.energy;
+        err_ioff_q     <= err.ioff;
+        err_ioff_ok_q  <= err.ioff_ok;
+        err_phase_q    <= err.phase;
+        err_phase_ok_q <= err.phase_ok;
+        err_prof_ok_q  <= err.prof_ok;
+        err_first_q    <= err.prof_first;
+        err_last_q     <= err.prof_last;
+        terr_abs_q     <= err.terr[TERR_W-1] ? ABS_W'(-err.terr) : ABS_W'(err.terr);
+        cerr_abs_q     <= err.cerr[ANG_W-1] ? ANG_W'(-err.cerr) : ANG_W'(err.cerr);
+      end
+      energy_loss_q <= cfg.cfg.lock.energy_thr - (cfg.cfg.lock.energy_thr >> 3);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock detector inputs
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_update_q <= 1'b0;
+      det_valid_q  <= '0;
+      det_good_q   <= '0;
+      det_bad_q    <= '0;
+    end else begin
+      det_update_q <= calc_start;
+      if (calc_start) begin
+        det_valid_q <= {1'b1, err_cerr_ok_q, err_terr_ok_q};
+        det_good_q <= {
+          err_energy_q >= cfg.cfg.lock.energy_thr,
+          cerr_abs_q <= ANG_W'(cfg.cfg.lock.cerr_thr),
+          terr_abs_q <= ABS_W'(cfg.cfg.lock.terr_thr)
+        };
+        det_bad_q <= {
+          err_energy_q < energy_loss_q,
+          cerr_abs_q > (ANG_W'(cfg.cfg.lock.cerr_thr) << 1),
+          terr_abs_q > (ABS_W'(cfg.cfg.lock.terr_thr) << 1)
+        };
+      end
+    end
+  end
+
+  for (genvar d = 0; d < 3; d++) begin : g_lock
+    jcs_loop_lock u_lock (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (calc_clear),
+        .update    (det_update_q && det_valid_q[d]),
+        .good      (det_good_q[d]),
+        .bad       (det_bad_q[d]),
+        .lock_count(cfg.cfg.lock.lock_count),
+        .loss_count(cfg.cfg.lock.loss_count),
+        .locked    (locked[d])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary bookkeeping
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || enter_search) begin
+      book_valid_q    <= '0;
+      book_shift_q    <= '0;
+      book_step_q     <= '0;
+      book_rate_old_q <= '0;
+      book_rate_new_q <= '0;
+      book_applied_q  <= '0;
+      book_mix_q      <= '0;
+      book_half_q     <= '0;
+      book_drift_q    <= '0;
+    end else begin
+      book_valid_q <= {book_valid_q[2:0], sync.boundary};
+      if (sync.boundary) begin
+        book_shift_q    <= sync.shift_applied;
+        book_step_q     <= sync.step_applied;
+        book_rate_old_q <= rate_q;
+        book_rate_new_q <= rate_next_q;
+      end
+      if (book_valid_q[0]) begin
+        book_applied_q <= (APPLIED_W'(book_shift_q) <<< FRAC_BITS) + APPLIED_W'(book_step_q);
+        book_mix_q <= (MIX_W'(book_rate_old_q) <<< (2 + int'(guard_q))) + MIX_W'(book_rate_new_q);
+      end
+      // Rate drift (Ng * new + N * old) * 2^-20, rounded half up
+      if (book_valid_q[1]) begin
+        book_half_q <= book_mix_q >>> (10 + int'(guard_q) - int'(mode_q));
+      end
+      if (book_valid_q[2]) begin
+        book_drift_q <= MOVED_W'((book_half_q + MIX_W'(1)) >>> 1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State machine and actuators
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q       <= ST_SEARCH;
+      mode_q        <= MODE_1;
+      guard_q       <= GUARD_1_4;
+      nco_q         <= '0;
+      nco_next_q    <= '0;
+      rate_q        <= '0;
+      rate_next_q   <= '0;
+      r_q           <= '0;
+      r_next_q      <= '0;
+      cmd_valid_q   <= 1'b0;
+      cmd_shift_q   <= '0;
+      cmd_step_q    <= '0;
+      sp_phase_q    <= '0;
+      sp_phase_ok_q <= 1'b0;
+      reacquire_q   <= 1'b0;
+      ev_lock_q     <= 1'b0;
+      ev_unlock_q   <= 1'b0;
+      windows_q     <= '0;
+      landed_q      <= 1'b0;
+      land_symbol_q <= '0;
+      last_symbol_q <= '0;
+      applied_q     <= '{default: '0};
+      moved_q       <= '{default: '0};
+      err_pending_q <= 1'b0;
+      err_late_q    <= 1'b0;
+      calc_wait_q   <= 1'b0;
+      gains_q       <= '0;
+      delay_q       <= 2'd2;
+    end else begin
+      reacquire_q <= 1'b0;
+      ev_lock_q   <= 1'b0;
+      ev_unlock_q <= 1'b0;
+
+      if (enter_search) begin
+        state_q       <= ST_SEARCH;
+        nco_q         <= '0;
+        nco_next_q    <= '0;
+        rate_q        <= '0;
+        rate_next_q   <= '0;
+        r_q           <= '0;
+        r_next_q      <= '0;
+        cmd_valid_q   <= 1'b0;
+        cmd_shift_q   <= '0;
+        cmd_step_q    <= '0;
+        sp_phase_q    <= '0;
+        sp_phase_ok_q <= 1'b0;
+        windows_q     <= '0;
+        landed_q      <= 1'b0;
+        land_symbol_q <= '0;
+        last_symbol_q <= '0;
+        applied_q     <= '{default: '0};
+        moved_q       <= '{default: '0};
+        err_pending_q <= 1'b0;
+        err_late_q    <= 1'b0;
+        calc_wait_q   <= 1'b0;
+        reacquire_q   <= (state_q != ST_SEARCH);
+        ev_unlock_q   <= (state_q == ST_LOCKED) && !firmware_stop;
+      end else begin
+
+        // Pair confirmed
+        if (acq.confirmed && (state_q == ST_SEARCH)) begin
+          state_q    <= ST_FREQ;
+          mode_q     <= acq.mode;
+          guard_q    <= acq.guard;
+          nco_q      <= acq.frac_word;
+          nco_next_q <= acq.frac_word;
+          windows_q  <= '0;
+        end
+
+        // Symbol boundary
+        if (sync.boundary) begin
+          cmd_valid_q   <= 1'b0;
+          cmd_shift_q   <= '0;
+          cmd_step_q    <= '0;
+          rate_q        <= rate_next_q;
+          nco_q         <= nco_next_q;
+          r_q           <= r_next_q;
+          last_symbol_q <= sync.symbol;
+          windows_q     <= windows_next;
+          if ((state_q == ST_PHASE) && !landed_q) begin
+            landed_q      <= 1'b1;
+            land_symbol_q <= sync.symbol;
+          end
+          if (err_pending_q || calc_wait_q) begin
+            err_late_q <= 1'b1;
+          end
+        end
+        if (book_valid_q[3]) begin
+          applied_q <= '{book_applied_q, applied_q[0]};
+          moved_q   <= '{MOVED_W'(book_applied_q) + book_drift_q, moved_q[0], moved_q[1]};
+        end
+
+        // Error of the current symbol
+        if (take_error) begin
+          err_pending_q <= 1'b0;
+          case (state_q)
+            ST_FREQ: begin
+              if (err_ioff_ok_q) begin
+                nco_next_q <= nco_q + (NCO_W'(err_ioff_q) <<< (18 - int'(mode_q)));
+                state_q    <= ST_PHASE;
+                windows_q  <= '0;
+                landed_q   <= 1'b0;
+              end
+            end
+            ST_PHASE: begin
+              if (calc_clear) begin
+                sp_phase_q    <= err_phase_q;
+                sp_phase_ok_q <= 1'b1;
+                state_q       <= ST_TRACK;
+                windows_q     <= '0;
+              end
+            end
+            ST_TRACK, ST_LOCKED: begin
+              calc_wait_q <= 1'b1;
+              gains_q     <= gains_sel;
+              delay_q     <= cfg.cfg.delay[pair_index(mode_q, guard_q)];
+            end
+            default: ;
+          endcase
+        end
+
+        // New error, after the one just taken
+        if (err.valid) begin
+          err_pending_q <= 1'b1;
+          err_late_q    <= 1'b0;
+        end
+
+        // Datapath results
+        if (commit) begin
+          calc_wait_q <= 1'b0;
+          if (calc_cmd_ok) begin
+            r_next_q <= calc_r;
+            if (!err_late_q && !sync.boundary) begin
+              cmd_valid_q <= 1'b1;
+              cmd_shift_q <= calc_shift;
+              cmd_step_q  <= calc_step;
+            end
+          end
+          if (calc_rate_ok) begin
+            rate_next_q <= calc_rate;
+          end
+          if (calc_nco_ok) begin
+            nco_next_q <= calc_nco;
+          end
+          if ((state_q == ST_TRACK) && (locked == 3'b111)) begin
+            state_q   <= ST_LOCKED;
+            ev_lock_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Controller datapath
+  // ---------------------------------------------------------------------------
+  jcs_loop_calc u_calc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (calc_start),
+      .clear     (calc_clear),
+      .timing_en (symbol_ok && err_terr_ok_q),
+      .carrier_en(symbol_ok && err_cerr_ok_q),
+      .busy      (calc_busy),
+      .done      (calc_done),
+      .mode      (mode_q),
+      .guard     (guard_q),
+      .gains     (gains_q),
+      .delay     (calc_start ? cfg.cfg.delay[pair_index(mode_q, guard_q)] : delay_q),
+      .symbol    (err_symbol_q),
+      .terr      (err_terr_q),
+      .cerr      (err_cerr_q),
+      .prof_ok   (err_prof_ok_q),
+      .prof_first(err_first_q),
+      .prof_last (err_last_q),
+      .r_now     (r_q),
+      .rate_now  (rate_q),
+      .nco_now   (nco_q),
+      .applied_0 (applied_q[0]),
+      .applied_1 (applied_q[1]),
+      .moved_0   (moved_q[0]),
+      .moved_1   (moved_q[1]),
+      .moved_2   (moved_q[2]),
+      .cmd_ok    (calc_cmd_ok),
+      .shift     (calc_shift),
+      .step      (calc_step),
+      .r_next    (calc_r),
+      .rate_ok   (calc_rate_ok),
+      .rate_next (calc_rate),
+      .nco_ok    (calc_nco_ok),
+      .nco_next  (calc_nco)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign ctl.state           = state_q;
+  assign ctl.nco_corr        = nco_q;
+  assign ctl.rate            = rate_q;
+  assign ctl.cmd_valid       = cmd_valid_q;
+  assign ctl.shift           = cmd_shift_q;
+  assign ctl.step            = cmd_step_q;
+  assign ctl.r               = r_q;
+  assign ctl.sp_phase        = sp_phase_q;
+  assign ctl.sp_phase_ok     = sp_phase_ok_q;
+
+  assign acq.reacquire       = reacquire_q;
+
+  assign stat.state          = state_q;
+  assign stat.lock_timing    = locked[0];
+  assign stat.lock_carrier   = locked[1];
+  assign stat.lock_pattern   = locked[2];
+  assign stat.ev_lock        = ev_lock_q;
+  assign stat.ev_unlock      = ev_unlock_q;
+  assign stat.carrier_offset = nco_q;
+  assign stat.timing_rate    = rate_q;
+  assign stat.guard_offset   = r_q;
+
+endmodule
