@@ -77,4 +77,4 @@ $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=20 +verilator+seed+41 \
-	  -- --scale $(TOP_SCALE) --step-symbol 18 --step 40
+	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40

@@ -36,7 +36,7 @@ def stream(mode=0, guard=3):
 
 def use_case_1(ppm):
     """Mode 3, guard 1/8, static two-path channel at 25 dB SNR."""
-    sc = Scenario(mode=2, guard=1, symbols=85, snr_db=25.0, ppm=ppm, cfo=4.3,
+    sc = Scenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
                   paths=TWO_PATH, seed=31 if ppm > 0 else 32)
     return sc, Settings()
 
@@ -51,8 +51,8 @@ def use_case_3(mode, guard, trial):
 
 def use_case_4():
     """A 40-sample delay step in mode 3, guard 1/8."""
-    sc = Scenario(mode=2, guard=1, symbols=34, snr_db=30.0, ppm=3.0, cfo=0.8,
-                  delay_step=(18, 40.0), seed=41)
+    sc = Scenario(mode=2, guard=1, symbols=46, snr_db=30.0, ppm=3.0, cfo=0.8,
+                  delay_step=(30, 40.0), seed=41)
     return sc, Settings()
 
 

@@ -12,6 +12,7 @@ from .equalizer import Equalizer
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
 PAIRS = [(m, g) for m in range(3) for g in range(4)]
+MAINLOBE = 2.0  # samples around the strongest path treated as that path
 
 
 # -----------------------------------------------------------------------------
@@ -36,17 +37,20 @@ class Settings:
     search_range: int = 16   # integer carrier offset, carrier spacings
     gain_acq: Gains = dataclasses.field(default_factory=Gains)
     gain_trk: Gains = dataclasses.field(
-        default_factory=lambda: Gains(t_kp=0.25, t_kd=0.25, c_kp=0.25, c_ki=0.06, r_k=0.1))
+        default_factory=lambda: Gains(t_kp=0.5, t_kd=0.25, c_kp=0.25, c_ki=0.06, r_k=0.1))
     hold_window: bool = False  # every loop gain zero
     delay: int = 2
     slope_average: int = 4
+    rate_limit_ppm: float = 60.0
     gc_threshold: float = 0.1  # significant path power against the strongest
+    r_step_limit: float = 4.0  # samples per symbol
     phase_votes: int = 1
     terr_thr: float = 0.25   # samples
     cerr_thr: float = 0.25   # radians
     energy_thr: float = 1.5
     lock_count: int = 3
-    loss_count: int = 4
+    loss_count: int = 8
+    hysteresis: float = 4.0  # loss thresholds against the lock thresholds
 
 
 @dataclasses.dataclass
@@ -178,8 +182,9 @@ def delay_profile(store, cfg, mode, threshold):
     strongest = int(np.argmax(power))
     offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
                + size // 2) % size - size // 2
-    scale = ofdm.fft_size(mode) / (cfg.shift * size)
-    return offsets.min() * scale, offsets.max() * scale
+    delays = offsets * ofdm.fft_size(mode) / (cfg.shift * size)
+    delays[np.abs(delays) <= MAINLOBE] = 0.0
+    return delays.min(), delays.max()
 
 
 def integer_offset(bins_now, bins_prev, cfg, mode, search):
@@ -286,6 +291,7 @@ class SyncModel:
         ol_hist = []
         rate_effect = 0.0
         r = 0.0
+        profiles = []
         good = 0
         bad = 0
         eq = Equalizer(self.cfg, mode)
@@ -356,8 +362,10 @@ class SyncModel:
                 rate = self.rate
                 if len(ol_hist) > s.slope_average:
                     slope = (ol_hist[-1] - ol_hist[-1 - s.slope_average]) / s.slope_average
+                    limit = s.rate_limit_ppm * 1e-6 * 2 ** 32
                     target = -slope / period * 2 ** 32
-                    rate = self.rate + gains.t_kd * (target - self.rate)
+                    if abs(target) <= limit:
+                        rate = self.rate + gains.t_kd * (target - self.rate)
 
                 # Carrier PI in velocity form
                 nu = cerr / (2 * np.pi) * n / period
@@ -368,8 +376,10 @@ class SyncModel:
 
                 # Lock detectors
                 ok = abs(terr) < s.terr_thr and abs(cerr) < s.cerr_thr and ratio > s.energy_thr
+                fail = (abs(terr) > s.hysteresis * s.terr_thr or abs(cerr) > s.hysteresis * s.cerr_thr
+                        or ratio < s.energy_thr)
                 good = good + 1 if ok else 0
-                bad = 0 if ok else bad + 1
+                bad = bad + 1 if fail else 0
                 if state == TRACK and good >= s.lock_count:
                     state = LOCKED
                 elif state == LOCKED and bad >= s.loss_count:
@@ -378,9 +388,15 @@ class SyncModel:
                 # Equalizer
                 eq.update(rotated, number, phase)
                 if eq.ready:
-                    first, last = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
-                    r += gains.r_k * (-(first + last) / 2 - r)
-                    self.trace.append((number, first, last, r))
+                    profiles.append(delay_profile(eq.store, self.cfg, mode, s.gc_threshold))
+                    recent = np.array(profiles[-self.cfg.period:])
+                    steady = (len(recent) == self.cfg.period
+                              and np.ptp(recent, axis=0).max() <= MAINLOBE)
+                    if steady:
+                        first, last = profiles[-1]
+                        move = gains.r_k * (-(first + last) / 2 - r)
+                        r += float(np.clip(move, -s.r_step_limit, s.r_step_limit))
+                        self.trace.append((number, first, last, r))
                 if state == LOCKED and eq.ready:
                     record.carriers, record.csi = eq.equalize(rotated)
                     record.output = True
