@@ -31,7 +31,7 @@ def read_stream(path, scale):
     starts = np.flatnonzero(data[:, 1] == 0)
     for a, b in zip(starts, list(starts[1:]) + [len(data)]):
         number = int(symbols[a])
-        packets[number] = (data[a:b, 2] + 1j * data[a:b, 3]) / scale
+        packets[len(order)] = (data[a:b, 2] + 1j * data[a:b, 3]) / scale
         order.append(number)
     return packets, order
 
@@ -52,20 +52,31 @@ def read_fft(path):
     return result
 
 
-def map_symbols(packets, order, symbols):
-    """Transmitted symbol of every output symbol, from the first packet."""
-    if not order:
-        return {}
-    first = packets[order[0]]
+def best_match(carriers, symbols):
     errors = []
     for sym in symbols:
-        if sym.carriers.size != first.size:
+        if sym.carriers.size != carriers.size:
             errors.append(np.inf)
             continue
         data = sym.kind == 0
-        errors.append(np.sum(np.abs(first[data] - sym.carriers[data]) ** 2))
-    base = int(np.argmin(errors))
-    return {n: base + ((n - order[0]) & 0xFFFF) for n in order}
+        errors.append(np.sum(np.abs(carriers[data] - sym.carriers[data]) ** 2))
+    return int(np.argmin(errors))
+
+
+def map_symbols(packets, order, symbols):
+    """Transmitted symbol of every output symbol.
+
+    Symbol numbers restart after a reset or a soft restart, so every run of
+    increasing numbers is placed by its own first packet.
+    """
+    mapping = {}
+    previous = None
+    for position, n in enumerate(order):
+        if previous is None or n <= previous:
+            base, first = best_match(packets[position], symbols), n
+        mapping[position] = base + ((n - first) & 0xFFFF)
+        previous = n
+    return mapping
 
 
 # -----------------------------------------------------------------------------
@@ -166,7 +177,8 @@ def main():
 
     packets, order = read_stream(out / "stream.txt", args.scale)
     mapping = map_symbols(packets, order, symbols)
-    measured = order[:args.after_lock] if args.after_lock else order
+    measured = list(range(len(order)))[:args.after_lock] if args.after_lock else \
+        list(range(len(order)))
     if len(measured) < max(args.min_symbols, args.after_lock):
         failures.append(f"{len(measured)} output symbols, "
                         f"{max(args.min_symbols, args.after_lock)} needed")
@@ -180,14 +192,15 @@ def main():
     ideal_by_tx = {r["index"]: r for r in model["ideal"]}
     sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
     compared = 0
-    for number in measured:
-        tx = mapping[number]
+    for position in measured:
+        number = order[position]
+        tx = mapping[position]
         if tx >= len(symbols):
             failures.append(f"symbol {number} maps outside the stimulus")
             continue
         sym = symbols[tx]
         data = sym.kind == 0
-        got = packets[number]
+        got = packets[position]
         if got.size != sym.carriers.size:
             failures.append(f"symbol {number} has {got.size} carriers")
             continue
@@ -221,14 +234,14 @@ def main():
     timing = timing_errors(fft, windows, symbols, paths, sc, True)
     centred = timing_errors(fft, windows, symbols, paths, sc, False)
     if args.rms_timing is not None:
-        errors = [timing[n][1] for n in measured if n in timing]
+        errors = [timing[order[p]][1] for p in measured if order[p] in timing]
         if not errors:
             failures.append("no FFT output to measure the timing error")
         else:
             rms = float(np.sqrt(np.mean(np.square(errors))))
             print(f"RMS timing error {rms:.4f} samples over {len(errors)} symbols, "
                   f"mean {np.mean(errors):+.4f}, against the loop set-point")
-            centre = [centred[n][1] for n in measured if n in centred]
+            centre = [centred[order[p]][1] for p in measured if order[p] in centred]
             print(f"RMS distance from the ISI-free centre {np.sqrt(np.mean(np.square(centre))):.4f} "
                   f"samples, mean {np.mean(centre):+.4f}")
             if not rms < args.rms_timing:

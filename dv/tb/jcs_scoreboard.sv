@@ -48,10 +48,13 @@ module jcs_scoreboard
   // Packet being received
   int          carrier_next;
   int          packet_symbol;
+  bit          packet_disc;
+  int          packet_shift;
   int          last_symbol;
   int          base_tx;
   int          base_symbol;
   bit          mapped;
+  bit          resync_pending;
   real         got_re           [$];
   real         got_im           [$];
 
@@ -122,6 +125,12 @@ module jcs_scoreboard
       dump_fd = $fopen(dump_path, "w");
       if (dump_fd == 0) $fatal(1, "scoreboard: cannot write %s", dump_path);
     end
+  endtask
+
+  // A new run after a reset or soft restart numbers its symbols from zero again.
+  task automatic new_run(input bit cut);
+    resync_pending = 1'b1;
+    if (cut) carrier_next = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -258,15 +267,35 @@ module jcs_scoreboard
         $error("scoreboard: carrier %0d where %0d was due", beat_carrier, carrier_next);
         errors++;
       end
+      if (carrier_next == 0 && resync_pending) begin
+        resync_pending = 1'b0;
+        mapped         = 1'b0;
+        last_symbol    = -1;
+      end
       if (carrier_next == 0) begin
         packet_symbol = int'(beat_symbol);
         got_re.delete();
         got_im.delete();
+        packet_disc  = beat_disc;
+        packet_shift = int'(beat_shift);
         if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 16'hFFFF) == 0) begin
           $error("scoreboard: symbol %0d sent twice", packet_symbol);
           errors++;
         end
-      end else if (int'(beat_symbol) != packet_symbol) begin
+        if (last_symbol < 0 && !beat_disc) begin
+          $error("scoreboard: first packet %0d without the discontinuity flag", packet_symbol);
+          errors++;
+        end
+        if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 16'hFFFF) != 1 && !beat_disc) begin
+          $error("scoreboard: symbol %0d follows %0d without the discontinuity flag",
+                 packet_symbol, last_symbol);
+          errors++;
+        end
+      end else if (beat_disc != packet_disc || int'(beat_shift) != packet_shift) begin
+        $error("scoreboard: flag or window shift changed inside packet %0d", packet_symbol);
+        errors++;
+      end
+      if (carrier_next != 0 && int'(beat_symbol) != packet_symbol) begin
         $error("scoreboard: symbol number changed inside a packet (%0d, %0d)", packet_symbol,
                beat_symbol);
         errors++;

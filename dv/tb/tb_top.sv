@@ -179,6 +179,54 @@ module tb_top
     u_apb.write(REG_COMMIT, 32'h1);
   endtask
 
+  task automatic configure();
+    write_pilots();
+    u_apb.write(REG_IF_WORD, 32'h3000_0000);
+    if (hold != 0) begin
+      write_gains(REG_GAIN_ACQ, '0);
+      write_gains(REG_GAIN_TRK, '0);
+      u_apb.write(REG_LOCK_THR, 32'hFFFF_FFFF);
+      u_apb.write(REG_LOCK_THR + 4, 32'h0000_FFFF);
+    end
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_ENABLE) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
+    commit();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and soft restart in mid-traffic
+  // ---------------------------------------------------------------------------
+  // Each one is applied while a packet is on the stream, and an APB access
+  // starts in the first cycle after it ends.
+  task automatic reset_sequence();
+    logic   [PDATA_W-1:0] status;
+    longint               seen;
+
+    seen = u_sink.packets;
+    wait (u_sink.packets >= seen + 2);
+    wait (m_axis_tvalid);
+    repeat ($urandom_range(200, 1)) @(posedge clk);
+    $display("tb: reset in mid-traffic at cycle %0d", cycles);
+    #0.1 rst_n = 1'b0;
+    u_score.new_run(1'b1);
+    repeat ($urandom_range(12, 1)) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    u_apb.read(REG_STATUS, status);
+    $display("tb: status 0x%08h in the first access after reset", status);
+    configure();
+
+    seen = u_sink.packets;
+    wait (u_sink.packets >= seen + 2);
+    wait (m_axis_tvalid);
+    repeat ($urandom_range(200, 1)) @(posedge clk);
+    $display("tb: soft restart in mid-traffic at cycle %0d", cycles);
+    u_apb.write(
+        REG_CTRL,
+        32'(1 << CTRL_ENABLE) | 32'(1 << CTRL_RESTART) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
+    u_score.new_run(1'b0);
+    u_apb.read(REG_STATUS, status);
+    $display("tb: status 0x%08h in the first access after the restart", status);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -233,16 +281,7 @@ module tb_top
 
     // Configuration
     u_sink.set_ready_percent(ready_percent);
-    write_pilots();
-    u_apb.write(REG_IF_WORD, 32'h3000_0000);
-    if (hold != 0) begin
-      write_gains(REG_GAIN_ACQ, '0);
-      write_gains(REG_GAIN_TRK, '0);
-      u_apb.write(REG_LOCK_THR, 32'hFFFF_FFFF);
-      u_apb.write(REG_LOCK_THR + 4, 32'h0000_FFFF);
-    end
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_ENABLE) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
-    commit();
+    configure();
     $display("tb: %s configured after %0d cycles", test_name, cycles);
 
     // Run the stimulus
@@ -259,6 +298,7 @@ module tb_top
         end
       end
     join_none
+    if (test_name == "top_reset") reset_sequence();
     wait (g_adc[0].u_adc.finished());
     repeat (drain) @(posedge clk);
 

@@ -23,7 +23,7 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
 # CI tests
 # -----------------------------------------------------------------------------
 TOP_PAIRS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
-TOP_TESTS := top_static_m3g8 top_stream $(TOP_PAIRS)
+TOP_TESTS := top_static_m3g8 top_stream top_reset $(TOP_PAIRS)
 TESTS     += $(TOP_TESTS)
 ifeq ($(TOP_LIST),)
 KNOWN_FAIL += $(TOP_TESTS)
@@ -38,6 +38,11 @@ run-top_stream: $(TOP_SIM)
 	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +ready_percent=60 +hold_low=150000 +hold_low_at=3 \
 	  +min_packets=10 +verilator+seed+21 -- --scale $(TOP_SCALE) --min-symbols 10
+
+run-top_reset: $(TOP_SIM)
+	@scripts/run_test top_reset $(TOP_RUN) top_reset reset $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+51 \
+	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer
 
 $(addprefix run-,$(TOP_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \

@@ -34,6 +34,12 @@ def stream(mode=0, guard=3):
     return sc, Settings()
 
 
+def reset():
+    """Long mode 1 run for a reset and a soft restart in mid-traffic."""
+    sc = Scenario(mode=0, guard=3, symbols=64, snr_db=30.0, ppm=4.0, cfo=1.2, seed=51)
+    return sc, Settings()
+
+
 def use_case_1(ppm):
     """Mode 3, guard 1/8, static two-path channel at 25 dB SNR."""
     sc = Scenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
@@ -63,6 +69,8 @@ def lookup(name):
         return pair(int(name[6]) - 1, int(name[8]))
     if name == "stream":
         return stream()
+    if name == "reset":
+        return reset()
     if name == "uc1_pos":
         return use_case_1(20.0)
     if name == "uc1_neg":
