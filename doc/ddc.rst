@@ -248,7 +248,9 @@ branch disabled         no fs samples, monitor cleared, data path keeps running
 
 A disabled or lost branch keeps its NCO, filters and interpolator running on
 the strobes that arrive, so a branch that is enabled again delivers samples on
-the same corrected timeline as the other branch at once.
+the same corrected timeline as the other branch at once. A branch whose strobes
+stopped has consumed fewer samples than the other, so its timeline lags by the
+missing samples until a soft restart, which restarts both branches together.
 
 Reset and soft restart
 ======================
