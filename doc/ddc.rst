@@ -17,8 +17,8 @@ activity monitor watches the ADC strobe cadence and reports a lost branch.
 
 The data path is time-shared. One table and one multiplier serve the mixer,
 each decimator has one multiplier for I and one for Q, and the interpolator
-has one multiplier for both. Each multiplier and each adder of 32 bits or more
-sits in a pipeline stage of its own.
+has one multiplier for both. No pipeline stage holds more than one multiplier
+or more than one adder of 32 bits or more.
 
 .. code-block:: text
 
@@ -68,9 +68,9 @@ Sample a (counted from 0 after reset or soft restart) is mixed with phase
 
 .. math::
 
-   \phi_0 = 0, \qquad \phi_{a+1} = (\phi_a + W_a) \bmod 2^{32}
+   \phi_0 = 0, \qquad \phi_{a+1} = (\phi_a + W_a) \; \mathrm{mod} \; 2^{32}
 
-where W_a is the word in force when sample a is on the pins. One LSB of W is
+where :math:`W_a` is the word in force when sample a is on the pins. One LSB of W is
 8 Fs / 2^32 = 0.015138 Hz, and one mode 3 carrier spacing is 2^16 LSB. The
 mixer multiplies by exp(-j 2 pi phi / 2^32), so a positive word moves +IF to
 DC.
@@ -139,17 +139,18 @@ samples so that two new samples can arrive during a tap sequence.
 Farrow interpolator
 ===================
 
-The interpolator runs on the 2 Fs samples x_j of the second decimator, with
+The interpolator runs on the 2 Fs samples :math:`x_j` of the second decimator, with
 j counted from 0 after reset or soft restart. Output sample k is taken at
-position P_k (in 2 Fs samples), held as an integer base n_k and a 31-bit
-fraction f_k. The first output sits at P_0 = 1 (n = 1, f = 0). Every output
+position :math:`P_k` (in 2 Fs samples), held as an integer base :math:`n_k` and a
+31-bit fraction :math:`f_k`. The first output sits at :math:`P_0 = 1`
+(n = 1, f = 0). Every output
 advances the position by
 
 .. math::
 
    P_{k+1} - P_k = 2 + \mathrm{rate} \cdot 2^{-31} + s_k \cdot 2^{-11}
 
-where rate is the signed 24-bit ctl.rate and s_k is the slice of the pending
+where rate is the signed 24-bit ctl.rate and :math:`s_k` is the slice of the pending
 phase step taken at output k. A positive rate makes the interpolator consume
 input faster, and one rate LSB is 2^-32 of the nominal step (2.33e-4 ppm), so
 the range is +/-1953 ppm. The 20 ppm and 50 ppm rates are words 85899 and
@@ -157,14 +158,14 @@ the range is +/-1953 ppm. The 20 ppm and 50 ppm rates are words 85899 and
 
 A phase step of p (ctl.step, 1/4096 Fs sample) is added to a pending sum when
 sync.boundary and ctl.cmd_valid are asserted together. Each output takes from
-the pending sum a slice s_k clipped to +/-1024, that is a quarter of an Fs
+the pending sum a slice :math:`s_k` clipped to +/-1024, that is a quarter of an Fs
 sample, so a step of up to +/-4096 completes within four outputs and the base
 index never advances by less than one or more than three input samples. A
 positive step moves the sampling instants later.
 
 The rate is taken from ctl.rate in every cycle in which sync.boundary is
 asserted or sync.collecting is low, and it is cleared only by rst_n. The rate
-and the pending step that produce P_{k+1} are those held when output k is
+and the pending step that produce :math:`P_{k+1}` are those held when output k is
 triggered, 12 cycles before its fs strobe. A boundary in cycle t therefore acts
 first on the increment after the earliest output whose fs strobe comes in cycle
 t + 13 or later.
@@ -173,11 +174,11 @@ When the fraction carries or borrows, the base advances by three or by one
 input sample instead of two. The next fs strobe then comes after 72 cycles
 (skip) or 24 cycles (repeat) instead of 48. This happens whenever the
 accumulated phase crosses a whole 2 Fs sample, that is half an Fs sample, and
-output k is triggered by the arrival of x at n_k + 2.
+output k is triggered by the arrival of :math:`x_{n_k + 2}`.
 
 The output uses the Catmull-Rom cubic (Keys, a = -1/2) in Farrow form with
-mu = floor(f / 2^15) (16 bits) and x_-1, x_0, x_1, x_2 the samples at
-n - 1 to n + 2. The coefficients are doubled so that only shifts and adds form
+:math:`\mu = \lfloor f / 2^{15} \rfloor` (16 bits) and :math:`x_{-1}, x_0, x_1, x_2`
+the samples at n - 1 to n + 2. The coefficients are doubled so that only shifts and adds form
 them, and every value below is an integer:
 
 .. math::
@@ -189,8 +190,8 @@ them, and every value below is an integer:
    s_1 &= \mathrm{sat}_{18}(\lfloor (2^{16} c_1 + 2^{15} + s_2 \mu) / 2^{16} \rfloor) \\
    y   &= \mathrm{sat}_{16}(\lfloor (2^{17} x_0 + 2^{16} + s_1 \mu) / 2^{17} \rfloor)
 
-At mu = 0 the output equals x_0. The worst-case droop at 2.79 MHz over all
-positions is 0.25 dB (at mu = 0.5).
+At :math:`\mu = 0` the output equals :math:`x_0`. The worst-case droop at 2.79 MHz over all
+positions is 0.25 dB (at :math:`\mu = 1/2`).
 
 Saturation, rounding and scaling
 ================================
@@ -198,7 +199,7 @@ Saturation, rounding and scaling
 Every rounding adds half an LSB and shifts right (round half up). The mixer
 output cannot overflow. The decimator outputs saturate to 16 bits, which an
 in-band signal cannot reach (a full-scale ADC tone gives 16376) but strong
-out-of-band content can. The interpolator saturates c_2, c_3, s_2 and s_1 to 18
+out-of-band content can. The interpolator saturates :math:`c_2, c_3, s_2` and :math:`s_1` to 18
 bits and its output to 16 bits.
 
 A real IF tone of amplitude A ADC LSB at IF + f gives an fs tone of complex
@@ -208,19 +209,19 @@ amplitude
 
    |y| = 8 A \, |H_1(f)| \, |H_2(f)| \cdot 32767 / 32768
 
-where H_1 and H_2 are the responses of the two decimators, so one ADC LSB of
+where :math:`H_1` and :math:`H_2` are the responses of the two decimators, so one ADC LSB of
 tone amplitude becomes 8 LSB at the output in the passband.
 
 Latency
 =======
 
-The position P of an fs sample corresponds to ADC sample 4 P + 55, counted from
+The position P of an fs sample corresponds to ADC sample :math:`4 P + 55`, counted from
 the first ADC sample accepted after reset or soft restart, so output k = 0 with
 rate and step at zero represents ADC sample 59. The ADC strobe that completes
-output k is sample 4 n_k + 115, and its fs strobe follows that ADC strobe on
+output k is sample :math:`4 n_k + 115`, and its fs strobe follows that ADC strobe on
 the pins by 64 cycles. From the ADC strobe of the instant a sample represents
-to its fs strobe, the latency is 6 (60 - 4 mu) + 64 = 424 - 24 mu cycles, or
-8.83 Fs samples at mu = 0. The first fs sample after reset or soft restart is
+to its fs strobe, the latency is :math:`6 (60 - 4 \mu) + 64 = 424 - 24 \mu`
+cycles, or 8.83 Fs samples at :math:`\mu = 0`. The first fs sample after reset or soft restart is
 completed by ADC sample 119.
 
 Branch activity monitor
