@@ -2,16 +2,8 @@
 # =============================================================================
 # loop_ref.py : jcs_loop reference equations and test scenarios
 # =============================================================================
-"""Bit-exact reference of the jcs_loop equations, a symbol-level plant and the
-scenarios of the loop unit tests.
-
-Usage: loop_ref.py <scenario> <output file>
-
-The scenario runs the reference in closed loop with the plant and writes the
-stimulus and the expected outputs for the testbench, one event per line. The
-measured figures are printed, and the script exits non-zero when a target of
-the scenario is missed.
-"""
+"""Usage: loop_ref.py <scenario> <output file>. The script exits non-zero when
+the reference misses a target of the scenario."""
 import math
 import random
 import sys

@@ -7,10 +7,14 @@ module tb_loop;
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
+  logic count_clear;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
   jcs_cfg_if cfg_bus ();
   jcs_acq_if acq_bus ();
@@ -33,15 +37,22 @@ module tb_loop;
   // ---------------------------------------------------------------------------
   // Pulse counters
   // ---------------------------------------------------------------------------
-  int reacquire_count = 0;
-  int lock_count = 0;
-  int unlock_count = 0;
+  int reacquire_count;
+  int lock_count;
+  int unlock_count;
   int reacquire_seen;
+  int reacquire_now;
+  int lock_now;
+  int unlock_now;
   int lock_seen;
   int unlock_seen;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (count_clear) begin
+      reacquire_count <= 0;
+      lock_count      <= 0;
+      unlock_count    <= 0;
+    end else if (rst_n) begin
       reacquire_count <= reacquire_count + int'(acq_bus.reacquire);
       lock_count      <= lock_count + int'(stat_bus.ev_lock);
       unlock_count    <= unlock_count + int'(stat_bus.ev_unlock);
@@ -57,7 +68,7 @@ module tb_loop;
   int late_pending;
   int late_shift;
   int late_step;
-  int late_symbol;
+  logic [SYM_W-1:0] late_symbol;
   int latency_max;
   int mode_now;
   int guard_now;
@@ -105,7 +116,7 @@ module tb_loop;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic expect_value(string name, longint got, longint want);
+  task automatic expect_value(string name, int got, int want);
     checks++;
     if (got != want) begin
       errors++;
@@ -116,7 +127,7 @@ module tb_loop;
   endtask
 
   // Window generator model: a negative shift stops at -Ng
-  task automatic boundary(int shift_expected, int step_expected, int symbol);
+  task automatic boundary(int shift_expected, int step_expected, logic [SYM_W-1:0] symbol);
     int shift_applied;
     int ng;
     ng = (2048 << mode_now) >> (2 + guard_now);
@@ -128,7 +139,7 @@ module tb_loop;
     expect_value("applied step", ctl_bus.cmd_valid ? int'(ctl_bus.step) : 0, step_expected);
     sync_bus.shift_applied = SHIFT_W'(shift_applied);
     sync_bus.step_applied = ctl_bus.cmd_valid ? ctl_bus.step : '0;
-    sync_bus.symbol = SYM_W'(symbol);
+    sync_bus.symbol = symbol;
     sync_bus.boundary = 1'b1;
     wait_cycles(1);
     sync_bus.boundary = 1'b0;
@@ -164,8 +175,11 @@ module tb_loop;
       $fatal(1, "cannot open %s", path);
     end
 
+    count_clear = 1'b1;
+    rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
+    count_clear = 1'b0;
     wait_cycles(2);
 
     while (!$feof(
@@ -246,10 +260,10 @@ module tb_loop;
         end
 
         "S": begin
+          // The next line lands in the first cycle after the restart
           cfg_bus.restart = 1'b1;
           wait_cycles(1);
           cfg_bus.restart = 1'b0;
-          wait_cycles(4);
         end
 
         "R": begin
@@ -261,7 +275,7 @@ module tb_loop;
 
         "B": begin
           code = $sscanf(text, "B %d %d %d", v[0], v[1], v[2]);
-          boundary(v[0], v[1], v[2]);
+          boundary(v[0], v[1], SYM_W'(v[2]));
           wait_cycles(8);
         end
 
@@ -305,7 +319,7 @@ module tb_loop;
           err_bus.valid = 1'b1;
           wait_cycles(1);
           err_bus.valid = 1'b0;
-          if (late_pending) begin
+          if (late_pending != 0) begin
             wait_cycles(10);
             boundary(late_shift, late_step, late_symbol);
             late_pending = 0;
@@ -345,9 +359,9 @@ module tb_loop;
               v[14]
           );
           expect_value("state", int'(ctl_bus.state), v[0]);
-          expect_value("nco_corr", longint'(ctl_bus.nco_corr), v[1]);
-          expect_value("rate", longint'(ctl_bus.rate), v[2]);
-          expect_value("r", longint'(ctl_bus.r), v[3]);
+          expect_value("nco_corr", int'(ctl_bus.nco_corr), v[1]);
+          expect_value("rate", int'(ctl_bus.rate), v[2]);
+          expect_value("r", int'(ctl_bus.r), v[3]);
           expect_value("cmd_valid", int'(ctl_bus.cmd_valid), v[4]);
           expect_value("shift", int'(ctl_bus.shift), v[5]);
           expect_value("step", int'(ctl_bus.step), v[6]);
@@ -356,16 +370,20 @@ module tb_loop;
           expect_value("lock_timing", int'(stat_bus.lock_timing), v[9]);
           expect_value("lock_carrier", int'(stat_bus.lock_carrier), v[10]);
           expect_value("lock_pattern", int'(stat_bus.lock_pattern), v[11]);
-          expect_value("reacquire pulses", reacquire_count - reacquire_seen, v[12]);
-          expect_value("ev_lock pulses", lock_count - lock_seen, v[13]);
-          expect_value("ev_unlock pulses", unlock_count - unlock_seen, v[14]);
+          // A pulse still on the bus is counted at the next edge, so count it here
+          reacquire_now = reacquire_count + int'(acq_bus.reacquire);
+          lock_now = lock_count + int'(stat_bus.ev_lock);
+          unlock_now = unlock_count + int'(stat_bus.ev_unlock);
+          expect_value("reacquire pulses", reacquire_now - reacquire_seen, v[12]);
+          expect_value("ev_lock pulses", lock_now - lock_seen, v[13]);
+          expect_value("ev_unlock pulses", unlock_now - unlock_seen, v[14]);
           expect_value("stat.state", int'(stat_bus.state), v[0]);
-          expect_value("stat.carrier_offset", longint'(stat_bus.carrier_offset), v[1]);
-          expect_value("stat.timing_rate", longint'(stat_bus.timing_rate), v[2]);
-          expect_value("stat.guard_offset", longint'(stat_bus.guard_offset), v[3]);
-          reacquire_seen = reacquire_count;
-          lock_seen = lock_count;
-          unlock_seen = unlock_count;
+          expect_value("stat.carrier_offset", int'(stat_bus.carrier_offset), v[1]);
+          expect_value("stat.timing_rate", int'(stat_bus.timing_rate), v[2]);
+          expect_value("stat.guard_offset", int'(stat_bus.guard_offset), v[3]);
+          reacquire_seen = reacquire_now;
+          lock_seen = lock_now;
+          unlock_seen = unlock_now;
         end
 
         "Q": begin

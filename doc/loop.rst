@@ -1,0 +1,393 @@
+==============================
+Loop unit (jcs_loop)
+==============================
+
+.. sectnum::
+
+Design
+======
+
+jcs_loop runs the synchronization state machine and closes the timing and
+carrier loops. It takes the acquisition results of jcs_acq, the corrections
+actually applied at each symbol boundary and the per-symbol measurements of
+jcs_pilot. It drives the carrier correction of the NCO, the Farrow rate, the
+window shift and Farrow phase step of the next boundary, the guard-centering
+offset r and the scattered-pilot pattern phase.
+
+The loops run once per symbol. The error of symbol n arrives after boundary n
+and before boundary n + 1, the controller answers within about 100 cycles, and
+its commands take effect at boundary n + 1, so they are first seen in the error
+of symbol n + 2. Every product is computed in one shared multiplier by a small
+sequencer (jcs_loop_calc), which is why a whole symbol of time is not needed.
+
+.. code-block:: text
+
+    acq.confirmed, change ----------------------+
+    sync.boundary, shift/step_applied --> bookkeeping (a, c history)
+                                                |
+    err.* --> snapshot --> jcs_loop_calc --------+--> next values --(boundary)--> ctl.nco_corr, rate, r
+                  |        (jcs_loop_mul)       +--> ctl.cmd_valid, shift, step (cleared at boundary)
+                  +--> jcs_loop_lock x 3 --> state machine --> ctl.state, sp_phase, acq.reacquire, stat.*
+
+The unit has four modules, listed in the table.
+
+=============== ===================================================================
+Module          Contents
+=============== ===================================================================
+jcs_loop        state machine, event handling, boundary bookkeeping, output registers
+jcs_loop_calc   timing controller, Farrow rate estimator, guard centering, carrier PI
+jcs_loop_mul    shared multiplier, signed 32-bit by unsigned 16-bit, rounding shift
+jcs_loop_lock   one lock detector with counts and hysteresis
+=============== ===================================================================
+
+Ports
+=====
+
+The table lists the interface signals the unit uses. Every output leaves a
+register.
+
+=============== ============== ===================================================================
+Port            Direction      Signals used
+=============== ============== ===================================================================
+clk, rst_n      in             48 Fs clock, synchronous reset, active low
+cfg             jcs_cfg_if     cfg.enable, gain_force, gain_acq, gain_trk, delay, lock; restart
+acq             jcs_acq_if     confirmed, change, mode, guard, frac_word in, reacquire out
+sync            jcs_sync_if    boundary, symbol, shift_applied, step_applied
+err             jcs_err_if     every field
+ctl             jcs_ctl_if     every field (out)
+stat            jcs_stat_if    state, lock_timing, lock_carrier, lock_pattern, ev_lock, ev_unlock,
+                               carrier_offset, timing_rate, guard_offset (out)
+=============== ============== ===================================================================
+
+The status outputs repeat the control outputs. stat.state is ctl.state,
+stat.carrier_offset is ctl.nco_corr, stat.timing_rate is ctl.rate and
+stat.guard_offset is ctl.r. acq.metric is not used.
+
+Synchronization sequence
+========================
+
+The state machine has the five states of the table. ctl.state carries the
+state encoding of jcs_pkg.
+
+======== ========================================== ================================================ ============
+State    Work of the loop unit                      Exit                                             Time-out
+======== ========================================== ================================================ ============
+SEARCH   nothing, loops cleared                     acq.confirmed: nco_corr = acq.frac_word at once, none
+                                                    pair latched, to FREQ
+FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m) added to nco_corr   4 windows
+                                                    at the next boundary, to PHASE
+PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
+                                                    integer correction: sp_phase latched, to TRACK
+TRACK    loops and guard centering with the         all three lock detectors asserted, to LOCKED     16 windows
+         acquisition gain set (unless forced)
+LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
+         tracking gain set (unless forced)
+======== ========================================== ================================================ ============
+
+A time-out counts the boundaries seen in the state and returns to SEARCH. Three
+further events return to SEARCH from any state: acq.change (another pair
+confirmed while running), cfg.restart and cfg.enable low. Every return to
+SEARCH from another state pulses acq.reacquire for one cycle, and stat.ev_unlock
+is pulsed when it leaves LOCKED because of a lost lock or acq.change. A return
+caused by cfg.restart or cfg.enable pulses no ev_unlock. stat.ev_lock is pulsed
+on entry to LOCKED. acq.confirmed is taken only in SEARCH with cfg.enable set,
+and acq.change only outside SEARCH.
+
+Entering SEARCH clears ctl.nco_corr, ctl.rate, ctl.r, the command, the pattern
+phase, the correction history and the lock detectors in the same cycle. No
+window is collected then, so no symbol is disturbed. Entering TRACK clears the
+lock detectors, the slope history and the carrier integrator input.
+
+jcs_pilot reports phase_ok for every symbol it processes in PHASE. The window
+that is being collected when the integer correction lands (its number is
+sync.symbol at the first boundary in PHASE) was taken with the old NCO word, so
+its phase_ok is ignored.
+
+The requirement of LOCKED within 12 symbols from the first sample is divided as
+the next table states, with windows numbered from the first one after the
+confirmation. The TRACK share holds with the default lock count of 2 and an
+initial timing error within the timing lock threshold.
+
+============================== ========= ==================================================
+Phase of acquisition           Symbols   Reached when
+============================== ========= ==================================================
+SEARCH (jcs_acq)               6         pair confirmed and window 0 started
+FREQ                           1         error of window 0 received
+PHASE                          2         error of window 2, the first corrected window
+TRACK                          2         lock detectors asserted on windows 3 and 4
+Error latency and margin       1         error of window 4 received
+Total                          12
+============================== ========= ==================================================
+
+Timing controller
+=================
+
+All timing quantities are Fs samples with 12 fractional bits (Q.12). The
+window start is measured from the half-guard point of the strongest path. The
+set-point lies r samples before that point, which is the reading of
+theta_r = 2 pi (Ng/2 + r) spacing / N, and err.terr is the window start minus
+the set-point. ctl.r positive therefore moves the window earlier.
+
+Correction history
+------------------
+
+At every boundary m the unit records the shift and step applied there and the
+drift that its rate words cause until the next window start. With rho(m) the
+value of ctl.rate after boundary m (2^-32 of the nominal Farrow step per LSB),
+
+.. math::
+
+   a(m) = 4096 \cdot \mathrm{shift\_applied}(m) + \mathrm{step\_applied}(m)
+
+   c(m) = a(m) + \mathrm{round}\left(\frac{N_g\,\rho(m) + N\,\rho(m-1)}{2^{20}}\right)
+
+The rounding is half up. a(m) and c(m) are kept for the last two and three
+boundaries. They hold the values actually applied, so a shift clipped to -Ng by
+the window generator is not carried, and the controller commands the rest again
+from the next error.
+
+Proportional term with Smith predictor
+--------------------------------------
+
+The delay table gives the model delay D = cfg.delay[{mode, guard}], with 0
+read as 1 (reset value 2). For the error of symbol n, received between
+boundaries n and n + 1,
+
+.. math::
+
+   e_{abs}(n) = \mathrm{terr}(n) - r(n)
+
+   e_p(n) = \mathrm{sat}_{24}\Bigl(e_{abs}(n) + r_{new} + \sum_{k=0}^{D-2} a(n-k)\Bigr)
+
+   u(n) = \mathrm{clip}\bigl(\mathrm{mulr}(-e_p(n), t\_kp, 14),\ -2048 \cdot 4096,\ 2047 \cdot 4096\bigr)
+
+where r(n) is ctl.r while symbol n was measured and r_new is the guard-centering
+offset computed from the same error (`Guard centering`_). mulr(x, g, s) is
+floor((x g + 2^(s-1)) / 2^s), saturated to 32 bits. The command is split into
+
+.. math::
+
+   \mathrm{shift} = \mathrm{floor}((u + 2048) / 4096), \qquad \mathrm{step} = u - 4096\,\mathrm{shift}
+
+so the step lies in -2048 .. 2047. ctl.shift, ctl.step and ctl.cmd_valid are
+set when the result is ready and cleared in the cycle after sync.boundary. With
+D equal to the plant delay of two symbols and t_kp = 1, a step is removed in
+two symbols without overshoot.
+
+Farrow rate
+-----------
+
+The open-loop slope of the error is the change of e_abs between consecutive
+symbols that the loop's own corrections do not explain,
+
+.. math::
+
+   o(n) = e_{abs}(n) - e_{abs}(n-1) - c(n-D+1)
+
+It is formed only when symbol n - 1 also produced a timing update. A slope that
+differs from the current average ma by more than one sample (4096) is replaced
+by ma, so a window step does not disturb the rate, and the result is limited to
++/-2 samples. The last 16 slopes enter a moving average that is normalized by
+the number of entries while it fills,
+
+.. math::
+
+   ma = \mathrm{mulr}(S, \mathrm{round}(2^{15}/\mathrm{count}), 15)
+
+where S is the sum of the stored slopes. The rate moves toward the value that
+cancels the average slope,
+
+.. math::
+
+   \rho^{*} = \mathrm{sat}_{24}\Bigl(-\mathrm{mulr}\bigl(2^{9-m}\,ma,\ G(g),\ 15\bigr)\Bigr)
+
+   \rho_{new} = \mathrm{sat}_{24}\bigl(\rho + \mathrm{mulr}(\rho^{*} - \rho,\ t\_kd, 14)\bigr)
+
+with G(g) = round(2^15 / (1 + 2^-(2+g))), that is 26214, 29127, 30840 and 31775
+for guards 1/4 to 1/32. The rate update runs whenever the timing is updated and
+the history holds at least one slope. Because of the outlier rule, the estimator follows
+drifts of up to one sample per symbol, which is 97 ppm in mode 3 guard 1/4 and
+more in every other pair.
+
+Guard centering
+===============
+
+In TRACK and LOCKED, a symbol with err.prof_ok moves r toward the center of the
+ISI-free region, which runs from the guard start of the last path to the useful
+start of the first path. With prof_first and prof_last in samples from the
+strongest path,
+
+.. math::
+
+   r^{*} = -2048\,(\mathrm{prof\_first} + \mathrm{prof\_last})
+
+   r_{new} = \mathrm{clip}\bigl(r + \mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2048\,N_g,\ 2048\,N_g\bigr)
+
+so r never leaves +/-Ng/2 samples and a single path drives r to zero. The new r
+enters the proportional term of the same symbol, so the window follows through
+ordinary shifts and steps.
+
+Carrier loop
+============
+
+err.cerr is the continual-pilot phase change since the previous symbol, 2^18
+LSB per turn. It is converted to a frequency error in NCO LSB with four
+fractional bits and fed to a PI controller in velocity form,
+
+.. math::
+
+   f(n) = \mathrm{mulr}(\mathrm{cerr}(n),\ G(g),\ 11 + m)
+
+   \mathrm{nco}_{new} = \mathrm{nco} + \mathrm{mulr}(f(n),\ c\_ki,\ 18) + \mathrm{mulr}(f(n) - f_{prev},\ c\_kp,\ 18)
+
+modulo 2^32. f_prev is the last f that was used and is zero on entry to TRACK.
+A symbol with err.cerr_ok low leaves the NCO and f_prev unchanged. A positive
+cerr raises the NCO word.
+
+Updates and their timing
+========================
+
+A timing update runs for an error in TRACK or LOCKED with err.terr_ok set and
+err.symbol equal to sync.symbol of the last boundary. A carrier update needs
+err.cerr_ok and the same symbol match. The new ctl.nco_corr, ctl.rate and ctl.r
+are held internally and appear in the cycle after the next sync.boundary. The
+two exceptions are the load of acq.frac_word, which appears in the cycle after
+acq.confirmed, and the clearing on entry to SEARCH.
+
+An error that arrives while the bookkeeping of a boundary is in progress (five
+cycles) waits for it. The measured longest time from err.valid to the results
+is 92 cycles (make run-loop_guard). If a boundary passes before the results are
+ready, the shift and step of that error are dropped, and its rate, r and NCO
+results land one boundary later. The next error commands the rest, because
+the history holds only applied corrections.
+
+Gain sets and formats
+=====================
+
+Every gain is unsigned Q2.14 (16384 is 1.0). The gain set is selected when an
+error is taken. cfg.gain_force = 0 selects the tracking set in LOCKED and the
+acquisition set otherwise, 1 forces the acquisition set and 2 the tracking set.
+Every controller is in velocity form and keeps its state (ctl.nco_corr,
+ctl.rate, ctl.r, the slope history and f_prev) across a switch, so no actuator
+steps when the set changes.
+
+The table gives the format of every gain and state.
+
+==================== ============ ====================================================
+Quantity             Bits         Format
+==================== ============ ====================================================
+t_kp, t_kd, r_k      16 unsigned  Q2.14, per symbol
+c_kp, c_ki           16 unsigned  Q2.14, per symbol
+terr, r, e_abs, e_p  24 signed    Q11.12 samples
+a(m)                 25 signed    Q.12 samples
+c(m)                 26 signed    Q.12 samples
+slope history o      15 signed    Q2.12 samples per symbol, 16 entries
+slope sum S          19 signed    Q.12
+ma                   15 signed    Q2.12 samples per symbol
+rate                 24 signed    2^-32 of the nominal Farrow step
+cerr                 18 signed    2^-18 turn
+f                    24 signed    NCO LSB, 4 fractional bits
+nco_corr             32 signed    NCO LSB (8 Fs / 2^32)
+shift, step          12, 13       samples, 1/4096 sample
+==================== ============ ====================================================
+
+Lock detectors
+==============
+
+Three detectors evaluate every error taken in TRACK and LOCKED. The table gives
+their conditions, with thresholds from cfg.lock.
+
+========= ============ ============================== ================================
+Detector  Input valid  Good (counts toward lock)      Bad (counts toward loss)
+========= ============ ============================== ================================
+timing    terr_ok      abs(terr) <= terr_thr          abs(terr) > 2 terr_thr
+carrier   cerr_ok      abs(cerr) <= cerr_thr          abs(cerr) > 2 cerr_thr
+pattern   always       energy >= energy_thr           energy < energy_thr - energy_thr/8
+========= ============ ============================== ================================
+
+An unlocked detector locks after lock_count consecutive good symbols, and a
+locked one unlocks after loss_count consecutive bad symbols. A symbol that is
+not good (or not bad) resets the count, a symbol with its input not valid leaves
+the detector unchanged, and a count of 0 acts as 1. The flags appear on
+stat.lock_timing, lock_carrier and lock_pattern.
+
+Reset values
+============
+
+The next table lists the reset values that jcs_csr gives the loop fields of
+jcs_cfg_t. They meet the targets in the runs listed under `Verification`_.
+
+==================== =========== ==========================================
+Field                Reset value Meaning
+==================== =========== ==========================================
+gain_acq.t_kp        12288       0.75
+gain_acq.t_kd        8192        0.5
+gain_acq.c_kp        1024        0.0625
+gain_acq.c_ki        4096        0.25
+gain_acq.r_k         2048        0.125
+gain_trk.t_kp        8192        0.5
+gain_trk.t_kd        4096        0.25
+gain_trk.c_kp        512         0.03125
+gain_trk.c_ki        3072        0.1875
+gain_trk.r_k         1024        0.0625
+delay[0..11]         2           two symbols
+lock.terr_thr        8192        2 samples (Q4.12)
+lock.cerr_thr        8192        1/32 turn
+lock.energy_thr      5120        1.25 (Q4.12)
+lock.lock_count      2
+lock.loss_count      8
+gain_force           0           automatic selection
+==================== =========== ==========================================
+
+Reset and soft restart
+======================
+
+rst_n clears every register of the unit, and the state is SEARCH with every
+output zero. cfg.restart and cfg.enable low act as the entry to SEARCH of
+`Synchronization sequence`_, in the same cycle, and keep the configuration. An event in the first
+cycle after either is taken normally.
+
+Verification
+============
+
+The testbench (dv/unit/loop/tb_loop.sv) replays a scenario written by the
+reference (dv/unit/loop/loop_ref.py). The reference implements the equations
+of this section bit for bit and runs them in closed loop with a symbol-level
+plant. The plant has the transport delay of two symbols, the clip of negative
+shifts at -Ng, a sampling drift, the rate words and carrier offsets. The
+testbench drives each boundary with the shift and step of the unit's own
+command (clipped), compares every output and every pulse count with the
+reference after each event, and fails on any difference. The checker
+jcs_loop_chk holds the assertions on the state order, command timing and
+actuator updates. Each test runs as make run-loop_<name>, and all of them run in
+make test in a few seconds.
+
+The table lists the tests and the figures measured on the reference
+trajectory that the RTL reproduces. Settling is counted in windows from the first window
+that carries the step.
+
+========== ========================================================== ====================================================
+Test       Content                                                    Result
+========== ========================================================== ====================================================
+states     full sequence, loss, acq.change, the three time-outs,      LOCKED 4 symbols after TRACK entry with a 5-sample
+           phase_ok before landing, restart, disable, reset in LOCKED initial error, every transition as specified
+step       40-sample window step in mode 3 guard 1/8, 20 ppm,         within 1 sample in 7 symbols (tracking set) and 4
+           noise 0.02 sample RMS, both gain sets and both signs       (acquisition set), 0% overshoot, RMS error 0.012
+                                                                      sample, rate 29 LSB from the drift
+clip       step of 153.6 samples at mode 2 guard 1/32 and 76.8 at     one clipped shift of -Ng, no overshoot, within 1
+           mode 1, t_kp 0.5 and 1.0, and -153.6                       sample in 3 symbols (t_kp 1.0) and 9 (t_kp 0.5)
+gain       five gain-set switches while locked at -15 ppm             no actuator change at a switch, lock kept
+lock       thresholds, hysteresis band, counts, invalid symbols       lock after 2, held between the thresholds, lost
+                                                                      after 8
+carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual
+                                                                      at most 1 LSB after 30 symbols
+guard      echo at +100 samples, then single path, then pre-echo      r = -49.8, -0.3 and 29.8 samples (targets -50, 0,
+           at -60 samples                                             30), lock kept
+delay      model delay 3, 1, 0 and 2 against the plant delay of 2     settles in 13, 11, 11 and 7 symbols, overshoot
+                                                                      0.3%, 25%, 25% and 0%
+late       boundary 10 cycles after four errors                       commands dropped, the loop recovers to 0.00 sample
+========== ========================================================== ====================================================
+
+Tests not run at unit level are the effect of the loops on the real signal path
+(use cases 1 to 4 at the top level) and a late error combined with a
+clipped shift.
