@@ -1,6 +1,8 @@
 # =============================================================================
 # scenarios.py : named stimulus for the top-level tests
 # =============================================================================
+import numpy as np
+
 from .signal import Path, Scenario
 from .sync import Gains, Settings
 
@@ -15,9 +17,10 @@ def static_m3g8():
 
 
 def held_settings():
-    zero = Gains(0, 0, 0, 0, 0)
-    return Settings(gain_acq=zero, gain_trk=zero, hold_window=True,
-                    terr_thr=1e9, cerr_thr=1e9)
+    """Timing gains zero in both sets and the widest lock thresholds."""
+    settings = Settings(hold_window=True, terr_thr=65535 / 4096,
+                        cerr_thr=65535 / 2 ** 18 * 2 * np.pi)
+    return settings
 
 
 def pair(mode, guard, symbols=None):

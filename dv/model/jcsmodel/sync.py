@@ -20,11 +20,11 @@ MAINLOBE = 2.0  # samples around the strongest path treated as that path
 # -----------------------------------------------------------------------------
 @dataclasses.dataclass
 class Gains:
-    t_kp: float = 0.5        # timing proportional, per symbol
-    t_kd: float = 0.5        # timing differential into the Farrow rate
-    c_kp: float = 0.5        # carrier proportional
+    t_kp: float = 0.75       # timing proportional, per symbol
+    t_kd: float = 0.5        # Farrow rate, share of the remaining rate error
+    c_kp: float = 0.0625     # carrier proportional
     c_ki: float = 0.25       # carrier integral
-    r_k: float = 0.25        # guard centering, share of the offset per symbol
+    r_k: float = 0.125       # guard centering
 
 
 @dataclasses.dataclass
@@ -37,20 +37,40 @@ class Settings:
     search_range: int = 16   # integer carrier offset, carrier spacings
     gain_acq: Gains = dataclasses.field(default_factory=Gains)
     gain_trk: Gains = dataclasses.field(
-        default_factory=lambda: Gains(t_kp=0.5, t_kd=0.25, c_kp=0.25, c_ki=0.06, r_k=0.1))
-    hold_window: bool = False  # every loop gain zero
+        default_factory=lambda: Gains(t_kp=0.5, t_kd=0.25, c_kp=0.03125, c_ki=0.1875,
+                                      r_k=0.0625))
+    hold_window: bool = False  # timing gains zero, lock thresholds open
     delay: int = 2
-    slope_average: int = 4
-    rate_limit_ppm: float = 60.0
+    slope_entries: int = 16
     gc_threshold: float = 0.1  # significant path power against the strongest
-    r_step_limit: float = 4.0  # samples per symbol
-    phase_votes: int = 1
-    terr_thr: float = 0.25   # samples
-    cerr_thr: float = 0.25   # radians
-    energy_thr: float = 1.5
-    lock_count: int = 3
+    terr_thr: float = 2.0    # samples
+    cerr_thr: float = 2 * np.pi / 32  # radians
+    energy_thr: float = 1.25
+    lock_count: int = 2
     loss_count: int = 8
-    hysteresis: float = 4.0  # loss thresholds against the lock thresholds
+    timeouts: tuple = (None, 4, 5, 16, None)
+
+
+class LockDetector:
+    """Consecutive good symbols to lock, consecutive bad ones to unlock."""
+
+    def __init__(self, settings):
+        self.s = settings
+        self.clear()
+
+    def clear(self):
+        self.locked = False
+        self.count = 0
+
+    def update(self, good, bad):
+        if self.locked:
+            self.count = self.count + 1 if bad else 0
+            if self.count >= max(1, self.s.loss_count):
+                self.locked, self.count = False, 0
+        else:
+            self.count = self.count + 1 if good else 0
+            if self.count >= max(1, self.s.lock_count):
+                self.locked, self.count = True, 0
 
 
 @dataclasses.dataclass
@@ -187,16 +207,13 @@ def delay_profile(store, cfg, mode, threshold):
     return delays.min(), delays.max()
 
 
-def integer_offset(bins_now, bins_prev, cfg, mode, search):
+def integer_offset(bins, cfg, mode, search):
+    """Offset whose continual-pilot positions hold the most energy."""
     n = ofdm.fft_size(mode)
-    cp_bins = (ofdm.carrier_offsets(mode)[cfg.cp[mode]])
-    best, best_metric = 0, -1.0
-    for offset in range(-search, search + 1):
-        index = (cp_bins + offset) % n
-        metric = abs(np.sum(bins_now[index] * np.conj(bins_prev[index])))
-        if metric > best_metric:
-            best, best_metric = offset, metric
-    return best
+    cp_bins = ofdm.carrier_offsets(mode)[cfg.cp[mode]]
+    metric = [np.sum(np.abs(bins[(cp_bins + offset) % n]) ** 2)
+              for offset in range(-search, search + 1)]
+    return int(np.argmax(metric)) - search
 
 
 # -----------------------------------------------------------------------------
@@ -252,48 +269,62 @@ class SyncModel:
         return True
 
     # Main loop ---------------------------------------------------------------
-    def run(self, max_windows=None):
+    def run(self, max_windows=None, max_runs=4):
+        """Acquire and track, reacquiring after every return to SEARCH."""
+        self.acquired = None
+        self.runs = []
+        for _ in range(max_runs):
+            if not self.run_once(max_windows):
+                break
+        return self.windows
+
+    def run_once(self, max_windows):
         s = self.s
+        origin = self.j
+        self.rate = 0.0
+        if self.nco_corr[-1] != 0:
+            self.set_nco(0)
         longest = (8192 + 2048) * (s.confirm + 2)
-        if not self.advance(min(longest, self.z2.size // 2 - 8)):
-            self.advance(self.z2.size // 2 - 8)
-        found = acquire(self.out[:self.j], s)
+        limit = self.z2.size // 2 - 8
+        self.advance(min(origin + longest, limit))
+        found = acquire(self.out[origin:self.j], s)
         if found is None:
-            self.acquired = None
-            return self.windows
+            return False
         time, mode, guard, centre, frac = found
-        self.acquired = (time, mode, guard)
+        time += origin
+        centre += origin
+        if self.acquired is None:
+            self.acquired = (time, mode, guard)
+        self.runs.append((time, mode, guard))
         n = ofdm.fft_size(mode)
         ng = ofdm.guard_len(mode, guard)
         period = n + ng
         lsb = ofdm.spacing_lsb(mode)
 
         # Rewind to the confirmation and load the fractional offset
-        self.position = 2.0 + 2.0 * time
+        self.position -= 2.0 * (self.j - time)
         self.j = time
-        corr = round(frac * lsb)
-        self.set_nco(corr)
+        self.set_nco(round(frac * lsb))
         start = centre + 1 + ng / 2
         while start < time:
             start += period
         start = int(round(start))
 
         state = FREQ
+        in_state = 0
         phase = 0
-        phase_votes = []
         clean_from = 0
         acc = 0.0
-        applied = []          # (shift + step) per boundary, samples
-        pending = None        # command for the next boundary
+        applied = []          # a(m), samples
+        corrections = []      # c(m), samples
+        rates = [0.0]         # rate after each boundary
+        pending = None        # (shift, step, rate, nco, r) for the next boundary
         carrier_prev = None
-        bins_prev = None
-        cerr_prev = 0.0
-        ol_hist = []
-        rate_effect = 0.0
+        e_abs_prev = None
+        slopes = []
+        f_prev = 0.0
         r = 0.0
-        profiles = []
-        good = 0
-        bad = 0
+        detectors = [LockDetector(s) for _ in range(3)]
         eq = Equalizer(self.cfg, mode)
         number = 0
         while max_windows is None or number < max_windows:
@@ -304,110 +335,115 @@ class SyncModel:
             carriers = bins[ofdm.carrier_bins(mode)]
             start_position = self.position - (self.j - start) * 2.0 * (1 + self.rate * 2.0 ** -32)
             record = Window(number, state, mode, guard, 4 * start_position,
-                            applied[-1][0] if applied else 0, acc)
+                            int(round(applied[-1])) if applied else 0, acc)
 
-            # Boundary: apply the command of the previous symbol
+            # Boundary at the end of this window
             shift, step = 0, 0
+            nco = self.nco_corr[-1]
             if pending is not None:
-                shift, step, rate, nco = pending
+                shift, step, rate, nco, r = pending
                 shift = max(shift, -ng)
                 self.rate = rate
-                if nco != self.nco_corr[-1]:
-                    self.set_nco(nco)
+            if nco != self.nco_corr[-1]:
+                self.set_nco(nco)
             self.position += 2.0 * step / 4096
-            applied.append((shift, step))
-            acc_next = acc + shift + step / 4096
+            applied.append(shift + step / 4096)
+            rates.append(self.rate)
+            corrections.append(applied[-1] + (ng * rates[-1] + n * rates[-2]) * 2.0 ** -32)
             next_start = start + n + ng + shift
             pending = None
+            in_state += 1
 
             # Measurements of this symbol
             gains = s.gain_trk if state == LOCKED else s.gain_acq
             if s.hold_window:
-                gains = Gains(0, 0, 0, 0, 0)
+                gains = dataclasses.replace(gains, t_kp=0.0, t_kd=0.0, r_k=0.0)
             nco = self.nco_corr[-1]
+            rotated = carriers * np.exp(2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2 - acc) / n)
             if state == FREQ:
-                if bins_prev is not None:
-                    offset = integer_offset(bins, bins_prev, self.cfg, mode, s.search_range)
-                    pending = (0, 0, self.rate, nco + offset * lsb)
-                    clean_from = number + 2
-                    state = PHASE
+                offset = integer_offset(bins, self.cfg, mode, s.search_range)
+                pending = (0, 0, self.rate, nco + offset * lsb, r)
+                clean_from = number + 2
+                state, in_state = PHASE, 0
             elif state == PHASE:
                 if number >= clean_from:
                     energy = pattern_energy(carriers, self.cfg, mode, number)
-                    phase_votes.append(int(np.argmax(energy)))
-                    if len(phase_votes) >= s.phase_votes and \
-                            len(set(phase_votes[-s.phase_votes:])) == 1:
-                        phase = phase_votes[-1]
-                        state = TRACK
+                    phase = int(np.argmax(energy))
+                    state, in_state = TRACK, 0
+                    for d in detectors:
+                        d.clear()
+                    slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
             else:
                 terr = timing_error(carriers, self.cfg, mode, guard, number, phase, r)
-                ramp = np.exp(2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2 - acc) / n)
-                rotated = carriers * ramp
                 cp = self.cfg.cp[mode]
-                cerr = 0.0
+                cerr = None
                 if carrier_prev is not None:
                     cerr = float(np.angle(np.sum(rotated[cp] * np.conj(carrier_prev[cp]))))
                 energy = pattern_energy(carriers, self.cfg, mode, number)
                 ratio = energy[phase] / max(np.mean(np.delete(energy, phase)), 1e-30)
-                record.terr, record.cerr = terr, cerr
+                record.terr, record.cerr = terr, cerr if cerr is not None else float("nan")
 
-                # Timing loop with Smith predictor and rate estimator
-                in_flight = sum(a + b / 4096 for a, b in applied[-(s.delay - 1):]) if s.delay > 1 else 0
-                predicted = terr + in_flight
-                command = -gains.t_kp * predicted
-                total = int(round(command * 4096))
+                # Guard centering
+                eq.update(rotated, number, phase)
+                r_new = r
+                if eq.ready:
+                    first, last = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
+                    r_new = float(np.clip(r + gains.r_k * (-(first + last) / 2 - r),
+                                          -ng / 2, ng / 2))
+                    self.trace.append((number, first, last, r_new))
+
+                # Timing controller with Smith predictor
+                e_abs = terr - r
+                in_flight = sum(applied[len(applied) - (s.delay - 1):]) if s.delay > 1 else 0.0
+                u = -gains.t_kp * (e_abs + r_new + in_flight)
+                total = int(np.clip(round(u * 4096), -2048 * 4096, 2047 * 4096))
                 cmd_shift = (total + 2048) >> 12
                 cmd_step = total - cmd_shift * 4096
-                ol_hist.append(terr - r - acc - rate_effect)
+
+                # Farrow rate from the open-loop slope
                 rate = self.rate
-                if len(ol_hist) > s.slope_average:
-                    slope = (ol_hist[-1] - ol_hist[-1 - s.slope_average]) / s.slope_average
-                    limit = s.rate_limit_ppm * 1e-6 * 2 ** 32
-                    target = -slope / period * 2 ** 32
-                    if abs(target) <= limit:
-                        rate = self.rate + gains.t_kd * (target - self.rate)
+                if e_abs_prev is not None:
+                    slope = e_abs - e_abs_prev - corrections[-s.delay]
+                    average = np.mean(slopes) if slopes else 0.0
+                    if slopes and abs(slope - average) > 1.0:
+                        slope = average
+                    slopes = (slopes + [float(np.clip(slope, -2.0, 2.0))])[-s.slope_entries:]
+                if slopes:
+                    target = -np.mean(slopes) / period * 2 ** 32
+                    rate = self.rate + gains.t_kd * (target - self.rate)
+                e_abs_prev = e_abs
 
                 # Carrier PI in velocity form
-                nu = cerr / (2 * np.pi) * n / period
-                nu_prev = cerr_prev / (2 * np.pi) * n / period
-                nco_next = nco + (gains.c_kp * (nu - nu_prev) + gains.c_ki * nu) * lsb
-                cerr_prev = cerr
-                pending = (cmd_shift, cmd_step, rate, nco_next)
+                if cerr is not None:
+                    f = cerr / (2 * np.pi) * n / period * lsb
+                    nco = nco + gains.c_ki * f + gains.c_kp * (f - f_prev)
+                    f_prev = f
+                pending = (cmd_shift, cmd_step, rate, nco, r_new)
 
                 # Lock detectors
-                ok = abs(terr) < s.terr_thr and abs(cerr) < s.cerr_thr and ratio > s.energy_thr
-                fail = (abs(terr) > s.hysteresis * s.terr_thr or abs(cerr) > s.hysteresis * s.cerr_thr
-                        or ratio < s.energy_thr)
-                good = good + 1 if ok else 0
-                bad = bad + 1 if fail else 0
-                if state == TRACK and good >= s.lock_count:
-                    state = LOCKED
-                elif state == LOCKED and bad >= s.loss_count:
+                detectors[0].update(abs(terr) <= s.terr_thr, abs(terr) > 2 * s.terr_thr)
+                if cerr is not None:
+                    detectors[1].update(abs(cerr) <= s.cerr_thr, abs(cerr) > 2 * s.cerr_thr)
+                detectors[2].update(ratio >= s.energy_thr, ratio < s.energy_thr * 7 / 8)
+                locked = all(d.locked for d in detectors)
+                if state == TRACK and locked:
+                    state, in_state = LOCKED, 0
+                elif state == LOCKED and not locked:
                     state = SEARCH
 
-                # Equalizer
-                eq.update(rotated, number, phase)
-                if eq.ready:
-                    profiles.append(delay_profile(eq.store, self.cfg, mode, s.gc_threshold))
-                    recent = np.array(profiles[-self.cfg.period:])
-                    steady = (len(recent) == self.cfg.period
-                              and np.ptp(recent, axis=0).max() <= MAINLOBE)
-                    if steady:
-                        first, last = profiles[-1]
-                        move = gains.r_k * (-(first + last) / 2 - r)
-                        r += float(np.clip(move, -s.r_step_limit, s.r_step_limit))
-                        self.trace.append((number, first, last, r))
-                if state == LOCKED and eq.ready:
+                # Equalizer output
+                if record.state == LOCKED and state == LOCKED and eq.ready:
                     record.carriers, record.csi = eq.equalize(rotated)
                     record.output = True
                 carrier_prev = rotated
-            record.state = state
+            timeout = s.timeouts[state]
+            if timeout is not None and in_state >= timeout and state != SEARCH:
+                state = SEARCH
             self.windows.append(record)
             if state == SEARCH:
-                break
-            bins_prev = bins
-            acc = acc_next
-            rate_effect += self.rate * 2.0 ** -32 * period
+                self.advance(next_start)
+                return True
+            acc = acc + shift + step / 4096
             start = next_start
             number += 1
-        return self.windows
+        return False
