@@ -10,2066 +10,470 @@ module jcs_fft_twiddle_rom (
     output logic [16:0] sin_value
 );
 
-  logic [33:0] entry;
+  localparam int ENTRY_W = 34;
+  localparam int PART_W = 6;
+  localparam int PARTS = 32;
+
+  // cos and sin of 2*pi*i/8192 times 65536, in parts of 64 entries
+  // verilog_format: off
+  localparam logic [ENTRY_W-1:0] TABLE_0 [64] = '{
+      34'h200000000, 34'h200000032, 34'h200000065, 34'h200000097, 34'h2000000c9, 34'h2000000fb,
+      34'h1fffe012e, 34'h1fffe0160, 34'h1fffe0192, 34'h1fffc01c4, 34'h1fffc01f7, 34'h1fffc0229,
+      34'h1fffa025b, 34'h1fffa028d, 34'h1fff802c0, 34'h1fff802f2, 34'h1fff60324, 34'h1fff40356,
+      34'h1fff40389, 34'h1fff203bb, 34'h1fff003ed, 34'h1ffee0420, 34'h1ffee0452, 34'h1ffec0484,
+      34'h1ffea04b6, 34'h1ffe804e9, 34'h1ffe6051b, 34'h1ffe4054d, 34'h1ffe2057f, 34'h1ffe005b2,
+      34'h1ffde05e4, 34'h1ffda0616, 34'h1ffd80648, 34'h1ffd6067b, 34'h1ffd406ad, 34'h1ffd006df,
+      34'h1ffce0711, 34'h1ffcc0744, 34'h1ffc80776, 34'h1ffc607a8, 34'h1ffc207da, 34'h1ffc0080d,
+      34'h1ffbc083f, 34'h1ffb80871, 34'h1ffb608a3, 34'h1ffb208d5, 34'h1ffae0908, 34'h1ffaa093a,
+      34'h1ffa8096c, 34'h1ffa4099e, 34'h1ffa009d1, 34'h1ff9c0a03, 34'h1ff980a35, 34'h1ff940a67,
+      34'h1ff900a9a, 34'h1ff8c0acc, 34'h1ff880afe, 34'h1ff820b30, 34'h1ff7e0b62, 34'h1ff7a0b95,
+      34'h1ff760bc7, 34'h1ff700bf9, 34'h1ff6c0c2b, 34'h1ff680c5d
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_1 [64] = '{
+      34'h1ff620c90, 34'h1ff5e0cc2, 34'h1ff580cf4, 34'h1ff520d26, 34'h1ff4e0d59, 34'h1ff480d8b,
+      34'h1ff440dbd, 34'h1ff3e0def, 34'h1ff380e21, 34'h1ff320e53, 34'h1ff2c0e86, 34'h1ff280eb8,
+      34'h1ff220eea, 34'h1ff1c0f1c, 34'h1ff160f4e, 34'h1ff100f81, 34'h1ff0a0fb3, 34'h1ff040fe5,
+      34'h1fefc1017, 34'h1fef61049, 34'h1fef0107b, 34'h1feea10ae, 34'h1fee210e0, 34'h1fedc1112,
+      34'h1fed61144, 34'h1fece1176, 34'h1fec811a8, 34'h1fec011da, 34'h1feba120d, 34'h1feb2123f,
+      34'h1feac1271, 34'h1fea412a3, 34'h1fe9c12d5, 34'h1fe961307, 34'h1fe8e1339, 34'h1fe86136c,
+      34'h1fe7e139e, 34'h1fe7613d0, 34'h1fe701402, 34'h1fe681434, 34'h1fe601466, 34'h1fe581498,
+      34'h1fe5014ca, 34'h1fe4614fc, 34'h1fe3e152e, 34'h1fe361561, 34'h1fe2e1593, 34'h1fe2615c5,
+      34'h1fe1c15f7, 34'h1fe141629, 34'h1fe0c165b, 34'h1fe02168d, 34'h1fdfa16bf, 34'h1fdf016f1,
+      34'h1fde81723, 34'h1fdde1755, 34'h1fdd61787, 34'h1fdcc17b9, 34'h1fdc217eb, 34'h1fdba181d,
+      34'h1fdb01850, 34'h1fda61882, 34'h1fd9c18b4, 34'h1fd9218e6
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_2 [64] = '{
+      34'h1fd881918, 34'h1fd7e194a, 34'h1fd74197c, 34'h1fd6a19ae, 34'h1fd6019e0, 34'h1fd561a12,
+      34'h1fd4c1a44, 34'h1fd421a76, 34'h1fd381aa8, 34'h1fd2e1ada, 34'h1fd221b0c, 34'h1fd181b3e,
+      34'h1fd0e1b70, 34'h1fd021ba2, 34'h1fcf81bd4, 34'h1fcec1c06, 34'h1fce21c38, 34'h1fcd61c69,
+      34'h1fccc1c9b, 34'h1fcc01ccd, 34'h1fcb41cff, 34'h1fcaa1d31, 34'h1fc9e1d63, 34'h1fc921d95,
+      34'h1fc861dc7, 34'h1fc7a1df9, 34'h1fc6e1e2b, 34'h1fc621e5d, 34'h1fc561e8f, 34'h1fc4a1ec1,
+      34'h1fc3e1ef3, 34'h1fc321f24, 34'h1fc261f56, 34'h1fc1a1f88, 34'h1fc0e1fba, 34'h1fc021fec,
+      34'h1fbf4201e, 34'h1fbe82050, 34'h1fbdc2082, 34'h1fbce20b3, 34'h1fbc220e5, 34'h1fbb42117,
+      34'h1fba82149, 34'h1fb9a217b, 34'h1fb8e21ad, 34'h1fb8021de, 34'h1fb722210, 34'h1fb662242,
+      34'h1fb582274, 34'h1fb4a22a6, 34'h1fb3c22d7, 34'h1fb2e2309, 34'h1fb20233b, 34'h1fb12236d,
+      34'h1fb06239f, 34'h1faf823d0, 34'h1fae82402, 34'h1fada2434, 34'h1facc2466, 34'h1fabe2497,
+      34'h1fab024c9, 34'h1faa224fb, 34'h1fa92252d, 34'h1fa84255e
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_3 [64] = '{
+      34'h1fa762590, 34'h1fa6625c2, 34'h1fa5825f4, 34'h1fa482625, 34'h1fa3a2657, 34'h1fa2a2689,
+      34'h1fa1c26ba, 34'h1fa0c26ec, 34'h1f9fc271e, 34'h1f9ee274f, 34'h1f9de2781, 34'h1f9ce27b3,
+      34'h1f9be27e4, 34'h1f9b02816, 34'h1f9a02848, 34'h1f9902879, 34'h1f98028ab, 34'h1f97028dd,
+      34'h1f960290e, 34'h1f9502940, 34'h1f9402971, 34'h1f92e29a3, 34'h1f91e29d5, 34'h1f90e2a06,
+      34'h1f8fe2a38, 34'h1f8ec2a69, 34'h1f8dc2a9b, 34'h1f8cc2acc, 34'h1f8ba2afe, 34'h1f8aa2b30,
+      34'h1f8982b61, 34'h1f8882b93, 34'h1f8762bc4, 34'h1f8662bf6, 34'h1f8542c27, 34'h1f8422c59,
+      34'h1f8302c8a, 34'h1f8202cbc, 34'h1f80e2ced, 34'h1f7fc2d1f, 34'h1f7ea2d50, 34'h1f7d82d82,
+      34'h1f7c62db3, 34'h1f7b42de5, 34'h1f7a22e16, 34'h1f7902e47, 34'h1f77e2e79, 34'h1f76c2eaa,
+      34'h1f75a2edc, 34'h1f7482f0d, 34'h1f7342f3f, 34'h1f7222f70, 34'h1f7102fa1, 34'h1f6fc2fd3,
+      34'h1f6ea3004, 34'h1f6d63035, 34'h1f6c43067, 34'h1f6b03098, 34'h1f69e30ca, 34'h1f68a30fb,
+      34'h1f678312c, 34'h1f664315e, 34'h1f650318f, 34'h1f63e31c0
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_4 [64] = '{
+      34'h1f62a31f1, 34'h1f6163223, 34'h1f6023254, 34'h1f5ee3285, 34'h1f5da32b7, 34'h1f5c632e8,
+      34'h1f5b23319, 34'h1f59e334a, 34'h1f58a337c, 34'h1f57633ad, 34'h1f56233de, 34'h1f54e340f,
+      34'h1f5383440, 34'h1f5243472, 34'h1f51034a3, 34'h1f4fa34d4, 34'h1f4e63505, 34'h1f4d23536,
+      34'h1f4bc3568, 34'h1f4a83599, 34'h1f49235ca, 34'h1f47c35fb, 34'h1f468362c, 34'h1f452365d,
+      34'h1f43e368e, 34'h1f42836c0, 34'h1f41236f1, 34'h1f3fc3722, 34'h1f3e63753, 34'h1f3d03784,
+      34'h1f3bc37b5, 34'h1f3a637e6, 34'h1f3903817, 34'h1f37a3848, 34'h1f3643879, 34'h1f34c38aa,
+      34'h1f33638db, 34'h1f320390c, 34'h1f30a393d, 34'h1f2f4396e, 34'h1f2dc399f, 34'h1f2c639d0,
+      34'h1f2b03a01, 34'h1f2983a32, 34'h1f2823a63, 34'h1f26a3a94, 34'h1f2543ac5, 34'h1f23c3af6,
+      34'h1f2263b27, 34'h1f20e3b58, 34'h1f1f63b88, 34'h1f1e03bb9, 34'h1f1c83bea, 34'h1f1b03c1b,
+      34'h1f1983c4c, 34'h1f1803c7d, 34'h1f1683cae, 34'h1f1523cde, 34'h1f13a3d0f, 34'h1f1223d40,
+      34'h1f10a3d71, 34'h1f0f03da2, 34'h1f0d83dd2, 34'h1f0c03e03
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_5 [64] = '{
+      34'h1f0a83e34, 34'h1f0903e65, 34'h1f0763e95, 34'h1f05e3ec6, 34'h1f0463ef7, 34'h1f02c3f28,
+      34'h1f0143f58, 34'h1effc3f89, 34'h1efe23fba, 34'h1efca3fea, 34'h1efb0401b, 34'h1ef96404c,
+      34'h1ef7e407c, 34'h1ef6440ad, 34'h1ef4a40de, 34'h1ef32410e, 34'h1ef18413f, 34'h1eefe416f,
+      34'h1eee441a0, 34'h1eeca41d1, 34'h1eeb04201, 34'h1ee964232, 34'h1ee7c4262, 34'h1ee624293,
+      34'h1ee4842c3, 34'h1ee2e42f4, 34'h1ee144324, 34'h1edfa4355, 34'h1edde4385, 34'h1edc443b6,
+      34'h1edaa43e6, 34'h1ed8e4417, 34'h1ed744447, 34'h1ed5a4478, 34'h1ed3e44a8, 34'h1ed2444d9,
+      34'h1ed084509, 34'h1ecee4539, 34'h1ecd2456a, 34'h1ecb6459a, 34'h1ec9c45cb, 34'h1ec8045fb,
+      34'h1ec64462b, 34'h1ec48465c, 34'h1ec2c468c, 34'h1ec1246bc, 34'h1ebf646ec, 34'h1ebda471d,
+      34'h1ebbe474d, 34'h1eba2477d, 34'h1eb8647ae, 34'h1eb6a47de, 34'h1eb4c480e, 34'h1eb30483e,
+      34'h1eb14486f, 34'h1eaf8489f, 34'h1eadc48cf, 34'h1eabe48ff, 34'h1eaa2492f, 34'h1ea86495f,
+      34'h1ea684990, 34'h1ea4c49c0, 34'h1ea2e49f0, 34'h1ea124a20
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_6 [64] = '{
+      34'h1e9f44a50, 34'h1e9d64a80, 34'h1e9ba4ab0, 34'h1e99c4ae0, 34'h1e97e4b10, 34'h1e9624b40,
+      34'h1e9444b71, 34'h1e9264ba1, 34'h1e9084bd1, 34'h1e8ea4c01, 34'h1e8cc4c31, 34'h1e8ae4c61,
+      34'h1e8904c90, 34'h1e8724cc0, 34'h1e8544cf0, 34'h1e8364d20, 34'h1e8184d50, 34'h1e7fa4d80,
+      34'h1e7da4db0, 34'h1e7bc4de0, 34'h1e79e4e10, 34'h1e7804e40, 34'h1e7604e70, 34'h1e7424e9f,
+      34'h1e7224ecf, 34'h1e7044eff, 34'h1e6e44f2f, 34'h1e6c64f5f, 34'h1e6a64f8e, 34'h1e6864fbe,
+      34'h1e6684fee, 34'h1e648501e, 34'h1e628504d, 34'h1e608507d, 34'h1e5ea50ad, 34'h1e5ca50dd,
+      34'h1e5aa510c, 34'h1e58a513c, 34'h1e56a516c, 34'h1e54a519b, 34'h1e52a51cb, 34'h1e50a51fb,
+      34'h1e4ea522a, 34'h1e4ca525a, 34'h1e4a85289, 34'h1e48852b9, 34'h1e46852e8, 34'h1e4485318,
+      34'h1e4265348, 34'h1e4065377, 34'h1e3e653a7, 34'h1e3c453d6, 34'h1e3a45406, 34'h1e3825435,
+      34'h1e3625464, 34'h1e3405494, 34'h1e31e54c3, 34'h1e2fe54f3, 34'h1e2dc5522, 34'h1e2ba5552,
+      34'h1e2985581, 34'h1e27855b0, 34'h1e25655e0, 34'h1e234560f
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_7 [64] = '{
+      34'h1e212563e, 34'h1e1f0566e, 34'h1e1ce569d, 34'h1e1ac56cc, 34'h1e18a56fc, 34'h1e168572b,
+      34'h1e146575a, 34'h1e1245789, 34'h1e10057b9, 34'h1e0de57e8, 34'h1e0bc5817, 34'h1e09a5846,
+      34'h1e0765875, 34'h1e05458a5, 34'h1e03058d4, 34'h1e00e5903, 34'h1dfea5932, 34'h1dfc85961,
+      34'h1dfa45990, 34'h1df8259bf, 34'h1df5e59ee, 34'h1df3a5a1d, 34'h1df185a4c, 34'h1def45a7b,
+      34'h1ded05aaa, 34'h1deac5ad9, 34'h1de8a5b08, 34'h1de665b37, 34'h1de425b66, 34'h1de1e5b95,
+      34'h1ddfa5bc4, 34'h1ddd65bf3, 34'h1ddb25c22, 34'h1dd8e5c51, 34'h1dd685c80, 34'h1dd445caf,
+      34'h1dd205cde, 34'h1dcfc5d0c, 34'h1dcd65d3b, 34'h1dcb25d6a, 34'h1dc8e5d99, 34'h1dc685dc8,
+      34'h1dc445df6, 34'h1dc1e5e25, 34'h1dbfa5e54, 34'h1dbd45e83, 34'h1dbb05eb1, 34'h1db8a5ee0,
+      34'h1db665f0f, 34'h1db405f3d, 34'h1db1a5f6c, 34'h1daf45f9b, 34'h1dad05fc9, 34'h1daaa5ff8,
+      34'h1da846026, 34'h1da5e6055, 34'h1da386084, 34'h1da1260b2, 34'h1d9ec60e1, 34'h1d9c6610f,
+      34'h1d9a0613e, 34'h1d97a616c, 34'h1d954619b, 34'h1d92e61c9
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_8 [64] = '{
+      34'h1d90661f8, 34'h1d8e06226, 34'h1d8ba6254, 34'h1d8946283, 34'h1d86c62b1, 34'h1d84662e0,
+      34'h1d81e630e, 34'h1d7f8633c, 34'h1d7d0636b, 34'h1d7aa6399, 34'h1d78263c7, 34'h1d75c63f5,
+      34'h1d7346424, 34'h1d70c6452, 34'h1d6e66480, 34'h1d6be64ae, 34'h1d69664dd, 34'h1d66e650b,
+      34'h1d6466539, 34'h1d61e6567, 34'h1d5f86595, 34'h1d5d065c3, 34'h1d5a865f2, 34'h1d5806620,
+      34'h1d556664e, 34'h1d52e667c, 34'h1d50666aa, 34'h1d4de66d8, 34'h1d4b66706, 34'h1d48e6734,
+      34'h1d4646762, 34'h1d43c6790, 34'h1d41467be, 34'h1d3ea67ec, 34'h1d3c2681a, 34'h1d3986848,
+      34'h1d3706876, 34'h1d34668a3, 34'h1d31e68d1, 34'h1d2f468ff, 34'h1d2cc692d, 34'h1d2a2695b,
+      34'h1d2786989, 34'h1d24e69b6, 34'h1d22669e4, 34'h1d1fc6a12, 34'h1d1d26a40, 34'h1d1a86a6d,
+      34'h1d17e6a9b, 34'h1d1546ac9, 34'h1d12a6af6, 34'h1d1006b24, 34'h1d0d66b52, 34'h1d0ac6b7f,
+      34'h1d0826bad, 34'h1d0586bdb, 34'h1d02e6c08, 34'h1d0026c36, 34'h1cfd86c63, 34'h1cfae6c91,
+      34'h1cf846cbe, 34'h1cf586cec, 34'h1cf2e6d19, 34'h1cf026d47
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_9 [64] = '{
+      34'h1ced86d74, 34'h1ceac6da2, 34'h1ce826dcf, 34'h1ce566dfc, 34'h1ce2c6e2a, 34'h1ce006e57,
+      34'h1cdd46e85, 34'h1cdaa6eb2, 34'h1cd7e6edf, 34'h1cd526f0d, 34'h1cd266f3a, 34'h1ccfa6f67,
+      34'h1ccce6f94, 34'h1cca46fc2, 34'h1cc786fef, 34'h1cc4c701c, 34'h1cc207049, 34'h1cbf27076,
+      34'h1cbc670a3, 34'h1cb9a70d1, 34'h1cb6e70fe, 34'h1cb42712b, 34'h1cb167158, 34'h1cae87185,
+      34'h1cabc71b2, 34'h1ca9071df, 34'h1ca62720c, 34'h1ca367239, 34'h1ca087266, 34'h1c9dc7293,
+      34'h1c9ae72c0, 34'h1c98272ed, 34'h1c954731a, 34'h1c9287347, 34'h1c8fa7373, 34'h1c8cc73a0,
+      34'h1c8a073cd, 34'h1c87273fa, 34'h1c8447427, 34'h1c8167454, 34'h1c7e87480, 34'h1c7bc74ad,
+      34'h1c78e74da, 34'h1c7607507, 34'h1c7327533, 34'h1c7047560, 34'h1c6d6758d, 34'h1c6a675b9,
+      34'h1c67875e6, 34'h1c64a7612, 34'h1c61c763f, 34'h1c5ee766c, 34'h1c5be7698, 34'h1c59076c5,
+      34'h1c56276f1, 34'h1c532771e, 34'h1c504774a, 34'h1c4d67777, 34'h1c4a677a3, 34'h1c47877d0,
+      34'h1c44877fc, 34'h1c41a7828, 34'h1c3ea7855, 34'h1c3ba7881
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_10 [64] = '{
+      34'h1c38c78ad, 34'h1c35c78da, 34'h1c32c7906, 34'h1c2fc7932, 34'h1c2ce795f, 34'h1c29e798b,
+      34'h1c26e79b7, 34'h1c23e79e3, 34'h1c20e7a10, 34'h1c1de7a3c, 34'h1c1ae7a68, 34'h1c17e7a94,
+      34'h1c14e7ac0, 34'h1c11e7aec, 34'h1c0ee7b18, 34'h1c0bc7b44, 34'h1c08c7b70, 34'h1c05c7b9c,
+      34'h1c02c7bc8, 34'h1bffa7bf4, 34'h1bfca7c20, 34'h1bf9a7c4c, 34'h1bf687c78, 34'h1bf387ca4,
+      34'h1bf067cd0, 34'h1bed67cfc, 34'h1bea47d28, 34'h1be727d54, 34'h1be427d7f, 34'h1be107dab,
+      34'h1bde07dd7, 34'h1bdae7e03, 34'h1bd7c7e2f, 34'h1bd4a7e5a, 34'h1bd187e86, 34'h1bce87eb2,
+      34'h1bcb67edd, 34'h1bc847f09, 34'h1bc527f35, 34'h1bc207f60, 34'h1bbee7f8c, 34'h1bbbc7fb7,
+      34'h1bb8a7fe3, 34'h1bb56800f, 34'h1bb24803a, 34'h1baf28066, 34'h1bac08091, 34'h1ba8e80bc,
+      34'h1ba5a80e8, 34'h1ba288113, 34'h1b9f6813f, 34'h1b9c2816a, 34'h1b9908195, 34'h1b95c81c1,
+      34'h1b92a81ec, 34'h1b8f68217, 34'h1b8c48243, 34'h1b890826e, 34'h1b85e8299, 34'h1b82a82c4,
+      34'h1b7f682f0, 34'h1b7c2831b, 34'h1b7908346, 34'h1b75c8371
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_11 [64] = '{
+      34'h1b728839c, 34'h1b6f483c7, 34'h1b6c083f2, 34'h1b68c841d, 34'h1b6588449, 34'h1b6248474,
+      34'h1b5f0849f, 34'h1b5bc84ca, 34'h1b58884f5, 34'h1b554851f, 34'h1b520854a, 34'h1b4ec8575,
+      34'h1b4b885a0, 34'h1b48285cb, 34'h1b44e85f6, 34'h1b41a8621, 34'h1b3e4864c, 34'h1b3b08676,
+      34'h1b37c86a1, 34'h1b34686cc, 34'h1b31286f7, 34'h1b2dc8721, 34'h1b2a8874c, 34'h1b2728777,
+      34'h1b23c87a1, 34'h1b20887cc, 34'h1b1d287f6, 34'h1b19c8821, 34'h1b168884c, 34'h1b1328876,
+      34'h1b0fc88a1, 34'h1b0c688cb, 34'h1b09088f6, 34'h1b05a8920, 34'h1b024894a, 34'h1aff08975,
+      34'h1afb8899f, 34'h1af8289ca, 34'h1af4c89f4, 34'h1af168a1e, 34'h1aee08a49, 34'h1aeaa8a73,
+      34'h1ae748a9d, 34'h1ae3e8ac7, 34'h1ae068af2, 34'h1add08b1c, 34'h1ad9a8b46, 34'h1ad628b70,
+      34'h1ad2c8b9a, 34'h1acf48bc5, 34'h1acbe8bef, 34'h1ac888c19, 34'h1ac508c43, 34'h1ac188c6d,
+      34'h1abe28c97, 34'h1abaa8cc1, 34'h1ab748ceb, 34'h1ab3c8d15, 34'h1ab048d3f, 34'h1aacc8d69,
+      34'h1aa968d93, 34'h1aa5e8dbc, 34'h1aa268de6, 34'h1a9ee8e10
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_12 [64] = '{
+      34'h1a9b68e3a, 34'h1a97e8e64, 34'h1a9468e8d, 34'h1a90e8eb7, 34'h1a8d68ee1, 34'h1a89e8f0b,
+      34'h1a8668f34, 34'h1a82e8f5e, 34'h1a7f68f88, 34'h1a7be8fb1, 34'h1a7848fdb, 34'h1a74c9004,
+      34'h1a714902e, 34'h1a6da9057, 34'h1a6a29081, 34'h1a66a90aa, 34'h1a63090d4, 34'h1a5f890fd,
+      34'h1a5be9127, 34'h1a5869150, 34'h1a54c9179, 34'h1a51491a3, 34'h1a4da91cc, 34'h1a4a091f5,
+      34'h1a468921f, 34'h1a42e9248, 34'h1a3f49271, 34'h1a3bc929a, 34'h1a38292c4, 34'h1a34892ed,
+      34'h1a30e9316, 34'h1a2d4933f, 34'h1a29a9368, 34'h1a2609391, 34'h1a22693ba, 34'h1a1ec93e3,
+      34'h1a1b2940c, 34'h1a1789435, 34'h1a13e945e, 34'h1a1049487, 34'h1a0ca94b0, 34'h1a08e94d9,
+      34'h1a0549502, 34'h1a01a952b, 34'h19fe09554, 34'h19fa4957d, 34'h19f6a95a5, 34'h19f3095ce,
+      34'h19ef495f7, 34'h19eba9620, 34'h19e7e9648, 34'h19e449671, 34'h19e08969a, 34'h19dce96c2,
+      34'h19d9296eb, 34'h19d569713, 34'h19d1c973c, 34'h19ce09765, 34'h19ca4978d, 34'h19c6897b6,
+      34'h19c2e97de, 34'h19bf29807, 34'h19bb6982f, 34'h19b7a9857
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_13 [64] = '{
+      34'h19b3e9880, 34'h19b0298a8, 34'h19ac698d0, 34'h19a8a98f9, 34'h19a4e9921, 34'h19a129949,
+      34'h199d69972, 34'h1999a999a, 34'h1995c99c2, 34'h1992099ea, 34'h198e49a12, 34'h198a89a3a,
+      34'h1986a9a63, 34'h1982e9a8b, 34'h197f29ab3, 34'h197b49adb, 34'h197789b03, 34'h1973c9b2b,
+      34'h196fe9b53, 34'h196c29b7b, 34'h196849ba3, 34'h196469bca, 34'h1960a9bf2, 34'h195cc9c1a,
+      34'h1958e9c42, 34'h195529c6a, 34'h195149c92, 34'h194d69cb9, 34'h1949a9ce1, 34'h1945c9d09,
+      34'h1941e9d31, 34'h193e09d58, 34'h193a29d80, 34'h193649da7, 34'h193269dcf, 34'h192e89df7,
+      34'h192aa9e1e, 34'h1926c9e46, 34'h1922e9e6d, 34'h191f09e95, 34'h191b29ebc, 34'h191749ee3,
+      34'h191349f0b, 34'h190f69f32, 34'h190b89f5a, 34'h190789f81, 34'h1903a9fa8, 34'h18ffc9fd0,
+      34'h18fbc9ff7, 34'h18f7ea01e, 34'h18f40a045, 34'h18f00a06c, 34'h18ec2a094, 34'h18e82a0bb,
+      34'h18e42a0e2, 34'h18e04a109, 34'h18dc4a130, 34'h18d84a157, 34'h18d46a17e, 34'h18d06a1a5,
+      34'h18cc6a1cc, 34'h18c88a1f3, 34'h18c48a21a, 34'h18c08a241
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_14 [64] = '{
+      34'h18bc8a268, 34'h18b88a28e, 34'h18b48a2b5, 34'h18b08a2dc, 34'h18ac8a303, 34'h18a88a32a,
+      34'h18a48a350, 34'h18a08a377, 34'h189c8a39e, 34'h18988a3c4, 34'h18948a3eb, 34'h18906a412,
+      34'h188c6a438, 34'h18886a45f, 34'h18846a485, 34'h18804a4ac, 34'h187c4a4d2, 34'h18784a4f9,
+      34'h18742a51f, 34'h18702a545, 34'h186c0a56c, 34'h18680a592, 34'h1863ea5b8, 34'h185fea5df,
+      34'h185bca605, 34'h1857ca62b, 34'h1853aa652, 34'h184f8a678, 34'h184b8a69e, 34'h18476a6c4,
+      34'h18434a6ea, 34'h183f2a710, 34'h183b0a736, 34'h18370a75c, 34'h1832ea782, 34'h182eca7a8,
+      34'h182aaa7ce, 34'h18268a7f4, 34'h18226a81a, 34'h181e4a840, 34'h181a2a866, 34'h18160a88c,
+      34'h1811ea8b2, 34'h180dca8d7, 34'h18098a8fd, 34'h18056a923, 34'h18014a949, 34'h17fd2a96e,
+      34'h17f8ea994, 34'h17f4ca9ba, 34'h17f0aa9df, 34'h17ec6aa05, 34'h17e84aa2a, 34'h17e42aa50,
+      34'h17dfeaa76, 34'h17dbcaa9b, 34'h17d78aac1, 34'h17d36aae6, 34'h17cf2ab0b, 34'h17caeab31,
+      34'h17c6cab56, 34'h17c28ab7b, 34'h17be4aba1, 34'h17ba2abc6
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_15 [64] = '{
+      34'h17b5eabeb, 34'h17b1aac11, 34'h17ad6ac36, 34'h17a94ac5b, 34'h17a50ac80, 34'h17a0caca5,
+      34'h179c8acca, 34'h17984acef, 34'h17940ad14, 34'h178fcad39, 34'h178b8ad5e, 34'h17874ad83,
+      34'h17830ada8, 34'h177ecadcd, 34'h177a8adf2, 34'h17762ae17, 34'h1771eae3c, 34'h176daae61,
+      34'h17696ae85, 34'h17650aeaa, 34'h1760caecf, 34'h175c8aef4, 34'h17582af18, 34'h1753eaf3d,
+      34'h174faaf62, 34'h174b4af86, 34'h17470afab, 34'h1742aafcf, 34'h173e6aff4, 34'h173a0b018,
+      34'h1735cb03d, 34'h17316b061, 34'h172d0b086, 34'h1728cb0aa, 34'h17246b0ce, 34'h17200b0f3,
+      34'h171bab117, 34'h17176b13b, 34'h17130b160, 34'h170eab184, 34'h170a4b1a8, 34'h1705eb1cc,
+      34'h17018b1f0, 34'h16fd2b215, 34'h16f8cb239, 34'h16f46b25d, 34'h16f00b281, 34'h16ebab2a5,
+      34'h16e74b2c9, 34'h16e2eb2ed, 34'h16de8b311, 34'h16da2b335, 34'h16d5ab358, 34'h16d14b37c,
+      34'h16cceb3a0, 34'h16c88b3c4, 34'h16c40b3e8, 34'h16bfab40b, 34'h16bb4b42f, 34'h16b6cb453,
+      34'h16b26b477, 34'h16adeb49a, 34'h16a98b4be, 34'h16a50b4e1
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_16 [64] = '{
+      34'h16a0ab505, 34'h169c2b528, 34'h1697cb54c, 34'h16934b56f, 34'h168eeb593, 34'h168a6b5b6,
+      34'h1685eb5da, 34'h16816b5fd, 34'h167d0b620, 34'h16788b644, 34'h16740b667, 34'h166f8b68a,
+      34'h166b0b6ad, 34'h1666ab6d1, 34'h16622b6f4, 34'h165dab717, 34'h16592b73a, 34'h1654ab75d,
+      34'h16502b780, 34'h164bab7a3, 34'h16472b7c6, 34'h1642ab7e9, 34'h163e0b80c, 34'h16398b82f,
+      34'h16350b852, 34'h16308b875, 34'h162c0b898, 34'h16276b8bb, 34'h1622eb8dd, 34'h161e6b900,
+      34'h1619cb923, 34'h16154b946, 34'h1610cb968, 34'h160c2b98b, 34'h1607ab9ae, 34'h16030b9d0,
+      34'h15fe8b9f3, 34'h15f9eba15, 34'h15f56ba38, 34'h15f0cba5a, 34'h15ec4ba7d, 34'h15e7aba9f,
+      34'h15e30bac1, 34'h15de8bae4, 34'h15d9ebb06, 34'h15d54bb28, 34'h15d0abb4b, 34'h15cc2bb6d,
+      34'h15c78bb8f, 34'h15c2ebbb1, 34'h15be4bbd4, 34'h15b9abbf6, 34'h15b50bc18, 34'h15b06bc3a,
+      34'h15abcbc5c, 34'h15a72bc7e, 34'h15a28bca0, 34'h159debcc2, 34'h15994bce4, 34'h1594abd06,
+      34'h15900bd28, 34'h158b6bd4a, 34'h1586cbd6b, 34'h15822bd8d
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_17 [64] = '{
+      34'h157d6bdaf, 34'h1578cbdd1, 34'h15742bdf2, 34'h156f6be14, 34'h156acbe36, 34'h15662be57,
+      34'h15616be79, 34'h155ccbe9b, 34'h15582bebc, 34'h15536bede, 34'h154ecbeff, 34'h154a0bf21,
+      34'h15454bf42, 34'h1540abf63, 34'h153bebf85, 34'h15374bfa6, 34'h15328bfc7, 34'h152dcbfe9,
+      34'h15292c00a, 34'h15246c02b, 34'h151fac04c, 34'h151aec06e, 34'h15164c08f, 34'h15118c0b0,
+      34'h150ccc0d1, 34'h15080c0f2, 34'h15034c113, 34'h14fe8c134, 34'h14f9cc155, 34'h14f50c176,
+      34'h14f04c197, 34'h14eb8c1b8, 34'h14e6cc1d8, 34'h14e20c1f9, 34'h14dd4c21a, 34'h14d88c23b,
+      34'h14d3cc25c, 34'h14cf0c27c, 34'h14ca4c29d, 34'h14c56c2be, 34'h14c0ac2de, 34'h14bbec2ff,
+      34'h14b70c31f, 34'h14b24c340, 34'h14ad8c360, 34'h14a8ac381, 34'h14a3ec3a1, 34'h149f2c3c2,
+      34'h149a4c3e2, 34'h14958c402, 34'h1490ac423, 34'h148bec443, 34'h14870c463, 34'h14824c483,
+      34'h147d6c4a4, 34'h14788c4c4, 34'h1473cc4e4, 34'h146eec504, 34'h146a0c524, 34'h14654c544,
+      34'h14606c564, 34'h145b8c584, 34'h1456ac5a4, 34'h1451cc5c4
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_18 [64] = '{
+      34'h144d0c5e4, 34'h14482c604, 34'h14434c624, 34'h143e6c644, 34'h14398c663, 34'h1434ac683,
+      34'h142fcc6a3, 34'h142aec6c2, 34'h14260c6e2, 34'h14212c702, 34'h141c4c721, 34'h14176c741,
+      34'h14128c761, 34'h140d8c780, 34'h1408ac7a0, 34'h1403cc7bf, 34'h13feec7de, 34'h13fa0c7fe,
+      34'h13f50c81d, 34'h13f02c83c, 34'h13eb4c85c, 34'h13e64c87b, 34'h13e16c89a, 34'h13dc6c8ba,
+      34'h13d78c8d9, 34'h13d2ac8f8, 34'h13cdac917, 34'h13c8cc936, 34'h13c3cc955, 34'h13beec974,
+      34'h13b9ec993, 34'h13b4ec9b2, 34'h13b00c9d1, 34'h13ab0c9f0, 34'h13a62ca0f, 34'h13a12ca2e,
+      34'h139c2ca4d, 34'h13972ca6b, 34'h13924ca8a, 34'h138d4caa9, 34'h13884cac7, 34'h13834cae6,
+      34'h137e4cb05, 34'h13794cb23, 34'h13746cb42, 34'h136f6cb61, 34'h136a6cb7f, 34'h13656cb9e,
+      34'h13606cbbc, 34'h135b6cbda, 34'h13566cbf9, 34'h13516cc17, 34'h134c6cc35, 34'h13474cc54,
+      34'h13424cc72, 34'h133d4cc90, 34'h13384ccae, 34'h13334cccd, 34'h132e4cceb, 34'h13292cd09,
+      34'h13242cd27, 34'h131f2cd45, 34'h131a0cd63, 34'h13150cd81
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_19 [64] = '{
+      34'h13100cd9f, 34'h130aecdbd, 34'h1305ecddb, 34'h1300ecdf9, 34'h12fbcce17, 34'h12f6cce34,
+      34'h12f1ace52, 34'h12ecace70, 34'h12e78ce8e, 34'h12e26ceab, 34'h12dd6cec9, 34'h12d84cee7,
+      34'h12d34cf04, 34'h12ce2cf22, 34'h12c90cf3f, 34'h12c40cf5d, 34'h12beecf7a, 34'h12b9ccf98,
+      34'h12b4acfb5, 34'h12afacfd2, 34'h12aa8cff0, 34'h12a56d00d, 34'h12a04d02a, 34'h129b2d047,
+      34'h12960d065, 34'h1290ed082, 34'h128bcd09f, 34'h1286ad0bc, 34'h12818d0d9, 34'h127c6d0f6,
+      34'h12774d113, 34'h12722d130, 34'h126d0d14d, 34'h1267ed16a, 34'h1262cd187, 34'h125dad1a4,
+      34'h12588d1c1, 34'h12534d1de, 34'h124e2d1fa, 34'h12490d217, 34'h1243ed234, 34'h123ead250,
+      34'h12398d26d, 34'h12346d28a, 34'h122f2d2a6, 34'h122a0d2c3, 34'h1224ed2df, 34'h121fad2fc,
+      34'h121a8d318, 34'h12154d335, 34'h12102d351, 34'h120aed36d, 34'h1205cd38a, 34'h12008d3a6,
+      34'h11fb6d3c2, 34'h11f62d3df, 34'h11f10d3fb, 34'h11ebcd417, 34'h11e68d433, 34'h11e16d44f,
+      34'h11dc2d46b, 34'h11d6ed487, 34'h11d1ad4a3, 34'h11cc8d4bf
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_20 [64] = '{
+      34'h11c74d4db, 34'h11c20d4f7, 34'h11bccd513, 34'h11b78d52f, 34'h11b26d54b, 34'h11ad2d566,
+      34'h11a7ed582, 34'h11a2ad59e, 34'h119d6d5ba, 34'h11982d5d5, 34'h1192ed5f1, 34'h118dad60c,
+      34'h11886d628, 34'h11832d644, 34'h117ded65f, 34'h1178ad67a, 34'h11734d696, 34'h116e0d6b1,
+      34'h1168cd6cd, 34'h11638d6e8, 34'h115e4d703, 34'h1158ed71f, 34'h1153ad73a, 34'h114e6d755,
+      34'h11492d770, 34'h1143cd78b, 34'h113e8d7a6, 34'h11394d7c1, 34'h1133ed7dc, 34'h112ead7f8,
+      34'h11294d812, 34'h11240d82d, 34'h111ecd848, 34'h11196d863, 34'h11142d87e, 34'h110ecd899,
+      34'h11098d8b4, 34'h11042d8ce, 34'h10fecd8e9, 34'h10f98d904, 34'h10f42d91e, 34'h10eeed939,
+      34'h10e98d954, 34'h10e42d96e, 34'h10deed989, 34'h10d98d9a3, 34'h10d42d9be, 34'h10cecd9d8,
+      34'h10c98d9f2, 34'h10c42da0d, 34'h10becda27, 34'h10b96da41, 34'h10b40da5c, 34'h10aeada76,
+      34'h10a94da90, 34'h10a3edaaa, 34'h109eadac4, 34'h10994dade, 34'h1093edaf8, 34'h108e8db12,
+      34'h10892db2c, 34'h1083adb46, 34'h107e4db60, 34'h1078edb7a
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_21 [64] = '{
+      34'h10738db94, 34'h106e2dbae, 34'h1068cdbc8, 34'h10636dbe1, 34'h105e0dbfb, 34'h10588dc15,
+      34'h10532dc2f, 34'h104dcdc48, 34'h10486dc62, 34'h1042edc7b, 34'h103d8dc95, 34'h10382dcae,
+      34'h1032adcc8, 34'h102d4dce1, 34'h1027edcfb, 34'h10226dd14, 34'h101d0dd2d, 34'h10178dd47,
+      34'h10122dd60, 34'h100ccdd79, 34'h10074dd92, 34'h1001eddab, 34'h0ffc6ddc5, 34'h0ff6eddde,
+      34'h0ff18ddf7, 34'h0fec0de10, 34'h0fe6ade29, 34'h0fe12de42, 34'h0fdbade5b, 34'h0fd64de74,
+      34'h0fd0cde8c, 34'h0fcb4dea5, 34'h0fc5edebe, 34'h0fc06ded7, 34'h0fbaedef0, 34'h0fb56df08,
+      34'h0fafedf21, 34'h0faa8df39, 34'h0fa50df52, 34'h0f9f8df6b, 34'h0f9a0df83, 34'h0f948df9c,
+      34'h0f8f0dfb4, 34'h0f898dfcd, 34'h0f840dfe5, 34'h0f7e8dffd, 34'h0f790e016, 34'h0f738e02e,
+      34'h0f6e0e046, 34'h0f688e05e, 34'h0f630e077, 34'h0f5d8e08f, 34'h0f580e0a7, 34'h0f528e0bf,
+      34'h0f4d0e0d7, 34'h0f478e0ef, 34'h0f420e107, 34'h0f3c6e11f, 34'h0f36ee137, 34'h0f316e14f,
+      34'h0f2bee167, 34'h0f264e17e, 34'h0f20ce196, 34'h0f1b4e1ae
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_22 [64] = '{
+      34'h0f15ae1c6, 34'h0f102e1dd, 34'h0f0aae1f5, 34'h0f050e20d, 34'h0eff8e224, 34'h0efa0e23c,
+      34'h0ef46e253, 34'h0eeeee26b, 34'h0ee94e282, 34'h0ee3ce299, 34'h0ede2e2b1, 34'h0ed8ae2c8,
+      34'h0ed30e2df, 34'h0ecd8e2f7, 34'h0ec7ee30e, 34'h0ec24e325, 34'h0ebcce33c, 34'h0eb72e353,
+      34'h0eb1ae36b, 34'h0eac0e382, 34'h0ea66e399, 34'h0ea0ee3b0, 34'h0e9b4e3c7, 34'h0e95ae3de,
+      34'h0e900e3f4, 34'h0e8a8e40b, 34'h0e84ee422, 34'h0e7f4e439, 34'h0e79ae450, 34'h0e740e466,
+      34'h0e6e6e47d, 34'h0e68ee494, 34'h0e634e4aa, 34'h0e5dae4c1, 34'h0e580e4d7, 34'h0e526e4ee,
+      34'h0e4cce504, 34'h0e472e51b, 34'h0e418e531, 34'h0e3bee548, 34'h0e364e55e, 34'h0e30ae574,
+      34'h0e2b0e58b, 34'h0e256e5a1, 34'h0e1fce5b7, 34'h0e1a2e5cd, 34'h0e146e5e3, 34'h0e0ece5f9,
+      34'h0e092e610, 34'h0e038e626, 34'h0dfdee63c, 34'h0df84e652, 34'h0df28e667, 34'h0decee67d,
+      34'h0de74e693, 34'h0de1ae6a9, 34'h0ddbee6bf, 34'h0dd64e6d5, 34'h0dd0ae6ea, 34'h0dcaee700,
+      34'h0dc54e716, 34'h0dbf8e72b, 34'h0db9ee741, 34'h0db44e756
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_23 [64] = '{
+      34'h0dae8e76c, 34'h0da8ee781, 34'h0da32e797, 34'h0d9d8e7ac, 34'h0d97ce7c2, 34'h0d922e7d7,
+      34'h0d8c6e7ec, 34'h0d86ce801, 34'h0d810e817, 34'h0d7b6e82c, 34'h0d75ae841, 34'h0d6fee856,
+      34'h0d6a4e86b, 34'h0d648e880, 34'h0d5ece895, 34'h0d592e8aa, 34'h0d536e8bf, 34'h0d4dae8d4,
+      34'h0d480e8e9, 34'h0d424e8fe, 34'h0d3c8e913, 34'h0d36ce927, 34'h0d312e93c, 34'h0d2b6e951,
+      34'h0d25ae966, 34'h0d1fee97a, 34'h0d1a2e98f, 34'h0d146e9a3, 34'h0d0ece9b8, 34'h0d090e9cc,
+      34'h0d034e9e1, 34'h0cfd8e9f5, 34'h0cf7cea0a, 34'h0cf20ea1e, 34'h0cec4ea32, 34'h0ce68ea47,
+      34'h0ce0cea5b, 34'h0cdb0ea6f, 34'h0cd54ea83, 34'h0ccf8ea97, 34'h0cc9ceaab, 34'h0cc40eac0,
+      34'h0cbe4ead4, 34'h0cb86eae8, 34'h0cb2aeafc, 34'h0caceeb0f, 34'h0ca72eb23, 34'h0ca16eb37,
+      34'h0c9baeb4b, 34'h0c95ceb5f, 34'h0c900eb73, 34'h0c8a4eb86, 34'h0c848eb9a, 34'h0c7eaebae,
+      34'h0c78eebc1, 34'h0c732ebd5, 34'h0c6d6ebe8, 34'h0c678ebfc, 34'h0c61cec0f, 34'h0c5c0ec23,
+      34'h0c562ec36, 34'h0c506ec4a, 34'h0c4a8ec5d, 34'h0c44cec70
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_24 [64] = '{
+      34'h0c3f0ec83, 34'h0c392ec97, 34'h0c336ecaa, 34'h0c2d8ecbd, 34'h0c27cecd0, 34'h0c21eece3,
+      34'h0c1c2ecf6, 34'h0c164ed09, 34'h0c108ed1c, 34'h0c0aaed2f, 34'h0c04ced42, 34'h0bff0ed55,
+      34'h0bf92ed68, 34'h0bf36ed7a, 34'h0bed8ed8d, 34'h0be7aeda0, 34'h0be1eedb3, 34'h0bdc0edc5,
+      34'h0bd62edd8, 34'h0bd06edea, 34'h0bca8edfd, 34'h0bc4aee0f, 34'h0bbecee22, 34'h0bb90ee34,
+      34'h0bb32ee47, 34'h0bad4ee59, 34'h0ba76ee6b, 34'h0ba18ee7e, 34'h0b9bcee90, 34'h0b95eeea2,
+      34'h0b900eeb4, 34'h0b8a2eec7, 34'h0b844eed9, 34'h0b7e6eeeb, 34'h0b788eefd, 34'h0b72aef0f,
+      34'h0b6ccef21, 34'h0b66eef33, 34'h0b610ef45, 34'h0b5b2ef56, 34'h0b554ef68, 34'h0b4f6ef7a,
+      34'h0b498ef8c, 34'h0b43aef9d, 34'h0b3dcefaf, 34'h0b37eefc1, 34'h0b320efd2, 34'h0b2c2efe4,
+      34'h0b264eff5, 34'h0b206f007, 34'h0b1a8f018, 34'h0b14af02a, 34'h0b0eaf03b, 34'h0b08cf04d,
+      34'h0b02ef05e, 34'h0afd0f06f, 34'h0af72f080, 34'h0af12f092, 34'h0aeb4f0a3, 34'h0ae56f0b4,
+      34'h0adf8f0c5, 34'h0ad98f0d6, 34'h0ad3af0e7, 34'h0acdcf0f8
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_25 [64] = '{
+      34'h0ac7cf109, 34'h0ac1ef11a, 34'h0abc0f12b, 34'h0ab60f13c, 34'h0ab02f14c, 34'h0aaa4f15d,
+      34'h0aa44f16e, 34'h0a9e6f17f, 34'h0a986f18f, 34'h0a928f1a0, 34'h0a8c8f1b1, 34'h0a86af1c1,
+      34'h0a80cf1d2, 34'h0a7acf1e2, 34'h0a74ef1f3, 34'h0a6eef203, 34'h0a690f213, 34'h0a630f224,
+      34'h0a5d0f234, 34'h0a572f244, 34'h0a512f254, 34'h0a4b4f265, 34'h0a454f275, 34'h0a3f6f285,
+      34'h0a396f295, 34'h0a336f2a5, 34'h0a2d8f2b5, 34'h0a278f2c5, 34'h0a218f2d5, 34'h0a1baf2e5,
+      34'h0a15af2f5, 34'h0a0faf304, 34'h0a09af314, 34'h0a03cf324, 34'h09fdcf334, 34'h09f7cf343,
+      34'h09f1cf353, 34'h09ebef363, 34'h09e5ef372, 34'h09dfef382, 34'h09d9ef391, 34'h09d3ef3a1,
+      34'h09ce0f3b0, 34'h09c80f3c0, 34'h09c20f3cf, 34'h09bc0f3de, 34'h09b60f3ed, 34'h09b00f3fd,
+      34'h09aa0f40c, 34'h09a40f41b, 34'h099e0f42a, 34'h09980f439, 34'h09920f448, 34'h098c2f457,
+      34'h09862f466, 34'h09802f475, 34'h097a2f484, 34'h09742f493, 34'h096e2f4a2, 34'h09680f4b1,
+      34'h09620f4bf, 34'h095c0f4ce, 34'h09560f4dd, 34'h09500f4eb
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_26 [64] = '{
+      34'h094a0f4fa, 34'h09440f509, 34'h093e0f517, 34'h09380f526, 34'h09320f534, 34'h092bef543,
+      34'h0925ef551, 34'h091fef55f, 34'h0919ef56e, 34'h0913ef57c, 34'h090def58a, 34'h0907cf598,
+      34'h0901cf5a6, 34'h08fbcf5b5, 34'h08f5cf5c3, 34'h08efaf5d1, 34'h08e9af5df, 34'h08e3af5ed,
+      34'h08dd8f5fb, 34'h08d78f609, 34'h08d18f616, 34'h08cb8f624, 34'h08c56f632, 34'h08bf6f640,
+      34'h08b96f64e, 34'h08b34f65b, 34'h08ad4f669, 34'h08a72f677, 34'h08a12f684, 34'h089b2f692,
+      34'h08950f69f, 34'h088f0f6ad, 34'h0888ef6ba, 34'h0882ef6c7, 34'h087ccf6d5, 34'h0876cf6e2,
+      34'h0870af6ef, 34'h086aaf6fd, 34'h08648f70a, 34'h085e8f717, 34'h08586f724, 34'h08526f731,
+      34'h084c4f73e, 34'h08464f74b, 34'h08402f758, 34'h083a2f765, 34'h08340f772, 34'h082def77f,
+      34'h0827ef78c, 34'h0821cf799, 34'h081bcf7a5, 34'h0815af7b2, 34'h080f8f7bf, 34'h08098f7cb,
+      34'h08036f7d8, 34'h07fd4f7e5, 34'h07f74f7f1, 34'h07f12f7fe, 34'h07eb0f80a, 34'h07e50f816,
+      34'h07deef823, 34'h07d8cf82f, 34'h07d2af83b, 34'h07ccaf848
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_27 [64] = '{
+      34'h07c68f854, 34'h07c06f860, 34'h07ba4f86c, 34'h07b44f878, 34'h07ae2f885, 34'h07a80f891,
+      34'h07a1ef89d, 34'h079bcf8a9, 34'h0795cf8b4, 34'h078faf8c0, 34'h07898f8cc, 34'h07836f8d8,
+      34'h077d4f8e4, 34'h07772f8f0, 34'h07710f8fb, 34'h076b0f907, 34'h0764ef913, 34'h075ecf91e,
+      34'h0758af92a, 34'h07528f935, 34'h074c6f941, 34'h07464f94c, 34'h07402f958, 34'h073a0f963,
+      34'h0733ef96e, 34'h072dcf97a, 34'h0727af985, 34'h07218f990, 34'h071b6f99b, 34'h07154f9a6,
+      34'h070f2f9b2, 34'h07090f9bd, 34'h0702ef9c8, 34'h06fccf9d3, 34'h06f6af9de, 34'h06f08f9e8,
+      34'h06ea6f9f3, 34'h06e44f9fe, 34'h06de2fa09, 34'h06d80fa14, 34'h06d1cfa1f, 34'h06cbafa29,
+      34'h06c58fa34, 34'h06bf6fa3e, 34'h06b94fa49, 34'h06b32fa54, 34'h06ad0fa5e, 34'h06a6cfa69,
+      34'h06a0afa73, 34'h069a8fa7d, 34'h06946fa88, 34'h068e4fa92, 34'h06880fa9c, 34'h0681efaa7,
+      34'h067bcfab1, 34'h0675afabb, 34'h066f8fac5, 34'h06694facf, 34'h06632fad9, 34'h065d0fae3,
+      34'h0656efaed, 34'h0650afaf7, 34'h064a8fb01, 34'h06446fb0b
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_28 [64] = '{
+      34'h063e2fb15, 34'h06380fb1f, 34'h0631efb28, 34'h062bcfb32, 34'h06258fb3c, 34'h061f6fb45,
+      34'h06194fb4f, 34'h06130fb58, 34'h060cefb62, 34'h0606afb6b, 34'h06008fb75, 34'h05fa6fb7e,
+      34'h05f42fb88, 34'h05ee0fb91, 34'h05e7efb9a, 34'h05e1afba4, 34'h05db8fbad, 34'h05d54fbb6,
+      34'h05cf2fbbf, 34'h05c8efbc8, 34'h05c2cfbd1, 34'h05bcafbda, 34'h05b66fbe3, 34'h05b04fbec,
+      34'h05aa0fbf5, 34'h05a3efbfe, 34'h059dafc07, 34'h05978fc10, 34'h05914fc18, 34'h058b2fc21,
+      34'h0584efc2a, 34'h057ecfc33, 34'h05788fc3b, 34'h05726fc44, 34'h056c2fc4c, 34'h05660fc55,
+      34'h055fcfc5d, 34'h05598fc66, 34'h05536fc6e, 34'h054d2fc76, 34'h05470fc7f, 34'h0540cfc87,
+      34'h053aafc8f, 34'h05346fc97, 34'h052e2fca0, 34'h05280fca8, 34'h0521cfcb0, 34'h051bafcb8,
+      34'h05156fcc0, 34'h050f2fcc8, 34'h05090fcd0, 34'h0502cfcd8, 34'h04fc8fcdf, 34'h04f66fce7,
+      34'h04f02fcef, 34'h04e9efcf7, 34'h04e3cfcfe, 34'h04dd8fd06, 34'h04d74fd0e, 34'h04d12fd15,
+      34'h04caefd1d, 34'h04c4afd24, 34'h04be8fd2c, 34'h04b84fd33
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_29 [64] = '{
+      34'h04b20fd3b, 34'h04abcfd42, 34'h04a5afd49, 34'h049f6fd51, 34'h04992fd58, 34'h0492efd5f,
+      34'h048ccfd66, 34'h04868fd6d, 34'h04804fd74, 34'h047a0fd7c, 34'h0473efd83, 34'h046dafd89,
+      34'h04676fd90, 34'h04612fd97, 34'h045aefd9e, 34'h0454cfda5, 34'h044e8fdac, 34'h04484fdb3,
+      34'h04420fdb9, 34'h043bcfdc0, 34'h0435afdc7, 34'h042f6fdcd, 34'h04292fdd4, 34'h0422efdda,
+      34'h041cafde1, 34'h04166fde7, 34'h04104fdee, 34'h040a0fdf4, 34'h0403cfdfa, 34'h03fd8fe01,
+      34'h03f74fe07, 34'h03f10fe0d, 34'h03eacfe13, 34'h03e48fe19, 34'h03de6fe1f, 34'h03d82fe25,
+      34'h03d1efe2b, 34'h03cbafe31, 34'h03c56fe37, 34'h03bf2fe3d, 34'h03b8efe43, 34'h03b2afe49,
+      34'h03ac6fe4f, 34'h03a62fe55, 34'h039fefe5a, 34'h0399afe60, 34'h03936fe66, 34'h038d2fe6b,
+      34'h03870fe71, 34'h0380cfe76, 34'h037a8fe7c, 34'h03744fe81, 34'h036e0fe87, 34'h0367cfe8c,
+      34'h03618fe91, 34'h035b4fe97, 34'h03550fe9c, 34'h034ecfea1, 34'h03488fea6, 34'h03424feab,
+      34'h033c0feb0, 34'h0335cfeb5, 34'h032f8feba, 34'h03294febf
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_30 [64] = '{
+      34'h03230fec4, 34'h031ccfec9, 34'h03168fece, 34'h03104fed3, 34'h030a0fed8, 34'h0303afedd,
+      34'h02fd6fee1, 34'h02f72fee6, 34'h02f0efeeb, 34'h02eaafeef, 34'h02e46fef4, 34'h02de2fef8,
+      34'h02d7efefd, 34'h02d1aff01, 34'h02cb6ff06, 34'h02c52ff0a, 34'h02beeff0e, 34'h02b8aff13,
+      34'h02b26ff17, 34'h02ac2ff1b, 34'h02a5cff1f, 34'h029f8ff23, 34'h02994ff28, 34'h02930ff2c,
+      34'h028ccff30, 34'h02868ff34, 34'h02804ff38, 34'h027a0ff3b, 34'h0273cff3f, 34'h026d8ff43,
+      34'h02672ff47, 34'h0260eff4b, 34'h025aaff4e, 34'h02546ff52, 34'h024e2ff56, 34'h0247eff59,
+      34'h0241aff5d, 34'h023b4ff60, 34'h02350ff64, 34'h022ecff67, 34'h02288ff6b, 34'h02224ff6e,
+      34'h021c0ff71, 34'h0215cff75, 34'h020f6ff78, 34'h02092ff7b, 34'h0202eff7e, 34'h01fcaff82,
+      34'h01f66ff85, 34'h01f02ff88, 34'h01e9cff8b, 34'h01e38ff8e, 34'h01dd4ff91, 34'h01d70ff94,
+      34'h01d0cff96, 34'h01ca6ff99, 34'h01c42ff9c, 34'h01bdeff9f, 34'h01b7affa2, 34'h01b16ffa4,
+      34'h01ab2ffa7, 34'h01a4cffa9, 34'h019e8ffac, 34'h01984ffaf
+  };
+  localparam logic [ENTRY_W-1:0] TABLE_31 [64] = '{
+      34'h01920ffb1, 34'h018baffb4, 34'h01856ffb6, 34'h017f2ffb8, 34'h0178effbb, 34'h0172affbd,
+      34'h016c4ffbf, 34'h01660ffc1, 34'h015fcffc4, 34'h01598ffc6, 34'h01534ffc8, 34'h014ceffca,
+      34'h0146affcc, 34'h01406ffce, 34'h013a2ffd0, 34'h0133cffd2, 34'h012d8ffd4, 34'h01274ffd5,
+      34'h01210ffd7, 34'h011aaffd9, 34'h01146ffdb, 34'h010e2ffdc, 34'h0107effde, 34'h0101affe0,
+      34'h00fb4ffe1, 34'h00f50ffe3, 34'h00eecffe4, 34'h00e88ffe6, 34'h00e22ffe7, 34'h00dbeffe8,
+      34'h00d5affea, 34'h00cf6ffeb, 34'h00c90ffec, 34'h00c2cffed, 34'h00bc8ffef, 34'h00b64fff0,
+      34'h00afefff1, 34'h00a9afff2, 34'h00a36fff3, 34'h009d2fff4, 34'h0096cfff5, 34'h00908fff6,
+      34'h008a4fff7, 34'h00840fff7, 34'h007dafff8, 34'h00776fff9, 34'h00712fffa, 34'h006acfffa,
+      34'h00648fffb, 34'h005e4fffc, 34'h00580fffc, 34'h0051afffd, 34'h004b6fffd, 34'h00452fffe,
+      34'h003eefffe, 34'h00388fffe, 34'h00324ffff, 34'h002c0ffff, 34'h0025cffff, 34'h001f70000,
+      34'h001930000, 34'h0012f0000, 34'h000cb0000, 34'h000650000
+  };
+  // verilog_format: on
+
+  logic [ENTRY_W-1:0] part[PARTS];
 
   always_comb begin
-    unique case (addr)
-      11'd0   : entry = 34'h200000000;
-      11'd1   : entry = 34'h200000032;
-      11'd2   : entry = 34'h200000065;
-      11'd3   : entry = 34'h200000097;
-      11'd4   : entry = 34'h2000000c9;
-      11'd5   : entry = 34'h2000000fb;
-      11'd6   : entry = 34'h1fffe012e;
-      11'd7   : entry = 34'h1fffe0160;
-      11'd8   : entry = 34'h1fffe0192;
-      11'd9   : entry = 34'h1fffc01c4;
-      11'd10  : entry = 34'h1fffc01f7;
-      11'd11  : entry = 34'h1fffc0229;
-      11'd12  : entry = 34'h1fffa025b;
-      11'd13  : entry = 34'h1fffa028d;
-      11'd14  : entry = 34'h1fff802c0;
-      11'd15  : entry = 34'h1fff802f2;
-      11'd16  : entry = 34'h1fff60324;
-      11'd17  : entry = 34'h1fff40356;
-      11'd18  : entry = 34'h1fff40389;
-      11'd19  : entry = 34'h1fff203bb;
-      11'd20  : entry = 34'h1fff003ed;
-      11'd21  : entry = 34'h1ffee0420;
-      11'd22  : entry = 34'h1ffee0452;
-      11'd23  : entry = 34'h1ffec0484;
-      11'd24  : entry = 34'h1ffea04b6;
-      11'd25  : entry = 34'h1ffe804e9;
-      11'd26  : entry = 34'h1ffe6051b;
-      11'd27  : entry = 34'h1ffe4054d;
-      11'd28  : entry = 34'h1ffe2057f;
-      11'd29  : entry = 34'h1ffe005b2;
-      11'd30  : entry = 34'h1ffde05e4;
-      11'd31  : entry = 34'h1ffda0616;
-      11'd32  : entry = 34'h1ffd80648;
-      11'd33  : entry = 34'h1ffd6067b;
-      11'd34  : entry = 34'h1ffd406ad;
-      11'd35  : entry = 34'h1ffd006df;
-      11'd36  : entry = 34'h1ffce0711;
-      11'd37  : entry = 34'h1ffcc0744;
-      11'd38  : entry = 34'h1ffc80776;
-      11'd39  : entry = 34'h1ffc607a8;
-      11'd40  : entry = 34'h1ffc207da;
-      11'd41  : entry = 34'h1ffc0080d;
-      11'd42  : entry = 34'h1ffbc083f;
-      11'd43  : entry = 34'h1ffb80871;
-      11'd44  : entry = 34'h1ffb608a3;
-      11'd45  : entry = 34'h1ffb208d5;
-      11'd46  : entry = 34'h1ffae0908;
-      11'd47  : entry = 34'h1ffaa093a;
-      11'd48  : entry = 34'h1ffa8096c;
-      11'd49  : entry = 34'h1ffa4099e;
-      11'd50  : entry = 34'h1ffa009d1;
-      11'd51  : entry = 34'h1ff9c0a03;
-      11'd52  : entry = 34'h1ff980a35;
-      11'd53  : entry = 34'h1ff940a67;
-      11'd54  : entry = 34'h1ff900a9a;
-      11'd55  : entry = 34'h1ff8c0acc;
-      11'd56  : entry = 34'h1ff880afe;
-      11'd57  : entry = 34'h1ff820b30;
-      11'd58  : entry = 34'h1ff7e0b62;
-      11'd59  : entry = 34'h1ff7a0b95;
-      11'd60  : entry = 34'h1ff760bc7;
-      11'd61  : entry = 34'h1ff700bf9;
-      11'd62  : entry = 34'h1ff6c0c2b;
-      11'd63  : entry = 34'h1ff680c5d;
-      11'd64  : entry = 34'h1ff620c90;
-      11'd65  : entry = 34'h1ff5e0cc2;
-      11'd66  : entry = 34'h1ff580cf4;
-      11'd67  : entry = 34'h1ff520d26;
-      11'd68  : entry = 34'h1ff4e0d59;
-      11'd69  : entry = 34'h1ff480d8b;
-      11'd70  : entry = 34'h1ff440dbd;
-      11'd71  : entry = 34'h1ff3e0def;
-      11'd72  : entry = 34'h1ff380e21;
-      11'd73  : entry = 34'h1ff320e53;
-      11'd74  : entry = 34'h1ff2c0e86;
-      11'd75  : entry = 34'h1ff280eb8;
-      11'd76  : entry = 34'h1ff220eea;
-      11'd77  : entry = 34'h1ff1c0f1c;
-      11'd78  : entry = 34'h1ff160f4e;
-      11'd79  : entry = 34'h1ff100f81;
-      11'd80  : entry = 34'h1ff0a0fb3;
-      11'd81  : entry = 34'h1ff040fe5;
-      11'd82  : entry = 34'h1fefc1017;
-      11'd83  : entry = 34'h1fef61049;
-      11'd84  : entry = 34'h1fef0107b;
-      11'd85  : entry = 34'h1feea10ae;
-      11'd86  : entry = 34'h1fee210e0;
-      11'd87  : entry = 34'h1fedc1112;
-      11'd88  : entry = 34'h1fed61144;
-      11'd89  : entry = 34'h1fece1176;
-      11'd90  : entry = 34'h1fec811a8;
-      11'd91  : entry = 34'h1fec011da;
-      11'd92  : entry = 34'h1feba120d;
-      11'd93  : entry = 34'h1feb2123f;
-      11'd94  : entry = 34'h1feac1271;
-      11'd95  : entry = 34'h1fea412a3;
-      11'd96  : entry = 34'h1fe9c12d5;
-      11'd97  : entry = 34'h1fe961307;
-      11'd98  : entry = 34'h1fe8e1339;
-      11'd99  : entry = 34'h1fe86136c;
-      11'd100 : entry = 34'h1fe7e139e;
-      11'd101 : entry = 34'h1fe7613d0;
-      11'd102 : entry = 34'h1fe701402;
-      11'd103 : entry = 34'h1fe681434;
-      11'd104 : entry = 34'h1fe601466;
-      11'd105 : entry = 34'h1fe581498;
-      11'd106 : entry = 34'h1fe5014ca;
-      11'd107 : entry = 34'h1fe4614fc;
-      11'd108 : entry = 34'h1fe3e152e;
-      11'd109 : entry = 34'h1fe361561;
-      11'd110 : entry = 34'h1fe2e1593;
-      11'd111 : entry = 34'h1fe2615c5;
-      11'd112 : entry = 34'h1fe1c15f7;
-      11'd113 : entry = 34'h1fe141629;
-      11'd114 : entry = 34'h1fe0c165b;
-      11'd115 : entry = 34'h1fe02168d;
-      11'd116 : entry = 34'h1fdfa16bf;
-      11'd117 : entry = 34'h1fdf016f1;
-      11'd118 : entry = 34'h1fde81723;
-      11'd119 : entry = 34'h1fdde1755;
-      11'd120 : entry = 34'h1fdd61787;
-      11'd121 : entry = 34'h1fdcc17b9;
-      11'd122 : entry = 34'h1fdc217eb;
-      11'd123 : entry = 34'h1fdba181d;
-      11'd124 : entry = 34'h1fdb01850;
-      11'd125 : entry = 34'h1fda61882;
-      11'd126 : entry = 34'h1fd9c18b4;
-      11'd127 : entry = 34'h1fd9218e6;
-      11'd128 : entry = 34'h1fd881918;
-      11'd129 : entry = 34'h1fd7e194a;
-      11'd130 : entry = 34'h1fd74197c;
-      11'd131 : entry = 34'h1fd6a19ae;
-      11'd132 : entry = 34'h1fd6019e0;
-      11'd133 : entry = 34'h1fd561a12;
-      11'd134 : entry = 34'h1fd4c1a44;
-      11'd135 : entry = 34'h1fd421a76;
-      11'd136 : entry = 34'h1fd381aa8;
-      11'd137 : entry = 34'h1fd2e1ada;
-      11'd138 : entry = 34'h1fd221b0c;
-      11'd139 : entry = 34'h1fd181b3e;
-      11'd140 : entry = 34'h1fd0e1b70;
-      11'd141 : entry = 34'h1fd021ba2;
-      11'd142 : entry = 34'h1fcf81bd4;
-      11'd143 : entry = 34'h1fcec1c06;
-      11'd144 : entry = 34'h1fce21c38;
-      11'd145 : entry = 34'h1fcd61c69;
-      11'd146 : entry = 34'h1fccc1c9b;
-      11'd147 : entry = 34'h1fcc01ccd;
-      11'd148 : entry = 34'h1fcb41cff;
-      11'd149 : entry = 34'h1fcaa1d31;
-      11'd150 : entry = 34'h1fc9e1d63;
-      11'd151 : entry = 34'h1fc921d95;
-      11'd152 : entry = 34'h1fc861dc7;
-      11'd153 : entry = 34'h1fc7a1df9;
-      11'd154 : entry = 34'h1fc6e1e2b;
-      11'd155 : entry = 34'h1fc621e5d;
-      11'd156 : entry = 34'h1fc561e8f;
-      11'd157 : entry = 34'h1fc4a1ec1;
-      11'd158 : entry = 34'h1fc3e1ef3;
-      11'd159 : entry = 34'h1fc321f24;
-      11'd160 : entry = 34'h1fc261f56;
-      11'd161 : entry = 34'h1fc1a1f88;
-      11'd162 : entry = 34'h1fc0e1fba;
-      11'd163 : entry = 34'h1fc021fec;
-      11'd164 : entry = 34'h1fbf4201e;
-      11'd165 : entry = 34'h1fbe82050;
-      11'd166 : entry = 34'h1fbdc2082;
-      11'd167 : entry = 34'h1fbce20b3;
-      11'd168 : entry = 34'h1fbc220e5;
-      11'd169 : entry = 34'h1fbb42117;
-      11'd170 : entry = 34'h1fba82149;
-      11'd171 : entry = 34'h1fb9a217b;
-      11'd172 : entry = 34'h1fb8e21ad;
-      11'd173 : entry = 34'h1fb8021de;
-      11'd174 : entry = 34'h1fb722210;
-      11'd175 : entry = 34'h1fb662242;
-      11'd176 : entry = 34'h1fb582274;
-      11'd177 : entry = 34'h1fb4a22a6;
-      11'd178 : entry = 34'h1fb3c22d7;
-      11'd179 : entry = 34'h1fb2e2309;
-      11'd180 : entry = 34'h1fb20233b;
-      11'd181 : entry = 34'h1fb12236d;
-      11'd182 : entry = 34'h1fb06239f;
-      11'd183 : entry = 34'h1faf823d0;
-      11'd184 : entry = 34'h1fae82402;
-      11'd185 : entry = 34'h1fada2434;
-      11'd186 : entry = 34'h1facc2466;
-      11'd187 : entry = 34'h1fabe2497;
-      11'd188 : entry = 34'h1fab024c9;
-      11'd189 : entry = 34'h1faa224fb;
-      11'd190 : entry = 34'h1fa92252d;
-      11'd191 : entry = 34'h1fa84255e;
-      11'd192 : entry = 34'h1fa762590;
-      11'd193 : entry = 34'h1fa6625c2;
-      11'd194 : entry = 34'h1fa5825f4;
-      11'd195 : entry = 34'h1fa482625;
-      11'd196 : entry = 34'h1fa3a2657;
-      11'd197 : entry = 34'h1fa2a2689;
-      11'd198 : entry = 34'h1fa1c26ba;
-      11'd199 : entry = 34'h1fa0c26ec;
-      11'd200 : entry = 34'h1f9fc271e;
-      11'd201 : entry = 34'h1f9ee274f;
-      11'd202 : entry = 34'h1f9de2781;
-      11'd203 : entry = 34'h1f9ce27b3;
-      11'd204 : entry = 34'h1f9be27e4;
-      11'd205 : entry = 34'h1f9b02816;
-      11'd206 : entry = 34'h1f9a02848;
-      11'd207 : entry = 34'h1f9902879;
-      11'd208 : entry = 34'h1f98028ab;
-      11'd209 : entry = 34'h1f97028dd;
-      11'd210 : entry = 34'h1f960290e;
-      11'd211 : entry = 34'h1f9502940;
-      11'd212 : entry = 34'h1f9402971;
-      11'd213 : entry = 34'h1f92e29a3;
-      11'd214 : entry = 34'h1f91e29d5;
-      11'd215 : entry = 34'h1f90e2a06;
-      11'd216 : entry = 34'h1f8fe2a38;
-      11'd217 : entry = 34'h1f8ec2a69;
-      11'd218 : entry = 34'h1f8dc2a9b;
-      11'd219 : entry = 34'h1f8cc2acc;
-      11'd220 : entry = 34'h1f8ba2afe;
-      11'd221 : entry = 34'h1f8aa2b30;
-      11'd222 : entry = 34'h1f8982b61;
-      11'd223 : entry = 34'h1f8882b93;
-      11'd224 : entry = 34'h1f8762bc4;
-      11'd225 : entry = 34'h1f8662bf6;
-      11'd226 : entry = 34'h1f8542c27;
-      11'd227 : entry = 34'h1f8422c59;
-      11'd228 : entry = 34'h1f8302c8a;
-      11'd229 : entry = 34'h1f8202cbc;
-      11'd230 : entry = 34'h1f80e2ced;
-      11'd231 : entry = 34'h1f7fc2d1f;
-      11'd232 : entry = 34'h1f7ea2d50;
-      11'd233 : entry = 34'h1f7d82d82;
-      11'd234 : entry = 34'h1f7c62db3;
-      11'd235 : entry = 34'h1f7b42de5;
-      11'd236 : entry = 34'h1f7a22e16;
-      11'd237 : entry = 34'h1f7902e47;
-      11'd238 : entry = 34'h1f77e2e79;
-      11'd239 : entry = 34'h1f76c2eaa;
-      11'd240 : entry = 34'h1f75a2edc;
-      11'd241 : entry = 34'h1f7482f0d;
-      11'd242 : entry = 34'h1f7342f3f;
-      11'd243 : entry = 34'h1f7222f70;
-      11'd244 : entry = 34'h1f7102fa1;
-      11'd245 : entry = 34'h1f6fc2fd3;
-      11'd246 : entry = 34'h1f6ea3004;
-      11'd247 : entry = 34'h1f6d63035;
-      11'd248 : entry = 34'h1f6c43067;
-      11'd249 : entry = 34'h1f6b03098;
-      11'd250 : entry = 34'h1f69e30ca;
-      11'd251 : entry = 34'h1f68a30fb;
-      11'd252 : entry = 34'h1f678312c;
-      11'd253 : entry = 34'h1f664315e;
-      11'd254 : entry = 34'h1f650318f;
-      11'd255 : entry = 34'h1f63e31c0;
-      11'd256 : entry = 34'h1f62a31f1;
-      11'd257 : entry = 34'h1f6163223;
-      11'd258 : entry = 34'h1f6023254;
-      11'd259 : entry = 34'h1f5ee3285;
-      11'd260 : entry = 34'h1f5da32b7;
-      11'd261 : entry = 34'h1f5c632e8;
-      11'd262 : entry = 34'h1f5b23319;
-      11'd263 : entry = 34'h1f59e334a;
-      11'd264 : entry = 34'h1f58a337c;
-      11'd265 : entry = 34'h1f57633ad;
-      11'd266 : entry = 34'h1f56233de;
-      11'd267 : entry = 34'h1f54e340f;
-      11'd268 : entry = 34'h1f5383440;
-      11'd269 : entry = 34'h1f5243472;
-      11'd270 : entry = 34'h1f51034a3;
-      11'd271 : entry = 34'h1f4fa34d4;
-      11'd272 : entry = 34'h1f4e63505;
-      11'd273 : entry = 34'h1f4d23536;
-      11'd274 : entry = 34'h1f4bc3568;
-      11'd275 : entry = 34'h1f4a83599;
-      11'd276 : entry = 34'h1f49235ca;
-      11'd277 : entry = 34'h1f47c35fb;
-      11'd278 : entry = 34'h1f468362c;
-      11'd279 : entry = 34'h1f452365d;
-      11'd280 : entry = 34'h1f43e368e;
-      11'd281 : entry = 34'h1f42836c0;
-      11'd282 : entry = 34'h1f41236f1;
-      11'd283 : entry = 34'h1f3fc3722;
-      11'd284 : entry = 34'h1f3e63753;
-      11'd285 : entry = 34'h1f3d03784;
-      11'd286 : entry = 34'h1f3bc37b5;
-      11'd287 : entry = 34'h1f3a637e6;
-      11'd288 : entry = 34'h1f3903817;
-      11'd289 : entry = 34'h1f37a3848;
-      11'd290 : entry = 34'h1f3643879;
-      11'd291 : entry = 34'h1f34c38aa;
-      11'd292 : entry = 34'h1f33638db;
-      11'd293 : entry = 34'h1f320390c;
-      11'd294 : entry = 34'h1f30a393d;
-      11'd295 : entry = 34'h1f2f4396e;
-      11'd296 : entry = 34'h1f2dc399f;
-      11'd297 : entry = 34'h1f2c639d0;
-      11'd298 : entry = 34'h1f2b03a01;
-      11'd299 : entry = 34'h1f2983a32;
-      11'd300 : entry = 34'h1f2823a63;
-      11'd301 : entry = 34'h1f26a3a94;
-      11'd302 : entry = 34'h1f2543ac5;
-      11'd303 : entry = 34'h1f23c3af6;
-      11'd304 : entry = 34'h1f2263b27;
-      11'd305 : entry = 34'h1f20e3b58;
-      11'd306 : entry = 34'h1f1f63b88;
-      11'd307 : entry = 34'h1f1e03bb9;
-      11'd308 : entry = 34'h1f1c83bea;
-      11'd309 : entry = 34'h1f1b03c1b;
-      11'd310 : entry = 34'h1f1983c4c;
-      11'd311 : entry = 34'h1f1803c7d;
-      11'd312 : entry = 34'h1f1683cae;
-      11'd313 : entry = 34'h1f1523cde;
-      11'd314 : entry = 34'h1f13a3d0f;
-      11'd315 : entry = 34'h1f1223d40;
-      11'd316 : entry = 34'h1f10a3d71;
-      11'd317 : entry = 34'h1f0f03da2;
-      11'd318 : entry = 34'h1f0d83dd2;
-      11'd319 : entry = 34'h1f0c03e03;
-      11'd320 : entry = 34'h1f0a83e34;
-      11'd321 : entry = 34'h1f0903e65;
-      11'd322 : entry = 34'h1f0763e95;
-      11'd323 : entry = 34'h1f05e3ec6;
-      11'd324 : entry = 34'h1f0463ef7;
-      11'd325 : entry = 34'h1f02c3f28;
-      11'd326 : entry = 34'h1f0143f58;
-      11'd327 : entry = 34'h1effc3f89;
-      11'd328 : entry = 34'h1efe23fba;
-      11'd329 : entry = 34'h1efca3fea;
-      11'd330 : entry = 34'h1efb0401b;
-      11'd331 : entry = 34'h1ef96404c;
-      11'd332 : entry = 34'h1ef7e407c;
-      11'd333 : entry = 34'h1ef6440ad;
-      11'd334 : entry = 34'h1ef4a40de;
-      11'd335 : entry = 34'h1ef32410e;
-      11'd336 : entry = 34'h1ef18413f;
-      11'd337 : entry = 34'h1eefe416f;
-      11'd338 : entry = 34'h1eee441a0;
-      11'd339 : entry = 34'h1eeca41d1;
-      11'd340 : entry = 34'h1eeb04201;
-      11'd341 : entry = 34'h1ee964232;
-      11'd342 : entry = 34'h1ee7c4262;
-      11'd343 : entry = 34'h1ee624293;
-      11'd344 : entry = 34'h1ee4842c3;
-      11'd345 : entry = 34'h1ee2e42f4;
-      11'd346 : entry = 34'h1ee144324;
-      11'd347 : entry = 34'h1edfa4355;
-      11'd348 : entry = 34'h1edde4385;
-      11'd349 : entry = 34'h1edc443b6;
-      11'd350 : entry = 34'h1edaa43e6;
-      11'd351 : entry = 34'h1ed8e4417;
-      11'd352 : entry = 34'h1ed744447;
-      11'd353 : entry = 34'h1ed5a4478;
-      11'd354 : entry = 34'h1ed3e44a8;
-      11'd355 : entry = 34'h1ed2444d9;
-      11'd356 : entry = 34'h1ed084509;
-      11'd357 : entry = 34'h1ecee4539;
-      11'd358 : entry = 34'h1ecd2456a;
-      11'd359 : entry = 34'h1ecb6459a;
-      11'd360 : entry = 34'h1ec9c45cb;
-      11'd361 : entry = 34'h1ec8045fb;
-      11'd362 : entry = 34'h1ec64462b;
-      11'd363 : entry = 34'h1ec48465c;
-      11'd364 : entry = 34'h1ec2c468c;
-      11'd365 : entry = 34'h1ec1246bc;
-      11'd366 : entry = 34'h1ebf646ec;
-      11'd367 : entry = 34'h1ebda471d;
-      11'd368 : entry = 34'h1ebbe474d;
-      11'd369 : entry = 34'h1eba2477d;
-      11'd370 : entry = 34'h1eb8647ae;
-      11'd371 : entry = 34'h1eb6a47de;
-      11'd372 : entry = 34'h1eb4c480e;
-      11'd373 : entry = 34'h1eb30483e;
-      11'd374 : entry = 34'h1eb14486f;
-      11'd375 : entry = 34'h1eaf8489f;
-      11'd376 : entry = 34'h1eadc48cf;
-      11'd377 : entry = 34'h1eabe48ff;
-      11'd378 : entry = 34'h1eaa2492f;
-      11'd379 : entry = 34'h1ea86495f;
-      11'd380 : entry = 34'h1ea684990;
-      11'd381 : entry = 34'h1ea4c49c0;
-      11'd382 : entry = 34'h1ea2e49f0;
-      11'd383 : entry = 34'h1ea124a20;
-      11'd384 : entry = 34'h1e9f44a50;
-      11'd385 : entry = 34'h1e9d64a80;
-      11'd386 : entry = 34'h1e9ba4ab0;
-      11'd387 : entry = 34'h1e99c4ae0;
-      11'd388 : entry = 34'h1e97e4b10;
-      11'd389 : entry = 34'h1e9624b40;
-      11'd390 : entry = 34'h1e9444b71;
-      11'd391 : entry = 34'h1e9264ba1;
-      11'd392 : entry = 34'h1e9084bd1;
-      11'd393 : entry = 34'h1e8ea4c01;
-      11'd394 : entry = 34'h1e8cc4c31;
-      11'd395 : entry = 34'h1e8ae4c61;
-      11'd396 : entry = 34'h1e8904c90;
-      11'd397 : entry = 34'h1e8724cc0;
-      11'd398 : entry = 34'h1e8544cf0;
-      11'd399 : entry = 34'h1e8364d20;
-      11'd400 : entry = 34'h1e8184d50;
-      11'd401 : entry = 34'h1e7fa4d80;
-      11'd402 : entry = 34'h1e7da4db0;
-      11'd403 : entry = 34'h1e7bc4de0;
-      11'd404 : entry = 34'h1e79e4e10;
-      11'd405 : entry = 34'h1e7804e40;
-      11'd406 : entry = 34'h1e7604e70;
-      11'd407 : entry = 34'h1e7424e9f;
-      11'd408 : entry = 34'h1e7224ecf;
-      11'd409 : entry = 34'h1e7044eff;
-      11'd410 : entry = 34'h1e6e44f2f;
-      11'd411 : entry = 34'h1e6c64f5f;
-      11'd412 : entry = 34'h1e6a64f8e;
-      11'd413 : entry = 34'h1e6864fbe;
-      11'd414 : entry = 34'h1e6684fee;
-      11'd415 : entry = 34'h1e648501e;
-      11'd416 : entry = 34'h1e628504d;
-      11'd417 : entry = 34'h1e608507d;
-      11'd418 : entry = 34'h1e5ea50ad;
-      11'd419 : entry = 34'h1e5ca50dd;
-      11'd420 : entry = 34'h1e5aa510c;
-      11'd421 : entry = 34'h1e58a513c;
-      11'd422 : entry = 34'h1e56a516c;
-      11'd423 : entry = 34'h1e54a519b;
-      11'd424 : entry = 34'h1e52a51cb;
-      11'd425 : entry = 34'h1e50a51fb;
-      11'd426 : entry = 34'h1e4ea522a;
-      11'd427 : entry = 34'h1e4ca525a;
-      11'd428 : entry = 34'h1e4a85289;
-      11'd429 : entry = 34'h1e48852b9;
-      11'd430 : entry = 34'h1e46852e8;
-      11'd431 : entry = 34'h1e4485318;
-      11'd432 : entry = 34'h1e4265348;
-      11'd433 : entry = 34'h1e4065377;
-      11'd434 : entry = 34'h1e3e653a7;
-      11'd435 : entry = 34'h1e3c453d6;
-      11'd436 : entry = 34'h1e3a45406;
-      11'd437 : entry = 34'h1e3825435;
-      11'd438 : entry = 34'h1e3625464;
-      11'd439 : entry = 34'h1e3405494;
-      11'd440 : entry = 34'h1e31e54c3;
-      11'd441 : entry = 34'h1e2fe54f3;
-      11'd442 : entry = 34'h1e2dc5522;
-      11'd443 : entry = 34'h1e2ba5552;
-      11'd444 : entry = 34'h1e2985581;
-      11'd445 : entry = 34'h1e27855b0;
-      11'd446 : entry = 34'h1e25655e0;
-      11'd447 : entry = 34'h1e234560f;
-      11'd448 : entry = 34'h1e212563e;
-      11'd449 : entry = 34'h1e1f0566e;
-      11'd450 : entry = 34'h1e1ce569d;
-      11'd451 : entry = 34'h1e1ac56cc;
-      11'd452 : entry = 34'h1e18a56fc;
-      11'd453 : entry = 34'h1e168572b;
-      11'd454 : entry = 34'h1e146575a;
-      11'd455 : entry = 34'h1e1245789;
-      11'd456 : entry = 34'h1e10057b9;
-      11'd457 : entry = 34'h1e0de57e8;
-      11'd458 : entry = 34'h1e0bc5817;
-      11'd459 : entry = 34'h1e09a5846;
-      11'd460 : entry = 34'h1e0765875;
-      11'd461 : entry = 34'h1e05458a5;
-      11'd462 : entry = 34'h1e03058d4;
-      11'd463 : entry = 34'h1e00e5903;
-      11'd464 : entry = 34'h1dfea5932;
-      11'd465 : entry = 34'h1dfc85961;
-      11'd466 : entry = 34'h1dfa45990;
-      11'd467 : entry = 34'h1df8259bf;
-      11'd468 : entry = 34'h1df5e59ee;
-      11'd469 : entry = 34'h1df3a5a1d;
-      11'd470 : entry = 34'h1df185a4c;
-      11'd471 : entry = 34'h1def45a7b;
-      11'd472 : entry = 34'h1ded05aaa;
-      11'd473 : entry = 34'h1deac5ad9;
-      11'd474 : entry = 34'h1de8a5b08;
-      11'd475 : entry = 34'h1de665b37;
-      11'd476 : entry = 34'h1de425b66;
-      11'd477 : entry = 34'h1de1e5b95;
-      11'd478 : entry = 34'h1ddfa5bc4;
-      11'd479 : entry = 34'h1ddd65bf3;
-      11'd480 : entry = 34'h1ddb25c22;
-      11'd481 : entry = 34'h1dd8e5c51;
-      11'd482 : entry = 34'h1dd685c80;
-      11'd483 : entry = 34'h1dd445caf;
-      11'd484 : entry = 34'h1dd205cde;
-      11'd485 : entry = 34'h1dcfc5d0c;
-      11'd486 : entry = 34'h1dcd65d3b;
-      11'd487 : entry = 34'h1dcb25d6a;
-      11'd488 : entry = 34'h1dc8e5d99;
-      11'd489 : entry = 34'h1dc685dc8;
-      11'd490 : entry = 34'h1dc445df6;
-      11'd491 : entry = 34'h1dc1e5e25;
-      11'd492 : entry = 34'h1dbfa5e54;
-      11'd493 : entry = 34'h1dbd45e83;
-      11'd494 : entry = 34'h1dbb05eb1;
-      11'd495 : entry = 34'h1db8a5ee0;
-      11'd496 : entry = 34'h1db665f0f;
-      11'd497 : entry = 34'h1db405f3d;
-      11'd498 : entry = 34'h1db1a5f6c;
-      11'd499 : entry = 34'h1daf45f9b;
-      11'd500 : entry = 34'h1dad05fc9;
-      11'd501 : entry = 34'h1daaa5ff8;
-      11'd502 : entry = 34'h1da846026;
-      11'd503 : entry = 34'h1da5e6055;
-      11'd504 : entry = 34'h1da386084;
-      11'd505 : entry = 34'h1da1260b2;
-      11'd506 : entry = 34'h1d9ec60e1;
-      11'd507 : entry = 34'h1d9c6610f;
-      11'd508 : entry = 34'h1d9a0613e;
-      11'd509 : entry = 34'h1d97a616c;
-      11'd510 : entry = 34'h1d954619b;
-      11'd511 : entry = 34'h1d92e61c9;
-      11'd512 : entry = 34'h1d90661f8;
-      11'd513 : entry = 34'h1d8e06226;
-      11'd514 : entry = 34'h1d8ba6254;
-      11'd515 : entry = 34'h1d8946283;
-      11'd516 : entry = 34'h1d86c62b1;
-      11'd517 : entry = 34'h1d84662e0;
-      11'd518 : entry = 34'h1d81e630e;
-      11'd519 : entry = 34'h1d7f8633c;
-      11'd520 : entry = 34'h1d7d0636b;
-      11'd521 : entry = 34'h1d7aa6399;
-      11'd522 : entry = 34'h1d78263c7;
-      11'd523 : entry = 34'h1d75c63f5;
-      11'd524 : entry = 34'h1d7346424;
-      11'd525 : entry = 34'h1d70c6452;
-      11'd526 : entry = 34'h1d6e66480;
-      11'd527 : entry = 34'h1d6be64ae;
-      11'd528 : entry = 34'h1d69664dd;
-      11'd529 : entry = 34'h1d66e650b;
-      11'd530 : entry = 34'h1d6466539;
-      11'd531 : entry = 34'h1d61e6567;
-      11'd532 : entry = 34'h1d5f86595;
-      11'd533 : entry = 34'h1d5d065c3;
-      11'd534 : entry = 34'h1d5a865f2;
-      11'd535 : entry = 34'h1d5806620;
-      11'd536 : entry = 34'h1d556664e;
-      11'd537 : entry = 34'h1d52e667c;
-      11'd538 : entry = 34'h1d50666aa;
-      11'd539 : entry = 34'h1d4de66d8;
-      11'd540 : entry = 34'h1d4b66706;
-      11'd541 : entry = 34'h1d48e6734;
-      11'd542 : entry = 34'h1d4646762;
-      11'd543 : entry = 34'h1d43c6790;
-      11'd544 : entry = 34'h1d41467be;
-      11'd545 : entry = 34'h1d3ea67ec;
-      11'd546 : entry = 34'h1d3c2681a;
-      11'd547 : entry = 34'h1d3986848;
-      11'd548 : entry = 34'h1d3706876;
-      11'd549 : entry = 34'h1d34668a3;
-      11'd550 : entry = 34'h1d31e68d1;
-      11'd551 : entry = 34'h1d2f468ff;
-      11'd552 : entry = 34'h1d2cc692d;
-      11'd553 : entry = 34'h1d2a2695b;
-      11'd554 : entry = 34'h1d2786989;
-      11'd555 : entry = 34'h1d24e69b6;
-      11'd556 : entry = 34'h1d22669e4;
-      11'd557 : entry = 34'h1d1fc6a12;
-      11'd558 : entry = 34'h1d1d26a40;
-      11'd559 : entry = 34'h1d1a86a6d;
-      11'd560 : entry = 34'h1d17e6a9b;
-      11'd561 : entry = 34'h1d1546ac9;
-      11'd562 : entry = 34'h1d12a6af6;
-      11'd563 : entry = 34'h1d1006b24;
-      11'd564 : entry = 34'h1d0d66b52;
-      11'd565 : entry = 34'h1d0ac6b7f;
-      11'd566 : entry = 34'h1d0826bad;
-      11'd567 : entry = 34'h1d0586bdb;
-      11'd568 : entry = 34'h1d02e6c08;
-      11'd569 : entry = 34'h1d0026c36;
-      11'd570 : entry = 34'h1cfd86c63;
-      11'd571 : entry = 34'h1cfae6c91;
-      11'd572 : entry = 34'h1cf846cbe;
-      11'd573 : entry = 34'h1cf586cec;
-      11'd574 : entry = 34'h1cf2e6d19;
-      11'd575 : entry = 34'h1cf026d47;
-      11'd576 : entry = 34'h1ced86d74;
-      11'd577 : entry = 34'h1ceac6da2;
-      11'd578 : entry = 34'h1ce826dcf;
-      11'd579 : entry = 34'h1ce566dfc;
-      11'd580 : entry = 34'h1ce2c6e2a;
-      11'd581 : entry = 34'h1ce006e57;
-      11'd582 : entry = 34'h1cdd46e85;
-      11'd583 : entry = 34'h1cdaa6eb2;
-      11'd584 : entry = 34'h1cd7e6edf;
-      11'd585 : entry = 34'h1cd526f0d;
-      11'd586 : entry = 34'h1cd266f3a;
-      11'd587 : entry = 34'h1ccfa6f67;
-      11'd588 : entry = 34'h1ccce6f94;
-      11'd589 : entry = 34'h1cca46fc2;
-      11'd590 : entry = 34'h1cc786fef;
-      11'd591 : entry = 34'h1cc4c701c;
-      11'd592 : entry = 34'h1cc207049;
-      11'd593 : entry = 34'h1cbf27076;
-      11'd594 : entry = 34'h1cbc670a3;
-      11'd595 : entry = 34'h1cb9a70d1;
-      11'd596 : entry = 34'h1cb6e70fe;
-      11'd597 : entry = 34'h1cb42712b;
-      11'd598 : entry = 34'h1cb167158;
-      11'd599 : entry = 34'h1cae87185;
-      11'd600 : entry = 34'h1cabc71b2;
-      11'd601 : entry = 34'h1ca9071df;
-      11'd602 : entry = 34'h1ca62720c;
-      11'd603 : entry = 34'h1ca367239;
-      11'd604 : entry = 34'h1ca087266;
-      11'd605 : entry = 34'h1c9dc7293;
-      11'd606 : entry = 34'h1c9ae72c0;
-      11'd607 : entry = 34'h1c98272ed;
-      11'd608 : entry = 34'h1c954731a;
-      11'd609 : entry = 34'h1c9287347;
-      11'd610 : entry = 34'h1c8fa7373;
-      11'd611 : entry = 34'h1c8cc73a0;
-      11'd612 : entry = 34'h1c8a073cd;
-      11'd613 : entry = 34'h1c87273fa;
-      11'd614 : entry = 34'h1c8447427;
-      11'd615 : entry = 34'h1c8167454;
-      11'd616 : entry = 34'h1c7e87480;
-      11'd617 : entry = 34'h1c7bc74ad;
-      11'd618 : entry = 34'h1c78e74da;
-      11'd619 : entry = 34'h1c7607507;
-      11'd620 : entry = 34'h1c7327533;
-      11'd621 : entry = 34'h1c7047560;
-      11'd622 : entry = 34'h1c6d6758d;
-      11'd623 : entry = 34'h1c6a675b9;
-      11'd624 : entry = 34'h1c67875e6;
-      11'd625 : entry = 34'h1c64a7612;
-      11'd626 : entry = 34'h1c61c763f;
-      11'd627 : entry = 34'h1c5ee766c;
-      11'd628 : entry = 34'h1c5be7698;
-      11'd629 : entry = 34'h1c59076c5;
-      11'd630 : entry = 34'h1c56276f1;
-      11'd631 : entry = 34'h1c532771e;
-      11'd632 : entry = 34'h1c504774a;
-      11'd633 : entry = 34'h1c4d67777;
-      11'd634 : entry = 34'h1c4a677a3;
-      11'd635 : entry = 34'h1c47877d0;
-      11'd636 : entry = 34'h1c44877fc;
-      11'd637 : entry = 34'h1c41a7828;
-      11'd638 : entry = 34'h1c3ea7855;
-      11'd639 : entry = 34'h1c3ba7881;
-      11'd640 : entry = 34'h1c38c78ad;
-      11'd641 : entry = 34'h1c35c78da;
-      11'd642 : entry = 34'h1c32c7906;
-      11'd643 : entry = 34'h1c2fc7932;
-      11'd644 : entry = 34'h1c2ce795f;
-      11'd645 : entry = 34'h1c29e798b;
-      11'd646 : entry = 34'h1c26e79b7;
-      11'd647 : entry = 34'h1c23e79e3;
-      11'd648 : entry = 34'h1c20e7a10;
-      11'd649 : entry = 34'h1c1de7a3c;
-      11'd650 : entry = 34'h1c1ae7a68;
-      11'd651 : entry = 34'h1c17e7a94;
-      11'd652 : entry = 34'h1c14e7ac0;
-      11'd653 : entry = 34'h1c11e7aec;
-      11'd654 : entry = 34'h1c0ee7b18;
-      11'd655 : entry = 34'h1c0bc7b44;
-      11'd656 : entry = 34'h1c08c7b70;
-      11'd657 : entry = 34'h1c05c7b9c;
-      11'd658 : entry = 34'h1c02c7bc8;
-      11'd659 : entry = 34'h1bffa7bf4;
-      11'd660 : entry = 34'h1bfca7c20;
-      11'd661 : entry = 34'h1bf9a7c4c;
-      11'd662 : entry = 34'h1bf687c78;
-      11'd663 : entry = 34'h1bf387ca4;
-      11'd664 : entry = 34'h1bf067cd0;
-      11'd665 : entry = 34'h1bed67cfc;
-      11'd666 : entry = 34'h1bea47d28;
-      11'd667 : entry = 34'h1be727d54;
-      11'd668 : entry = 34'h1be427d7f;
-      11'd669 : entry = 34'h1be107dab;
-      11'd670 : entry = 34'h1bde07dd7;
-      11'd671 : entry = 34'h1bdae7e03;
-      11'd672 : entry = 34'h1bd7c7e2f;
-      11'd673 : entry = 34'h1bd4a7e5a;
-      11'd674 : entry = 34'h1bd187e86;
-      11'd675 : entry = 34'h1bce87eb2;
-      11'd676 : entry = 34'h1bcb67edd;
-      11'd677 : entry = 34'h1bc847f09;
-      11'd678 : entry = 34'h1bc527f35;
-      11'd679 : entry = 34'h1bc207f60;
-      11'd680 : entry = 34'h1bbee7f8c;
-      11'd681 : entry = 34'h1bbbc7fb7;
-      11'd682 : entry = 34'h1bb8a7fe3;
-      11'd683 : entry = 34'h1bb56800f;
-      11'd684 : entry = 34'h1bb24803a;
-      11'd685 : entry = 34'h1baf28066;
-      11'd686 : entry = 34'h1bac08091;
-      11'd687 : entry = 34'h1ba8e80bc;
-      11'd688 : entry = 34'h1ba5a80e8;
-      11'd689 : entry = 34'h1ba288113;
-      11'd690 : entry = 34'h1b9f6813f;
-      11'd691 : entry = 34'h1b9c2816a;
-      11'd692 : entry = 34'h1b9908195;
-      11'd693 : entry = 34'h1b95c81c1;
-      11'd694 : entry = 34'h1b92a81ec;
-      11'd695 : entry = 34'h1b8f68217;
-      11'd696 : entry = 34'h1b8c48243;
-      11'd697 : entry = 34'h1b890826e;
-      11'd698 : entry = 34'h1b85e8299;
-      11'd699 : entry = 34'h1b82a82c4;
-      11'd700 : entry = 34'h1b7f682f0;
-      11'd701 : entry = 34'h1b7c2831b;
-      11'd702 : entry = 34'h1b7908346;
-      11'd703 : entry = 34'h1b75c8371;
-      11'd704 : entry = 34'h1b728839c;
-      11'd705 : entry = 34'h1b6f483c7;
-      11'd706 : entry = 34'h1b6c083f2;
-      11'd707 : entry = 34'h1b68c841d;
-      11'd708 : entry = 34'h1b6588449;
-      11'd709 : entry = 34'h1b6248474;
-      11'd710 : entry = 34'h1b5f0849f;
-      11'd711 : entry = 34'h1b5bc84ca;
-      11'd712 : entry = 34'h1b58884f5;
-      11'd713 : entry = 34'h1b554851f;
-      11'd714 : entry = 34'h1b520854a;
-      11'd715 : entry = 34'h1b4ec8575;
-      11'd716 : entry = 34'h1b4b885a0;
-      11'd717 : entry = 34'h1b48285cb;
-      11'd718 : entry = 34'h1b44e85f6;
-      11'd719 : entry = 34'h1b41a8621;
-      11'd720 : entry = 34'h1b3e4864c;
-      11'd721 : entry = 34'h1b3b08676;
-      11'd722 : entry = 34'h1b37c86a1;
-      11'd723 : entry = 34'h1b34686cc;
-      11'd724 : entry = 34'h1b31286f7;
-      11'd725 : entry = 34'h1b2dc8721;
-      11'd726 : entry = 34'h1b2a8874c;
-      11'd727 : entry = 34'h1b2728777;
-      11'd728 : entry = 34'h1b23c87a1;
-      11'd729 : entry = 34'h1b20887cc;
-      11'd730 : entry = 34'h1b1d287f6;
-      11'd731 : entry = 34'h1b19c8821;
-      11'd732 : entry = 34'h1b168884c;
-      11'd733 : entry = 34'h1b1328876;
-      11'd734 : entry = 34'h1b0fc88a1;
-      11'd735 : entry = 34'h1b0c688cb;
-      11'd736 : entry = 34'h1b09088f6;
-      11'd737 : entry = 34'h1b05a8920;
-      11'd738 : entry = 34'h1b024894a;
-      11'd739 : entry = 34'h1aff08975;
-      11'd740 : entry = 34'h1afb8899f;
-      11'd741 : entry = 34'h1af8289ca;
-      11'd742 : entry = 34'h1af4c89f4;
-      11'd743 : entry = 34'h1af168a1e;
-      11'd744 : entry = 34'h1aee08a49;
-      11'd745 : entry = 34'h1aeaa8a73;
-      11'd746 : entry = 34'h1ae748a9d;
-      11'd747 : entry = 34'h1ae3e8ac7;
-      11'd748 : entry = 34'h1ae068af2;
-      11'd749 : entry = 34'h1add08b1c;
-      11'd750 : entry = 34'h1ad9a8b46;
-      11'd751 : entry = 34'h1ad628b70;
-      11'd752 : entry = 34'h1ad2c8b9a;
-      11'd753 : entry = 34'h1acf48bc5;
-      11'd754 : entry = 34'h1acbe8bef;
-      11'd755 : entry = 34'h1ac888c19;
-      11'd756 : entry = 34'h1ac508c43;
-      11'd757 : entry = 34'h1ac188c6d;
-      11'd758 : entry = 34'h1abe28c97;
-      11'd759 : entry = 34'h1abaa8cc1;
-      11'd760 : entry = 34'h1ab748ceb;
-      11'd761 : entry = 34'h1ab3c8d15;
-      11'd762 : entry = 34'h1ab048d3f;
-      11'd763 : entry = 34'h1aacc8d69;
-      11'd764 : entry = 34'h1aa968d93;
-      11'd765 : entry = 34'h1aa5e8dbc;
-      11'd766 : entry = 34'h1aa268de6;
-      11'd767 : entry = 34'h1a9ee8e10;
-      11'd768 : entry = 34'h1a9b68e3a;
-      11'd769 : entry = 34'h1a97e8e64;
-      11'd770 : entry = 34'h1a9468e8d;
-      11'd771 : entry = 34'h1a90e8eb7;
-      11'd772 : entry = 34'h1a8d68ee1;
-      11'd773 : entry = 34'h1a89e8f0b;
-      11'd774 : entry = 34'h1a8668f34;
-      11'd775 : entry = 34'h1a82e8f5e;
-      11'd776 : entry = 34'h1a7f68f88;
-      11'd777 : entry = 34'h1a7be8fb1;
-      11'd778 : entry = 34'h1a7848fdb;
-      11'd779 : entry = 34'h1a74c9004;
-      11'd780 : entry = 34'h1a714902e;
-      11'd781 : entry = 34'h1a6da9057;
-      11'd782 : entry = 34'h1a6a29081;
-      11'd783 : entry = 34'h1a66a90aa;
-      11'd784 : entry = 34'h1a63090d4;
-      11'd785 : entry = 34'h1a5f890fd;
-      11'd786 : entry = 34'h1a5be9127;
-      11'd787 : entry = 34'h1a5869150;
-      11'd788 : entry = 34'h1a54c9179;
-      11'd789 : entry = 34'h1a51491a3;
-      11'd790 : entry = 34'h1a4da91cc;
-      11'd791 : entry = 34'h1a4a091f5;
-      11'd792 : entry = 34'h1a468921f;
-      11'd793 : entry = 34'h1a42e9248;
-      11'd794 : entry = 34'h1a3f49271;
-      11'd795 : entry = 34'h1a3bc929a;
-      11'd796 : entry = 34'h1a38292c4;
-      11'd797 : entry = 34'h1a34892ed;
-      11'd798 : entry = 34'h1a30e9316;
-      11'd799 : entry = 34'h1a2d4933f;
-      11'd800 : entry = 34'h1a29a9368;
-      11'd801 : entry = 34'h1a2609391;
-      11'd802 : entry = 34'h1a22693ba;
-      11'd803 : entry = 34'h1a1ec93e3;
-      11'd804 : entry = 34'h1a1b2940c;
-      11'd805 : entry = 34'h1a1789435;
-      11'd806 : entry = 34'h1a13e945e;
-      11'd807 : entry = 34'h1a1049487;
-      11'd808 : entry = 34'h1a0ca94b0;
-      11'd809 : entry = 34'h1a08e94d9;
-      11'd810 : entry = 34'h1a0549502;
-      11'd811 : entry = 34'h1a01a952b;
-      11'd812 : entry = 34'h19fe09554;
-      11'd813 : entry = 34'h19fa4957d;
-      11'd814 : entry = 34'h19f6a95a5;
-      11'd815 : entry = 34'h19f3095ce;
-      11'd816 : entry = 34'h19ef495f7;
-      11'd817 : entry = 34'h19eba9620;
-      11'd818 : entry = 34'h19e7e9648;
-      11'd819 : entry = 34'h19e449671;
-      11'd820 : entry = 34'h19e08969a;
-      11'd821 : entry = 34'h19dce96c2;
-      11'd822 : entry = 34'h19d9296eb;
-      11'd823 : entry = 34'h19d569713;
-      11'd824 : entry = 34'h19d1c973c;
-      11'd825 : entry = 34'h19ce09765;
-      11'd826 : entry = 34'h19ca4978d;
-      11'd827 : entry = 34'h19c6897b6;
-      11'd828 : entry = 34'h19c2e97de;
-      11'd829 : entry = 34'h19bf29807;
-      11'd830 : entry = 34'h19bb6982f;
-      11'd831 : entry = 34'h19b7a9857;
-      11'd832 : entry = 34'h19b3e9880;
-      11'd833 : entry = 34'h19b0298a8;
-      11'd834 : entry = 34'h19ac698d0;
-      11'd835 : entry = 34'h19a8a98f9;
-      11'd836 : entry = 34'h19a4e9921;
-      11'd837 : entry = 34'h19a129949;
-      11'd838 : entry = 34'h199d69972;
-      11'd839 : entry = 34'h1999a999a;
-      11'd840 : entry = 34'h1995c99c2;
-      11'd841 : entry = 34'h1992099ea;
-      11'd842 : entry = 34'h198e49a12;
-      11'd843 : entry = 34'h198a89a3a;
-      11'd844 : entry = 34'h1986a9a63;
-      11'd845 : entry = 34'h1982e9a8b;
-      11'd846 : entry = 34'h197f29ab3;
-      11'd847 : entry = 34'h197b49adb;
-      11'd848 : entry = 34'h197789b03;
-      11'd849 : entry = 34'h1973c9b2b;
-      11'd850 : entry = 34'h196fe9b53;
-      11'd851 : entry = 34'h196c29b7b;
-      11'd852 : entry = 34'h196849ba3;
-      11'd853 : entry = 34'h196469bca;
-      11'd854 : entry = 34'h1960a9bf2;
-      11'd855 : entry = 34'h195cc9c1a;
-      11'd856 : entry = 34'h1958e9c42;
-      11'd857 : entry = 34'h195529c6a;
-      11'd858 : entry = 34'h195149c92;
-      11'd859 : entry = 34'h194d69cb9;
-      11'd860 : entry = 34'h1949a9ce1;
-      11'd861 : entry = 34'h1945c9d09;
-      11'd862 : entry = 34'h1941e9d31;
-      11'd863 : entry = 34'h193e09d58;
-      11'd864 : entry = 34'h193a29d80;
-      11'd865 : entry = 34'h193649da7;
-      11'd866 : entry = 34'h193269dcf;
-      11'd867 : entry = 34'h192e89df7;
-      11'd868 : entry = 34'h192aa9e1e;
-      11'd869 : entry = 34'h1926c9e46;
-      11'd870 : entry = 34'h1922e9e6d;
-      11'd871 : entry = 34'h191f09e95;
-      11'd872 : entry = 34'h191b29ebc;
-      11'd873 : entry = 34'h191749ee3;
-      11'd874 : entry = 34'h191349f0b;
-      11'd875 : entry = 34'h190f69f32;
-      11'd876 : entry = 34'h190b89f5a;
-      11'd877 : entry = 34'h190789f81;
-      11'd878 : entry = 34'h1903a9fa8;
-      11'd879 : entry = 34'h18ffc9fd0;
-      11'd880 : entry = 34'h18fbc9ff7;
-      11'd881 : entry = 34'h18f7ea01e;
-      11'd882 : entry = 34'h18f40a045;
-      11'd883 : entry = 34'h18f00a06c;
-      11'd884 : entry = 34'h18ec2a094;
-      11'd885 : entry = 34'h18e82a0bb;
-      11'd886 : entry = 34'h18e42a0e2;
-      11'd887 : entry = 34'h18e04a109;
-      11'd888 : entry = 34'h18dc4a130;
-      11'd889 : entry = 34'h18d84a157;
-      11'd890 : entry = 34'h18d46a17e;
-      11'd891 : entry = 34'h18d06a1a5;
-      11'd892 : entry = 34'h18cc6a1cc;
-      11'd893 : entry = 34'h18c88a1f3;
-      11'd894 : entry = 34'h18c48a21a;
-      11'd895 : entry = 34'h18c08a241;
-      11'd896 : entry = 34'h18bc8a268;
-      11'd897 : entry = 34'h18b88a28e;
-      11'd898 : entry = 34'h18b48a2b5;
-      11'd899 : entry = 34'h18b08a2dc;
-      11'd900 : entry = 34'h18ac8a303;
-      11'd901 : entry = 34'h18a88a32a;
-      11'd902 : entry = 34'h18a48a350;
-      11'd903 : entry = 34'h18a08a377;
-      11'd904 : entry = 34'h189c8a39e;
-      11'd905 : entry = 34'h18988a3c4;
-      11'd906 : entry = 34'h18948a3eb;
-      11'd907 : entry = 34'h18906a412;
-      11'd908 : entry = 34'h188c6a438;
-      11'd909 : entry = 34'h18886a45f;
-      11'd910 : entry = 34'h18846a485;
-      11'd911 : entry = 34'h18804a4ac;
-      11'd912 : entry = 34'h187c4a4d2;
-      11'd913 : entry = 34'h18784a4f9;
-      11'd914 : entry = 34'h18742a51f;
-      11'd915 : entry = 34'h18702a545;
-      11'd916 : entry = 34'h186c0a56c;
-      11'd917 : entry = 34'h18680a592;
-      11'd918 : entry = 34'h1863ea5b8;
-      11'd919 : entry = 34'h185fea5df;
-      11'd920 : entry = 34'h185bca605;
-      11'd921 : entry = 34'h1857ca62b;
-      11'd922 : entry = 34'h1853aa652;
-      11'd923 : entry = 34'h184f8a678;
-      11'd924 : entry = 34'h184b8a69e;
-      11'd925 : entry = 34'h18476a6c4;
-      11'd926 : entry = 34'h18434a6ea;
-      11'd927 : entry = 34'h183f2a710;
-      11'd928 : entry = 34'h183b0a736;
-      11'd929 : entry = 34'h18370a75c;
-      11'd930 : entry = 34'h1832ea782;
-      11'd931 : entry = 34'h182eca7a8;
-      11'd932 : entry = 34'h182aaa7ce;
-      11'd933 : entry = 34'h18268a7f4;
-      11'd934 : entry = 34'h18226a81a;
-      11'd935 : entry = 34'h181e4a840;
-      11'd936 : entry = 34'h181a2a866;
-      11'd937 : entry = 34'h18160a88c;
-      11'd938 : entry = 34'h1811ea8b2;
-      11'd939 : entry = 34'h180dca8d7;
-      11'd940 : entry = 34'h18098a8fd;
-      11'd941 : entry = 34'h18056a923;
-      11'd942 : entry = 34'h18014a949;
-      11'd943 : entry = 34'h17fd2a96e;
-      11'd944 : entry = 34'h17f8ea994;
-      11'd945 : entry = 34'h17f4ca9ba;
-      11'd946 : entry = 34'h17f0aa9df;
-      11'd947 : entry = 34'h17ec6aa05;
-      11'd948 : entry = 34'h17e84aa2a;
-      11'd949 : entry = 34'h17e42aa50;
-      11'd950 : entry = 34'h17dfeaa76;
-      11'd951 : entry = 34'h17dbcaa9b;
-      11'd952 : entry = 34'h17d78aac1;
-      11'd953 : entry = 34'h17d36aae6;
-      11'd954 : entry = 34'h17cf2ab0b;
-      11'd955 : entry = 34'h17caeab31;
-      11'd956 : entry = 34'h17c6cab56;
-      11'd957 : entry = 34'h17c28ab7b;
-      11'd958 : entry = 34'h17be4aba1;
-      11'd959 : entry = 34'h17ba2abc6;
-      11'd960 : entry = 34'h17b5eabeb;
-      11'd961 : entry = 34'h17b1aac11;
-      11'd962 : entry = 34'h17ad6ac36;
-      11'd963 : entry = 34'h17a94ac5b;
-      11'd964 : entry = 34'h17a50ac80;
-      11'd965 : entry = 34'h17a0caca5;
-      11'd966 : entry = 34'h179c8acca;
-      11'd967 : entry = 34'h17984acef;
-      11'd968 : entry = 34'h17940ad14;
-      11'd969 : entry = 34'h178fcad39;
-      11'd970 : entry = 34'h178b8ad5e;
-      11'd971 : entry = 34'h17874ad83;
-      11'd972 : entry = 34'h17830ada8;
-      11'd973 : entry = 34'h177ecadcd;
-      11'd974 : entry = 34'h177a8adf2;
-      11'd975 : entry = 34'h17762ae17;
-      11'd976 : entry = 34'h1771eae3c;
-      11'd977 : entry = 34'h176daae61;
-      11'd978 : entry = 34'h17696ae85;
-      11'd979 : entry = 34'h17650aeaa;
-      11'd980 : entry = 34'h1760caecf;
-      11'd981 : entry = 34'h175c8aef4;
-      11'd982 : entry = 34'h17582af18;
-      11'd983 : entry = 34'h1753eaf3d;
-      11'd984 : entry = 34'h174faaf62;
-      11'd985 : entry = 34'h174b4af86;
-      11'd986 : entry = 34'h17470afab;
-      11'd987 : entry = 34'h1742aafcf;
-      11'd988 : entry = 34'h173e6aff4;
-      11'd989 : entry = 34'h173a0b018;
-      11'd990 : entry = 34'h1735cb03d;
-      11'd991 : entry = 34'h17316b061;
-      11'd992 : entry = 34'h172d0b086;
-      11'd993 : entry = 34'h1728cb0aa;
-      11'd994 : entry = 34'h17246b0ce;
-      11'd995 : entry = 34'h17200b0f3;
-      11'd996 : entry = 34'h171bab117;
-      11'd997 : entry = 34'h17176b13b;
-      11'd998 : entry = 34'h17130b160;
-      11'd999 : entry = 34'h170eab184;
-      11'd1000: entry = 34'h170a4b1a8;
-      11'd1001: entry = 34'h1705eb1cc;
-      11'd1002: entry = 34'h17018b1f0;
-      11'd1003: entry = 34'h16fd2b215;
-      11'd1004: entry = 34'h16f8cb239;
-      11'd1005: entry = 34'h16f46b25d;
-      11'd1006: entry = 34'h16f00b281;
-      11'd1007: entry = 34'h16ebab2a5;
-      11'd1008: entry = 34'h16e74b2c9;
-      11'd1009: entry = 34'h16e2eb2ed;
-      11'd1010: entry = 34'h16de8b311;
-      11'd1011: entry = 34'h16da2b335;
-      11'd1012: entry = 34'h16d5ab358;
-      11'd1013: entry = 34'h16d14b37c;
-      11'd1014: entry = 34'h16cceb3a0;
-      11'd1015: entry = 34'h16c88b3c4;
-      11'd1016: entry = 34'h16c40b3e8;
-      11'd1017: entry = 34'h16bfab40b;
-      11'd1018: entry = 34'h16bb4b42f;
-      11'd1019: entry = 34'h16b6cb453;
-      11'd1020: entry = 34'h16b26b477;
-      11'd1021: entry = 34'h16adeb49a;
-      11'd1022: entry = 34'h16a98b4be;
-      11'd1023: entry = 34'h16a50b4e1;
-      11'd1024: entry = 34'h16a0ab505;
-      11'd1025: entry = 34'h169c2b528;
-      11'd1026: entry = 34'h1697cb54c;
-      11'd1027: entry = 34'h16934b56f;
-      11'd1028: entry = 34'h168eeb593;
-      11'd1029: entry = 34'h168a6b5b6;
-      11'd1030: entry = 34'h1685eb5da;
-      11'd1031: entry = 34'h16816b5fd;
-      11'd1032: entry = 34'h167d0b620;
-      11'd1033: entry = 34'h16788b644;
-      11'd1034: entry = 34'h16740b667;
-      11'd1035: entry = 34'h166f8b68a;
-      11'd1036: entry = 34'h166b0b6ad;
-      11'd1037: entry = 34'h1666ab6d1;
-      11'd1038: entry = 34'h16622b6f4;
-      11'd1039: entry = 34'h165dab717;
-      11'd1040: entry = 34'h16592b73a;
-      11'd1041: entry = 34'h1654ab75d;
-      11'd1042: entry = 34'h16502b780;
-      11'd1043: entry = 34'h164bab7a3;
-      11'd1044: entry = 34'h16472b7c6;
-      11'd1045: entry = 34'h1642ab7e9;
-      11'd1046: entry = 34'h163e0b80c;
-      11'd1047: entry = 34'h16398b82f;
-      11'd1048: entry = 34'h16350b852;
-      11'd1049: entry = 34'h16308b875;
-      11'd1050: entry = 34'h162c0b898;
-      11'd1051: entry = 34'h16276b8bb;
-      11'd1052: entry = 34'h1622eb8dd;
-      11'd1053: entry = 34'h161e6b900;
-      11'd1054: entry = 34'h1619cb923;
-      11'd1055: entry = 34'h16154b946;
-      11'd1056: entry = 34'h1610cb968;
-      11'd1057: entry = 34'h160c2b98b;
-      11'd1058: entry = 34'h1607ab9ae;
-      11'd1059: entry = 34'h16030b9d0;
-      11'd1060: entry = 34'h15fe8b9f3;
-      11'd1061: entry = 34'h15f9eba15;
-      11'd1062: entry = 34'h15f56ba38;
-      11'd1063: entry = 34'h15f0cba5a;
-      11'd1064: entry = 34'h15ec4ba7d;
-      11'd1065: entry = 34'h15e7aba9f;
-      11'd1066: entry = 34'h15e30bac1;
-      11'd1067: entry = 34'h15de8bae4;
-      11'd1068: entry = 34'h15d9ebb06;
-      11'd1069: entry = 34'h15d54bb28;
-      11'd1070: entry = 34'h15d0abb4b;
-      11'd1071: entry = 34'h15cc2bb6d;
-      11'd1072: entry = 34'h15c78bb8f;
-      11'd1073: entry = 34'h15c2ebbb1;
-      11'd1074: entry = 34'h15be4bbd4;
-      11'd1075: entry = 34'h15b9abbf6;
-      11'd1076: entry = 34'h15b50bc18;
-      11'd1077: entry = 34'h15b06bc3a;
-      11'd1078: entry = 34'h15abcbc5c;
-      11'd1079: entry = 34'h15a72bc7e;
-      11'd1080: entry = 34'h15a28bca0;
-      11'd1081: entry = 34'h159debcc2;
-      11'd1082: entry = 34'h15994bce4;
-      11'd1083: entry = 34'h1594abd06;
-      11'd1084: entry = 34'h15900bd28;
-      11'd1085: entry = 34'h158b6bd4a;
-      11'd1086: entry = 34'h1586cbd6b;
-      11'd1087: entry = 34'h15822bd8d;
-      11'd1088: entry = 34'h157d6bdaf;
-      11'd1089: entry = 34'h1578cbdd1;
-      11'd1090: entry = 34'h15742bdf2;
-      11'd1091: entry = 34'h156f6be14;
-      11'd1092: entry = 34'h156acbe36;
-      11'd1093: entry = 34'h15662be57;
-      11'd1094: entry = 34'h15616be79;
-      11'd1095: entry = 34'h155ccbe9b;
-      11'd1096: entry = 34'h15582bebc;
-      11'd1097: entry = 34'h15536bede;
-      11'd1098: entry = 34'h154ecbeff;
-      11'd1099: entry = 34'h154a0bf21;
-      11'd1100: entry = 34'h15454bf42;
-      11'd1101: entry = 34'h1540abf63;
-      11'd1102: entry = 34'h153bebf85;
-      11'd1103: entry = 34'h15374bfa6;
-      11'd1104: entry = 34'h15328bfc7;
-      11'd1105: entry = 34'h152dcbfe9;
-      11'd1106: entry = 34'h15292c00a;
-      11'd1107: entry = 34'h15246c02b;
-      11'd1108: entry = 34'h151fac04c;
-      11'd1109: entry = 34'h151aec06e;
-      11'd1110: entry = 34'h15164c08f;
-      11'd1111: entry = 34'h15118c0b0;
-      11'd1112: entry = 34'h150ccc0d1;
-      11'd1113: entry = 34'h15080c0f2;
-      11'd1114: entry = 34'h15034c113;
-      11'd1115: entry = 34'h14fe8c134;
-      11'd1116: entry = 34'h14f9cc155;
-      11'd1117: entry = 34'h14f50c176;
-      11'd1118: entry = 34'h14f04c197;
-      11'd1119: entry = 34'h14eb8c1b8;
-      11'd1120: entry = 34'h14e6cc1d8;
-      11'd1121: entry = 34'h14e20c1f9;
-      11'd1122: entry = 34'h14dd4c21a;
-      11'd1123: entry = 34'h14d88c23b;
-      11'd1124: entry = 34'h14d3cc25c;
-      11'd1125: entry = 34'h14cf0c27c;
-      11'd1126: entry = 34'h14ca4c29d;
-      11'd1127: entry = 34'h14c56c2be;
-      11'd1128: entry = 34'h14c0ac2de;
-      11'd1129: entry = 34'h14bbec2ff;
-      11'd1130: entry = 34'h14b70c31f;
-      11'd1131: entry = 34'h14b24c340;
-      11'd1132: entry = 34'h14ad8c360;
-      11'd1133: entry = 34'h14a8ac381;
-      11'd1134: entry = 34'h14a3ec3a1;
-      11'd1135: entry = 34'h149f2c3c2;
-      11'd1136: entry = 34'h149a4c3e2;
-      11'd1137: entry = 34'h14958c402;
-      11'd1138: entry = 34'h1490ac423;
-      11'd1139: entry = 34'h148bec443;
-      11'd1140: entry = 34'h14870c463;
-      11'd1141: entry = 34'h14824c483;
-      11'd1142: entry = 34'h147d6c4a4;
-      11'd1143: entry = 34'h14788c4c4;
-      11'd1144: entry = 34'h1473cc4e4;
-      11'd1145: entry = 34'h146eec504;
-      11'd1146: entry = 34'h146a0c524;
-      11'd1147: entry = 34'h14654c544;
-      11'd1148: entry = 34'h14606c564;
-      11'd1149: entry = 34'h145b8c584;
-      11'd1150: entry = 34'h1456ac5a4;
-      11'd1151: entry = 34'h1451cc5c4;
-      11'd1152: entry = 34'h144d0c5e4;
-      11'd1153: entry = 34'h14482c604;
-      11'd1154: entry = 34'h14434c624;
-      11'd1155: entry = 34'h143e6c644;
-      11'd1156: entry = 34'h14398c663;
-      11'd1157: entry = 34'h1434ac683;
-      11'd1158: entry = 34'h142fcc6a3;
-      11'd1159: entry = 34'h142aec6c2;
-      11'd1160: entry = 34'h14260c6e2;
-      11'd1161: entry = 34'h14212c702;
-      11'd1162: entry = 34'h141c4c721;
-      11'd1163: entry = 34'h14176c741;
-      11'd1164: entry = 34'h14128c761;
-      11'd1165: entry = 34'h140d8c780;
-      11'd1166: entry = 34'h1408ac7a0;
-      11'd1167: entry = 34'h1403cc7bf;
-      11'd1168: entry = 34'h13feec7de;
-      11'd1169: entry = 34'h13fa0c7fe;
-      11'd1170: entry = 34'h13f50c81d;
-      11'd1171: entry = 34'h13f02c83c;
-      11'd1172: entry = 34'h13eb4c85c;
-      11'd1173: entry = 34'h13e64c87b;
-      11'd1174: entry = 34'h13e16c89a;
-      11'd1175: entry = 34'h13dc6c8ba;
-      11'd1176: entry = 34'h13d78c8d9;
-      11'd1177: entry = 34'h13d2ac8f8;
-      11'd1178: entry = 34'h13cdac917;
-      11'd1179: entry = 34'h13c8cc936;
-      11'd1180: entry = 34'h13c3cc955;
-      11'd1181: entry = 34'h13beec974;
-      11'd1182: entry = 34'h13b9ec993;
-      11'd1183: entry = 34'h13b4ec9b2;
-      11'd1184: entry = 34'h13b00c9d1;
-      11'd1185: entry = 34'h13ab0c9f0;
-      11'd1186: entry = 34'h13a62ca0f;
-      11'd1187: entry = 34'h13a12ca2e;
-      11'd1188: entry = 34'h139c2ca4d;
-      11'd1189: entry = 34'h13972ca6b;
-      11'd1190: entry = 34'h13924ca8a;
-      11'd1191: entry = 34'h138d4caa9;
-      11'd1192: entry = 34'h13884cac7;
-      11'd1193: entry = 34'h13834cae6;
-      11'd1194: entry = 34'h137e4cb05;
-      11'd1195: entry = 34'h13794cb23;
-      11'd1196: entry = 34'h13746cb42;
-      11'd1197: entry = 34'h136f6cb61;
-      11'd1198: entry = 34'h136a6cb7f;
-      11'd1199: entry = 34'h13656cb9e;
-      11'd1200: entry = 34'h13606cbbc;
-      11'd1201: entry = 34'h135b6cbda;
-      11'd1202: entry = 34'h13566cbf9;
-      11'd1203: entry = 34'h13516cc17;
-      11'd1204: entry = 34'h134c6cc35;
-      11'd1205: entry = 34'h13474cc54;
-      11'd1206: entry = 34'h13424cc72;
-      11'd1207: entry = 34'h133d4cc90;
-      11'd1208: entry = 34'h13384ccae;
-      11'd1209: entry = 34'h13334cccd;
-      11'd1210: entry = 34'h132e4cceb;
-      11'd1211: entry = 34'h13292cd09;
-      11'd1212: entry = 34'h13242cd27;
-      11'd1213: entry = 34'h131f2cd45;
-      11'd1214: entry = 34'h131a0cd63;
-      11'd1215: entry = 34'h13150cd81;
-      11'd1216: entry = 34'h13100cd9f;
-      11'd1217: entry = 34'h130aecdbd;
-      11'd1218: entry = 34'h1305ecddb;
-      11'd1219: entry = 34'h1300ecdf9;
-      11'd1220: entry = 34'h12fbcce17;
-      11'd1221: entry = 34'h12f6cce34;
-      11'd1222: entry = 34'h12f1ace52;
-      11'd1223: entry = 34'h12ecace70;
-      11'd1224: entry = 34'h12e78ce8e;
-      11'd1225: entry = 34'h12e26ceab;
-      11'd1226: entry = 34'h12dd6cec9;
-      11'd1227: entry = 34'h12d84cee7;
-      11'd1228: entry = 34'h12d34cf04;
-      11'd1229: entry = 34'h12ce2cf22;
-      11'd1230: entry = 34'h12c90cf3f;
-      11'd1231: entry = 34'h12c40cf5d;
-      11'd1232: entry = 34'h12beecf7a;
-      11'd1233: entry = 34'h12b9ccf98;
-      11'd1234: entry = 34'h12b4acfb5;
-      11'd1235: entry = 34'h12afacfd2;
-      11'd1236: entry = 34'h12aa8cff0;
-      11'd1237: entry = 34'h12a56d00d;
-      11'd1238: entry = 34'h12a04d02a;
-      11'd1239: entry = 34'h129b2d047;
-      11'd1240: entry = 34'h12960d065;
-      11'd1241: entry = 34'h1290ed082;
-      11'd1242: entry = 34'h128bcd09f;
-      11'd1243: entry = 34'h1286ad0bc;
-      11'd1244: entry = 34'h12818d0d9;
-      11'd1245: entry = 34'h127c6d0f6;
-      11'd1246: entry = 34'h12774d113;
-      11'd1247: entry = 34'h12722d130;
-      11'd1248: entry = 34'h126d0d14d;
-      11'd1249: entry = 34'h1267ed16a;
-      11'd1250: entry = 34'h1262cd187;
-      11'd1251: entry = 34'h125dad1a4;
-      11'd1252: entry = 34'h12588d1c1;
-      11'd1253: entry = 34'h12534d1de;
-      11'd1254: entry = 34'h124e2d1fa;
-      11'd1255: entry = 34'h12490d217;
-      11'd1256: entry = 34'h1243ed234;
-      11'd1257: entry = 34'h123ead250;
-      11'd1258: entry = 34'h12398d26d;
-      11'd1259: entry = 34'h12346d28a;
-      11'd1260: entry = 34'h122f2d2a6;
-      11'd1261: entry = 34'h122a0d2c3;
-      11'd1262: entry = 34'h1224ed2df;
-      11'd1263: entry = 34'h121fad2fc;
-      11'd1264: entry = 34'h121a8d318;
-      11'd1265: entry = 34'h12154d335;
-      11'd1266: entry = 34'h12102d351;
-      11'd1267: entry = 34'h120aed36d;
-      11'd1268: entry = 34'h1205cd38a;
-      11'd1269: entry = 34'h12008d3a6;
-      11'd1270: entry = 34'h11fb6d3c2;
-      11'd1271: entry = 34'h11f62d3df;
-      11'd1272: entry = 34'h11f10d3fb;
-      11'd1273: entry = 34'h11ebcd417;
-      11'd1274: entry = 34'h11e68d433;
-      11'd1275: entry = 34'h11e16d44f;
-      11'd1276: entry = 34'h11dc2d46b;
-      11'd1277: entry = 34'h11d6ed487;
-      11'd1278: entry = 34'h11d1ad4a3;
-      11'd1279: entry = 34'h11cc8d4bf;
-      11'd1280: entry = 34'h11c74d4db;
-      11'd1281: entry = 34'h11c20d4f7;
-      11'd1282: entry = 34'h11bccd513;
-      11'd1283: entry = 34'h11b78d52f;
-      11'd1284: entry = 34'h11b26d54b;
-      11'd1285: entry = 34'h11ad2d566;
-      11'd1286: entry = 34'h11a7ed582;
-      11'd1287: entry = 34'h11a2ad59e;
-      11'd1288: entry = 34'h119d6d5ba;
-      11'd1289: entry = 34'h11982d5d5;
-      11'd1290: entry = 34'h1192ed5f1;
-      11'd1291: entry = 34'h118dad60c;
-      11'd1292: entry = 34'h11886d628;
-      11'd1293: entry = 34'h11832d644;
-      11'd1294: entry = 34'h117ded65f;
-      11'd1295: entry = 34'h1178ad67a;
-      11'd1296: entry = 34'h11734d696;
-      11'd1297: entry = 34'h116e0d6b1;
-      11'd1298: entry = 34'h1168cd6cd;
-      11'd1299: entry = 34'h11638d6e8;
-      11'd1300: entry = 34'h115e4d703;
-      11'd1301: entry = 34'h1158ed71f;
-      11'd1302: entry = 34'h1153ad73a;
-      11'd1303: entry = 34'h114e6d755;
-      11'd1304: entry = 34'h11492d770;
-      11'd1305: entry = 34'h1143cd78b;
-      11'd1306: entry = 34'h113e8d7a6;
-      11'd1307: entry = 34'h11394d7c1;
-      11'd1308: entry = 34'h1133ed7dc;
-      11'd1309: entry = 34'h112ead7f8;
-      11'd1310: entry = 34'h11294d812;
-      11'd1311: entry = 34'h11240d82d;
-      11'd1312: entry = 34'h111ecd848;
-      11'd1313: entry = 34'h11196d863;
-      11'd1314: entry = 34'h11142d87e;
-      11'd1315: entry = 34'h110ecd899;
-      11'd1316: entry = 34'h11098d8b4;
-      11'd1317: entry = 34'h11042d8ce;
-      11'd1318: entry = 34'h10fecd8e9;
-      11'd1319: entry = 34'h10f98d904;
-      11'd1320: entry = 34'h10f42d91e;
-      11'd1321: entry = 34'h10eeed939;
-      11'd1322: entry = 34'h10e98d954;
-      11'd1323: entry = 34'h10e42d96e;
-      11'd1324: entry = 34'h10deed989;
-      11'd1325: entry = 34'h10d98d9a3;
-      11'd1326: entry = 34'h10d42d9be;
-      11'd1327: entry = 34'h10cecd9d8;
-      11'd1328: entry = 34'h10c98d9f2;
-      11'd1329: entry = 34'h10c42da0d;
-      11'd1330: entry = 34'h10becda27;
-      11'd1331: entry = 34'h10b96da41;
-      11'd1332: entry = 34'h10b40da5c;
-      11'd1333: entry = 34'h10aeada76;
-      11'd1334: entry = 34'h10a94da90;
-      11'd1335: entry = 34'h10a3edaaa;
-      11'd1336: entry = 34'h109eadac4;
-      11'd1337: entry = 34'h10994dade;
-      11'd1338: entry = 34'h1093edaf8;
-      11'd1339: entry = 34'h108e8db12;
-      11'd1340: entry = 34'h10892db2c;
-      11'd1341: entry = 34'h1083adb46;
-      11'd1342: entry = 34'h107e4db60;
-      11'd1343: entry = 34'h1078edb7a;
-      11'd1344: entry = 34'h10738db94;
-      11'd1345: entry = 34'h106e2dbae;
-      11'd1346: entry = 34'h1068cdbc8;
-      11'd1347: entry = 34'h10636dbe1;
-      11'd1348: entry = 34'h105e0dbfb;
-      11'd1349: entry = 34'h10588dc15;
-      11'd1350: entry = 34'h10532dc2f;
-      11'd1351: entry = 34'h104dcdc48;
-      11'd1352: entry = 34'h10486dc62;
-      11'd1353: entry = 34'h1042edc7b;
-      11'd1354: entry = 34'h103d8dc95;
-      11'd1355: entry = 34'h10382dcae;
-      11'd1356: entry = 34'h1032adcc8;
-      11'd1357: entry = 34'h102d4dce1;
-      11'd1358: entry = 34'h1027edcfb;
-      11'd1359: entry = 34'h10226dd14;
-      11'd1360: entry = 34'h101d0dd2d;
-      11'd1361: entry = 34'h10178dd47;
-      11'd1362: entry = 34'h10122dd60;
-      11'd1363: entry = 34'h100ccdd79;
-      11'd1364: entry = 34'h10074dd92;
-      11'd1365: entry = 34'h1001eddab;
-      11'd1366: entry = 34'h0ffc6ddc5;
-      11'd1367: entry = 34'h0ff6eddde;
-      11'd1368: entry = 34'h0ff18ddf7;
-      11'd1369: entry = 34'h0fec0de10;
-      11'd1370: entry = 34'h0fe6ade29;
-      11'd1371: entry = 34'h0fe12de42;
-      11'd1372: entry = 34'h0fdbade5b;
-      11'd1373: entry = 34'h0fd64de74;
-      11'd1374: entry = 34'h0fd0cde8c;
-      11'd1375: entry = 34'h0fcb4dea5;
-      11'd1376: entry = 34'h0fc5edebe;
-      11'd1377: entry = 34'h0fc06ded7;
-      11'd1378: entry = 34'h0fbaedef0;
-      11'd1379: entry = 34'h0fb56df08;
-      11'd1380: entry = 34'h0fafedf21;
-      11'd1381: entry = 34'h0faa8df39;
-      11'd1382: entry = 34'h0fa50df52;
-      11'd1383: entry = 34'h0f9f8df6b;
-      11'd1384: entry = 34'h0f9a0df83;
-      11'd1385: entry = 34'h0f948df9c;
-      11'd1386: entry = 34'h0f8f0dfb4;
-      11'd1387: entry = 34'h0f898dfcd;
-      11'd1388: entry = 34'h0f840dfe5;
-      11'd1389: entry = 34'h0f7e8dffd;
-      11'd1390: entry = 34'h0f790e016;
-      11'd1391: entry = 34'h0f738e02e;
-      11'd1392: entry = 34'h0f6e0e046;
-      11'd1393: entry = 34'h0f688e05e;
-      11'd1394: entry = 34'h0f630e077;
-      11'd1395: entry = 34'h0f5d8e08f;
-      11'd1396: entry = 34'h0f580e0a7;
-      11'd1397: entry = 34'h0f528e0bf;
-      11'd1398: entry = 34'h0f4d0e0d7;
-      11'd1399: entry = 34'h0f478e0ef;
-      11'd1400: entry = 34'h0f420e107;
-      11'd1401: entry = 34'h0f3c6e11f;
-      11'd1402: entry = 34'h0f36ee137;
-      11'd1403: entry = 34'h0f316e14f;
-      11'd1404: entry = 34'h0f2bee167;
-      11'd1405: entry = 34'h0f264e17e;
-      11'd1406: entry = 34'h0f20ce196;
-      11'd1407: entry = 34'h0f1b4e1ae;
-      11'd1408: entry = 34'h0f15ae1c6;
-      11'd1409: entry = 34'h0f102e1dd;
-      11'd1410: entry = 34'h0f0aae1f5;
-      11'd1411: entry = 34'h0f050e20d;
-      11'd1412: entry = 34'h0eff8e224;
-      11'd1413: entry = 34'h0efa0e23c;
-      11'd1414: entry = 34'h0ef46e253;
-      11'd1415: entry = 34'h0eeeee26b;
-      11'd1416: entry = 34'h0ee94e282;
-      11'd1417: entry = 34'h0ee3ce299;
-      11'd1418: entry = 34'h0ede2e2b1;
-      11'd1419: entry = 34'h0ed8ae2c8;
-      11'd1420: entry = 34'h0ed30e2df;
-      11'd1421: entry = 34'h0ecd8e2f7;
-      11'd1422: entry = 34'h0ec7ee30e;
-      11'd1423: entry = 34'h0ec24e325;
-      11'd1424: entry = 34'h0ebcce33c;
-      11'd1425: entry = 34'h0eb72e353;
-      11'd1426: entry = 34'h0eb1ae36b;
-      11'd1427: entry = 34'h0eac0e382;
-      11'd1428: entry = 34'h0ea66e399;
-      11'd1429: entry = 34'h0ea0ee3b0;
-      11'd1430: entry = 34'h0e9b4e3c7;
-      11'd1431: entry = 34'h0e95ae3de;
-      11'd1432: entry = 34'h0e900e3f4;
-      11'd1433: entry = 34'h0e8a8e40b;
-      11'd1434: entry = 34'h0e84ee422;
-      11'd1435: entry = 34'h0e7f4e439;
-      11'd1436: entry = 34'h0e79ae450;
-      11'd1437: entry = 34'h0e740e466;
-      11'd1438: entry = 34'h0e6e6e47d;
-      11'd1439: entry = 34'h0e68ee494;
-      11'd1440: entry = 34'h0e634e4aa;
-      11'd1441: entry = 34'h0e5dae4c1;
-      11'd1442: entry = 34'h0e580e4d7;
-      11'd1443: entry = 34'h0e526e4ee;
-      11'd1444: entry = 34'h0e4cce504;
-      11'd1445: entry = 34'h0e472e51b;
-      11'd1446: entry = 34'h0e418e531;
-      11'd1447: entry = 34'h0e3bee548;
-      11'd1448: entry = 34'h0e364e55e;
-      11'd1449: entry = 34'h0e30ae574;
-      11'd1450: entry = 34'h0e2b0e58b;
-      11'd1451: entry = 34'h0e256e5a1;
-      11'd1452: entry = 34'h0e1fce5b7;
-      11'd1453: entry = 34'h0e1a2e5cd;
-      11'd1454: entry = 34'h0e146e5e3;
-      11'd1455: entry = 34'h0e0ece5f9;
-      11'd1456: entry = 34'h0e092e610;
-      11'd1457: entry = 34'h0e038e626;
-      11'd1458: entry = 34'h0dfdee63c;
-      11'd1459: entry = 34'h0df84e652;
-      11'd1460: entry = 34'h0df28e667;
-      11'd1461: entry = 34'h0decee67d;
-      11'd1462: entry = 34'h0de74e693;
-      11'd1463: entry = 34'h0de1ae6a9;
-      11'd1464: entry = 34'h0ddbee6bf;
-      11'd1465: entry = 34'h0dd64e6d5;
-      11'd1466: entry = 34'h0dd0ae6ea;
-      11'd1467: entry = 34'h0dcaee700;
-      11'd1468: entry = 34'h0dc54e716;
-      11'd1469: entry = 34'h0dbf8e72b;
-      11'd1470: entry = 34'h0db9ee741;
-      11'd1471: entry = 34'h0db44e756;
-      11'd1472: entry = 34'h0dae8e76c;
-      11'd1473: entry = 34'h0da8ee781;
-      11'd1474: entry = 34'h0da32e797;
-      11'd1475: entry = 34'h0d9d8e7ac;
-      11'd1476: entry = 34'h0d97ce7c2;
-      11'd1477: entry = 34'h0d922e7d7;
-      11'd1478: entry = 34'h0d8c6e7ec;
-      11'd1479: entry = 34'h0d86ce801;
-      11'd1480: entry = 34'h0d810e817;
-      11'd1481: entry = 34'h0d7b6e82c;
-      11'd1482: entry = 34'h0d75ae841;
-      11'd1483: entry = 34'h0d6fee856;
-      11'd1484: entry = 34'h0d6a4e86b;
-      11'd1485: entry = 34'h0d648e880;
-      11'd1486: entry = 34'h0d5ece895;
-      11'd1487: entry = 34'h0d592e8aa;
-      11'd1488: entry = 34'h0d536e8bf;
-      11'd1489: entry = 34'h0d4dae8d4;
-      11'd1490: entry = 34'h0d480e8e9;
-      11'd1491: entry = 34'h0d424e8fe;
-      11'd1492: entry = 34'h0d3c8e913;
-      11'd1493: entry = 34'h0d36ce927;
-      11'd1494: entry = 34'h0d312e93c;
-      11'd1495: entry = 34'h0d2b6e951;
-      11'd1496: entry = 34'h0d25ae966;
-      11'd1497: entry = 34'h0d1fee97a;
-      11'd1498: entry = 34'h0d1a2e98f;
-      11'd1499: entry = 34'h0d146e9a3;
-      11'd1500: entry = 34'h0d0ece9b8;
-      11'd1501: entry = 34'h0d090e9cc;
-      11'd1502: entry = 34'h0d034e9e1;
-      11'd1503: entry = 34'h0cfd8e9f5;
-      11'd1504: entry = 34'h0cf7cea0a;
-      11'd1505: entry = 34'h0cf20ea1e;
-      11'd1506: entry = 34'h0cec4ea32;
-      11'd1507: entry = 34'h0ce68ea47;
-      11'd1508: entry = 34'h0ce0cea5b;
-      11'd1509: entry = 34'h0cdb0ea6f;
-      11'd1510: entry = 34'h0cd54ea83;
-      11'd1511: entry = 34'h0ccf8ea97;
-      11'd1512: entry = 34'h0cc9ceaab;
-      11'd1513: entry = 34'h0cc40eac0;
-      11'd1514: entry = 34'h0cbe4ead4;
-      11'd1515: entry = 34'h0cb86eae8;
-      11'd1516: entry = 34'h0cb2aeafc;
-      11'd1517: entry = 34'h0caceeb0f;
-      11'd1518: entry = 34'h0ca72eb23;
-      11'd1519: entry = 34'h0ca16eb37;
-      11'd1520: entry = 34'h0c9baeb4b;
-      11'd1521: entry = 34'h0c95ceb5f;
-      11'd1522: entry = 34'h0c900eb73;
-      11'd1523: entry = 34'h0c8a4eb86;
-      11'd1524: entry = 34'h0c848eb9a;
-      11'd1525: entry = 34'h0c7eaebae;
-      11'd1526: entry = 34'h0c78eebc1;
-      11'd1527: entry = 34'h0c732ebd5;
-      11'd1528: entry = 34'h0c6d6ebe8;
-      11'd1529: entry = 34'h0c678ebfc;
-      11'd1530: entry = 34'h0c61cec0f;
-      11'd1531: entry = 34'h0c5c0ec23;
-      11'd1532: entry = 34'h0c562ec36;
-      11'd1533: entry = 34'h0c506ec4a;
-      11'd1534: entry = 34'h0c4a8ec5d;
-      11'd1535: entry = 34'h0c44cec70;
-      11'd1536: entry = 34'h0c3f0ec83;
-      11'd1537: entry = 34'h0c392ec97;
-      11'd1538: entry = 34'h0c336ecaa;
-      11'd1539: entry = 34'h0c2d8ecbd;
-      11'd1540: entry = 34'h0c27cecd0;
-      11'd1541: entry = 34'h0c21eece3;
-      11'd1542: entry = 34'h0c1c2ecf6;
-      11'd1543: entry = 34'h0c164ed09;
-      11'd1544: entry = 34'h0c108ed1c;
-      11'd1545: entry = 34'h0c0aaed2f;
-      11'd1546: entry = 34'h0c04ced42;
-      11'd1547: entry = 34'h0bff0ed55;
-      11'd1548: entry = 34'h0bf92ed68;
-      11'd1549: entry = 34'h0bf36ed7a;
-      11'd1550: entry = 34'h0bed8ed8d;
-      11'd1551: entry = 34'h0be7aeda0;
-      11'd1552: entry = 34'h0be1eedb3;
-      11'd1553: entry = 34'h0bdc0edc5;
-      11'd1554: entry = 34'h0bd62edd8;
-      11'd1555: entry = 34'h0bd06edea;
-      11'd1556: entry = 34'h0bca8edfd;
-      11'd1557: entry = 34'h0bc4aee0f;
-      11'd1558: entry = 34'h0bbecee22;
-      11'd1559: entry = 34'h0bb90ee34;
-      11'd1560: entry = 34'h0bb32ee47;
-      11'd1561: entry = 34'h0bad4ee59;
-      11'd1562: entry = 34'h0ba76ee6b;
-      11'd1563: entry = 34'h0ba18ee7e;
-      11'd1564: entry = 34'h0b9bcee90;
-      11'd1565: entry = 34'h0b95eeea2;
-      11'd1566: entry = 34'h0b900eeb4;
-      11'd1567: entry = 34'h0b8a2eec7;
-      11'd1568: entry = 34'h0b844eed9;
-      11'd1569: entry = 34'h0b7e6eeeb;
-      11'd1570: entry = 34'h0b788eefd;
-      11'd1571: entry = 34'h0b72aef0f;
-      11'd1572: entry = 34'h0b6ccef21;
-      11'd1573: entry = 34'h0b66eef33;
-      11'd1574: entry = 34'h0b610ef45;
-      11'd1575: entry = 34'h0b5b2ef56;
-      11'd1576: entry = 34'h0b554ef68;
-      11'd1577: entry = 34'h0b4f6ef7a;
-      11'd1578: entry = 34'h0b498ef8c;
-      11'd1579: entry = 34'h0b43aef9d;
-      11'd1580: entry = 34'h0b3dcefaf;
-      11'd1581: entry = 34'h0b37eefc1;
-      11'd1582: entry = 34'h0b320efd2;
-      11'd1583: entry = 34'h0b2c2efe4;
-      11'd1584: entry = 34'h0b264eff5;
-      11'd1585: entry = 34'h0b206f007;
-      11'd1586: entry = 34'h0b1a8f018;
-      11'd1587: entry = 34'h0b14af02a;
-      11'd1588: entry = 34'h0b0eaf03b;
-      11'd1589: entry = 34'h0b08cf04d;
-      11'd1590: entry = 34'h0b02ef05e;
-      11'd1591: entry = 34'h0afd0f06f;
-      11'd1592: entry = 34'h0af72f080;
-      11'd1593: entry = 34'h0af12f092;
-      11'd1594: entry = 34'h0aeb4f0a3;
-      11'd1595: entry = 34'h0ae56f0b4;
-      11'd1596: entry = 34'h0adf8f0c5;
-      11'd1597: entry = 34'h0ad98f0d6;
-      11'd1598: entry = 34'h0ad3af0e7;
-      11'd1599: entry = 34'h0acdcf0f8;
-      11'd1600: entry = 34'h0ac7cf109;
-      11'd1601: entry = 34'h0ac1ef11a;
-      11'd1602: entry = 34'h0abc0f12b;
-      11'd1603: entry = 34'h0ab60f13c;
-      11'd1604: entry = 34'h0ab02f14c;
-      11'd1605: entry = 34'h0aaa4f15d;
-      11'd1606: entry = 34'h0aa44f16e;
-      11'd1607: entry = 34'h0a9e6f17f;
-      11'd1608: entry = 34'h0a986f18f;
-      11'd1609: entry = 34'h0a928f1a0;
-      11'd1610: entry = 34'h0a8c8f1b1;
-      11'd1611: entry = 34'h0a86af1c1;
-      11'd1612: entry = 34'h0a80cf1d2;
-      11'd1613: entry = 34'h0a7acf1e2;
-      11'd1614: entry = 34'h0a74ef1f3;
-      11'd1615: entry = 34'h0a6eef203;
-      11'd1616: entry = 34'h0a690f213;
-      11'd1617: entry = 34'h0a630f224;
-      11'd1618: entry = 34'h0a5d0f234;
-      11'd1619: entry = 34'h0a572f244;
-      11'd1620: entry = 34'h0a512f254;
-      11'd1621: entry = 34'h0a4b4f265;
-      11'd1622: entry = 34'h0a454f275;
-      11'd1623: entry = 34'h0a3f6f285;
-      11'd1624: entry = 34'h0a396f295;
-      11'd1625: entry = 34'h0a336f2a5;
-      11'd1626: entry = 34'h0a2d8f2b5;
-      11'd1627: entry = 34'h0a278f2c5;
-      11'd1628: entry = 34'h0a218f2d5;
-      11'd1629: entry = 34'h0a1baf2e5;
-      11'd1630: entry = 34'h0a15af2f5;
-      11'd1631: entry = 34'h0a0faf304;
-      11'd1632: entry = 34'h0a09af314;
-      11'd1633: entry = 34'h0a03cf324;
-      11'd1634: entry = 34'h09fdcf334;
-      11'd1635: entry = 34'h09f7cf343;
-      11'd1636: entry = 34'h09f1cf353;
-      11'd1637: entry = 34'h09ebef363;
-      11'd1638: entry = 34'h09e5ef372;
-      11'd1639: entry = 34'h09dfef382;
-      11'd1640: entry = 34'h09d9ef391;
-      11'd1641: entry = 34'h09d3ef3a1;
-      11'd1642: entry = 34'h09ce0f3b0;
-      11'd1643: entry = 34'h09c80f3c0;
-      11'd1644: entry = 34'h09c20f3cf;
-      11'd1645: entry = 34'h09bc0f3de;
-      11'd1646: entry = 34'h09b60f3ed;
-      11'd1647: entry = 34'h09b00f3fd;
-      11'd1648: entry = 34'h09aa0f40c;
-      11'd1649: entry = 34'h09a40f41b;
-      11'd1650: entry = 34'h099e0f42a;
-      11'd1651: entry = 34'h09980f439;
-      11'd1652: entry = 34'h09920f448;
-      11'd1653: entry = 34'h098c2f457;
-      11'd1654: entry = 34'h09862f466;
-      11'd1655: entry = 34'h09802f475;
-      11'd1656: entry = 34'h097a2f484;
-      11'd1657: entry = 34'h09742f493;
-      11'd1658: entry = 34'h096e2f4a2;
-      11'd1659: entry = 34'h09680f4b1;
-      11'd1660: entry = 34'h09620f4bf;
-      11'd1661: entry = 34'h095c0f4ce;
-      11'd1662: entry = 34'h09560f4dd;
-      11'd1663: entry = 34'h09500f4eb;
-      11'd1664: entry = 34'h094a0f4fa;
-      11'd1665: entry = 34'h09440f509;
-      11'd1666: entry = 34'h093e0f517;
-      11'd1667: entry = 34'h09380f526;
-      11'd1668: entry = 34'h09320f534;
-      11'd1669: entry = 34'h092bef543;
-      11'd1670: entry = 34'h0925ef551;
-      11'd1671: entry = 34'h091fef55f;
-      11'd1672: entry = 34'h0919ef56e;
-      11'd1673: entry = 34'h0913ef57c;
-      11'd1674: entry = 34'h090def58a;
-      11'd1675: entry = 34'h0907cf598;
-      11'd1676: entry = 34'h0901cf5a6;
-      11'd1677: entry = 34'h08fbcf5b5;
-      11'd1678: entry = 34'h08f5cf5c3;
-      11'd1679: entry = 34'h08efaf5d1;
-      11'd1680: entry = 34'h08e9af5df;
-      11'd1681: entry = 34'h08e3af5ed;
-      11'd1682: entry = 34'h08dd8f5fb;
-      11'd1683: entry = 34'h08d78f609;
-      11'd1684: entry = 34'h08d18f616;
-      11'd1685: entry = 34'h08cb8f624;
-      11'd1686: entry = 34'h08c56f632;
-      11'd1687: entry = 34'h08bf6f640;
-      11'd1688: entry = 34'h08b96f64e;
-      11'd1689: entry = 34'h08b34f65b;
-      11'd1690: entry = 34'h08ad4f669;
-      11'd1691: entry = 34'h08a72f677;
-      11'd1692: entry = 34'h08a12f684;
-      11'd1693: entry = 34'h089b2f692;
-      11'd1694: entry = 34'h08950f69f;
-      11'd1695: entry = 34'h088f0f6ad;
-      11'd1696: entry = 34'h0888ef6ba;
-      11'd1697: entry = 34'h0882ef6c7;
-      11'd1698: entry = 34'h087ccf6d5;
-      11'd1699: entry = 34'h0876cf6e2;
-      11'd1700: entry = 34'h0870af6ef;
-      11'd1701: entry = 34'h086aaf6fd;
-      11'd1702: entry = 34'h08648f70a;
-      11'd1703: entry = 34'h085e8f717;
-      11'd1704: entry = 34'h08586f724;
-      11'd1705: entry = 34'h08526f731;
-      11'd1706: entry = 34'h084c4f73e;
-      11'd1707: entry = 34'h08464f74b;
-      11'd1708: entry = 34'h08402f758;
-      11'd1709: entry = 34'h083a2f765;
-      11'd1710: entry = 34'h08340f772;
-      11'd1711: entry = 34'h082def77f;
-      11'd1712: entry = 34'h0827ef78c;
-      11'd1713: entry = 34'h0821cf799;
-      11'd1714: entry = 34'h081bcf7a5;
-      11'd1715: entry = 34'h0815af7b2;
-      11'd1716: entry = 34'h080f8f7bf;
-      11'd1717: entry = 34'h08098f7cb;
-      11'd1718: entry = 34'h08036f7d8;
-      11'd1719: entry = 34'h07fd4f7e5;
-      11'd1720: entry = 34'h07f74f7f1;
-      11'd1721: entry = 34'h07f12f7fe;
-      11'd1722: entry = 34'h07eb0f80a;
-      11'd1723: entry = 34'h07e50f816;
-      11'd1724: entry = 34'h07deef823;
-      11'd1725: entry = 34'h07d8cf82f;
-      11'd1726: entry = 34'h07d2af83b;
-      11'd1727: entry = 34'h07ccaf848;
-      11'd1728: entry = 34'h07c68f854;
-      11'd1729: entry = 34'h07c06f860;
-      11'd1730: entry = 34'h07ba4f86c;
-      11'd1731: entry = 34'h07b44f878;
-      11'd1732: entry = 34'h07ae2f885;
-      11'd1733: entry = 34'h07a80f891;
-      11'd1734: entry = 34'h07a1ef89d;
-      11'd1735: entry = 34'h079bcf8a9;
-      11'd1736: entry = 34'h0795cf8b4;
-      11'd1737: entry = 34'h078faf8c0;
-      11'd1738: entry = 34'h07898f8cc;
-      11'd1739: entry = 34'h07836f8d8;
-      11'd1740: entry = 34'h077d4f8e4;
-      11'd1741: entry = 34'h07772f8f0;
-      11'd1742: entry = 34'h07710f8fb;
-      11'd1743: entry = 34'h076b0f907;
-      11'd1744: entry = 34'h0764ef913;
-      11'd1745: entry = 34'h075ecf91e;
-      11'd1746: entry = 34'h0758af92a;
-      11'd1747: entry = 34'h07528f935;
-      11'd1748: entry = 34'h074c6f941;
-      11'd1749: entry = 34'h07464f94c;
-      11'd1750: entry = 34'h07402f958;
-      11'd1751: entry = 34'h073a0f963;
-      11'd1752: entry = 34'h0733ef96e;
-      11'd1753: entry = 34'h072dcf97a;
-      11'd1754: entry = 34'h0727af985;
-      11'd1755: entry = 34'h07218f990;
-      11'd1756: entry = 34'h071b6f99b;
-      11'd1757: entry = 34'h07154f9a6;
-      11'd1758: entry = 34'h070f2f9b2;
-      11'd1759: entry = 34'h07090f9bd;
-      11'd1760: entry = 34'h0702ef9c8;
-      11'd1761: entry = 34'h06fccf9d3;
-      11'd1762: entry = 34'h06f6af9de;
-      11'd1763: entry = 34'h06f08f9e8;
-      11'd1764: entry = 34'h06ea6f9f3;
-      11'd1765: entry = 34'h06e44f9fe;
-      11'd1766: entry = 34'h06de2fa09;
-      11'd1767: entry = 34'h06d80fa14;
-      11'd1768: entry = 34'h06d1cfa1f;
-      11'd1769: entry = 34'h06cbafa29;
-      11'd1770: entry = 34'h06c58fa34;
-      11'd1771: entry = 34'h06bf6fa3e;
-      11'd1772: entry = 34'h06b94fa49;
-      11'd1773: entry = 34'h06b32fa54;
-      11'd1774: entry = 34'h06ad0fa5e;
-      11'd1775: entry = 34'h06a6cfa69;
-      11'd1776: entry = 34'h06a0afa73;
-      11'd1777: entry = 34'h069a8fa7d;
-      11'd1778: entry = 34'h06946fa88;
-      11'd1779: entry = 34'h068e4fa92;
-      11'd1780: entry = 34'h06880fa9c;
-      11'd1781: entry = 34'h0681efaa7;
-      11'd1782: entry = 34'h067bcfab1;
-      11'd1783: entry = 34'h0675afabb;
-      11'd1784: entry = 34'h066f8fac5;
-      11'd1785: entry = 34'h06694facf;
-      11'd1786: entry = 34'h06632fad9;
-      11'd1787: entry = 34'h065d0fae3;
-      11'd1788: entry = 34'h0656efaed;
-      11'd1789: entry = 34'h0650afaf7;
-      11'd1790: entry = 34'h064a8fb01;
-      11'd1791: entry = 34'h06446fb0b;
-      11'd1792: entry = 34'h063e2fb15;
-      11'd1793: entry = 34'h06380fb1f;
-      11'd1794: entry = 34'h0631efb28;
-      11'd1795: entry = 34'h062bcfb32;
-      11'd1796: entry = 34'h06258fb3c;
-      11'd1797: entry = 34'h061f6fb45;
-      11'd1798: entry = 34'h06194fb4f;
-      11'd1799: entry = 34'h06130fb58;
-      11'd1800: entry = 34'h060cefb62;
-      11'd1801: entry = 34'h0606afb6b;
-      11'd1802: entry = 34'h06008fb75;
-      11'd1803: entry = 34'h05fa6fb7e;
-      11'd1804: entry = 34'h05f42fb88;
-      11'd1805: entry = 34'h05ee0fb91;
-      11'd1806: entry = 34'h05e7efb9a;
-      11'd1807: entry = 34'h05e1afba4;
-      11'd1808: entry = 34'h05db8fbad;
-      11'd1809: entry = 34'h05d54fbb6;
-      11'd1810: entry = 34'h05cf2fbbf;
-      11'd1811: entry = 34'h05c8efbc8;
-      11'd1812: entry = 34'h05c2cfbd1;
-      11'd1813: entry = 34'h05bcafbda;
-      11'd1814: entry = 34'h05b66fbe3;
-      11'd1815: entry = 34'h05b04fbec;
-      11'd1816: entry = 34'h05aa0fbf5;
-      11'd1817: entry = 34'h05a3efbfe;
-      11'd1818: entry = 34'h059dafc07;
-      11'd1819: entry = 34'h05978fc10;
-      11'd1820: entry = 34'h05914fc18;
-      11'd1821: entry = 34'h058b2fc21;
-      11'd1822: entry = 34'h0584efc2a;
-      11'd1823: entry = 34'h057ecfc33;
-      11'd1824: entry = 34'h05788fc3b;
-      11'd1825: entry = 34'h05726fc44;
-      11'd1826: entry = 34'h056c2fc4c;
-      11'd1827: entry = 34'h05660fc55;
-      11'd1828: entry = 34'h055fcfc5d;
-      11'd1829: entry = 34'h05598fc66;
-      11'd1830: entry = 34'h05536fc6e;
-      11'd1831: entry = 34'h054d2fc76;
-      11'd1832: entry = 34'h05470fc7f;
-      11'd1833: entry = 34'h0540cfc87;
-      11'd1834: entry = 34'h053aafc8f;
-      11'd1835: entry = 34'h05346fc97;
-      11'd1836: entry = 34'h052e2fca0;
-      11'd1837: entry = 34'h05280fca8;
-      11'd1838: entry = 34'h0521cfcb0;
-      11'd1839: entry = 34'h051bafcb8;
-      11'd1840: entry = 34'h05156fcc0;
-      11'd1841: entry = 34'h050f2fcc8;
-      11'd1842: entry = 34'h05090fcd0;
-      11'd1843: entry = 34'h0502cfcd8;
-      11'd1844: entry = 34'h04fc8fcdf;
-      11'd1845: entry = 34'h04f66fce7;
-      11'd1846: entry = 34'h04f02fcef;
-      11'd1847: entry = 34'h04e9efcf7;
-      11'd1848: entry = 34'h04e3cfcfe;
-      11'd1849: entry = 34'h04dd8fd06;
-      11'd1850: entry = 34'h04d74fd0e;
-      11'd1851: entry = 34'h04d12fd15;
-      11'd1852: entry = 34'h04caefd1d;
-      11'd1853: entry = 34'h04c4afd24;
-      11'd1854: entry = 34'h04be8fd2c;
-      11'd1855: entry = 34'h04b84fd33;
-      11'd1856: entry = 34'h04b20fd3b;
-      11'd1857: entry = 34'h04abcfd42;
-      11'd1858: entry = 34'h04a5afd49;
-      11'd1859: entry = 34'h049f6fd51;
-      11'd1860: entry = 34'h04992fd58;
-      11'd1861: entry = 34'h0492efd5f;
-      11'd1862: entry = 34'h048ccfd66;
-      11'd1863: entry = 34'h04868fd6d;
-      11'd1864: entry = 34'h04804fd74;
-      11'd1865: entry = 34'h047a0fd7c;
-      11'd1866: entry = 34'h0473efd83;
-      11'd1867: entry = 34'h046dafd89;
-      11'd1868: entry = 34'h04676fd90;
-      11'd1869: entry = 34'h04612fd97;
-      11'd1870: entry = 34'h045aefd9e;
-      11'd1871: entry = 34'h0454cfda5;
-      11'd1872: entry = 34'h044e8fdac;
-      11'd1873: entry = 34'h04484fdb3;
-      11'd1874: entry = 34'h04420fdb9;
-      11'd1875: entry = 34'h043bcfdc0;
-      11'd1876: entry = 34'h0435afdc7;
-      11'd1877: entry = 34'h042f6fdcd;
-      11'd1878: entry = 34'h04292fdd4;
-      11'd1879: entry = 34'h0422efdda;
-      11'd1880: entry = 34'h041cafde1;
-      11'd1881: entry = 34'h04166fde7;
-      11'd1882: entry = 34'h04104fdee;
-      11'd1883: entry = 34'h040a0fdf4;
-      11'd1884: entry = 34'h0403cfdfa;
-      11'd1885: entry = 34'h03fd8fe01;
-      11'd1886: entry = 34'h03f74fe07;
-      11'd1887: entry = 34'h03f10fe0d;
-      11'd1888: entry = 34'h03eacfe13;
-      11'd1889: entry = 34'h03e48fe19;
-      11'd1890: entry = 34'h03de6fe1f;
-      11'd1891: entry = 34'h03d82fe25;
-      11'd1892: entry = 34'h03d1efe2b;
-      11'd1893: entry = 34'h03cbafe31;
-      11'd1894: entry = 34'h03c56fe37;
-      11'd1895: entry = 34'h03bf2fe3d;
-      11'd1896: entry = 34'h03b8efe43;
-      11'd1897: entry = 34'h03b2afe49;
-      11'd1898: entry = 34'h03ac6fe4f;
-      11'd1899: entry = 34'h03a62fe55;
-      11'd1900: entry = 34'h039fefe5a;
-      11'd1901: entry = 34'h0399afe60;
-      11'd1902: entry = 34'h03936fe66;
-      11'd1903: entry = 34'h038d2fe6b;
-      11'd1904: entry = 34'h03870fe71;
-      11'd1905: entry = 34'h0380cfe76;
-      11'd1906: entry = 34'h037a8fe7c;
-      11'd1907: entry = 34'h03744fe81;
-      11'd1908: entry = 34'h036e0fe87;
-      11'd1909: entry = 34'h0367cfe8c;
-      11'd1910: entry = 34'h03618fe91;
-      11'd1911: entry = 34'h035b4fe97;
-      11'd1912: entry = 34'h03550fe9c;
-      11'd1913: entry = 34'h034ecfea1;
-      11'd1914: entry = 34'h03488fea6;
-      11'd1915: entry = 34'h03424feab;
-      11'd1916: entry = 34'h033c0feb0;
-      11'd1917: entry = 34'h0335cfeb5;
-      11'd1918: entry = 34'h032f8feba;
-      11'd1919: entry = 34'h03294febf;
-      11'd1920: entry = 34'h03230fec4;
-      11'd1921: entry = 34'h031ccfec9;
-      11'd1922: entry = 34'h03168fece;
-      11'd1923: entry = 34'h03104fed3;
-      11'd1924: entry = 34'h030a0fed8;
-      11'd1925: entry = 34'h0303afedd;
-      11'd1926: entry = 34'h02fd6fee1;
-      11'd1927: entry = 34'h02f72fee6;
-      11'd1928: entry = 34'h02f0efeeb;
-      11'd1929: entry = 34'h02eaafeef;
-      11'd1930: entry = 34'h02e46fef4;
-      11'd1931: entry = 34'h02de2fef8;
-      11'd1932: entry = 34'h02d7efefd;
-      11'd1933: entry = 34'h02d1aff01;
-      11'd1934: entry = 34'h02cb6ff06;
-      11'd1935: entry = 34'h02c52ff0a;
-      11'd1936: entry = 34'h02beeff0e;
-      11'd1937: entry = 34'h02b8aff13;
-      11'd1938: entry = 34'h02b26ff17;
-      11'd1939: entry = 34'h02ac2ff1b;
-      11'd1940: entry = 34'h02a5cff1f;
-      11'd1941: entry = 34'h029f8ff23;
-      11'd1942: entry = 34'h02994ff28;
-      11'd1943: entry = 34'h02930ff2c;
-      11'd1944: entry = 34'h028ccff30;
-      11'd1945: entry = 34'h02868ff34;
-      11'd1946: entry = 34'h02804ff38;
-      11'd1947: entry = 34'h027a0ff3b;
-      11'd1948: entry = 34'h0273cff3f;
-      11'd1949: entry = 34'h026d8ff43;
-      11'd1950: entry = 34'h02672ff47;
-      11'd1951: entry = 34'h0260eff4b;
-      11'd1952: entry = 34'h025aaff4e;
-      11'd1953: entry = 34'h02546ff52;
-      11'd1954: entry = 34'h024e2ff56;
-      11'd1955: entry = 34'h0247eff59;
-      11'd1956: entry = 34'h0241aff5d;
-      11'd1957: entry = 34'h023b4ff60;
-      11'd1958: entry = 34'h02350ff64;
-      11'd1959: entry = 34'h022ecff67;
-      11'd1960: entry = 34'h02288ff6b;
-      11'd1961: entry = 34'h02224ff6e;
-      11'd1962: entry = 34'h021c0ff71;
-      11'd1963: entry = 34'h0215cff75;
-      11'd1964: entry = 34'h020f6ff78;
-      11'd1965: entry = 34'h02092ff7b;
-      11'd1966: entry = 34'h0202eff7e;
-      11'd1967: entry = 34'h01fcaff82;
-      11'd1968: entry = 34'h01f66ff85;
-      11'd1969: entry = 34'h01f02ff88;
-      11'd1970: entry = 34'h01e9cff8b;
-      11'd1971: entry = 34'h01e38ff8e;
-      11'd1972: entry = 34'h01dd4ff91;
-      11'd1973: entry = 34'h01d70ff94;
-      11'd1974: entry = 34'h01d0cff96;
-      11'd1975: entry = 34'h01ca6ff99;
-      11'd1976: entry = 34'h01c42ff9c;
-      11'd1977: entry = 34'h01bdeff9f;
-      11'd1978: entry = 34'h01b7affa2;
-      11'd1979: entry = 34'h01b16ffa4;
-      11'd1980: entry = 34'h01ab2ffa7;
-      11'd1981: entry = 34'h01a4cffa9;
-      11'd1982: entry = 34'h019e8ffac;
-      11'd1983: entry = 34'h01984ffaf;
-      11'd1984: entry = 34'h01920ffb1;
-      11'd1985: entry = 34'h018baffb4;
-      11'd1986: entry = 34'h01856ffb6;
-      11'd1987: entry = 34'h017f2ffb8;
-      11'd1988: entry = 34'h0178effbb;
-      11'd1989: entry = 34'h0172affbd;
-      11'd1990: entry = 34'h016c4ffbf;
-      11'd1991: entry = 34'h01660ffc1;
-      11'd1992: entry = 34'h015fcffc4;
-      11'd1993: entry = 34'h01598ffc6;
-      11'd1994: entry = 34'h01534ffc8;
-      11'd1995: entry = 34'h014ceffca;
-      11'd1996: entry = 34'h0146affcc;
-      11'd1997: entry = 34'h01406ffce;
-      11'd1998: entry = 34'h013a2ffd0;
-      11'd1999: entry = 34'h0133cffd2;
-      11'd2000: entry = 34'h012d8ffd4;
-      11'd2001: entry = 34'h01274ffd5;
-      11'd2002: entry = 34'h01210ffd7;
-      11'd2003: entry = 34'h011aaffd9;
-      11'd2004: entry = 34'h01146ffdb;
-      11'd2005: entry = 34'h010e2ffdc;
-      11'd2006: entry = 34'h0107effde;
-      11'd2007: entry = 34'h0101affe0;
-      11'd2008: entry = 34'h00fb4ffe1;
-      11'd2009: entry = 34'h00f50ffe3;
-      11'd2010: entry = 34'h00eecffe4;
-      11'd2011: entry = 34'h00e88ffe6;
-      11'd2012: entry = 34'h00e22ffe7;
-      11'd2013: entry = 34'h00dbeffe8;
-      11'd2014: entry = 34'h00d5affea;
-      11'd2015: entry = 34'h00cf6ffeb;
-      11'd2016: entry = 34'h00c90ffec;
-      11'd2017: entry = 34'h00c2cffed;
-      11'd2018: entry = 34'h00bc8ffef;
-      11'd2019: entry = 34'h00b64fff0;
-      11'd2020: entry = 34'h00afefff1;
-      11'd2021: entry = 34'h00a9afff2;
-      11'd2022: entry = 34'h00a36fff3;
-      11'd2023: entry = 34'h009d2fff4;
-      11'd2024: entry = 34'h0096cfff5;
-      11'd2025: entry = 34'h00908fff6;
-      11'd2026: entry = 34'h008a4fff7;
-      11'd2027: entry = 34'h00840fff7;
-      11'd2028: entry = 34'h007dafff8;
-      11'd2029: entry = 34'h00776fff9;
-      11'd2030: entry = 34'h00712fffa;
-      11'd2031: entry = 34'h006acfffa;
-      11'd2032: entry = 34'h00648fffb;
-      11'd2033: entry = 34'h005e4fffc;
-      11'd2034: entry = 34'h00580fffc;
-      11'd2035: entry = 34'h0051afffd;
-      11'd2036: entry = 34'h004b6fffd;
-      11'd2037: entry = 34'h00452fffe;
-      11'd2038: entry = 34'h003eefffe;
-      11'd2039: entry = 34'h00388fffe;
-      11'd2040: entry = 34'h00324ffff;
-      11'd2041: entry = 34'h002c0ffff;
-      11'd2042: entry = 34'h0025cffff;
-      11'd2043: entry = 34'h001f70000;
-      11'd2044: entry = 34'h001930000;
-      11'd2045: entry = 34'h0012f0000;
-      11'd2046: entry = 34'h000cb0000;
-      11'd2047: entry = 34'h000650000;
-      default:  entry = '0;
-    endcase
+    part[0]  = TABLE_0[addr[PART_W-1:0]];
+    part[1]  = TABLE_1[addr[PART_W-1:0]];
+    part[2]  = TABLE_2[addr[PART_W-1:0]];
+    part[3]  = TABLE_3[addr[PART_W-1:0]];
+    part[4]  = TABLE_4[addr[PART_W-1:0]];
+    part[5]  = TABLE_5[addr[PART_W-1:0]];
+    part[6]  = TABLE_6[addr[PART_W-1:0]];
+    part[7]  = TABLE_7[addr[PART_W-1:0]];
+    part[8]  = TABLE_8[addr[PART_W-1:0]];
+    part[9]  = TABLE_9[addr[PART_W-1:0]];
+    part[10] = TABLE_10[addr[PART_W-1:0]];
+    part[11] = TABLE_11[addr[PART_W-1:0]];
+    part[12] = TABLE_12[addr[PART_W-1:0]];
+    part[13] = TABLE_13[addr[PART_W-1:0]];
+    part[14] = TABLE_14[addr[PART_W-1:0]];
+    part[15] = TABLE_15[addr[PART_W-1:0]];
+    part[16] = TABLE_16[addr[PART_W-1:0]];
+    part[17] = TABLE_17[addr[PART_W-1:0]];
+    part[18] = TABLE_18[addr[PART_W-1:0]];
+    part[19] = TABLE_19[addr[PART_W-1:0]];
+    part[20] = TABLE_20[addr[PART_W-1:0]];
+    part[21] = TABLE_21[addr[PART_W-1:0]];
+    part[22] = TABLE_22[addr[PART_W-1:0]];
+    part[23] = TABLE_23[addr[PART_W-1:0]];
+    part[24] = TABLE_24[addr[PART_W-1:0]];
+    part[25] = TABLE_25[addr[PART_W-1:0]];
+    part[26] = TABLE_26[addr[PART_W-1:0]];
+    part[27] = TABLE_27[addr[PART_W-1:0]];
+    part[28] = TABLE_28[addr[PART_W-1:0]];
+    part[29] = TABLE_29[addr[PART_W-1:0]];
+    part[30] = TABLE_30[addr[PART_W-1:0]];
+    part[31] = TABLE_31[addr[PART_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      cos_value <= entry[33:17];
-      sin_value <= entry[16:0];
+      {cos_value, sin_value} <= part[addr[10:PART_W]];
     end
   end
 
