@@ -6,41 +6,43 @@ module jcs_top_chk
 #(
     parameter int BRANCHES = 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic        [BRANCHES-1:0] adc_valid,
-    input logic        [ TDATA_W-1:0] m_axis_tdata,
-    input logic        [ TUSER_W-1:0] m_axis_tuser,
-    input logic                       m_axis_tlast,
-    input logic                       m_axis_tvalid,
-    input logic                       m_axis_tready,
-    input logic                       psel,
-    input logic                       penable,
-    input logic                       pready,
-    input logic                       pslverr,
-    input logic                       irq,
-    input sync_state_e                state,
-    input mode_e                      sync_mode,
-    input guard_e                     sync_guard,
-    input logic                       running,
-    input logic                       collecting,
-    input logic                       boundary,
-    input logic                       land,
-    input logic                       win_valid,
-    input logic                       win_first,
-    input logic        [BRANCH_W-1:0] win_branch,
-    input desc_t                      win_desc,
-    input logic                       car_valid,
-    input logic        [BRANCH_W-1:0] car_branch,
-    input logic        [   CAR_W-1:0] car_index,
-    input logic signed [   FFT_W-1:0] car_i,
-    input logic signed [   FFT_W-1:0] car_q,
-    input logic        [   EXP_W-1:0] car_exponent,
-    input desc_t                      car_desc,
-    input logic                       drop_unlocked,
-    input logic                       drop_busy,
-    input logic                       drop_flush,
-    input logic                       overrun
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic        [    BRANCHES-1:0] adc_valid,
+    input logic        [     TDATA_W-1:0] m_axis_tdata,
+    input logic        [     TUSER_W-1:0] m_axis_tuser,
+    input logic                           m_axis_tlast,
+    input logic                           m_axis_tvalid,
+    input logic                           m_axis_tready,
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pready,
+    input logic                           pslverr,
+    input logic                           irq,
+    input sync_state_e                    state,
+    input mode_e                          sync_mode,
+    input guard_e                         sync_guard,
+    input logic                           running,
+    input logic                           collecting,
+    input logic                           boundary,
+    input logic                           land,
+    input logic                           restart,
+    input logic        [MAX_BRANCHES-1:0] win_abort,
+    input logic                           win_valid,
+    input logic                           win_first,
+    input logic        [    BRANCH_W-1:0] win_branch,
+    input desc_t                          win_desc,
+    input logic                           car_valid,
+    input logic        [    BRANCH_W-1:0] car_branch,
+    input logic        [       CAR_W-1:0] car_index,
+    input logic signed [       FFT_W-1:0] car_i,
+    input logic signed [       FFT_W-1:0] car_q,
+    input logic        [       EXP_W-1:0] car_exponent,
+    input desc_t                          car_desc,
+    input logic                           drop_unlocked,
+    input logic                           drop_busy,
+    input logic                           drop_flush,
+    input logic                           overrun
 );
 
   localparam int MAX_IN_FLIGHT = 6;
@@ -122,13 +124,29 @@ module jcs_top_chk
   end
 
   // ---------------------------------------------------------------------------
-  // Commits land only at a boundary or with no window in collection
+  // Commits land only at a boundary or between windows
   // ---------------------------------------------------------------------------
+  // A window is open from its first beat to its boundary pulse, and an abort
+  // or a soft restart closes it.
+  logic window_open;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || boundary || (|win_abort)) window_open <= 1'b0;
+    else if (win_valid && win_first) window_open <= 1'b1;
+  end
+
   a_land_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !collecting || !running)
+  assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !window_open)
   else begin
     errors++;
     $error("top: commit landed inside a window");
+  end
+
+  a_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n) window_open |-> collecting && running)
+  else begin
+    errors++;
+    $error("top: window open while sync.collecting or sync.running is low");
   end
 
   // ---------------------------------------------------------------------------
@@ -348,6 +366,8 @@ bind jcs_ofdm jcs_top_chk #(
     .collecting   (sync_bus.collecting),
     .boundary     (sync_bus.boundary),
     .land         (cfg_bus.land),
+    .restart      (cfg_bus.restart),
+    .win_abort    (win_bus.abort),
     .win_valid    (win_bus.valid),
     .win_first    (win_bus.first),
     .win_branch   (win_bus.branch),

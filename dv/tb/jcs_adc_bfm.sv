@@ -51,10 +51,6 @@ module jcs_adc_bfm
     return next;
   endfunction
 
-  function automatic bit finished();
-    return done;
-  endfunction
-
   initial begin
     next    = 0;
     running = 1'b0;

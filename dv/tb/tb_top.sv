@@ -299,7 +299,7 @@ module tb_top
       end
     join_none
     if (test_name == "top_reset") reset_sequence();
-    wait (g_adc[0].u_adc.finished());
+    wait (g_adc[0].u_adc.done);
     repeat (drain) @(posedge clk);
 
     // Checks

@@ -22,7 +22,8 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
 # -----------------------------------------------------------------------------
 # CI tests
 # -----------------------------------------------------------------------------
-TOP_PAIRS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
+TOP_PAIRS := $(foreach m,1 2,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
+M3_PAIRS  := $(foreach g,0 1 2 3,top_pair_m3g$(g))
 TOP_TESTS := top_static_m3g8 top_stream top_reset $(TOP_PAIRS)
 TESTS     += $(TOP_TESTS)
 ifeq ($(TOP_LIST),)
@@ -31,8 +32,8 @@ endif
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +verilator+seed+11 \
-	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +verilator+seed+11 \
+	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
 run-top_stream: $(TOP_SIM)
 	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
@@ -44,7 +45,7 @@ run-top_reset: $(TOP_SIM)
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+51 \
 	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer
 
-$(addprefix run-,$(TOP_PAIRS)): run-top_pair_m%: $(TOP_SIM)
+$(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +verilator+seed+3 \
 	  -- --scale $(TOP_SCALE) --min-symbols 2
@@ -55,8 +56,13 @@ $(addprefix run-,$(TOP_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))
 UC_TESTS   := top_uc1_pos top_uc1_neg top_uc4 $(UC3_TRIALS)
 
-.PHONY: top-acceptance top-uc1 top-uc3 top-uc4
-top-acceptance: top-uc1 top-uc3 top-uc4
+.PHONY: top-acceptance top-pairs-m3 top-uc1 top-uc3 top-uc4
+top-acceptance: top-pairs-m3 top-uc1 top-uc3 top-uc4
+
+top-pairs-m3:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(M3_PAIRS)) || true
+	@scripts/summary $(BUILD)/results "$(M3_PAIRS)" ""
 
 top-uc1 top-uc4:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs

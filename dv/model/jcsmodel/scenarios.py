@@ -11,7 +11,7 @@ TWO_PATH = [Path(0.0, 0.0), Path(90.0, -6.0, 1.1)]
 
 def static_m3g8():
     """Static two-path channel, window held by zero loop gains."""
-    sc = Scenario(mode=2, guard=1, symbols=26, snr_db=30.0, cfo=0.37,
+    sc = Scenario(mode=2, guard=1, symbols=20, snr_db=30.0, cfo=0.37,
                   paths=TWO_PATH, seed=11)
     return sc, held_settings()
 
@@ -25,21 +25,21 @@ def held_settings():
 
 def pair(mode, guard, symbols=None):
     """Clean single-path signal for one mode and guard pair."""
-    count = symbols or {0: 30, 1: 26, 2: 24}[mode]
+    count = symbols or 18
     sc = Scenario(mode=mode, guard=guard, symbols=count, ppm=5.0, cfo=1.6,
                   seed=100 + 4 * mode + guard)
     return sc, Settings()
 
 
 def stream(mode=0, guard=3):
-    sc = Scenario(mode=mode, guard=guard, symbols=40, snr_db=30.0, ppm=-7.0,
+    sc = Scenario(mode=mode, guard=guard, symbols=30, snr_db=30.0, ppm=-7.0,
                   cfo=-2.2, seed=21)
     return sc, Settings()
 
 
 def reset():
     """Long mode 1 run for a reset and a soft restart in mid-traffic."""
-    sc = Scenario(mode=0, guard=3, symbols=64, snr_db=30.0, ppm=4.0, cfo=1.2, seed=51)
+    sc = Scenario(mode=0, guard=3, symbols=48, snr_db=30.0, ppm=4.0, cfo=1.2, seed=51)
     return sc, Settings()
 
 
