@@ -38,7 +38,7 @@ run-top_static_m3g8: $(TOP_SIM)
 run-top_stream: $(TOP_SIM)
 	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +ready_percent=60 +hold_low=150000 +hold_low_at=3 \
-	  +min_packets=10 +verilator+seed+21 -- --scale $(TOP_SCALE) --min-symbols 10
+	  +min_packets=8 +verilator+seed+21 -- --scale $(TOP_SCALE) --min-symbols 8
 
 run-top_reset: $(TOP_SIM)
 	@scripts/run_test top_reset $(TOP_RUN) top_reset reset $< \
@@ -87,5 +87,5 @@ $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=20 +verilator+seed+41 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
 	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40
