@@ -48,13 +48,14 @@ lint:
 # Elaboration
 # -----------------------------------------------------------------------------
 elab:
+	@mkdir -p $(BUILD)
 	@for v in $(VARIANTS); do \
 	  echo "elab: yosys read_slang, variant $$v"; \
-	  mkdir -p $(BUILD); \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab_$$v.log \
-	    -p "read_slang -f rtl/jcs_$$v.f --top jcs_ofdm; script scripts/elab.ys" > /dev/null \
-	    || { tail -30 $(BUILD)/elab_$$v.log; exit 1; }; \
-	  echo "elab: variant $$v clean"; \
+	    -p "read_slang -f rtl/jcs_$$v.f --top jcs_ofdm; write_rtlil $(BUILD)/elab_$$v.il; script scripts/elab.ys" \
+	    > /dev/null || { tail -30 $(BUILD)/elab_$$v.log; exit 1; }; \
+	  scripts/undriven $(BUILD)/elab_$$v.il || exit 1; \
+	  echo "elab: variant $$v has no latch, loop, undriven or multiply driven net"; \
 	done
 
 # -----------------------------------------------------------------------------
