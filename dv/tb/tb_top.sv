@@ -228,24 +228,59 @@ module tb_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loss of the second branch in the middle of a window
+  // ---------------------------------------------------------------------------
+  int unsigned dropped_symbol;
+  bit          drop_checked;
+
+  task automatic branch_drop_sequence();
+    longint seen;
+    seen = u_sink.packets;
+    wait (u_sink.packets >= seen + 3);
+    wait (dut.win_bus.valid && dut.win_bus.first);
+    repeat ($urandom_range(40000, 1000)) @(posedge clk);
+    dropped_symbol = 32'(dut.win_bus.desc.symbol);
+    $display("tb: branch %0d stops in window %0d at cycle %0d", BRANCHES - 1, dropped_symbol,
+             cycles);
+    g_adc[BRANCHES-1].u_adc.mute(-1);
+  endtask
+
+  // The symbol in progress must leave flagged, from the remaining branch.
+  always @(posedge clk) begin
+    if (test_name == "top_d_branch_drop" && !drop_checked && dropped_symbol != 0
+        && m_axis_tvalid && m_axis_tready && m_axis_tuser[SYM_W-1:0] == SYM_W'(dropped_symbol)) begin
+      drop_checked <= 1'b1;
+      if (!m_axis_tuser[TUSER_W-1]) begin
+        $error("tb: symbol %0d in progress at the branch loss is not flagged", dropped_symbol);
+        branch_errors++;
+      end
+    end
+  end
+
+  int unsigned branch_errors;
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-  string  test_name;
-  string  path;
-  int     hold;
-  int     mode;
-  int     guard;
-  int     ready_percent;
-  int     hold_low;
-  int     hold_low_at;
-  int     min_packets;
-  int     reset_cycles;
-  longint drain;
-  int     failures;
+  string       test_name;
+  string       path;
+  int          hold;
+  int          mode;
+  int          guard;
+  int          ready_percent;
+  int          hold_low;
+  int          hold_low_at;
+  int          min_packets;
+  int          reset_cycles;
+  longint      drain;
+  int          failures;
 
   initial begin
-    cycles = 0;
-    rst_n  = 1'b0;
+    cycles         = 0;
+    rst_n          = 1'b0;
+    dropped_symbol = 0;
+    drop_checked   = 1'b0;
+    branch_errors  = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "run";
     if (!$value$plusargs("hold=%d", hold)) hold = 0;
     if (!$value$plusargs("mode=%d", mode)) mode = 2;
@@ -299,13 +334,18 @@ module tb_top
       end
     join_none
     if (test_name == "top_reset") reset_sequence();
+    if (test_name == "top_d_branch_drop") branch_drop_sequence();
     wait (g_adc[0].u_adc.done);
     repeat (drain) @(posedge clk);
 
     // Checks
     u_score.report(min_packets);
     dut.u_top_chk.final_check();
-    failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors;
+    failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors + branch_errors;
+    if (test_name == "top_d_branch_drop" && !drop_checked) begin
+      $error("tb: the symbol in progress at the branch loss never left the stream");
+      failures++;
+    end
     $display("tb: %0d APB, %0d scoreboard, %0d checker errors", u_apb.errors, u_score.errors,
              dut.u_top_chk.errors);
     if (failures == 0) $display("SIM CHECKS PASSED %s", test_name);

@@ -89,3 +89,24 @@ run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
 	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40
+
+# -----------------------------------------------------------------------------
+# Variant D
+# -----------------------------------------------------------------------------
+TOP_LIST_D := $(wildcard rtl/jcs_d.f)
+TOP_RTL_D  := $(if $(TOP_LIST_D),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST_D)))
+TOP_SIM_D  := $(BUILD)/tb/d/Vtb_top
+
+$(TOP_SIM_D): $(TOP_LIST_D) $(TOP_RTL_D) $(CHECKERS) $(TB_SRC)
+	@test -n "$(TOP_LIST_D)" || { echo "top: rtl/jcs_d.f is missing"; exit 1; }
+	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC))
+
+TESTS += top_d_branch_drop
+ifeq ($(TOP_LIST_D),)
+KNOWN_FAIL += top_d_branch_drop
+endif
+
+run-top_d_branch_drop: $(TOP_SIM_D)
+	@scripts/run_test top_d_branch_drop $(TOP_RUN) top_d_branch_drop branch_drop $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+61 \
+	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer

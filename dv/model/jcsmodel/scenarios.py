@@ -43,6 +43,15 @@ def reset():
     return sc, Settings()
 
 
+def branch_drop():
+    """Variant D, independent two-path channels, the second branch stops."""
+    paths = [[Path(0.0, 0.0), Path(20.0, -8.0, 0.4)],
+             [Path(0.0, -1.0, 2.0), Path(35.0, -6.0, 2.9)]]
+    sc = Scenario(mode=0, guard=1, symbols=30, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                  branches=2, branch_paths=paths, seed=61)
+    return sc, Settings()
+
+
 def use_case_1(ppm):
     """Mode 3, guard 1/8, static two-path channel at 25 dB SNR."""
     sc = Scenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
@@ -72,6 +81,8 @@ def lookup(name):
         return pair(int(name[6]) - 1, int(name[8]))
     if name == "stream":
         return stream()
+    if name == "branch_drop":
+        return branch_drop()
     if name == "reset":
         return reset()
     if name == "uc1_pos":
