@@ -256,7 +256,7 @@ acq.confirmed, and the clearing on entry to SEARCH.
 
 An error that arrives while the bookkeeping of a boundary is in progress (five
 cycles) waits for it. The measured longest time from err.valid to the results
-is 92 cycles (make run-loop_guard). If a boundary passes before the results are
+is 100 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.
