@@ -254,7 +254,8 @@ def main():
         for k, e in after:
             print(f"step response: symbol {k:+3d} error {e:+8.3f} samples")
         late = [e for k, e in after if k >= 10]
-        overshoot = max([e for _, e in after] + [0.0]) / args.step
+        sign = 1.0 if args.step > 0 else -1.0
+        overshoot = max([sign * e for _, e in after] + [0.0]) / abs(args.step)
         if not after or not late:
             failures.append("too few tracked symbols after the step")
         else:

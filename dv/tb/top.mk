@@ -55,9 +55,21 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 # -----------------------------------------------------------------------------
 UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))
 UC_TESTS   := top_uc1_pos top_uc1_neg top_uc4 $(UC3_TRIALS)
+RANGE_TESTS := top_range_pos top_range_neg
 
-.PHONY: top-acceptance top-pairs-m3 top-uc1 top-uc3 top-uc4
-top-acceptance: top-pairs-m3 top-uc1 top-uc3 top-uc4
+.PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
+top-acceptance: top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
+
+top-range:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(RANGE_TESTS)) || true
+	@scripts/summary $(BUILD)/results "$(RANGE_TESTS)" ""
+
+run-top_range_pos run-top_range_neg: run-top_range_%: $(TOP_SIM)
+	@scripts/run_test top_range_$* $(TOP_RUN) top_range_$* range_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+71 \
+	  -- --scale $(TOP_SCALE) --no-mer --step-symbol 26 \
+	  --step $(if $(filter pos,$*),153.6,-153.6)
 
 top-pairs-m3:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs

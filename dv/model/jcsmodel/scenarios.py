@@ -74,6 +74,13 @@ def use_case_4():
     return sc, Settings()
 
 
+def range_step(sign):
+    """Delay step of 90% of the timing range, mode 2, guard 1/32."""
+    sc = Scenario(mode=1, guard=3, symbols=40, snr_db=30.0, ppm=2.0, cfo=0.3,
+                  delay_step=(26, sign * 153.6), seed=71 if sign > 0 else 72)
+    return sc, Settings()
+
+
 def lookup(name):
     if name == "static_m3g8":
         return static_m3g8()
@@ -91,6 +98,10 @@ def lookup(name):
         return use_case_1(-20.0)
     if name.startswith("uc3_m"):
         return use_case_3(int(name[5]) - 1, int(name[7]), int(name[9:]))
+    if name == "range_pos":
+        return range_step(1)
+    if name == "range_neg":
+        return range_step(-1)
     if name == "uc4":
         return use_case_4()
     raise KeyError(name)
