@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pilot_ref.py : NumPy reference and carrier generator for jcs_pilot
+# =============================================================================
+"""Reference model of the pilot unit, written from doc/pilot.rst.
+
+Floating-point estimators give the expected measurements; the path scanner
+and the pilot positions are modelled bit-exactly because their rules are
+discrete. The carrier streams for the testbench are written here as well.
+"""
+import math
+import sys
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Fixed formats
+# -----------------------------------------------------------------------------
+ANG_TURN = 1 << 18
+Z_TURN = 1 << 23
+FFT_MAX = (1 << 17) - 1
+ROT_GAIN = 311 / 512 * np.prod([math.sqrt(1 + 2.0 ** (-2 * i)) for i in range(20)])
+VEC_GAIN = np.prod([math.sqrt(1 + 2.0 ** (-2 * i)) for i in range(18)])
+NUM_SEGMENTS = 13
+ST_SEARCH, ST_FREQ, ST_PHASE, ST_TRACK, ST_LOCKED = range(5)
+CP_BASE = (0, 64, 192)
+
+
+def atan_table(count=20, bits=23):
+    """CORDIC step angles, 2^bits per turn (the RTL package holds this table)."""
+    return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
+
+
+# -----------------------------------------------------------------------------
+# Mode and guard
+# -----------------------------------------------------------------------------
+def fft_size(mode):
+    return 2048 << mode
+
+
+def guard_len(mode, guard):
+    return fft_size(mode) >> (2 + guard)
+
+
+def num_carriers(mode):
+    return 1404 * (1 << mode) + 1
+
+
+def seg_len(mode):
+    return 108 * (1 << mode)
+
+
+def centre(mode):
+    return np.arange(num_carriers(mode)) - (num_carriers(mode) - 1) // 2
+
+
+# -----------------------------------------------------------------------------
+# Invented pilot set used by the tests
+# -----------------------------------------------------------------------------
+class PilotSet:
+    def __init__(self, spacing=12, shift=3, seed=7, cp_lengths=(60, 120, 240)):
+        rng = np.random.default_rng(seed)
+        self.spacing = spacing
+        self.shift = shift
+        self.period = spacing // shift
+        self.poly = 0x2C3
+        self.seeds = [int(x) for x in rng.integers(1, 1 << 11, NUM_SEGMENTS)]
+        self.boost = 1365
+        self.cp_len = list(cp_lengths)
+        self.bits = {}
+        self.tables = []
+        for mode in range(3):
+            k = num_carriers(mode)
+            picks = rng.choice(np.arange(1, k - 1), cp_lengths[mode] - 2, replace=False)
+            self.tables.append(np.array(sorted(set([0, k - 1]) | set(int(p) for p in picks))))
+
+    def lfsr_bits(self, mode):
+        if mode not in self.bits:
+            self.bits[mode] = self._lfsr_bits(mode)
+        return self.bits[mode]
+
+    def _lfsr_bits(self, mode):
+        k_total = num_carriers(mode)
+        s_len = seg_len(mode)
+        bits = np.zeros(k_total, dtype=int)
+        state = 0
+        for k in range(k_total):
+            segment = k // s_len
+            if k % s_len == 0 and segment < NUM_SEGMENTS:
+                state = self.seeds[segment]
+            bits[k] = state & 1
+            feedback = bin(state & self.poly).count("1") & 1
+            state = (feedback << 10) | (state >> 1)
+        return bits
+
+    def sp_mask(self, mode, symbol, phase):
+        k = np.arange(num_carriers(mode))
+        residue = self.shift * ((symbol + phase) % self.period)
+        return (k % self.spacing) == residue
+
+    def cp_mask(self, mode):
+        mask = np.zeros(num_carriers(mode), dtype=bool)
+        mask[self.tables[mode]] = True
+        return mask
+
+
+# -----------------------------------------------------------------------------
+# Carrier generation
+# -----------------------------------------------------------------------------
+QAM = {
+    2: np.array([-1, 1]) / math.sqrt(2),
+    4: np.array([-3, -1, 1, 3]) / math.sqrt(10),
+    8: np.array([-7, -5, -3, -1, 1, 3, 5, 7]) / math.sqrt(42),
+}
+
+
+def transmit(pilots, mode, symbol, phase, rng, levels=8):
+    """Transmitted carriers X_k of one symbol, pilots boosted 4/3."""
+    k_total = num_carriers(mode)
+    alphabet = QAM[levels]
+    x = rng.choice(alphabet, k_total) + 1j * rng.choice(alphabet, k_total)
+    signs = 1 - 2 * pilots.lfsr_bits(mode)
+    boost = pilots.boost / 1024
+    sp = pilots.sp_mask(mode, symbol, phase)
+    cp = pilots.cp_mask(mode)
+    x[sp] = boost * signs[sp]
+    x[cp] = boost * signs[cp]
+    return x
+
+
+def channel(mode, paths):
+    """Frequency response at every carrier for paths [(delay samples, gain)]."""
+    f = centre(mode)
+    n = fft_size(mode)
+    h = np.zeros(num_carriers(mode), dtype=complex)
+    for delay, gain in paths:
+        h += gain * np.exp(-2j * math.pi * f * delay / n)
+    return h
+
+
+def receive(x, mode, start, paths=((0.0, 1.0),), offset=0, snr_db=None, common=0.0, rng=None):
+    """FFT output of a window starting `start` samples after the useful part.
+
+    The signal is moved up by `offset` carrier spacings; carriers moved out of
+    the active band are lost and the ones moved in carry noise only."""
+    k_total = num_carriers(mode)
+    n = fft_size(mode)
+    f = centre(mode)
+    y = np.zeros(k_total, dtype=complex)
+    src = np.arange(k_total) - offset
+    ok = (src >= 0) & (src < k_total)
+    y[ok] = (x * channel(mode, paths))[src[ok]]
+    y *= np.exp(2j * math.pi * f * start / n + 1j * common)
+    if snr_db is not None:
+        sigma = 10 ** (-snr_db / 20)
+        y += sigma * (rng.standard_normal(k_total) + 1j * rng.standard_normal(k_total)) / math.sqrt(2)
+    return y
+
+
+def quantize(y, rms=1 << 14):
+    scale = rms / math.sqrt(np.mean(np.abs(y) ** 2))
+    yi = np.clip(np.round(y.real * scale), -FFT_MAX, FFT_MAX).astype(int)
+    yq = np.clip(np.round(y.imag * scale), -FFT_MAX, FFT_MAX).astype(int)
+    return yi, yq
+
+
+# -----------------------------------------------------------------------------
+# Estimators
+# -----------------------------------------------------------------------------
+def wrap(angle):
+    return (angle + math.pi) % (2 * math.pi) - math.pi
+
+
+def theta_r(mode, guard, spacing, r_samples):
+    return 2 * math.pi * (guard_len(mode, guard) / 2 + r_samples) * spacing / fft_size(mode)
+
+
+def slope_terms(yc, pilots, mode, guard, symbol, phase, r_samples):
+    """Wrapped pilot differences with the reference added, in radians."""
+    sp = np.nonzero(pilots.sp_mask(mode, symbol, phase))[0]
+    bits = pilots.lfsr_bits(mode)
+    alpha = np.angle(yc[sp]) + math.pi * bits[sp]
+    d = np.diff(alpha) + theta_r(mode, guard, pilots.spacing, r_samples)
+    return wrap(d)
+
+
+def ls_mean(d):
+    m = len(d)
+    i = np.arange(1, m + 1)
+    w = i * (m + 1 - i)
+    return float(np.sum(w * d) / np.sum(w))
+
+
+def terr_ref(branches, pilots, mode, guard, symbol, phase, r_samples):
+    """Timing error in samples, mean of the branch estimates."""
+    slopes = [ls_mean(slope_terms(yc, pilots, mode, guard, symbol, phase, r_samples))
+              for yc in branches]
+    return float(np.mean(slopes)) * fft_size(mode) / (2 * math.pi * pilots.spacing)
+
+
+def ramp(mode, guard, acc):
+    """Rotator angle theta_k in radians."""
+    n = fft_size(mode)
+    return 2 * math.pi * centre(mode) * (guard_len(mode, guard) / 2 - acc / 4096) / n
+
+
+def rotate_ref(yi, yq, mode, guard, acc):
+    y = (yi + 1j * yq) * np.exp(1j * ramp(mode, guard, acc)) * ROT_GAIN
+    return y.real, y.imag
+
+
+def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
+    """Mean continual-pilot phase change after the rotator, in ANG LSB."""
+    cp = pilots.tables[mode]
+    diffs = []
+    for yp, yc in zip(prev_branches, branches):
+        a0 = np.angle(yp[cp]) + ramp(mode, guard, prev_acc)[cp]
+        a1 = np.angle(yc[cp]) + ramp(mode, guard, acc)[cp]
+        diffs.append(wrap(a1 - a0))
+    return float(np.mean(np.concatenate(diffs))) * ANG_TURN / (2 * math.pi)
+
+
+def energy_ref(branches, pilots, mode, symbol, phase):
+    sp = pilots.sp_mask(mode, symbol, phase)
+    other = ~sp & ~pilots.cp_mask(mode)
+    p_sp = np.mean(np.concatenate([np.abs(y[sp]) ** 2 for y in branches]))
+    p_other = np.mean(np.concatenate([np.abs(y[other]) ** 2 for y in branches]))
+    return p_sp / p_other
+
+
+def ioff_ref(branches, pilots, mode, span=16):
+    mag = sum(np.abs(y) for y in branches)
+    k_total = num_carriers(mode)
+    scores = []
+    for d in range(-span, span + 1):
+        idx = pilots.tables[mode] + d
+        idx = idx[(idx >= 0) & (idx < k_total)]
+        scores.append(mag[idx].sum())
+    return int(np.argmax(scores)) - span
+
+
+def phase_ref(branches, pilots, mode, symbol):
+    power = sum(np.abs(y) ** 2 for y in branches)
+    k = np.arange(num_carriers(mode))
+    energy = [power[(k % pilots.spacing) == j * pilots.shift].sum() for j in range(pilots.period)]
+    best = int(np.argmax(energy))
+    return (best - symbol) % pilots.period
+
+
+# -----------------------------------------------------------------------------
+# Path scanner, bit-exact
+# -----------------------------------------------------------------------------
+def scan_ref(pi, pq, threshold, mode, shift):
+    """First and last significant path in samples from the strongest bin."""
+    a = np.asarray(pi, dtype=np.int64) >> 2
+    b = np.asarray(pq, dtype=np.int64) >> 2
+    power = (a * a + b * b) >> 15
+    peak_index = int(np.argmax(power))
+    peak = int(power[peak_index])
+    order = [(peak_index + 1024 + j) % 2048 for j in range(2048)]
+    significant = [j for j, addr in enumerate(order) if 256 * int(power[addr]) >= peak * threshold]
+    result = []
+    for j in (significant[0], significant[-1]):
+        bins = j - 1024
+        q2 = (abs(bins) << (mode + 1)) // shift
+        value = (q2 + 1) >> 1
+        result.append(-value if bins < 0 else value)
+    return peak_index, result[0], result[1]
+
+
+# -----------------------------------------------------------------------------
+# Stimulus file
+# -----------------------------------------------------------------------------
+class Stimulus:
+    def __init__(self, path, pilots, threshold=26, gap_prob=0.0, seed=1):
+        self.file = open(path, "w")
+        self.pilots = pilots
+        self.rng = np.random.default_rng(seed)
+        self.gap_prob = gap_prob
+        for bank in range(3):
+            p = pilots
+            self.file.write(f"P {bank} {p.spacing} {p.shift} {p.poly} {p.boost} "
+                            f"{p.cp_len[0]} {p.cp_len[1]} {p.cp_len[2]} "
+                            + " ".join(str(s) for s in p.seeds) + "\n")
+            for mode in range(3):
+                for j, k in enumerate(p.tables[mode]):
+                    self.file.write(f"T {bank} {CP_BASE[mode] + j} {k}\n")
+        self.file.write(f"G {threshold}\n")
+
+    def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
+               state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None):
+        """One symbol; branches is a list of (branch number, yi, yq).
+
+        With restart_at, a soft restart is pulsed after that carrier index and
+        no error record is awaited."""
+        mask = 0
+        for b, _, _ in branches:
+            mask |= 1 << b
+        self.file.write(f"Y {symbol} {mode} {guard} {acc} {bank} {mask} {disc} {shift} "
+                        f"{state} {phase} {phase_ok} {r_q12}\n")
+        k_total = num_carriers(mode)
+        count = len(branches)
+        gaps = (self.rng.random(k_total * count) < self.gap_prob) * \
+            self.rng.integers(1, 4, k_total * count)
+        lines = []
+        for k in range(k_total):
+            for j, (b, yi, yq) in enumerate(branches):
+                lines.append(f"C {b} {k} {yi[k]} {yq[k]} 3 {gaps[k * count + j]}\n")
+            if k == restart_at:
+                lines.append("R\n")
+        self.file.writelines(lines)
+        self.file.write("W\n" if restart_at is None else "X\n")
+
+    def profile(self, pi, pq):
+        self.file.write("F\n")
+        self.file.writelines(f"Q {j} {pi[j]} {pq[j]}\n" for j in range(len(pi)))
+
+    def restart(self):
+        self.file.write("R\nX\n")
+
+    def close(self):
+        self.file.write("E\n")
+        self.file.close()
+
+
+def read_results(path):
+    rot, err, vec = [], [], []
+    with open(path) as f:
+        for line in f:
+            t = line.split()
+            if not t:
+                continue
+            if t[0] == "ROT":
+                rot.append([int(v) for v in t[1:]])
+            elif t[0] == "ERR":
+                err.append([int(v) for v in t[1:]])
+            elif t[0] in ("VEC", "ROTC"):
+                vec.append([t[0]] + [int(v) for v in t[1:]])
+    return rot, err, vec
+
+
+ERR_FIELDS = ("symbol", "terr", "terr_ok", "cerr", "cerr_ok", "energy", "ioff", "ioff_ok",
+              "phase", "phase_ok", "prof_ok", "prof_first", "prof_last")
+
+
+def err_dict(row):
+    return dict(zip(ERR_FIELDS, row))
+
+
+if __name__ == "__main__":
+    if len(sys.argv) > 1 and sys.argv[1] == "atan":
+        for i, v in enumerate(atan_table()):
+            print(i, v)

@@ -1,0 +1,199 @@
+// =============================================================================
+// jcs_pilot_cpdiff.sv : continual-pilot phase change between symbols
+// =============================================================================
+module jcs_pilot_cpdiff
+  import jcs_pkg::*;
+  import jcs_pilot_pkg::*;
+#(
+    parameter  int BRANCHES = 1,
+    parameter  int LEAD     = 9,                  // early to late stage minus the read latency
+    localparam int SUM_W    = ANG_W + ORD_W + 2,
+    localparam int CNT_W    = ORD_W + 2
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  sym_t                    sym,
+    input  logic                    early_valid,
+    input  car_rec_t                early_rec,
+    input  logic                    late_valid,
+    input  car_rec_t                late_rec,
+    input  logic        [ANG_W-1:0] late_angle,
+    input  logic        [  Z_W-1:0] late_theta,
+    output logic                    done,
+    output logic                    ok,
+    output logic signed [SUM_W-1:0] sum,
+    output logic        [CNT_W-1:0] count
+);
+
+  localparam int WORD_W = 2 * ANG_W;
+  localparam int DEPTH = 1 << ORD_W;
+
+  // ---------------------------------------------------------------------------
+  // Read request ahead of the CORDIC output
+  // ---------------------------------------------------------------------------
+  logic             req_valid;
+  logic [ORD_W+1:0] req_data;
+  logic             req_read;
+  logic             req_sos;
+  logic [ORD_W-1:0] req_addr;
+
+  jcs_pilot_delay #(
+      .WIDTH(ORD_W + 2),
+      .DEPTH(LEAD)
+  ) u_lead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_valid),
+      .in_data  ({early_rec.sos, early_rec.cp && early_rec.first, early_rec.cp_ord}),
+      .out_valid(req_valid),
+      .out_data (req_data)
+  );
+
+  assign req_sos  = req_valid && req_data[ORD_W+1];
+  assign req_read = req_valid && req_data[ORD_W];
+  assign req_addr = req_data[ORD_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Continuity with the previous symbol
+  // ---------------------------------------------------------------------------
+  logic                     write_sel;
+  logic                     have_prev;
+  logic                     continuous;
+  logic  [       SYM_W-1:0] prev_symbol;
+  logic  [      BANK_W-1:0] prev_bank;
+  mode_e                    prev_mode;
+  logic  [MAX_BRANCHES-1:0] prev_branches;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_sel  <= 1'b0;
+      have_prev  <= 1'b0;
+      continuous <= 1'b0;
+    end else if (req_sos) begin
+      write_sel <= !write_sel;
+      have_prev <= 1'b1;
+      continuous <= have_prev && (sym.desc.symbol == prev_symbol + 1'b1) &&
+                    (sym.desc.bank == prev_bank) && (sym.desc.mode == prev_mode) &&
+                    (sym.desc.branches == prev_branches) && (sym.desc.disc == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_sos) begin
+      prev_symbol   <= sym.desc.symbol;
+      prev_bank     <= sym.desc.bank;
+      prev_mode     <= sym.desc.mode;
+      prev_branches <= sym.desc.branches;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Angle stores, written and read in alternate symbols
+  // ---------------------------------------------------------------------------
+  logic [   ANG_W-1:0] late_rotated;
+  logic [     Z_W-1:0] theta_round;
+  logic [   ANG_W-1:0] hold_angle   [2];
+  logic [  WORD_W-1:0] write_word;
+  logic                write_en;
+  logic [  WORD_W-1:0] ram_rdata    [2];
+  logic [  WORD_W-1:0] read_word;
+  logic [BRANCH_W-1:0] late_branch;
+  logic                read_sel;
+  logic                read_from;
+
+  // The bank flips at the request of the first carrier, which may read.
+  assign read_sel     = req_sos ? write_sel : !write_sel;
+
+  assign theta_round  = late_theta + Z_W'(1 << (ZG_BITS - 1));
+  assign late_rotated = late_angle + theta_round[Z_W-1:ZG_BITS];
+  assign late_branch  = (BRANCHES > 1) ? late_rec.branch : '0;
+  assign write_en     = late_valid && late_rec.cp && late_rec.last;
+
+  always_comb begin
+    write_word = {hold_angle[1], hold_angle[0]};
+    if (late_branch == '0) begin
+      write_word[ANG_W-1:0] = late_rotated;
+    end else begin
+      write_word[WORD_W-1:ANG_W] = late_rotated;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_valid && late_rec.cp) begin
+      hold_angle[late_branch] <= late_rotated;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_store
+    logic             en;
+    logic             we;
+    logic [ORD_W-1:0] addr;
+
+    always_comb begin
+      if (read_sel != bank[0]) begin
+        en   = write_en;
+        we   = 1'b1;
+        addr = late_rec.cp_ord;
+      end else begin
+        en   = req_read;
+        we   = 1'b0;
+        addr = req_addr;
+      end
+    end
+
+    jcs_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(write_word),
+        .rdata(ram_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    read_from <= read_sel;
+    read_word <= read_from ? ram_rdata[1] : ram_rdata[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Differences and sums
+  // ---------------------------------------------------------------------------
+  logic                    diff_valid;
+  logic signed [ANG_W-1:0] diff;
+  logic        [      2:0] eos_pipe;
+
+  always_ff @(posedge clk) begin
+    diff <= $signed(
+        late_rotated - ((late_branch == '0) ? read_word[ANG_W-1:0] : read_word[WORD_W-1:ANG_W]));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_valid <= 1'b0;
+      eos_pipe   <= '0;
+      done       <= 1'b0;
+      sum        <= '0;
+      count      <= '0;
+      ok         <= 1'b0;
+    end else begin
+      diff_valid <= late_valid && late_rec.cp && continuous;
+      eos_pipe   <= {eos_pipe[1:0], late_valid && late_rec.eos};
+      done       <= eos_pipe[2];
+      if (late_valid && late_rec.sos) begin
+        sum   <= '0;
+        count <= '0;
+      end else if (diff_valid) begin
+        sum   <= sum + SUM_W'(diff);
+        count <= count + 1'b1;
+      end
+      if (eos_pipe[1]) begin
+        ok <= continuous && (count != '0);
+      end
+    end
+  end
+
+endmodule

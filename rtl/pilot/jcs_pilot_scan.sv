@@ -1,0 +1,264 @@
+// =============================================================================
+// jcs_pilot_scan.sv : delay-profile path scanner
+// =============================================================================
+module jcs_pilot_scan
+  import jcs_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       in_valid,
+    input  logic        [  GRID_W-1:0] in_index,
+    input  logic                       in_last,
+    input  logic signed [   FFT_W-1:0] in_i,
+    input  logic signed [   FFT_W-1:0] in_q,
+    input  logic        [         7:0] threshold,
+    input  mode_e                      mode,
+    input  logic        [PSHIFT_W-1:0] shift,
+    input  logic                       taken,
+    output logic                       result_new,
+    output logic signed [ SHIFT_W-1:0] first,
+    output logic signed [ SHIFT_W-1:0] last
+);
+
+  localparam int PW = 18;  // stored power, top bits of i^2 + q^2
+  localparam int SQ_IN = 16;
+  localparam int SQ_W = 2 * SQ_IN;
+  localparam int THR_W = PW + 8;
+  localparam int HALF = GRID_N / 2;
+  localparam int DW = 16;
+  localparam int QW = 14;
+
+  // ---------------------------------------------------------------------------
+  // Pass 1: power, store and strongest bin
+  // ---------------------------------------------------------------------------
+  logic                     p1_valid;
+  logic                     p2_valid;
+  logic                     p3_valid;
+  logic        [GRID_W-1:0] p1_index;
+  logic        [GRID_W-1:0] p2_index;
+  logic        [GRID_W-1:0] p3_index;
+  logic                     p1_last;
+  logic                     p2_last;
+  logic                     p3_last;
+  logic signed [ SQ_IN-1:0] p1_i;
+  logic signed [ SQ_IN-1:0] p1_q;
+  logic        [  SQ_W-1:0] p2_sq_i;
+  logic        [  SQ_W-1:0] p2_sq_q;
+  logic        [    PW-1:0] p3_power;
+  logic        [    SQ_W:0] power_sum;
+
+  assign power_sum = (SQ_W + 1)'(p2_sq_i) + (SQ_W + 1)'(p2_sq_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+    end else begin
+      p1_valid <= in_valid;
+      p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_index <= in_index;
+    p1_last  <= in_last;
+    p1_i     <= SQ_IN'(in_i >>> (FFT_W - SQ_IN));
+    p1_q     <= SQ_IN'(in_q >>> (FFT_W - SQ_IN));
+    p2_index <= p1_index;
+    p2_last  <= p1_last;
+    p2_sq_i  <= SQ_W'(p1_i * p1_i);
+    p2_sq_q  <= SQ_W'(p1_q * p1_q);
+    p3_index <= p2_index;
+    p3_last  <= p2_last;
+    p3_power <= PW'(power_sum >> (SQ_W + 1 - PW));
+  end
+
+  typedef enum logic [1:0] {
+    SCAN_IDLE,
+    SCAN_COLLECT,
+    SCAN_SWEEP,
+    SCAN_CONVERT
+  } scan_e;
+
+  scan_e              state;
+  logic  [    PW-1:0] peak;
+  logic  [GRID_W-1:0] peak_index;
+  logic  [ THR_W-1:0] peak_threshold;
+
+  // ---------------------------------------------------------------------------
+  // Pass 2: one sweep in delay order around the strongest bin
+  // ---------------------------------------------------------------------------
+  logic  [  GRID_W:0] sweep;
+  logic               sweep_read;
+  logic  [       1:0] read_pipe;
+  logic  [GRID_W-1:0] read_offset    [2];
+  logic  [    PW-1:0] ram_rdata;
+  logic  [    PW-1:0] read_power;
+  logic               found;
+  logic  [GRID_W-1:0] first_offset;
+  logic  [GRID_W-1:0] last_offset;
+  logic               significant;
+  logic               ram_en;
+  logic               ram_we;
+  logic  [GRID_W-1:0] ram_addr;
+
+  assign sweep_read  = (state == SCAN_SWEEP) && !sweep[GRID_W];
+  assign significant = ({read_power, 8'd0} >= peak_threshold);
+  assign ram_en      = p3_valid || sweep_read;
+  assign ram_we      = p3_valid;
+  assign ram_addr    = p3_valid ? p3_index : (peak_index + GRID_W'(HALF) + sweep[GRID_W-1:0]);
+
+  jcs_ram_sp #(
+      .DEPTH(GRID_N),
+      .WIDTH(PW)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(p3_power),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    read_power     <= ram_rdata;
+    read_offset[0] <= sweep[GRID_W-1:0];
+    read_offset[1] <= read_offset[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conversion from bins to samples: bins * 2^mode / shift, rounded
+  // ---------------------------------------------------------------------------
+  logic                   conv_start;
+  logic                   conv_done;
+  logic                   conv_second;
+  logic        [  QW-1:0] conv_quotient;
+  logic                   conv_overflow;
+  logic        [  DW-1:0] conv_dividend;
+  logic signed [GRID_W:0] first_bins;
+  logic signed [GRID_W:0] last_bins;
+  logic        [GRID_W:0] conv_mag;
+  logic        [    QW:0] conv_round;
+
+  assign first_bins = $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF);
+  assign last_bins = $signed({1'b0, last_offset}) - (GRID_W + 1)'(HALF);
+  assign conv_mag   = conv_second ? (last_bins[GRID_W] ? -last_bins : last_bins) :
+                                    (first_bins[GRID_W] ? -first_bins : first_bins);
+  assign conv_round = ((QW + 1)'(conv_quotient) + 1'b1) >> 1;
+
+  assign conv_dividend = DW'(conv_mag) << (int'(mode) + 1);
+
+  jcs_pilot_div #(
+      .DW(DW),
+      .VW(PSHIFT_W),
+      .QW(QW)
+  ) u_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (conv_start),
+      .dividend(conv_dividend),
+      .divisor (shift),
+      .done    (conv_done),
+      .quotient(conv_quotient),
+      .overflow(conv_overflow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state       <= SCAN_IDLE;
+      result_new  <= 1'b0;
+      read_pipe   <= '0;
+      conv_start  <= 1'b0;
+      conv_second <= 1'b0;
+      found       <= 1'b0;
+    end else begin
+      read_pipe  <= {read_pipe[0], sweep_read};
+      conv_start <= 1'b0;
+      if (taken) begin
+        result_new <= 1'b0;
+      end
+      if (p3_valid && (state != SCAN_COLLECT)) begin
+        state       <= SCAN_COLLECT;
+        found       <= 1'b0;
+        conv_second <= 1'b0;
+      end else begin
+        case (state)
+          SCAN_COLLECT: begin
+            if (p3_valid && p3_last) begin
+              state <= SCAN_SWEEP;
+            end
+          end
+          SCAN_SWEEP: begin
+            if (read_pipe[1] && significant) begin
+              found <= 1'b1;
+            end
+            if (sweep[GRID_W] && (read_pipe == '0)) begin
+              state       <= SCAN_CONVERT;
+              conv_start  <= 1'b1;
+              conv_second <= 1'b0;
+            end
+          end
+          SCAN_CONVERT: begin
+            if (conv_done) begin
+              if (!conv_second) begin
+                conv_second <= 1'b1;
+                conv_start  <= 1'b1;
+              end else begin
+                state       <= SCAN_IDLE;
+                conv_second <= 1'b0;
+                result_new  <= 1'b1;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_valid && (state != SCAN_COLLECT)) begin
+      peak       <= p3_power;
+      peak_index <= p3_index;
+    end else if (p3_valid && (p3_power > peak)) begin
+      peak       <= p3_power;
+      peak_index <= p3_index;
+    end
+    peak_threshold <= THR_W'(peak) * THR_W'(threshold);
+    if (state != SCAN_SWEEP) begin
+      sweep <= '0;
+    end else if (sweep_read) begin
+      sweep <= sweep + 1'b1;
+    end
+    if (state == SCAN_SWEEP && read_pipe[1] && significant) begin
+      if (!found) begin
+        first_offset <= read_offset[1];
+      end
+      last_offset <= read_offset[1];
+    end
+  end
+
+  logic signed [SHIFT_W-1:0] conv_value;
+
+  localparam logic [QW:0] CONV_MAX = (QW + 1)'((1 << (SHIFT_W - 1)) - 1);
+
+  assign conv_value = (conv_overflow || (conv_round > CONV_MAX)) ? SHIFT_W'(CONV_MAX) :
+                                                                   SHIFT_W'(conv_round);
+
+  always_ff @(posedge clk) begin
+    if (state == SCAN_CONVERT && conv_done) begin
+      if (!conv_second) begin
+        first <= first_bins[GRID_W] ? -conv_value : conv_value;
+      end else begin
+        last <= last_bins[GRID_W] ? -conv_value : conv_value;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,234 @@
+// =============================================================================
+// jcs_pilot_search.sv : integer offset search and pilot pattern energies
+// =============================================================================
+module jcs_pilot_search
+  import jcs_pkg::*;
+  import jcs_pilot_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  sym_t                       sym,
+    input  logic                       in_valid,
+    input  car_rec_t                   in_rec,
+    input  logic        [   MAG_W-1:0] in_mag,
+    output logic                       done,
+    output logic signed [  IOFF_W-1:0] ioff,
+    output logic        [         1:0] phase,
+    output logic        [ENERGY_W-1:0] energy_sp,
+    output logic        [ COUNT_W-1:0] count_sp,
+    output logic        [ENERGY_W-1:0] energy_other,
+    output logic        [ COUNT_W-1:0] count_other
+);
+
+  localparam int CAND_W = $clog2(CANDIDATES + 1);
+  localparam int POW_IN = POW_W / 2;
+
+  // ---------------------------------------------------------------------------
+  // Magnitude per carrier index, summed over the branches
+  // ---------------------------------------------------------------------------
+  logic              push;
+  logic              push_cp;
+  logic [HIST_W-1:0] push_value;
+  logic [HIST_W-1:0] partial;
+  logic [HIST_W-1:0] index_sum;
+  logic              flushing;
+  logic [       4:0] flush_count;
+  logic              run_freq;
+
+  assign run_freq  = (sym.state == ST_FREQ);
+  assign index_sum = (in_rec.first ? '0 : partial) + HIST_W'(in_mag);
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      partial <= index_sum;
+    end
+    push_value <= flushing ? '0 : index_sum;
+    push_cp    <= !flushing && in_rec.cp;
+  end
+
+  // ---------------------------------------------------------------------------
+  // History of 2 * SPAN + 1 indices, newest first
+  // ---------------------------------------------------------------------------
+  // A table entry c is scored when index c + SPAN enters, so candidate d adds
+  // the magnitude of index c + d. Sixteen zero entries flush the band edge.
+  logic [ HIST_W-1:0] history    [CANDIDATES];
+  logic [     SPAN:0] cp_history;
+  logic               pushed;
+  logic [SCORE_W-1:0] score      [CANDIDATES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push        <= 1'b0;
+      pushed      <= 1'b0;
+      flushing    <= 1'b0;
+      flush_count <= '0;
+    end else begin
+      push   <= (in_valid && in_rec.last) || flushing;
+      pushed <= push;
+      if (in_valid && in_rec.last && in_rec.eos) begin
+        flushing    <= 1'b1;
+        flush_count <= 5'(SPAN - 1);
+      end else if (flushing) begin
+        flush_count <= flush_count - 1'b1;
+        flushing    <= (flush_count != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        history[c] <= '0;
+      end
+      cp_history <= '0;
+    end else if (push) begin
+      history[0] <= push_value;
+      for (int c = 1; c < CANDIDATES; c++) begin
+        history[c] <= history[c-1];
+      end
+      cp_history <= {cp_history[SPAN-1:0], push_cp};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        score[c] <= '0;
+      end
+    end else if (pushed && cp_history[SPAN] && run_freq) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        score[c] <= score[c] + SCORE_W'(history[CANDIDATES-1-c]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carrier power and pattern energies
+  // ---------------------------------------------------------------------------
+  logic [   POW_W-1:0] power;
+  logic                power_valid;
+  logic                power_sp;
+  logic                power_other;
+  logic [         2:0] power_pattern;
+  logic [ENERGY_W-1:0] pattern_energy[4];
+  logic [  POW_IN-1:0] mag_short;
+
+  assign mag_short = POW_IN'(in_mag >> (MAG_W - POW_IN));
+
+  always_ff @(posedge clk) begin
+    power         <= mag_short * mag_short;
+    power_sp      <= in_rec.sp;
+    power_other   <= !in_rec.sp && !in_rec.cp;
+    power_pattern <= in_rec.pattern;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      power_valid <= 1'b0;
+    end else begin
+      power_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      energy_sp    <= '0;
+      energy_other <= '0;
+      count_sp     <= '0;
+      count_other  <= '0;
+      for (int p = 0; p < 4; p++) begin
+        pattern_energy[p] <= '0;
+      end
+    end else if (power_valid) begin
+      if (power_sp) begin
+        energy_sp <= energy_sp + ENERGY_W'(power);
+        count_sp  <= count_sp + 1'b1;
+      end
+      if (power_other) begin
+        energy_other <= energy_other + ENERGY_W'(power);
+        count_other  <= count_other + 1'b1;
+      end
+      if (!power_pattern[2]) begin
+        pattern_energy[power_pattern[1:0]] <= pattern_energy[power_pattern[1:0]] + ENERGY_W'(power);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection after the flush
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PICK_IDLE,
+    PICK_WAIT,
+    PICK_SCAN
+  } pick_e;
+
+  pick_e                pick_state;
+  logic  [  CAND_W-1:0] pick_index;
+  logic  [  CAND_W-1:0] best_index;
+  logic  [ SCORE_W-1:0] best_score;
+  logic  [         1:0] best_pattern;
+  logic  [ENERGY_W-1:0] best_energy;
+  logic  [         2:0] phase_diff;
+  logic  [         2:0] settle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_state <= PICK_IDLE;
+      done       <= 1'b0;
+      settle     <= '0;
+    end else begin
+      done   <= 1'b0;
+      settle <= {settle[1:0], flushing && (flush_count == '0)};
+      case (pick_state)
+        PICK_IDLE: begin
+          // The last flush entry reaches the scores three cycles later
+          if (settle[2]) begin
+            pick_state <= PICK_WAIT;
+          end
+        end
+        PICK_WAIT: begin
+          pick_state <= PICK_SCAN;
+        end
+        default: begin
+          if (pick_index == CAND_W'(CANDIDATES - 1)) begin
+            pick_state <= PICK_IDLE;
+            done       <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Ties keep the lowest candidate, so the search is stable in silence.
+  always_ff @(posedge clk) begin
+    case (pick_state)
+      PICK_WAIT: begin
+        pick_index   <= CAND_W'(1);
+        best_index   <= '0;
+        best_score   <= score[0];
+        best_pattern <= '0;
+        best_energy  <= pattern_energy[0];
+      end
+      PICK_SCAN: begin
+        pick_index <= pick_index + 1'b1;
+        if (score[pick_index] > best_score) begin
+          best_score <= score[pick_index];
+          best_index <= pick_index;
+        end
+        if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4)) &&
+            (pattern_energy[pick_index[1:0]] > best_energy)) begin
+          best_energy  <= pattern_energy[pick_index[1:0]];
+          best_pattern <= pick_index[1:0];
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign phase_diff = {1'b0, best_pattern} - {1'b0, sym.symbol_mod};
+  assign ioff       = IOFF_W'(best_index) - IOFF_W'(SPAN);
+  assign phase      = phase_diff[2] ? 2'(phase_diff + sym.period) : phase_diff[1:0];
+
+endmodule
