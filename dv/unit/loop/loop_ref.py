@@ -769,7 +769,50 @@ def scenario_late(b, fails):
     check(r.state == LOCKED, "lock kept through late errors", fails)
 
 
+def scenario_limits(b, fails):
+    r = b.ref
+    b.acquire(0, 3, 0, 0, 0.0)
+    ng = guard_len(0, 3)
+    # Guard centering clipped at Ng/2
+    b.prof = (1, 0, 200)
+    for _ in range(40):
+        b.symbol_step(terr=0)
+    check(r.r == -(ng << 11), "r held at -Ng/2 (%.1f samples)" % (r.r / 4096), fails)
+    b.prof = (1, -200, 0)
+    for _ in range(60):
+        b.symbol_step(terr=0)
+    check(r.r == (ng << 11), "r held at +Ng/2 (%.1f samples)" % (r.r / 4096), fails)
+    b.prof = (0, 0, 0)
+    for _ in range(4):
+        b.symbol_step(terr=0)
+    # An error for a symbol other than the last boundary's updates no loop
+    before = (r.nco_next, r.rate_next, r.r_next)
+    e = b.symbol_step(symbol=12345, terr=3000, cerr=2000)
+    check(r.cmd_valid == 0 and (r.nco_next, r.rate_next, r.r_next) == before,
+          "stale error (symbol %d) ignored by the loops" % e["symbol"], fails)
+    # Slopes beyond one sample per symbol are replaced by the average
+    b.ref.reset()
+    b.reset()
+    b.drift = ppm_word(600)
+    b.acquire(0, 3, 0, 0, 0.0)
+    for _ in range(6):
+        b.symbol_step()
+    check(r.state in (TRACK, LOCKED) and r.rate == 0,
+          "drift of 1.27 samples per symbol rejected (rate %d, %s)" %
+          (r.rate, STATE_NAMES[r.state]), fails)
+    # Largest errors: the predicted error and the command saturate
+    b.cfg.gain_force = FORCE_ACQ
+    b.cfg.acq["t_kp"] = 65535
+    b.config()
+    b.symbol_step(terr=-(1 << 23))
+    check(r.shift == 2047 and r.step == 0, "command saturated at +2047 samples", fails)
+    b.symbol_step(terr=(1 << 23) - 1)
+    check(r.shift == -2048 and r.step == 0, "command saturated at -2048 samples", fails)
+    b.cfg.acq["t_kp"] = DEFAULT_ACQ["t_kp"]
+
+
 SCENARIOS = {
+    "limits": scenario_limits,
     "late": scenario_late,
     "delay": scenario_delay,
     "states": scenario_states,
