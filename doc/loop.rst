@@ -386,7 +386,7 @@ guard      echo at +100 samples, then single path, then pre-echo      r = -49.8,
 delay      model delay 3, 1, 0 and 2 against the plant delay of 2     settles in 13, 11, 11 and 7 symbols, overshoot
                                                                       0.3%, 25%, 25% and 0%
 late       boundary 10 cycles after four errors                       commands dropped, the loop recovers to 0.00 sample
-limits     r driven past +/-Ng/2, a stale error, a drift of 1.27       r held at +/-32 samples, stale error ignored, rate
+limits     r driven past +/-Ng/2, a stale error, a drift of 1.27      r held at +/-32 samples, stale error ignored, rate
            samples per symbol, errors of +/-2048 samples              kept at 0, command saturated at 2047 and -2048
 ========== ========================================================== ====================================================
 
