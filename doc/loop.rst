@@ -266,7 +266,7 @@ Gain sets and formats
 
 Every gain is unsigned Q2.14 (16384 is 1.0). The gain set is selected when an
 error is taken. cfg.gain_force = 0 selects the tracking set in LOCKED and the
-acquisition set otherwise, 1 forces the acquisition set and 2 the tracking set.
+acquisition set otherwise, 1 forces the acquisition set, 2 the tracking set, and 3 acts as 0.
 Every controller is in velocity form and keeps its state (ctl.nco_corr,
 ctl.rate, ctl.r, the slope history and f_prev) across a switch, so no actuator
 steps when the set changes.
