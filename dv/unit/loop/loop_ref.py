@@ -545,6 +545,11 @@ def scenario_states(b, fails):
     for _ in range(4):
         b.symbol_step()
     check(r.state == LOCKED, "lock after reset", fails)
+    unlocks = r.ev_unlock
+    b.change()
+    check(r.state == SEARCH, "acq.change in LOCKED reacquires", fails)
+    check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1"),
+          "acq.change in LOCKED pulses reacquire and ev_unlock", fails)
 
 
 def settle_metrics(xs, size):
