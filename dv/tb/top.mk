@@ -24,7 +24,7 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
 # -----------------------------------------------------------------------------
 TOP_PAIRS := $(foreach m,1 2,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
 M3_PAIRS  := $(foreach g,0 1 2 3,top_pair_m3g$(g))
-TOP_TESTS := top_static_m3g8 top_stream top_reset $(TOP_PAIRS)
+TOP_TESTS := top_static_m3g8 top_stream top_reset top_echo_m1g32 $(TOP_PAIRS)
 TESTS     += $(TOP_TESTS)
 ifeq ($(TOP_LIST),)
 KNOWN_FAIL += $(TOP_TESTS)
@@ -44,6 +44,11 @@ run-top_reset: $(TOP_SIM)
 	@scripts/run_test top_reset $(TOP_RUN) top_reset reset $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+51 \
 	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer
+
+run-top_echo_m1g32: $(TOP_SIM)
+	@scripts/run_test top_echo_m1g32 $(TOP_RUN) top_echo_m1g32 echo_m1g32 $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +verilator+seed+81 \
+	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
 
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \

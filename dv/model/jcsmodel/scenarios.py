@@ -81,6 +81,13 @@ def range_step(sign):
     return sc, Settings()
 
 
+def echo_m1g32():
+    """Mode 1, guard 1/32, echo at 90% of the guard."""
+    sc = Scenario(mode=0, guard=3, symbols=40, snr_db=30.0, ppm=-3.0, cfo=0.6,
+                  paths=[Path(0.0, 0.0), Path(57.6, -6.0, 2.2)], seed=81)
+    return sc, Settings()
+
+
 def lookup(name):
     if name == "static_m3g8":
         return static_m3g8()
@@ -102,6 +109,8 @@ def lookup(name):
         return range_step(1)
     if name == "range_neg":
         return range_step(-1)
+    if name == "echo_m1g32":
+        return echo_m1g32()
     if name == "uc4":
         return use_case_4()
     raise KeyError(name)
