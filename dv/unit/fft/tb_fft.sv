@@ -150,6 +150,8 @@ module tb_fft;
             win.i      = SMP_W'(re[b][t]);
             win.q      = SMP_W'(im[b][t]);
             win.desc   = desc;
+            // Taken at the next rising edge
+            if (t == size - 1) last_sample_cycle[symbol] = cycle + 1;
           end
           used++;
         end
@@ -169,7 +171,6 @@ module tb_fft;
         end
       end
     end
-    last_sample_cycle[symbol] = cycle;
     sent_windows++;
   endtask
 
@@ -329,6 +330,10 @@ module tb_fft;
         if (p == PAT_IMPULSE) tone_bin = '{5, 700};
         send_window(symbol, mode, 0, BRANCHES == 2 ? 2'b11 : 2'b01, 1, pattern, amp_log, tone_bin);
         wait_symbol(symbol);
+        if (p == 0) begin
+          $display("LATENCY mode %0d branches %0d: last sample to first carrier %0d cycles", mode,
+                   BRANCHES, sos_cycle[symbol] - last_sample_cycle[symbol]);
+        end
         repeat (20) @(posedge clk);
         send_grid((p + mode) % 4, 17, 19, mode + p);
         @(prof_done);
