@@ -30,6 +30,7 @@ module jcs_top_chk
     input logic        [MAX_BRANCHES-1:0] win_abort,
     input logic                           win_valid,
     input logic                           win_first,
+    input logic                           win_last,
     input logic        [    BRANCH_W-1:0] win_branch,
     input desc_t                          win_desc,
     input logic                           car_valid,
@@ -150,11 +151,18 @@ module jcs_top_chk
   end
 
   // ---------------------------------------------------------------------------
-  // Every window leaves as one output symbol or one counted drop
+  // Every complete window leaves as one output symbol or one counted drop
   // ---------------------------------------------------------------------------
+  // A window counts from its last beat, so a partial window that is aborted is
+  // not a symbol.
   longint entered;
   longint delivered;
   longint dropped;
+
+  function automatic logic [BRANCH_W-1:0] highest(logic [MAX_BRANCHES-1:0] set);
+    for (int b = MAX_BRANCHES - 1; b >= 0; b--) if (set[b]) return BRANCH_W'(b);
+    return '0;
+  endfunction
 
   function automatic logic [BRANCH_W-1:0] lowest(logic [MAX_BRANCHES-1:0] set);
     for (int b = 0; b < MAX_BRANCHES; b++) if (set[b]) return BRANCH_W'(b);
@@ -167,7 +175,7 @@ module jcs_top_chk
       delivered <= 0;
       dropped   <= 0;
     end else begin
-      if (win_valid && win_first && win_branch == lowest(win_desc.branches)) entered <= entered + 1;
+      if (win_valid && win_last && win_branch == highest(win_desc.branches)) entered <= entered + 1;
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) delivered <= delivered + 1;
       dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush)
           + longint'(overrun);
@@ -184,7 +192,7 @@ module jcs_top_chk
 
   // Call after the input has stopped and the pipeline has drained.
   task automatic final_check();
-    if (entered - delivered - dropped > 1) begin
+    if (entered != delivered + dropped) begin
       errors++;
       $error("top: %0d windows in, %0d symbols out, %0d drops after draining", entered, delivered,
              dropped);
@@ -370,6 +378,7 @@ bind jcs_ofdm jcs_top_chk #(
     .win_abort    (win_bus.abort),
     .win_valid    (win_bus.valid),
     .win_first    (win_bus.first),
+    .win_last     (win_bus.last),
     .win_branch   (win_bus.branch),
     .win_desc     (win_bus.desc),
     .car_valid    (car_bus.valid),
