@@ -234,6 +234,7 @@ class SyncModel:
         self.position = 2.0
         self.rate = 0.0
         self.windows = []
+        self.keep_raw = False
         self.trace = []
 
     # Timeline --------------------------------------------------------------
@@ -336,6 +337,8 @@ class SyncModel:
             start_position = self.position - (self.j - start) * 2.0 * (1 + self.rate * 2.0 ** -32)
             record = Window(number, state, mode, guard, 4 * start_position,
                             int(round(applied[-1])) if applied else 0, acc)
+            record.raw = carriers if self.keep_raw else None
+            record.r = r
 
             # Boundary at the end of this window
             shift, step = 0, 0
