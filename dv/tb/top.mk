@@ -53,7 +53,7 @@ run-top_echo_m1g32: $(TOP_SIM)
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +verilator+seed+3 \
-	  -- --scale $(TOP_SCALE) --min-symbols 2
+	  -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, outside CI
