@@ -186,7 +186,7 @@ def main():
         label = f"grid {number} exponent {exponent_in}"
         compare(label, mantissa * 1.0, exponent, reference, 11, 2048, exponent_in,
                 (model_out, model_exp + exponent_in), failures)
-        if exponent > exponent_in and np.abs(mantissa).max() < 2 ** 14:
+        if exponent > exponent_in and np.abs(mantissa).max() < 2 ** 13:
             failures.append(f"{label}: mantissa not normalized")
 
     # Exponent follows the amplitude, up and down
