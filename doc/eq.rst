@@ -237,8 +237,10 @@ Each branch's pilot store takes one access per grid carrier of its pass, a
 write for a pilot and a read otherwise, and the grid transfer uses the
 remaining cycles. The output buffer is written only while it is filling and
 read only while its packet is sent, so one port serves both. The lookahead
-FIFO holds 16 * BRANCHES + 8 beats, which covers a pilot shift of 15. The
-interpolation takes 6 stages after the FIFO and the combiner 15 stages.
+FIFO holds 16 * BRANCHES + 8 beats, which covers a pilot shift of 15, and its
+front beat waits in a register of its own so that the release decision starts
+from a flop. The interpolation takes 6 stages after that register and the
+combiner 15 stages.
 
 Verification
 ============
@@ -280,5 +282,5 @@ eq_mode3        0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
 The six tests, with both Verilator builds, take about 40 s on one machine.
 Not covered by these tests: mode 2, pilot shifts other than 3 and 4, a
 branch lost upstream in the middle of a window (only the resulting pass
-without that branch is driven), and timing at 390.1 MHz, for which the unit
-has not been synthesized.
+without that branch is driven), and timing at 390.1 MHz, which no make target
+of this unit measures.

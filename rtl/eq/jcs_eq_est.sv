@@ -234,11 +234,14 @@ module jcs_eq_est
   localparam int ENTRY_W = $bits(entry_t);
 
   entry_t                            push_entry;
+  entry_t                            front;
   entry_t                            head;
+  logic                              head_valid;
+  logic   [             COUNT_W-1:0] head_need;
   logic                              fifo_full;
   logic                              fifo_empty;
+  logic                              load;
   logic                              pop;
-  logic   [             COUNT_W-1:0] need;
   logic   [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
   assign push_entry.beat.eop          = in_eop;
@@ -262,14 +265,33 @@ module jcs_eq_est
       .push     (in_valid),
       .push_data(push_entry),
       .full     (fifo_full),
-      .pop      (pop),
-      .pop_data (head),
+      .pop      (load),
+      .pop_data (front),
       .empty    (fifo_empty),
       .count    (fifo_count)
   );
 
-  assign need = COUNT_W'(head.grid) + COUNT_W'(1) + COUNT_W'(head.has_right);
-  assign pop  = !fifo_empty && (produced[head.beat.branch] >= need);
+  // The head sits in a register of its own, so the release decision does not
+  // follow the FIFO read multiplexer in the same cycle.
+  assign pop  = head_valid && (produced[head.beat.branch] >= head_need);
+  assign load = !fifo_empty && (!head_valid || pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      head_valid <= 1'b0;
+    end else if (load) begin
+      head_valid <= 1'b1;
+    end else if (pop) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      head      <= front;
+      head_need <= COUNT_W'(front.grid) + COUNT_W'(1) + COUNT_W'(front.has_right);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Interpolation pipeline
@@ -396,6 +418,6 @@ module jcs_eq_est
     out_y_exponent   <= stage_beat[STAGES-1].y_exponent;
   end
 
-  assign busy = !fifo_empty || event_q || (|stage_valid) || out_valid;
+  assign busy = !fifo_empty || head_valid || event_q || (|stage_valid) || out_valid;
 
 endmodule
