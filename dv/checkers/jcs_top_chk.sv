@@ -46,7 +46,7 @@ module jcs_top_chk
     input logic                           overrun
 );
 
-  localparam int MAX_IN_FLIGHT = 6;
+  localparam longint MAX_IN_FLIGHT = 6;
 
   int unsigned errors;
 

@@ -170,7 +170,6 @@ module jcs_scoreboard
     int  base;
     real sig = 0.0;
     real err = 0.0;
-    real msig = 0.0;
     real merr = 0.0;
     real diff = 0.0;
     real mpow = 0.0;
@@ -186,7 +185,7 @@ module jcs_scoreboard
       mapped      = 1'b1;
       $display("scoreboard: symbol %0d is transmitted symbol %0d", packet_symbol, tx);
     end
-    tx = base_tx + ((packet_symbol - base_symbol) & 16'hFFFF);
+    tx = base_tx + ((packet_symbol - base_symbol) & 32'hFFFF);
     if (tx >= sym_offset.size() || sym_count[tx] != got_re.size()) begin
       $error("scoreboard: symbol %0d maps to transmitted symbol %0d, outside the stimulus",
              packet_symbol, tx);
@@ -278,7 +277,7 @@ module jcs_scoreboard
         got_im.delete();
         packet_disc  = beat_disc;
         packet_shift = int'(beat_shift);
-        if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 16'hFFFF) == 0) begin
+        if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 32'hFFFF) == 0) begin
           $error("scoreboard: symbol %0d sent twice", packet_symbol);
           errors++;
         end
@@ -286,7 +285,7 @@ module jcs_scoreboard
           $error("scoreboard: first packet %0d without the discontinuity flag", packet_symbol);
           errors++;
         end
-        if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 16'hFFFF) != 1 && !beat_disc) begin
+        if (last_symbol >= 0 && ((packet_symbol - last_symbol) & 32'hFFFF) != 1 && !beat_disc) begin
           $error("scoreboard: symbol %0d follows %0d without the discontinuity flag",
                  packet_symbol, last_symbol);
           errors++;

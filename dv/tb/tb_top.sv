@@ -290,7 +290,8 @@ module tb_top
     if (!$value$plusargs("hold_low_at=%d", hold_low_at)) hold_low_at = 2;
     if (!$value$plusargs("min_packets=%d", min_packets)) min_packets = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
-    drain = 3 * 48 * longint'(fft_size(mode_e'(mode)) + guard_len(mode_e'(mode), guard_e'(guard)));
+    drain = 3 * 48 *
+        (longint'(fft_size(mode_e'(mode))) + longint'(guard_len(mode_e'(mode), guard_e'(guard))));
 
     // Stimulus
     if (!$value$plusargs("adc0=%s", path)) $fatal(1, "tb: +adc0 missing");
@@ -327,7 +328,7 @@ module tb_top
     fork
       begin
         if (hold_low > 0) begin
-          wait (u_sink.packets >= hold_low_at);
+          wait (u_sink.packets >= longint'(hold_low_at));
           $display("tb: TREADY held low for %0d cycles", hold_low);
           u_sink.hold_low(hold_low);
         end
@@ -336,7 +337,7 @@ module tb_top
     if (test_name == "top_reset") reset_sequence();
     if (test_name == "top_d_branch_drop") branch_drop_sequence();
     wait (g_adc[0].u_adc.done);
-    repeat (drain) @(posedge clk);
+    repeat (int'(drain)) @(posedge clk);
 
     // Checks
     u_score.report(min_packets);
