@@ -97,9 +97,7 @@ module jcs_pilot
 
   assign sym_start = c1_valid && c1_sos;
 
-  jcs_pilot_setup #(
-      .BRANCHES(BRANCHES)
-  ) u_setup (
+  jcs_pilot_setup u_setup (
       .clk        (clk),
       .rst_n      (unit_rst_n),
       .start      (sym_start),
@@ -256,22 +254,24 @@ module jcs_pilot
   logic [ NUM_W-1:0] num_mag;
   logic              num_neg;
   logic [DIFF_W-1:0] diff_count;
+  logic [       1:0] branch_count;
   logic [ SPQ_W-1:0] spq;
 
   jcs_pilot_slope #(
       .BRANCHES(BRANCHES)
   ) u_slope (
-      .clk       (clk),
-      .rst_n     (unit_rst_n),
-      .sym       (sym),
-      .in_valid  (late_valid),
-      .in_rec    (late_rec),
-      .in_angle  (late_angle),
-      .done      (slope_done),
-      .num_mag   (num_mag),
-      .num_neg   (num_neg),
-      .diff_count(diff_count),
-      .spq       (spq)
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .sym         (sym),
+      .in_valid    (late_valid),
+      .in_rec      (late_rec),
+      .in_angle    (late_angle),
+      .done        (slope_done),
+      .num_mag     (num_mag),
+      .num_neg     (num_neg),
+      .diff_count  (diff_count),
+      .branch_count(branch_count),
+      .spq         (spq)
   );
 
   logic                    cp_done;
@@ -374,6 +374,7 @@ module jcs_pilot
       .num_mag       (num_mag),
       .num_neg       (num_neg),
       .diff_count    (diff_count),
+      .branch_count  (branch_count),
       .spq           (spq),
       .cp_done       (cp_done),
       .cp_ok         (cp_ok),

@@ -56,13 +56,12 @@ module jcs_pilot_cpdiff
   // ---------------------------------------------------------------------------
   // Continuity with the previous symbol
   // ---------------------------------------------------------------------------
-  logic                     write_sel;
-  logic                     have_prev;
-  logic                     continuous;
-  logic  [       SYM_W-1:0] prev_symbol;
-  logic  [      BANK_W-1:0] prev_bank;
-  mode_e                    prev_mode;
-  logic  [MAX_BRANCHES-1:0] prev_branches;
+  logic               write_sel;
+  logic               have_prev;
+  logic               continuous;
+  logic  [ SYM_W-1:0] prev_symbol;
+  logic  [BANK_W-1:0] prev_bank;
+  mode_e              prev_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,32 +73,38 @@ module jcs_pilot_cpdiff
       have_prev <= 1'b1;
       continuous <= have_prev && (sym.desc.symbol == prev_symbol + 1'b1) &&
                     (sym.desc.bank == prev_bank) && (sym.desc.mode == prev_mode) &&
-                    (sym.desc.branches == prev_branches) && (sym.desc.disc == '0);
+                    (sym.desc.disc == '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (req_sos) begin
-      prev_symbol   <= sym.desc.symbol;
-      prev_bank     <= sym.desc.bank;
-      prev_mode     <= sym.desc.mode;
-      prev_branches <= sym.desc.branches;
+      prev_symbol <= sym.desc.symbol;
+      prev_bank   <= sym.desc.bank;
+      prev_mode   <= sym.desc.mode;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Angle stores, written and read in alternate symbols
   // ---------------------------------------------------------------------------
-  logic [   ANG_W-1:0] late_rotated;
-  logic [     Z_W-1:0] theta_round;
-  logic [   ANG_W-1:0] hold_angle   [2];
-  logic [  WORD_W-1:0] write_word;
-  logic                write_en;
-  logic [  WORD_W-1:0] ram_rdata    [2];
-  logic [  WORD_W-1:0] read_word;
-  logic [BRANCH_W-1:0] late_branch;
-  logic                read_sel;
-  logic                read_from;
+  logic [       ANG_W-1:0] late_rotated;
+  logic [         Z_W-1:0] theta_round;
+  logic [       ANG_W-1:0] hold_angle   [2];
+  logic [      WORD_W-1:0] write_word;
+  logic                    write_en;
+  logic                    pending;
+  logic [       ORD_W-1:0] pending_ord;
+  logic [       ORD_W-1:0] write_addr;
+  logic [      WORD_W-1:0] write_hold;
+  logic                    final_write;
+  logic [MAX_BRANCHES-1:0] seen;
+  logic [MAX_BRANCHES-1:0] prev_seen;
+  logic [      WORD_W-1:0] ram_rdata    [2];
+  logic [      WORD_W-1:0] read_word;
+  logic [    BRANCH_W-1:0] late_branch;
+  logic                    read_sel;
+  logic                    read_from;
 
   // The bank flips at the request of the first carrier, which may read.
   assign read_sel     = req_sos ? write_sel : !write_sel;
@@ -107,14 +112,21 @@ module jcs_pilot_cpdiff
   assign theta_round  = late_theta + Z_W'(1 << (ZG_BITS - 1));
   assign late_rotated = late_angle + theta_round[Z_W-1:ZG_BITS];
   assign late_branch  = (BRANCHES > 1) ? late_rec.branch : '0;
-  assign write_en     = late_valid && late_rec.cp && late_rec.last;
+  assign write_word   = {hold_angle[1], hold_angle[0]};
 
-  always_comb begin
-    write_word = {hold_angle[1], hold_angle[0]};
-    if (late_branch == '0) begin
-      write_word[ANG_W-1:0] = late_rotated;
+  // A continual pilot is stored once all its branches have passed, that is
+  // when the next carrier index starts or one cycle after the end of symbol.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_en <= 1'b0;
+      pending  <= 1'b0;
     end else begin
-      write_word[WORD_W-1:ANG_W] = late_rotated;
+      write_en <= pending && ((late_valid && late_rec.first && !late_rec.sos) || final_write);
+      if (late_valid && late_rec.first) begin
+        pending <= late_rec.cp;
+      end else if (final_write) begin
+        pending <= 1'b0;
+      end
     end
   end
 
@@ -122,6 +134,11 @@ module jcs_pilot_cpdiff
     if (late_valid && late_rec.cp) begin
       hold_angle[late_branch] <= late_rotated;
     end
+    if (late_valid && late_rec.first) begin
+      pending_ord <= late_rec.cp_ord;
+    end
+    write_addr <= pending_ord;
+    write_hold <= write_word;
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_store
@@ -133,7 +150,7 @@ module jcs_pilot_cpdiff
       if (read_sel != bank[0]) begin
         en   = write_en;
         we   = 1'b1;
-        addr = late_rec.cp_ord;
+        addr = write_addr;
       end else begin
         en   = req_read;
         we   = 1'b0;
@@ -149,7 +166,7 @@ module jcs_pilot_cpdiff
         .en   (en),
         .we   (we),
         .addr (addr),
-        .wdata(write_word),
+        .wdata(write_hold),
         .rdata(ram_rdata[bank])
     );
   end
@@ -173,16 +190,26 @@ module jcs_pilot_cpdiff
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      diff_valid <= 1'b0;
-      eos_pipe   <= '0;
-      done       <= 1'b0;
-      sum        <= '0;
-      count      <= '0;
-      ok         <= 1'b0;
+      diff_valid  <= 1'b0;
+      eos_pipe    <= '0;
+      done        <= 1'b0;
+      final_write <= 1'b0;
+      seen        <= '0;
+      prev_seen   <= '0;
+      sum         <= '0;
+      count       <= '0;
+      ok          <= 1'b0;
     end else begin
-      diff_valid <= late_valid && late_rec.cp && continuous;
-      eos_pipe   <= {eos_pipe[1:0], late_valid && late_rec.eos};
-      done       <= eos_pipe[2];
+      diff_valid  <= late_valid && late_rec.cp && continuous;
+      eos_pipe    <= {eos_pipe[1:0], late_valid && late_rec.eos};
+      done        <= eos_pipe[2];
+      final_write <= late_valid && late_rec.eos;
+      if (late_valid) begin
+        seen <= (late_rec.sos ? '0 : seen) | (MAX_BRANCHES'(1) << late_branch);
+      end
+      if (eos_pipe[2]) begin
+        prev_seen <= seen;
+      end
       if (late_valid && late_rec.sos) begin
         sum   <= '0;
         count <= '0;
@@ -191,7 +218,7 @@ module jcs_pilot_cpdiff
         count <= count + 1'b1;
       end
       if (eos_pipe[1]) begin
-        ok <= continuous && (count != '0);
+        ok <= continuous && (count != '0) && (seen == prev_seen);
       end
     end
   end

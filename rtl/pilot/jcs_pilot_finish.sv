@@ -17,6 +17,7 @@ module jcs_pilot_finish
     input logic              slope_done,
     input logic [ NUM_W-1:0] num_mag,
     input logic              num_neg,
+    input logic [       1:0] branch_count,
     input logic [DIFF_W-1:0] diff_count,
     input logic [ SPQ_W-1:0] spq,
 
@@ -159,7 +160,7 @@ module jcs_pilot_finish
     case (state)
       FIN_IDLE: begin
         div_dividend <= DW'(num_mag) << (6 + int'(sym.desc.mode));
-        div_divisor  <= VW'(spq) << (sym.branch_count - 1'b1);
+        div_divisor  <= VW'(spq) << ((branch_count == 2'd2) ? 1 : 0);
       end
       FIN_TERR: begin
         div_dividend <= DW'(cp_mag) << 1;

@@ -36,7 +36,6 @@ package jcs_pilot_pkg;
     logic signed [FFT_W-1:0] q;
     logic [EXP_W-1:0]        exponent;
     logic                    first;     // first carrier of this index
-    logic                    last;      // last branch in use of this index
     logic                    lead;      // first branch in use of the symbol
     logic                    sp;
     logic                    sp_sign;
@@ -54,18 +53,15 @@ package jcs_pilot_pkg;
     logic                                sp_phase_ok;
     logic [SPACING_W-1:0]                spacing;
     logic [PSHIFT_W-1:0]                 shift;
-    logic [2:0]                          period;        // P = spacing / shift
-    logic [SPACING_W-1:0]                sp_residue;    // scattered pilots at k mod spacing
-    logic [1:0]                          symbol_mod;    // symbol mod P
+    logic [2:0]                          period;       // P = spacing / shift
+    logic [SPACING_W-1:0]                sp_residue;   // scattered pilots at k mod spacing
+    logic [1:0]                          symbol_mod;   // symbol mod P
     logic [LFSR_W-1:0]                   poly;
     logic [NUM_SEGMENTS-1:0][LFSR_W-1:0] seeds;
     logic [CAR_W-1:0]                    seg_len;
     logic [ANG_W-1:0]                    theta_r;
     logic [RAMP_W-1:0]                   ramp_step;
     logic [RAMP_W-1:0]                   ramp_start;
-    logic [1:0]                          branch_count;
-    logic [BRANCH_W-1:0]                 lead_branch;
-    logic [BRANCH_W-1:0]                 last_branch;
   } sym_t;
 
   // ---------------------------------------------------------------------------

@@ -24,8 +24,9 @@ module jcs_pilot_pos
     output logic        [     Z_W-1:0] out_theta
 );
 
-  logic [CAR_W-1:0] prev_index;
-  logic             first;
+  logic [   CAR_W-1:0] prev_index;
+  logic [BRANCH_W-1:0] lead_branch;
+  logic                first;
 
   assign first = in_sos || (in_index != prev_index);
 
@@ -105,6 +106,9 @@ module jcs_pilot_pos
   end
 
   always_ff @(posedge clk) begin
+    if (in_valid && in_sos) begin
+      lead_branch <= in_branch;
+    end
     if (in_valid && first) begin
       prev_index      <= in_index;
       residue         <= residue_next;
@@ -130,8 +134,7 @@ module jcs_pilot_pos
     out_rec.i        <= in_i;
     out_rec.q        <= in_q;
     out_rec.exponent <= in_exponent;
-    out_rec.last     <= (in_branch == sym.last_branch);
-    out_rec.lead     <= (in_branch == sym.lead_branch);
+    out_rec.lead     <= in_sos || (in_branch == lead_branch);
   end
 
 endmodule

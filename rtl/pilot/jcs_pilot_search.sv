@@ -30,20 +30,32 @@ module jcs_pilot_search
   logic              push_cp;
   logic [HIST_W-1:0] push_value;
   logic [HIST_W-1:0] partial;
-  logic [HIST_W-1:0] index_sum;
+  logic              partial_cp;
+  logic              final_push;
   logic              flushing;
   logic [       4:0] flush_count;
   logic              run_freq;
 
-  assign run_freq  = (sym.state == ST_FREQ);
-  assign index_sum = (in_rec.first ? '0 : partial) + HIST_W'(in_mag);
+  assign run_freq = (sym.state == ST_FREQ);
 
+  // An index is complete when the next one starts, or one cycle after the
+  // end of the symbol, whatever branches the symbol carries.
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      partial <= index_sum;
+      if (in_rec.first) begin
+        partial    <= HIST_W'(in_mag);
+        partial_cp <= in_rec.cp;
+      end else begin
+        partial <= partial + HIST_W'(in_mag);
+      end
     end
-    push_value <= flushing ? '0 : index_sum;
-    push_cp    <= !flushing && in_rec.cp;
+    if (flushing && !final_push) begin
+      push_value <= '0;
+      push_cp    <= 1'b0;
+    end else begin
+      push_value <= partial;
+      push_cp    <= partial_cp;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -60,15 +72,19 @@ module jcs_pilot_search
     if (!rst_n) begin
       push        <= 1'b0;
       pushed      <= 1'b0;
+      final_push  <= 1'b0;
       flushing    <= 1'b0;
       flush_count <= '0;
     end else begin
-      push   <= (in_valid && in_rec.last) || flushing;
-      pushed <= push;
-      if (in_valid && in_rec.last && in_rec.eos) begin
+      push       <= in_valid && in_rec.first && !in_rec.sos;
+      pushed     <= push;
+      final_push <= in_valid && in_rec.eos;
+      if (final_push) begin
+        push        <= 1'b1;
         flushing    <= 1'b1;
         flush_count <= 5'(SPAN - 1);
       end else if (flushing) begin
+        push        <= 1'b1;
         flush_count <= flush_count - 1'b1;
         flushing    <= (flush_count != '0);
       end

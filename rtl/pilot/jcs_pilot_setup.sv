@@ -4,9 +4,7 @@
 module jcs_pilot_setup
   import jcs_pkg::*;
   import jcs_pilot_pkg::*;
-#(
-    parameter int BRANCHES = 1
-) (
+(
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     start,
@@ -144,12 +142,8 @@ module jcs_pilot_setup
   end
 
   // ---------------------------------------------------------------------------
-  // Branches in use
+  // Parameter record
   // ---------------------------------------------------------------------------
-  logic [MAX_BRANCHES-1:0] in_use;
-
-  assign in_use = (BRANCHES > 1) ? held_desc.branches : MAX_BRANCHES'(1);
-
   always_comb begin
     sym             = '0;
     sym.desc        = held_desc;
@@ -166,19 +160,6 @@ module jcs_pilot_setup
     sym.theta_r     = theta_r;
     sym.ramp_step   = ramp_step;
     sym.ramp_start  = ramp_start;
-    if (in_use[0] && in_use[1]) begin
-      sym.branch_count = 2'd2;
-      sym.lead_branch  = '0;
-      sym.last_branch  = BRANCH_W'(1);
-    end else if (in_use[1]) begin
-      sym.branch_count = 2'd1;
-      sym.lead_branch  = BRANCH_W'(1);
-      sym.last_branch  = BRANCH_W'(1);
-    end else begin
-      sym.branch_count = 2'd1;
-      sym.lead_branch  = '0;
-      sym.last_branch  = '0;
-    end
   end
 
 endmodule

@@ -18,6 +18,7 @@ module jcs_pilot_slope
     output logic                  done,
     output logic     [ NUM_W-1:0] num_mag,
     output logic                  num_neg,
+    output logic     [       1:0] branch_count,
     output logic     [DIFF_W-1:0] diff_count,
     output logic     [ SPQ_W-1:0] spq
 );
@@ -174,10 +175,25 @@ module jcs_pilot_slope
   // ---------------------------------------------------------------------------
   // Normalization sums of the lead branch
   // ---------------------------------------------------------------------------
-  logic [SPI_W-1:0] sp_i;
-  logic [SPT_W-1:0] sp_t;
-  logic             lead2;
-  logic             lead3;
+  logic [   SPI_W-1:0] sp_i;
+  logic [   SPT_W-1:0] sp_t;
+  logic                lead2;
+  logic                lead3;
+  logic [BRANCH_W-1:0] lead_branch;
+  logic [         1:0] active_branches;
+
+  always_comb begin
+    active_branches = '0;
+    for (int b = 0; b < BRANCHES; b++) begin
+      active_branches = active_branches + 2'(count[b] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      lead_branch <= branch;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (in_valid && in_rec.sos) begin
@@ -240,7 +256,8 @@ module jcs_pilot_slope
   always_ff @(posedge clk) begin
     if (eos_pipe[DRAIN-1]) begin
       num_neg           <= num_hi[HI_W-1];
-      diff_count        <= count[(BRANCHES>1)?sym.lead_branch : '0];
+      diff_count        <= count[lead_branch];
+      branch_count      <= active_branches;
       num_mag[LO_W-1:0] <= num_hi[HI_W-1] ? neg_lo[LO_W-1:0] : num_lo;
       neg_carry         <= neg_lo[LO_W];
     end

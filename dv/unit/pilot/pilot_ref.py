@@ -288,16 +288,17 @@ class Stimulus:
         self.file.write(f"G {threshold}\n")
 
     def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
-               state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None):
+               state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None):
         """One symbol; branches is a list of (branch number, yi, yq).
 
         With restart_at, a soft restart is pulsed after that carrier index and
-        no error record is awaited."""
-        mask = 0
-        for b, _, _ in branches:
-            mask |= 1 << b
+        no error record is awaited. mask overrides the descriptor branch set."""
+        if mask is None:
+            mask = 0
+            for b, _, _ in branches:
+                mask |= 1 << b
         self.file.write(f"Y {symbol} {mode} {guard} {acc} {bank} {mask} {disc} {shift} "
-                        f"{state} {phase} {phase_ok} {r_q12}\n")
+                        f"{state} {phase} {phase_ok} {r_q12} {branches[-1][0]}\n")
         k_total = num_carriers(mode)
         count = len(branches)
         gaps = (self.rng.random(k_total * count) < self.gap_prob) * \

@@ -92,7 +92,7 @@ def test_setpoint(args):
         worst = max(worst, abs(got - want))
         print(f"mode {mode + 1} guard 1/{4 << guard:<2} terr {got:+.4f} reference {want:+.4f}")
         check.expect(e["symbol"] == symbol and e["terr_ok"] == 1, f"symbol {symbol} flags {e}")
-        check.expect(abs(got - want) <= 0.01, f"mode {mode} guard {guard}: {got} vs {want}")
+        check.expect(abs(got - want) <= 0.002, f"mode {mode} guard {guard}: {got} vs {want}")
         check.expect(abs(got) <= 0.05, f"mode {mode} guard {guard}: {got} away from zero")
     print(f"largest difference from the reference {worst:.5f} samples")
     return check.finish()
@@ -109,19 +109,23 @@ def test_pullin(args):
     symbol = 7
     cases = [(1, guard, t) for guard in range(4) for t in np.linspace(-0.9, 0.9, 7)]
     cases += [(0, 3, -0.9), (0, 3, 0.9), (2, 1, -0.9), (2, 1, 0.9)]
-    for mode, guard, fraction in cases:
+    if args.branches == 2:
+        # one branch in the stream, both in the descriptor
+        cases.append((1, 2, 0.5))
+    for number, (mode, guard, fraction) in enumerate(cases):
+        count = 1 if args.branches == 2 and number == len(cases) - 1 else args.branches
         n = ref.fft_size(mode)
         true = fraction * n / (2 * pilots.spacing)
         r = 1.5
         start = -(ref.guard_len(mode, guard) / 2 + r) + true
         phase = int(rng.integers(0, pilots.period))
         parts = []
-        for _ in range(args.branches):
+        for _ in range(count):
             x = ref.transmit(pilots, mode, symbol, phase, rng)
             y = ref.receive(x, mode, start, snr_db=30, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
-                    r_q12=int(round(r * Q12)))
+        stim.symbol(branch_list(parts, count), symbol, mode, guard, phase=phase,
+                    r_q12=int(round(r * Q12)), mask=(1 << args.branches) - 1)
         want = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, phase, r)
         expected.append((mode, guard, true, want))
         symbol += 1
@@ -133,7 +137,7 @@ def test_pullin(args):
         got = ref.err_dict(row)["terr"] / Q12
         print(f"mode {mode + 1} guard 1/{4 << guard:<2} true {true:+9.3f} terr {got:+9.4f} "
               f"reference {want:+9.4f}")
-        check.expect(abs(got - want) <= 0.02, f"{got} vs reference {want}")
+        check.expect(abs(got - want) <= 0.005, f"{got} vs reference {want}")
         check.expect(abs(got - true) <= 0.1, f"{got} vs true {true}")
     return check.finish()
 
@@ -159,17 +163,20 @@ def test_echo(args):
                             snr_db=40, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
+        equal = np.mean([np.mean(ref.slope_terms(y, pilots, mode, guard, symbol, phase, 0.0))
+                         for y in complex_of(parts)]) * ref.fft_size(mode) / (2 * math.pi * 12)
         expected.append((delay, ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                             phase, 0.0)))
+                                             phase, 0.0), equal))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "echo", args.seed)
     check = Check("timing error with a -6 dB echo in mode 3")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    for row, (delay, want) in zip(err, expected):
+    for row, (delay, want, equal) in zip(err, expected):
         got = ref.err_dict(row)["terr"] / Q12
-        print(f"echo at {delay:5d} samples: terr {got:+.4f} reference {want:+.4f} "
-              f"(estimate error {got:+.4f} samples from the first path)")
-        check.expect(abs(got - want) <= 0.02, f"delay {delay}: {got} vs {want}")
+        print(f"echo at {delay:5d} samples: terr {got:+.4f} reference {want:+.4f}, "
+              f"estimate error {got:+.4f} samples from the first path "
+              f"(equal weights would read {equal:+.4f})")
+        check.expect(abs(got - want) <= 0.005, f"delay {delay}: {got} vs {want}")
         check.expect(abs(got) < 1 / 16, f"delay {delay}: error {got} over 1/16 sample")
     return check.finish()
 
@@ -303,6 +310,31 @@ def test_rotator(args):
             move = int(rng.integers(-40, 40)) * 4096 + int(rng.integers(-4096, 4096))
             acc = (acc + move) % (n * 4096)
             common += step * 2 * math.pi
+    # In D, a symbol read from branch A alone although its descriptor names
+    # both branches is measured from A; the carrier error needs two symbols of
+    # the same branch set.
+    if args.branches == 2:
+        mode, guard = 0, 1
+        common = 0.4
+        acc = 12345
+        prev = None
+        for number in range(3):
+            start = -ref.guard_len(mode, guard) / 2 + acc / 4096 + tau
+            parts = []
+            for b in range(2 if number == 0 else 1):
+                x = ref.transmit(pilots, mode, symbol, 0, rng)
+                y = ref.receive(x, mode, start, snr_db=30, common=common + b, rng=rng)
+                parts.append(ref.quantize(y))
+            stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc, mask=3)
+            cerr = None
+            if number == 2:
+                cerr = ref.cerr_ref(complex_of(prev), complex_of(parts), pilots, mode, acc, acc,
+                                    guard)
+            plan.append((symbol, mode, guard, acc, 0, parts, cerr))
+            prev = parts
+            symbol += 1
+            common += step * 2 * math.pi
+
     # A soft restart in the middle of a symbol drops the rest of it, and the
     # next symbol has no carrier error because the history is gone.
     mode, guard = 0, 2
@@ -336,7 +368,7 @@ def test_rotator(args):
         sp = pilots.sp_mask(mode, symbol, phase)
         cp = pilots.cp_mask(mode)
         bits = pilots.lfsr_bits(mode)
-        count = k_total * args.branches
+        count = k_total * len(parts)
         rows = np.array(rot[position:position + count])
         position += count
         if len(rows) != count:

@@ -201,7 +201,7 @@ module tb_pilot
         "Y": begin
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
@@ -213,7 +213,8 @@ module tb_pilot
               value[8],
               value[9],
               value[10],
-              value[11]
+              value[11],
+              value[12]
           );
           car_if.desc.symbol = SYM_W'(value[0]);
           car_if.desc.mode = mode_e'(value[1]);
@@ -228,7 +229,7 @@ module tb_pilot
           ctl_if.sp_phase_ok = value[10][0];
           ctl_if.r = TERR_W'(value[11]);
           mode = value[1];
-          last_branch = value[5][1] ? 1 : 0;
+          last_branch = value[12];
           first = 1;
           start_count = err_count;
         end
