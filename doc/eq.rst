@@ -277,10 +277,14 @@ eq_restart      0.40  soft restart mid-packet (packet completes), soft restart
                       after the reset
 eq_mode3        0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
                       2047/1024
+eq_mode2        0.33  variant D, mode 2 (K = 2809), pilot bank 1 with boost
+                      1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
+eq_pitch15      0.24  variant D, spacing 30 and shift 15 (P = 2), the largest
+                      shift, with carriers held above the last grid carrier
 =============== ===== ==========================================================
 
-The six tests, with both Verilator builds, take about 40 s on one machine.
-Not covered by these tests: mode 2, pilot shifts other than 3 and 4, a
-branch lost upstream in the middle of a window (only the resulting pass
+The eight tests, with both Verilator builds, take about 70 s of CPU time.
+Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
+lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), and timing at 390.1 MHz, which no make target
 of this unit measures.

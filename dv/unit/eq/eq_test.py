@@ -28,8 +28,9 @@ SNR_DB = 30.0
 # Stimulus
 # -----------------------------------------------------------------------------
 class Scenario:
-    def __init__(self, branches, seed, mode=0, shift=3, bank=0):
+    def __init__(self, branches, seed, mode=0, shift=3, bank=0, spacing=SPACING):
         self.branches = branches
+        self.spacing = spacing
         self.bank = bank
         self.boost = {0: BOOST, 1: 1024, 2: 2047}[bank]
         self.mode = mode
@@ -45,9 +46,11 @@ class Scenario:
             0.9 * (1 + 0.5 * np.exp(-2j * np.pi * k * 37 / n_fft)) * np.exp(0.7j),
             0.7 * (1 + 0.6 * np.exp(2j * np.pi * k * 23 / n_fft)) * np.exp(-2.1j),
         ]
-        self.commands.append(f"C 0 {SPACING} {shift if bank == 0 else 3} {BOOST}")
-        self.commands.append(f"C 1 {SPACING} {shift if bank == 1 else 4} 1024")
-        self.commands.append(f"C 2 {SPACING} {shift if bank == 2 else 3} 2047")
+        for number, boost in enumerate((BOOST, 1024, 2047)):
+            if number == bank:
+                self.commands.append(f"C {number} {spacing} {shift} {boost}")
+            else:
+                self.commands.append(f"C {number} {SPACING} {3 + number % 2} {boost}")
 
     def state(self, value):
         self.commands.append(f"S {value}")
@@ -68,7 +71,7 @@ class Scenario:
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
     def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None):
-        sp = eq_ref.scattered(self.mode, symbol, SPACING, self.shift, PHASE)
+        sp = eq_ref.scattered(self.mode, symbol, self.spacing, self.shift, PHASE)
         pilot = (self.boost / 1024.0) * (1 - 2 * self.bits)
         x = np.where(sp, pilot, self.data_symbols())
         carriers = {}
@@ -191,6 +194,25 @@ def scenario_mode3(seed):
     return s
 
 
+def scenario_mode2(seed):
+    s = Scenario(2, seed, mode=1, shift=3, bank=1)
+    s.state(ST_LOCKED)
+    s.tready(0, 128)
+    s.gaps(16)
+    periodic(s, 6, 20000, present=3)
+    s.wait(12000)
+    return s
+
+
+def scenario_pitch15(seed):
+    s = Scenario(2, seed, shift=15, spacing=30)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    periodic(s, 4, 8000, present=3)
+    s.wait(6000)
+    return s
+
+
 def scenario_restart(seed):
     s = Scenario(1, seed)
     s.state(ST_LOCKED)
@@ -216,6 +238,8 @@ SCENARIOS = {
     "eq_unlocked": (scenario_unlocked, 14),
     "eq_restart": (scenario_restart, 15),
     "eq_mode3": (scenario_mode3, 16),
+    "eq_mode2": (scenario_mode2, 17),
+    "eq_pitch15": (scenario_pitch15, 18),
 }
 
 
@@ -281,7 +305,7 @@ class Checker:
 
     def run(self):
         s = self.s
-        period = eq_ref.pattern_period(SPACING, s.shift)
+        period = eq_ref.pattern_period(s.spacing, s.shift)
         stores = [eq_ref.Store() for _ in range(s.branches)]
         warm = [0] * s.branches
         grid_known = False
