@@ -52,15 +52,15 @@ module jcs_eq
   // Symbols between two observations of one grid carrier
   function automatic logic [COUNT_W-1:0] pattern_period(logic [SPACING_W-1:0] spacing,
                                                         logic [PSHIFT_W-1:0] pitch);
-    logic [SPACING_W+1:0] one;
-    one = (SPACING_W + 2)'(pitch);
-    if ((SPACING_W + 2)'(spacing) == one) begin
+    logic [SPACING_W+1:0] step;
+    step = (SPACING_W + 2)'(pitch);
+    if ((SPACING_W + 2)'(spacing) == step) begin
       return 3'd1;
     end
-    if ((SPACING_W + 2)'(spacing) == one + one) begin
+    if ((SPACING_W + 2)'(spacing) == step + step) begin
       return 3'd2;
     end
-    if ((SPACING_W + 2)'(spacing) == one + one + one) begin
+    if ((SPACING_W + 2)'(spacing) == step + step + step) begin
       return 3'd3;
     end
     return 3'd4;
