@@ -12,7 +12,6 @@ from .equalizer import Equalizer
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
 PAIRS = [(m, g) for m in range(3) for g in range(4)]
-MAINLOBE = 2.0  # samples around the strongest path treated as that path
 
 
 # -----------------------------------------------------------------------------
@@ -198,22 +197,37 @@ def pattern_energy(carriers, cfg, mode, symbol):
 def delay_profile(store, cfg, mode, threshold):
     """First and last significant paths, samples from the strongest."""
     size = 2048
-    power = np.abs(np.fft.ifft(store, size)) ** 2
+    power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
     offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
                + size // 2) % size - size // 2
-    delays = offsets * ofdm.fft_size(mode) / (cfg.shift * size)
-    delays[np.abs(delays) <= MAINLOBE] = 0.0
-    return delays.min(), delays.max()
+    scale = (1 << mode) / cfg.shift
+    return round(offsets.min() * scale), round(offsets.max() * scale)
 
 
-def integer_offset(bins, cfg, mode, search):
-    """Offset whose continual-pilot positions hold the most energy."""
-    n = ofdm.fft_size(mode)
-    cp_bins = ofdm.carrier_offsets(mode)[cfg.cp[mode]]
-    metric = [np.sum(np.abs(bins[(cp_bins + offset) % n]) ** 2)
-              for offset in range(-search, search + 1)]
+def integer_offset(carriers, cfg, mode, search):
+    """Offset whose continual-pilot positions hold the largest magnitude sum."""
+    num = carriers.size
+    table = cfg.cp[mode]
+    metric = []
+    for offset in range(-search, search + 1):
+        index = table + offset
+        index = index[(index >= 0) & (index < num)]
+        metric.append(np.sum(np.abs(carriers[index])))
     return int(np.argmax(metric)) - search
+
+
+def energy_ratio(carriers, cfg, mode, symbol, phase):
+    """Mean scattered-pilot power over the mean power of the other carriers."""
+    power = np.abs(carriers) ** 2
+    sp = ofdm.sp_mask(cfg, mode, symbol, phase)
+    other = ~sp & ~ofdm.cp_mask(cfg, mode)
+    return np.mean(power[sp]) / max(np.mean(power[other]), 1e-30)
+
+
+def carrier_error(rotated, previous, table):
+    """Mean wrapped phase change of the continual pilots."""
+    return float(np.mean(np.angle(rotated[table] * np.conj(previous[table]))))
 
 
 # -----------------------------------------------------------------------------
@@ -325,6 +339,7 @@ class SyncModel:
         slopes = []
         f_prev = 0.0
         r = 0.0
+        profile = None
         detectors = [LockDetector(s) for _ in range(3)]
         eq = Equalizer(self.cfg, mode)
         number = 0
@@ -364,7 +379,7 @@ class SyncModel:
             nco = self.nco_corr[-1]
             rotated = carriers * np.exp(2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2 - acc) / n)
             if state == FREQ:
-                offset = integer_offset(bins, self.cfg, mode, s.search_range)
+                offset = integer_offset(carriers, self.cfg, mode, s.search_range)
                 pending = (0, 0, self.rate, nco + offset * lsb, r)
                 clean_from = number + 2
                 state, in_state = PHASE, 0
@@ -378,22 +393,23 @@ class SyncModel:
                     slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
             else:
                 terr = timing_error(carriers, self.cfg, mode, guard, number, phase, r)
-                cp = self.cfg.cp[mode]
                 cerr = None
                 if carrier_prev is not None:
-                    cerr = float(np.angle(np.sum(rotated[cp] * np.conj(carrier_prev[cp]))))
-                energy = pattern_energy(carriers, self.cfg, mode, number)
-                ratio = energy[phase] / max(np.mean(np.delete(energy, phase)), 1e-30)
+                    cerr = carrier_error(rotated, carrier_prev, self.cfg.cp[mode])
+                ratio = energy_ratio(carriers, self.cfg, mode, number, phase)
                 record.terr, record.cerr = terr, cerr if cerr is not None else float("nan")
 
-                # Guard centering
-                eq.update(rotated, number, phase)
+                # Guard centering from the profile of the previous symbol
                 r_new = r
-                if eq.ready:
-                    first, last = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
+                if profile is not None:
+                    first, last = profile
                     r_new = float(np.clip(r + gains.r_k * (-(first + last) / 2 - r),
                                           -ng / 2, ng / 2))
                     self.trace.append((number, first, last, r_new))
+                eq.update(rotated, number, phase)
+                profile = None
+                if eq.ready:
+                    profile = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
 
                 # Timing controller with Smith predictor
                 e_abs = terr - r
