@@ -77,8 +77,9 @@ DC.
 
 The word is W = nominal + ctl.nco_corr (modulo 2^32). The nominal word is
 taken from cfg.cfg.if_word in every cycle in which cfg.land is asserted, and
-its reset value is 0x3000_0000 (1.5 Fs). W is recomputed in every cycle in
-which sync.boundary is asserted or sync.collecting is low, from the nominal
+its reset value is 0x3000_0000 (1.5 Fs). W is recomputed in the cycle after
+each sync.boundary, because jcs_loop registers its new correction at the
+boundary, and in every cycle in which sync.collecting is low, from the nominal
 word (the landing value in the cycle of a landing) and ctl.nco_corr of that
 cycle. A word computed in cycle t applies to every ADC strobe on the pins in
 cycle t or later. The phase is cleared only by rst_n and cfg.restart, so every
@@ -163,12 +164,12 @@ sample, so a step of up to +/-4096 completes within four outputs and the base
 index never advances by less than one or more than three input samples. A
 positive step moves the sampling instants later.
 
-The rate is taken from ctl.rate in every cycle in which sync.boundary is
-asserted or sync.collecting is low, and it is cleared only by rst_n. The rate
+The rate is taken from ctl.rate in the cycle after each sync.boundary and in
+every cycle in which sync.collecting is low, and it is cleared only by rst_n. The rate
 and the pending step that produce :math:`P_{k+1}` are those held when output k is
 triggered, 12 cycles before its fs strobe. A boundary in cycle t therefore acts
 first on the increment after the earliest output whose fs strobe comes in cycle
-t + 13 or later.
+t + 14 or later.
 
 When the fraction carries or borrows, the base advances by three or by one
 input sample instead of two. The next fs strobe then comes after 72 cycles

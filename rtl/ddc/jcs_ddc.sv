@@ -33,16 +33,21 @@ module jcs_ddc
   logic                    lost;
   logic                    lost_pulse;
   logic                    timing_update;
+  logic                    boundary_q;
 
+  // jcs_loop registers its new rate and carrier correction at the boundary,
+  // so both are taken one cycle later to act on the same symbol.
   assign restart       = cfg.restart;
   assign enable        = cfg.cfg.branch_en[BRANCH];
-  assign timing_update = sync.boundary || !sync.collecting;
+  assign timing_update = boundary_q || !sync.collecting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       adc_strobe <= 1'b0;
+      boundary_q <= 1'b0;
     end else begin
       adc_strobe <= adc_valid;
+      boundary_q <= sync.boundary;
     end
   end
 

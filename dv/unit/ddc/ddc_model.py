@@ -203,6 +203,8 @@ class Model:
             rst = c in log.reset
             restart = c in log.restart
             boundary = c in log.boundary
+            # word and rate follow the boundary by one cycle
+            boundary_late = (c - 1) in log.boundary and (c - 1) not in log.reset
             command, step = log.boundary.get(c, (0, 0))
             land = c in log.land
             en = bool(sig["en"][c])
@@ -262,7 +264,7 @@ class Model:
             if rst:
                 nominal, word, rate_active = IF_RESET, IF_RESET, 0
             else:
-                if boundary or not collecting:
+                if boundary_late or not collecting:
                     word = (nominal_next + int(sig["corr"][c])) & 0xFFFF_FFFF
                     rate_active = int(sig["rate"][c])
                 nominal = nominal_next
