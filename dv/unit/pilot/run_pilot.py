@@ -40,7 +40,15 @@ def simulate(binary, work, name, seed):
     cmd = [binary, f"+stim={stim}", f"+out={out}", "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}"]
     run = subprocess.run(cmd, capture_output=True, text=True)
-    print(run.stdout.strip())
+    latency = {}
+    for line in run.stdout.splitlines():
+        if line.startswith("LATENCY"):
+            _, name, value = line.split()
+            latency.setdefault(name, []).append(int(value))
+        else:
+            print(line)
+    for name, values in sorted(latency.items()):
+        print(f"latency {name}: {min(values)} to {max(values)} cycles")
     if run.returncode != 0 or "TEST FAILED" in run.stdout or "%Error" in run.stdout + run.stderr:
         print(run.stderr.strip())
         print("TEST FAILED: simulation did not complete")
@@ -297,8 +305,10 @@ def test_rotator(args):
                 y = ref.receive(x, mode, start, paths=((0.0, 1.0 - 0.3 * b),), snr_db=30,
                                 common=common + 0.7 * b, rng=rng)
                 parts.append(ref.quantize(y))
+            # r must not change the rotation
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, acc=acc,
-                        bank=bank, disc=disc, phase=phase)
+                        bank=bank, disc=disc, phase=phase,
+                        r_q12=int(rng.integers(-64 * 4096, 64 * 4096)))
             cerr = None
             continuous = prev is not None and disc == 0 and prev[3] == bank
             if continuous:

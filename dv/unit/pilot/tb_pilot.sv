@@ -56,10 +56,40 @@ module tb_pilot
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  int out_fd;
-  int err_count;
+  int   out_fd;
+  int   err_count;
+  int   cycle;
+  int   car_cycle;
+  int   eos_cycle;
+  int   prof_cycle;
+  logic scan_seen;
 
+  // Latencies: first carrier in to first carrier out, last carrier in to the
+  // error record, last profile bin in to the record that reports it
   always @(posedge clk) begin
+    cycle++;
+    if (rst_n && car_if.valid && car_if.sos) begin
+      car_cycle = cycle;
+    end
+    if (rst_n && car_if.valid && car_if.eos) begin
+      eos_cycle = cycle;
+    end
+    if (rst_n && prof_if.valid && prof_if.last) begin
+      prof_cycle = cycle;
+    end
+    if (rst_n && rot_if.valid && rot_if.sos) begin
+      $display("LATENCY car-rot %0d", cycle - car_cycle);
+    end
+    if (rst_n && u_dut.u_scan.result_new && !scan_seen) begin
+      $display("LATENCY prof-scan %0d", cycle - prof_cycle);
+    end
+    scan_seen = u_dut.u_scan.result_new;
+    if (rst_n && err_if.valid) begin
+      $display("LATENCY eos-err %0d", cycle - eos_cycle);
+      if (err_if.prof_ok) begin
+        $display("LATENCY prof-err %0d", cycle - prof_cycle);
+      end
+    end
     if (rst_n && rot_if.valid) begin
       $fdisplay(out_fd, "ROT %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", rot_if.branch,
                 rot_if.index, rot_if.i, rot_if.q, rot_if.sp, rot_if.sp_sign, rot_if.cp, rot_if.sos,
@@ -120,6 +150,7 @@ module tb_pilot
 
     rst_n              = 1'b0;
     err_count          = 0;
+    cycle              = 0;
     cfg_if.cfg         = '0;
     cfg_if.pilot       = '0;
     cfg_if.land        = 1'b0;

@@ -1,0 +1,420 @@
+==============================
+Pilot unit (jcs_pilot)
+==============================
+
+.. sectnum::
+
+Design
+======
+
+jcs_pilot reads every symbol once, in ascending carrier order, as jcs_fft
+delivers it. It marks the scattered and continual pilots with their signs,
+vectors every carrier with a CORDIC, and turns every carrier by the known phase
+ramp of the window offset before passing it to jcs_eq. From the pilot angles it
+forms one error record per symbol for jcs_loop: the timing error, the carrier
+error, the integer carrier offset, the scattered-pilot pattern phase and the
+pattern energy ratio. A separate path scans the delay profile that jcs_fft
+computes from the equalizer's grid channel and reports the first and last
+significant paths.
+
+.. code-block:: text
+
+    car --> input --> delay (5) --> jcs_pilot_pos --+--> jcs_pilot_rotate --------------> rot
+            register     ^           flags, signs,  |
+              |          |           ramp phase     +--> jcs_pilot_vector --+--> jcs_pilot_slope  --+
+              v          |                                angle, magnitude  +--> jcs_pilot_cpdiff --+--> jcs_pilot_finish --> err
+        jcs_pilot_setup  +-- jcs_pilot_cptab <-- cfg.tbl                    +--> jcs_pilot_search --+        ^
+        symbol parameters    table prefetch                                                              |
+                                                          prof --> jcs_pilot_scan ------------------------+
+
+The table lists the ports.
+
+=============== ============== ===============================================================
+Port            Direction      Use
+=============== ============== ===============================================================
+clk             in             48 Fs clock
+rst_n           in             synchronous reset, active low
+cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, restart, continual-pilot
+                               table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
+ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r
+car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not used)
+rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq
+prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
+err             jcs_err_if     one error record per symbol, to jcs_loop
+=============== ============== ===============================================================
+
+The only parameter is BRANCHES, 1 for variant S and 2 for variant D. The next
+table lists the sub-modules.
+
+==================== =================================================================
+Module               Contents
+==================== =================================================================
+jcs_pilot            input register, front delay, prefetch, profile ready, wiring
+jcs_pilot_pkg        widths, carrier record, symbol parameter record, CORDIC angle table
+jcs_pilot_setup      symbol parameters from the descriptor, the pilot bank and ctl
+jcs_pilot_cptab      continual-pilot table prefetch through cfg.tbl
+jcs_pilot_pos        pilot positions, LFSR signs, table match, rotator phase
+jcs_pilot_vector     CORDIC vectoring, angle and magnitude
+jcs_pilot_rotate     CORDIC rotation with gain correction and saturation
+jcs_pilot_slope      least-squares phase slope of the scattered pilots
+jcs_pilot_cpdiff     continual-pilot angle store and phase change between symbols
+jcs_pilot_search     integer offset search, pattern energies, energy sums
+jcs_pilot_div        serial restoring divider, one quotient bit per cycle
+jcs_pilot_finish     per-symbol divisions and the error record
+jcs_pilot_scan       delay-profile store, strongest bin, sweep, conversion to samples
+jcs_pilot_delay      fixed delay line
+==================== =================================================================
+
+Input symbols
+=============
+
+A symbol is one pass of car with car.sos on its first carrier and car.eos on
+its last. Carrier indices run from 0 to K - 1. In variant D the branches of one
+carrier index follow each other, A(k) then B(k), and a symbol may carry one
+branch or both. car.desc is held for the whole symbol. The unit latches it
+together with ctl.state, ctl.sp_phase, ctl.sp_phase_ok, ctl.r and
+cfg.pilot[desc.bank] at the first carrier (a bank number of 3 selects bank 0),
+and every result of the symbol uses these values.
+
+The rules in the next table are asserted by dv/checkers/jcs_pilot_chk.sv.
+jcs_fft meets them because a transform of at least 11,264 cycles separates two
+read-outs.
+
+================================= ============================================================
+Rule                              Why
+================================= ============================================================
+the first carrier has index 0     the position counters and the ramp start there
+indices rise by one, or repeat    the pilot, sign and ramp counters advance once per index
+for a higher branch
+at least 512 cycles from car.eos  the symbol parameters and the per-symbol results are shared
+to the next car.sos               by consecutive symbols, and the record takes 226 cycles
+every branch is in desc.branches  checked only
+================================= ============================================================
+
+Carriers that arrive after a reset or a soft restart are ignored until the next
+car.sos. A soft restart (cfg.restart) clears the unit like rst_n and keeps
+nothing but the configuration, which lives in jcs_csr. The carriers of a
+symbol cut by a restart do not all reach rot, and the symbol has no record.
+
+Pilot positions and signs
+=========================
+
+For symbol n = desc.symbol with spacing S_p = pilot.spacing, shift s =
+pilot.shift, P = S_p / s and phase p = ctl.sp_phase, carrier k is a scattered
+pilot when
+
+.. math::
+
+   k \bmod S_p = s \cdot ((n + p) \bmod P)
+
+P is found by comparing S_p with s, 2s and 3s, and any other spacing counts as
+P = 4. The continual pilots are the entries of the table of the symbol's mode,
+cp_len[mode] words from address 0, 64 or 192 of bank desc.bank, in ascending
+order. The table is read through cfg.tbl from the first carrier on with a
+six-entry prefetch, so a carrier can match one entry per cycle. Entries at or
+above K never match.
+
+The sign bit w_k comes from the 11-bit LFSR with polynomial mask pilot.poly. At
+the first carrier of segment j (k = j * 108 * 2^m, j = 0 .. 12) the state is
+loaded with pilot.seeds[j], w_k is bit 0 of the state, and the state then
+advances as f = XOR(state AND poly), state = {f, state[10:1]}. Carrier K - 1
+continues segment 12. rot.sp_sign carries w_k for every carrier, rot.sp marks
+the scattered pilots and rot.cp the table entries. The pilot value assumed
+everywhere is boost * (1 - 2 w_k), real.
+
+CORDIC
+======
+
+Both CORDICs run at one carrier per cycle with two iterations per pipeline
+stage. Angles are 18-bit, 2^18 LSB per turn, and the CORDICs carry five more
+guard bits. The step angles atan(2^-i) are a constant table in
+jcs_pilot_pkg.sv, generated by dv/unit/pilot/pilot_ref.py.
+
+The vectoring CORDIC first shifts I and Q left by the same amount, so that the
+larger of the two magnitudes reaches bit 16, and folds the vector into the
+right half-plane. It then runs 18 iterations on 24-bit words with four fraction
+bits. The angle is atan2(Q, I), rounded to 18 bits. The magnitude is
+K_v * sqrt(I^2 + Q^2), K_v = 1.646760, shifted back and rounded to 19 bits.
+
+The rotation CORDIC folds the angle into +-pi/2 by negating the vector, runs 20
+iterations on 24-bit words and multiplies the result by 311/512. The total gain
+is
+
+.. math::
+
+   G_{rot} = \frac{311}{512} \prod_{i=0}^{19} \sqrt{1 + 2^{-2i}} = 1.000278
+
+and the outputs are rounded and saturated to 18 bits.
+
+Timing error
+============
+
+For each branch, let k_0 < k_1 < ... < k_M be the scattered pilots of the
+symbol and a_i the vectoring angle of pilot i with 2^17 added when w is 1. The
+reference angle is
+
+.. math::
+
+   \theta_r = \mathrm{round}\left(\frac{(2048\,N_g + r) \cdot S_p}{2^{5+m}}\right) \bmod 2^{18}
+
+which is 2 pi (Ng/2 + r) S_p / N in angle LSB, with r = ctl.r in Q11.12 samples.
+Each difference is wrapped after the reference is added,
+
+.. math::
+
+   d_i = \mathrm{wrap}_{18}(a_i - a_{i-1} + \theta_r), \quad i = 1 .. M
+
+where wrap_18 keeps the two's complement value of 18 bits (+-2^17). The slope is
+the least-squares fit of the accumulated angles, which weights the differences
+with i (M + 1 - i), zero beyond both ends:
+
+.. math::
+
+   \hat{s} = \frac{\sum_{i=1}^{M} i\,(M + 1 - i)\, d_i}{\sum_{i=1}^{M} i\,(M + 1 - i)}
+           = \frac{N_{sum}}{Q_6}, \qquad Q_6 = \frac{M (M+1) (M+2)}{6}
+
+M is the count of differences the symbol actually has, taken from the first
+branch of the symbol (in mode 3 with spacing 12 it is 467 or 468). The hardware
+has no multiplier per weight. For every difference it updates
+
+.. math::
+
+   C_i = C_{i-1} + d_i, \quad G_i = G_{i-1} + C_{i-1} + i\,d_i, \quad
+   N_i = N_{i-1} + G_i - T_{i-1}, \quad T_i = T_{i-1} + C_i
+
+from zero, so that N_M = 2 sum (i - M/2) C_i, the numerator above. N is summed
+over the branches in 50 bits and is added in two 25-bit halves. The
+denominator S_p Q_6 is built by additions too (S_p i, then S_p i (i+1) / 2,
+then S_p Q_6). The result, with B the number of branches that had a
+difference, is
+
+.. math::
+
+   \mathrm{terr} = \pm\,\mathrm{round}\left(\frac{|N_{sum}| \cdot 2^{5+m}}{B \cdot S_p\, Q_6}\right)
+
+in Q11.12 samples, rounded half away from zero and saturated to 24 bits. It is
+computed by the serial divider in 28 cycles. A positive terr means that the
+window starts late. The set-point lies Ng/2 + r samples before the start of the
+useful part, so a positive r moves it earlier. The valid range is
++-N / (2 S_p) samples, +-170.67 in mode 2 with spacing 12, and the reading
+wraps beyond it. err.terr_ok is set when ctl.sp_phase_ok was set at the first
+carrier and M is at least 1.
+
+The angles used here are taken before the rotator, so the loop never sees its
+own corrections in them.
+
+Rotator
+=======
+
+Every carrier k of the symbol is multiplied by exp(j theta_k) with
+
+.. math::
+
+   \theta_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 - A(n)/4096}{N}
+
+where A(n) = desc.acc. The guard-centering offset r is not part of the ramp.
+The ramp is a 25-bit phase accumulator with 2^25 LSB per turn, started at
+carrier 0 and advanced by one step per carrier index:
+
+.. math::
+
+   D = \left( (2^{20+m-g} - A(n)) \bmod 2^{23+m} \right) \cdot 2^{2-m}, \qquad
+   \phi_0 = -702 \cdot 2^m D, \qquad \phi_k = \phi_{k-1} + D \pmod{2^{25}}
+
+The phase is rounded to 23 bits for the rotation CORDIC. rot carries the
+rotated I and Q with the gain G_rot, the carrier's exponent and the flags of
+the previous section. rot.desc is the latched descriptor.
+
+Carrier error
+=============
+
+For every continual pilot of every branch the unit stores the angle after the
+rotator, a + theta_k rounded to 18 bits, in one of two 256 x 36 stores that
+alternate between symbols. The carrier error is the mean change over the
+pilots and branches,
+
+.. math::
+
+   \mathrm{cerr} = \pm\,\mathrm{round}\left(\frac{\left|\sum \mathrm{wrap}_{18}(a_n(k) - a_{n-1}(k))\right|}{\mathrm{count}}\right)
+
+in 2^18 LSB per turn. A positive value means the phase advances from symbol to
+symbol. err.cerr_ok is set only when all of the following hold, and cerr is 0
+otherwise:
+
+* the previous symbol was read since the last reset or restart, and its number
+  is desc.symbol - 1;
+* both symbols have the same bank and mode, and desc.disc of this symbol is 0;
+* both symbols carried the same set of branches;
+* the table has at least one entry.
+
+Integer carrier offset
+======================
+
+While the state latched at the first carrier is ST_FREQ, the unit scores every
+candidate offset d from -16 to +16 carrier spacings against the continual-pilot
+table:
+
+.. math::
+
+   M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} \sum_{b} |Y_b(c + d)|
+
+with ``|Y|`` the vectoring magnitude. The largest score wins, and a tie keeps the
+lower d. err.ioff = d means the carriers appear d indices above their nominal
+positions, which jcs_loop removes by adding d * 2^(18-m) to ctl.nco_corr.
+Magnitudes and powers of two branches are added as mantissas without exponent
+alignment, here and in the next section, so each branch is weighted by its own
+block scale. err.ioff_ok is set for every symbol that started in ST_FREQ. The search
+needs no look-ahead: an entry c is scored when index c + 16 has passed, from a
+33-entry history of the magnitudes summed over the branches, and sixteen empty
+indices are shifted in after the last carrier.
+
+Pattern phase and energy ratio
+==============================
+
+With the power p(k) = floor(mag / 32)^2 summed over the branches, the energy of
+candidate pattern j = 0 .. P - 1 is the sum of p over the carriers with
+k mod S_p = j s. The strongest candidate j* gives
+
+.. math::
+
+   \mathrm{phase} = (j^{*} - n) \bmod P
+
+so that ctl.sp_phase = phase places the scattered pilots of symbol n at
+residue s ((n + phase) mod P). A tie keeps the lower j. err.phase_ok is set for
+every symbol that started in ST_PHASE.
+
+err.energy is the mean power of the scattered pilots of the current pattern
+(from ctl.sp_phase) over the mean power of the carriers that are neither
+scattered nor continual pilots, in unsigned Q4.12:
+
+.. math::
+
+   \mathrm{energy} = \left\lfloor \frac{4096 \lfloor E_{sp} / n_{sp} \rfloor}{\lfloor E_{other} / n_{other} \rfloor} \right\rfloor
+
+It saturates at 0xFFFF and is 0 when either mean is 0. With the 4/3 boost and
+64QAM data it is near 1.78 without noise and 1.0 for a wrong pattern. It is
+computed for every symbol.
+
+Delay-profile scanner
+=====================
+
+Every profile point t = prof.index is stored as the power
+
+.. math::
+
+   p(t) = \left\lfloor \frac{\lfloor I/4 \rfloor^2 + \lfloor Q/4 \rfloor^2}{2^{15}} \right\rfloor
+
+(18 bits) in a 2048-word store, and the strongest point t_max (the first on a
+tie) is tracked as the points arrive. After prof.last, one sweep reads the
+store in delay order around the strongest point, j = 0 .. 2047 at point
+(t_max + 1024 + j) mod 2048. A point is significant when
+
+.. math::
+
+   256\, p(t) \ge \mathrm{gc\_threshold} \cdot p(t_{max})
+
+with cfg.cfg.gc_threshold read live. The strongest point is always
+significant. The first and last significant points, at j_f and j_l, are
+converted to Fs samples from the strongest path, with 2^m / shift samples per
+point:
+
+.. math::
+
+   \mathrm{prof\_first} = \pm\,\mathrm{round}\left(\frac{|j_f - 1024| \cdot 2^m}{s}\right), \qquad
+   \mathrm{prof\_last} = \pm\,\mathrm{round}\left(\frac{|j_l - 1024| \cdot 2^m}{s}\right)
+
+rounded half away from zero, with the sign of j - 1024, and with m and s of
+the most recent symbol. Paths more than half the profile span away from the
+strongest one are folded back. The result is ready 2,087 cycles after the
+last point and is reported with err.prof_ok set in the next error record, after
+which prof_ok is 0 again until a new profile has been scanned. A profile must
+not start while the previous sweep runs, which jcs_fft meets because profiles
+are a symbol apart, and the checker asserts it. A profile that starts anyway
+abandons the sweep.
+
+Error record
+============
+
+The error record is one err.valid pulse per symbol, 226 cycles after car.eos.
+The table lists the fields.
+
+=========== ========= ============================================================
+Field       Format    Meaning
+=========== ========= ============================================================
+symbol      16        desc.symbol of the measured symbol
+terr        Q11.12    timing error in Fs samples, positive = window late
+terr_ok     1         ctl.sp_phase_ok at the first carrier and at least one difference
+cerr        18 signed continual-pilot phase change, 2^18 LSB per turn
+cerr_ok     1         rules of section "Carrier error"
+energy      Q4.12     pattern energy ratio, unsigned
+ioff        6 signed  integer carrier offset, carrier spacings
+ioff_ok     1         symbol started in ST_FREQ
+phase       2         scattered-pilot pattern phase
+phase_ok    1         symbol started in ST_PHASE
+prof_ok     1         a profile was scanned since the previous record
+prof_first  12 signed first significant path, samples from the strongest, <= 0
+prof_last   12 signed last significant path, samples from the strongest, >= 0
+=========== ========= ============================================================
+
+The fields hold their values until the next record. The table lists the
+latencies, measured by the unit tests.
+
+================================== ============== ================================
+Path                               Cycles         Measured in
+================================== ============== ================================
+car to rot, every carrier          21             make run-pilot_s_rotator
+car.eos to err.valid               226            every pilot unit test
+prof.last to scan result           2,087          make run-pilot_s_profile
+================================== ============== ================================
+
+Verification
+============
+
+The unit testbench (dv/unit/pilot) drives car, prof, ctl and the table port
+from stimulus files that the NumPy reference pilot_ref.py writes, and checks the
+rotated carriers and the error records against the same reference. The
+reference computes the estimators in floating point from the equations above
+and the pilot positions, signs and the scanner bit-exactly. Carriers are
+synthesized in the frequency domain as the FFT would deliver them,
+Y(k) = H(k - d) X(k - d) exp(j 2 pi (k - (K-1)/2) t_0 / N + j phi) plus noise,
+quantized to 18 bits at an RMS of 2^14, with the test pilot set (spacing 12,
+shift 3, boost 4/3, and an invented polynomial, seeds and tables of 60, 120 and
+240 entries). Random idle cycles are inserted between carriers. The table lists
+the tests, each run in S (``pilot_s_<test>``) and, where marked, in D (``pilot_d_<test>``).
+
+================ ==== =========================================================== ================================================
+Test             D    Stimulus                                                    Pass condition
+================ ==== =========================================================== ================================================
+pilot_cordic     no   20,000 vectors, magnitudes 2^6 to 2^17.5, and random angles angle error <= 1 LSB, magnitude error <= 1.5 LSB,
+                                                                                  rotation error <= 1 LSB, saturated corners
+setpoint         yes  all twelve mode and guard pairs at the set-point, 30 dB,    within 0.002 samples of the reference and
+                      r of 0, 3.25 and -7.5 samples                               within 0.05 of zero
+pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven   within 0.005 of the reference and 0.1 of the
+                      steps, and +-90% in modes 1 and 3, 30 dB                    true error
+echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
+                                                                                  1/16 sample
+ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR, timing +-6     ioff equals the offset, ioff_ok, terr_ok clear
+rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB, flags exact,
+                      and r, carrier error over consecutive symbols, breaks by    cerr within 4 LSB of the reference, cerr_ok rules
+                      disc, bank, mode, branch set and a restart mid-symbol
+phase            yes  pattern phase in PHASE at 5 dB, energy in TRACK at 20 dB    phase equals the truth, energy within 2%
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths     first and last exact, prof_ok sequence
+================ ==== =========================================================== ================================================
+
+The results of the last run are listed in the next table.
+
+======================================================= ========================== ==============================
+Figure                                                  Result                     Make target
+======================================================= ========================== ==============================
+vectoring angle error, all amplitudes                   0.90 LSB max, 0.35 rms     make run-pilot_cordic
+vectoring magnitude error                               1.00 LSB max               make run-pilot_cordic
+rotation error                                          0.86 LSB max, 0.38 rms     make run-pilot_cordic
+set-point reading, twelve pairs, against the reference  0.00012 samples max        make run-pilot_s_setpoint
+pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
+largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
+same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
+integer offset at 5 dB SNR                              21 of 21 correct           make run-pilot_s_ioff
+======================================================= ========================== ==============================
+
+The tests do not cover a table longer than 240 entries, spacings other than
+12, the scanner in D, or a profile that arrives during a sweep.
