@@ -399,6 +399,8 @@ rotator          yes  rotated carriers and flags in all modes with random A(n)  
                       disc, bank, mode, branch set and a restart mid-symbol
 phase            yes  pattern phase in PHASE at 5 dB, energy in TRACK at 20 dB    phase equals the truth, energy within 2%
 profile          no   six profiles with thresholds 0 to 255 and wrapped paths     first and last exact, prof_ok sequence
+patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
+                      all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 ================ ==== =========================================================== ================================================
 
 The results of the last run are listed in the next table.
@@ -416,5 +418,6 @@ same symbols with equal weights (reference only)        up to 0.17 samples      
 integer offset at 5 dB SNR                              21 of 21 correct           make run-pilot_s_ioff
 ======================================================= ========================== ==============================
 
-The tests do not cover a table longer than 240 entries, spacings other than
-12, the scanner in D, or a profile that arrives during a sweep.
+The tests do not cover a table longer than 240 entries, the integer offset
+search with spacings other than 12, the scanner in D, or a profile that arrives
+during a sweep.

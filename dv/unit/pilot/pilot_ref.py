@@ -273,12 +273,13 @@ def scan_ref(pi, pq, threshold, mode, shift):
 # -----------------------------------------------------------------------------
 class Stimulus:
     def __init__(self, path, pilots, threshold=26, gap_prob=0.0, seed=1):
+        """pilots is one PilotSet for every bank, or a list of three."""
         self.file = open(path, "w")
-        self.pilots = pilots
+        banks = pilots if isinstance(pilots, list) else [pilots] * 3
         self.rng = np.random.default_rng(seed)
         self.gap_prob = gap_prob
         for bank in range(3):
-            p = pilots
+            p = banks[bank]
             self.file.write(f"P {bank} {p.spacing} {p.shift} {p.poly} {p.boost} "
                             f"{p.cp_len[0]} {p.cp_len[1]} {p.cp_len[2]} "
                             + " ".join(str(s) for s in p.seeds) + "\n")

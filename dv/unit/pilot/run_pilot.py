@@ -517,6 +517,62 @@ def test_cordic(args):
     return check.finish()
 
 
+# -----------------------------------------------------------------------------
+# Other pilot patterns: P = 3, 2 and 1
+# -----------------------------------------------------------------------------
+def test_patterns(args):
+    banks = [ref.PilotSet(spacing=9, shift=3, seed=21), ref.PilotSet(spacing=8, shift=4, seed=22),
+             ref.PilotSet(spacing=5, shift=5, seed=23)]
+    stim = ref.Stimulus(os.path.join(args.work, "patterns.stim"), banks, gap_prob=0.02)
+    rng = np.random.default_rng(19)
+    plan = []
+    symbol = 1000
+    for bank, pilots in enumerate(banks):
+        for number in range(6):
+            mode = number % 3
+            guard = (number + bank) % 4
+            true_phase = int(rng.integers(0, pilots.period))
+            searching = number >= 3
+            true = rng.uniform(-0.5, 0.5) * ref.fft_size(mode) / (2 * pilots.spacing)
+            start = -ref.guard_len(mode, guard) / 2 + true
+            parts = []
+            for _ in range(args.branches):
+                x = ref.transmit(pilots, mode, symbol, true_phase, rng)
+                y = ref.receive(x, mode, start, snr_db=10 if searching else 30,
+                                common=rng.uniform(0, 6.3), rng=rng)
+                parts.append(ref.quantize(y))
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, bank=bank,
+                        state=ref.ST_PHASE if searching else ref.ST_TRACK, phase=true_phase)
+            want = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, true_phase, 0.0)
+            plan.append((bank, pilots, symbol, mode, true_phase, searching, true, want))
+            symbol += 1
+    stim.close()
+    rot, err, _ = simulate(args.binary, args.work, "patterns", args.seed)
+    check = Check("pilot patterns with P = 3, 2 and 1")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    position = 0
+    for row, (bank, pilots, symbol, mode, phase, searching, true, want) in zip(err, plan):
+        e = ref.err_dict(row)
+        count = ref.num_carriers(mode) * args.branches
+        rows = np.array(rot[position:position + count])
+        position += count
+        mine = rows[rows[:, 0] == 0]
+        sp = pilots.sp_mask(mode, symbol, phase).astype(int)
+        got = e["terr"] / Q12
+        print(f"bank {bank} spacing {pilots.spacing} shift {pilots.shift} mode {mode + 1}: "
+              f"terr {got:+9.4f} reference {want:+9.4f} true {true:+9.3f}, "
+              f"phase {e['phase']} ok {e['phase_ok']} true {phase}")
+        check.expect(np.array_equal(mine[:, 4], sp), f"sp flags symbol {symbol}")
+        check.expect(np.array_equal(mine[:, 5], pilots.lfsr_bits(mode)), f"signs {symbol}")
+        check.expect(np.array_equal(mine[:, 6], pilots.cp_mask(mode).astype(int)),
+                     f"cp flags symbol {symbol}")
+        if searching:
+            check.expect(e["phase_ok"] == 1 and e["phase"] == phase, f"phase {e}")
+        else:
+            check.expect(abs(got - want) <= 0.002 and abs(got - true) <= 0.05, f"terr {e}")
+    return check.finish()
+
+
 TESTS = {
     "setpoint": test_setpoint,
     "pullin": test_pullin,
@@ -526,6 +582,7 @@ TESTS = {
     "rotator": test_rotator,
     "profile": test_profile,
     "cordic": test_cordic,
+    "patterns": test_patterns,
 }
 
 
