@@ -1,0 +1,415 @@
+=============================================
+Acquisition and window generator (jcs_acq)
+=============================================
+
+.. sectnum::
+
+Design
+======
+
+jcs_acq finds mode, guard, symbol position and fractional carrier offset from
+the guard-interval autocorrelation of the primary branch, and then cuts the
+corrected Fs timeline into FFT windows. A single-port delay memory holds the
+most recent 10,240 samples of the primary branch. For every sample the
+correlator forms the lag products at 2048, 4096 and 8192 and updates twelve
+running sums, one per mode and guard pair. A normalization pipeline turns each
+sum into a metric and an angle, twelve peak trackers follow the metric over
+their own symbol periods, and a confirmation stage picks the pair whose peaks
+repeat at a consistent position. The window generator then produces windows of
+N samples separated by gaps, with one descriptor per window, and applies the
+loop's integer window shifts at each boundary.
+
+.. code-block:: text
+
+    fs[b] --> branch select --> delay memory + running sums --> metric (CORDIC, divider)
+                  |                 (jcs_acq_corr)                 (jcs_acq_metric)
+                  |                                                      |
+                  |                      peak trackers, threshold, confirmation (jcs_acq_peak)
+                  |                                                      |
+                  +------------------> window generator (jcs_acq_win) <--+-- acq.confirmed
+                                         |  win, sync, descriptors           acq.change
+                                         ^  ctl.shift, ctl.step
+
+The table lists the sub-modules.
+
+================= ==========================================================
+Module            Contents
+================= ==========================================================
+jcs_acq           branch inputs, timeline counter, state machine, status
+jcs_acq_corr      delay memory sequencer, products, running sums
+jcs_acq_metric    normalization, CORDIC, gain removal, divider
+jcs_acq_cordic    vectoring CORDIC, 16 iterations, two per stage
+jcs_acq_peak      peak trackers, threshold, consistency, averaging
+jcs_acq_win       windows, gaps, shifts, A(n), boundaries, descriptors
+================= ==========================================================
+
+The table lists the ports. Every output leaves a register.
+
+=========== ============== ============================================================
+Port        Type           Use
+=========== ============== ============================================================
+clk         in             48 Fs clock
+rst_n       in             synchronous reset, active low
+fs[b]       jcs_fs_if      valid, i, q, active, lost of each branch (registered on entry)
+cfg         jcs_cfg_if     enable, branch_en, acq, generation, bank, land, restart
+ctl         jcs_ctl_if     cmd_valid, shift, step
+acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric; reacquire in
+sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
+                           shift_applied, step_applied, acc
+win         jcs_win_if     window samples of every branch in use, desc, abort
+stat        jcs_stat_if    mode, guard, pair_valid, window_offset, branch_active,
+                           ev_branch_lost, ev_pair_change, ev_window
+=========== ============== ============================================================
+
+The parameter BRANCHES is 1 in variant S and 2 in variant D.
+
+Branches and timeline
+=====================
+
+A branch is in use when its cfg.branch_en bit and fs[b].active are set and it
+has not been declared lost. The primary branch is the lowest-numbered branch in
+use, and only its samples enter the correlator. The timeline counter advances
+on every strobe of a branch in use (in variant D the two strobes coincide), so
+it keeps counting on the survivor when a branch drops out. All sample times
+below are counts of this timeline, starting at 0 with the first strobe after a
+reset or soft restart.
+
+A pulse on fs[b].lost removes branch b at once. If the branch has a partial
+window, win.abort[b] is pulsed, its remaining samples are not sent, and the
+window continues on the other branch with desc.branches cleared for b and
+desc.disc.branch_set set. If the primary branch is lost, the other branch
+becomes primary for the next sample. The running sums need no flush at this
+change because every term leaves the sums exactly as it entered them. A lost
+branch stays out until a commit lands (cfg.land) with its enable bit set.
+
+A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
+memory contents are kept but read as zero until rewritten, the sums, trackers
+and state machine return to their reset state, open windows are aborted and the
+timeline restarts at 0.
+
+Correlator
+==========
+
+Input scaling and terms
+-----------------------
+
+Each sample enters the correlator as 12-bit I and Q, x = floor(s / 16), where
+s is the 16-bit fs sample. For a pair of samples a (the later) and b (N samples
+earlier), the correlator forms the term
+
+.. math::
+
+   p_{re} = \lfloor (a_I b_I + a_Q b_Q) / 16 \rfloor, \quad
+   p_{im} = \lfloor (a_Q b_I - a_I b_Q) / 16 \rfloor, \quad
+   e = \lfloor (|a|^2 + |b|^2) / 16 \rfloor
+
+so p = a b* with 21-bit components and e is its 21-bit energy.
+
+Running sums
+------------
+
+Pair k = 4 mode + guard has N = 2048 << mode, Ng = N >> (2 + guard) and
+period L = N + Ng. At sample n its sums are
+
+.. math::
+
+   \gamma_k(n) = \sum_{j=n-N_g+1}^{n} p(x_j, x_{j-N}), \qquad
+   E_k(n) = \sum_{j=n-N_g+1}^{n} e(x_j, x_{j-N})
+
+held as 32-bit two's complement (gamma) and 32-bit unsigned (E) registers.
+Because rho is set to 0 below 64 Ng (section Metric), a signal must reach
+about 256 LSB RMS per component at the fs port to be acquired.
+Each sample adds the entering term of its mode and subtracts the leaving term
+p(x_{n-Ng}, x_{n-Ng-N}) of the pair. A sample older than the number of samples
+written since the last flush reads as zero, which makes the leaving term equal
+to the term that entered, so the sums never drift. The 32-bit width holds the
+largest sum of 2048 full-scale terms.
+
+Delay memory schedule
+---------------------
+
+The delay memory is one jcs_ram_sp of 10,240 words of 32 bits (I in [31:16], Q
+in [15:0]), five fakeram7_2048x39 macros when mapped. Each sample uses 21
+accesses on consecutive cycles, grouped by sample age so that ages shared by
+several pairs are read once. The table gives the schedule.
+
+=========== ================================ ===============================
+Slot        Age read                         Use
+=========== ================================ ===============================
+0 to 4      64, 128, 256, 512, 1024          x(n - Ng) registers
+5 to 7      2048, 4096, 8192                 entering term of modes 1 to 3,
+                                             slot 5 also x(n - 2048)
+8 to 19     Ng + N of pair 0 to 11           leaving term of the pair
+20          write of x(n)                    oldest word (age 10,240)
+=========== ================================ ===============================
+
+A sample is accepted in the cycle after its strobe, and its accesses occupy the
+sequencer for the next 21 cycles, so the next strobe may come 22 cycles after
+it at the earliest. A Farrow repeat gives 24. A sample that arrives while the
+accesses of the previous one are pending is not taken, and the bound checker
+flags it (a_sample_spacing).
+
+Metric
+======
+
+For every updated sum the metric pipeline computes
+
+.. math::
+
+   \rho_k(n) = \frac{2 |\gamma_k(n)|}{E_k(n)}, \qquad
+   \theta_k(n) = \arg \gamma_k(n)
+
+with rho in Q0.16 (1.0 saturates to 0xFFFF) and theta in ANG_W = 18 bits per
+turn. Rho is 0 while fewer than N + Ng samples have been written since the last
+flush and while E < 64 Ng, the level at which the term truncation starts to
+dominate. The pipeline has no divide operator:
+
+1. The energy is normalized by its leading zeros (at most 19), and the top
+   17 bits of the shifted gamma components and the top 16 bits of the shifted
+   energy are kept.
+2. A 16-iteration vectoring CORDIC, two iterations per stage, gives the
+   magnitude (gain 1.6468) and the angle.
+3. The magnitude is multiplied by 39797 (2^16 / 1.6468) to remove the gain.
+4. A restoring divider, two quotient bits per stage, divides 2|gamma| by the
+   energy to 16 fractional bits.
+
+Detection
+=========
+
+Peak trackers
+-------------
+
+Each pair runs one tracker on its own metric, in sample order. The threshold
+factor is f = cfg.acq.threshold / 256. The run threshold of pair k is
+T_k = floor(f P_k), where P_k is the last peak the pair emitted. The tracker
+holds a candidate peak and the run of samples at or above T_k around it:
+
+* a sample above the candidate becomes the candidate, with the run it belongs
+  to (or itself if it is below T_k);
+* later samples at or above T_k extend the candidate's run until the first
+  sample below T_k closes it;
+* when the candidate is L/2 samples old it is emitted as a peak, and the
+  tracker starts again from the next sample.
+
+The run is clipped to Ng samples either side of the candidate, because noise
+near the threshold can stretch it far from the pulse. The pulse center of an
+emitted peak is start + floor((end - start) / 2) of the clipped run, or the
+candidate's own position for the first peak of a pair (P_k = 0). For the
+correct pair the center is the last sample of a symbol.
+
+Threshold and confirmation
+--------------------------
+
+A peak is valid when its metric is nonzero and at least floor(f G), where G
+is the largest P_k over all twelve pairs at the start of the sample. The
+threshold follows the signal, so noise peaks of short-guard pairs fall below
+it once a real correlation exists.
+
+Each pair keeps a streak. A valid peak within Ng/4 samples of the previous
+peak's projection plus L extends it, and its deviation from the projection is
+added to the averaging sums while the streak holds fewer than A = 2^min(average, 3)
+peaks (cfg.acq.average). Any other valid peak starts a new streak, and an
+invalid peak clears it. The projection follows the first peak of the streak in
+steps of L.
+
+A pair qualifies when its streak holds at least Q = max(cfg.acq.confirm, A, 2)
+peaks and no other pair whose streak holds two or more peaks (at the start of
+the sample) has a higher last peak. Pairs with the wrong guard in the right
+mode correlate as strongly but their peaks move by the guard difference every
+period, so they never build a streak.
+
+Averaging and fractional offset
+-------------------------------
+
+For a qualifying pair the averaged pulse center and angle are
+
+.. math::
+
+   c = c_{proj} + \left\lfloor \frac{1}{A} \sum_{i=1}^{A-1} d_i \right\rfloor, \qquad
+   \bar\theta = \theta_0 + \left\lfloor \frac{1}{A} \sum_{i=1}^{A-1}
+   \mathrm{wrap}(\theta_i - \theta_0) \right\rfloor
+
+where c_proj is the projection at the latest peak, d_i are the deviations and
+theta_i the angles at the candidates of the first A peaks of the streak. A
+carrier offset of epsilon carrier spacings turns gamma by 2 pi epsilon, so the
+fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB) is
+
+.. math::
+
+   \mathrm{frac\_word} = \bar\theta \gg \mathrm{mode}
+
+an arithmetic shift of the 18-bit angle, sign-extended to 32 bits, within
+±0.5 carrier spacing. A positive word raises the NCO frequency and moves a
+positive residual offset to DC.
+
+State machine
+-------------
+
+The unit has two states. In SEARCH, the first qualifying pair is confirmed:
+acq.confirmed pulses with mode, guard, frac_word and metric (the peak, Q0.16),
+the window generator starts and the state becomes RUN. Detection keeps running
+in RUN. A qualifying pair other than the running one pulses acq.change with its
+values, once per new pair, and stat.ev_pair_change with it. The windows keep
+their pair until jcs_loop pulses acq.reacquire, which aborts any open window,
+stops the generator and returns to SEARCH with the trackers intact, so the new
+pair is confirmed at its next peak. A soft restart returns to SEARCH with
+everything flushed.
+
+Window generator
+================
+
+Placement
+---------
+
+The first window starts at sample c + L + Ng/2 + 1, which is Ng/2 samples into
+the guard of the symbol after the next pulse, so the window sits in the middle
+of the ISI-free part. Window n holds N consecutive samples, and the gap to
+window n+1 is Ng + s_n samples, where s_n is the shift applied at boundary n.
+
+Shifts and A(n)
+---------------
+
+A pulse on ctl.cmd_valid while the generator runs stores ctl.shift and
+ctl.step, and the latest command before a boundary is applied there. A command
+must arrive at least two cycles before sync.boundary to apply at that
+boundary. The applied shift is max(ctl.shift, -Ng), and the part below -Ng is
+dropped, not carried. Positive shifts are applied as given. At boundary n
+
+.. math::
+
+   A(n+1) = (A(n) + 4096 s_n + \mathrm{step}_n) \bmod (4096 N)
+
+with A(0) = 0. The boundary carries s_n on sync.shift_applied, step_n on
+sync.step_applied, A(n+1) on sync.acc and the number of the ended window on
+sync.symbol, all valid with sync.boundary.
+
+Window port and descriptor
+--------------------------
+
+For every sample of a window, one beat per branch in the window's set is sent
+on win, branch 0 first, in consecutive cycles. A beat carries the branch, the
+sample index in the window (0 to N-1), first on index 0, last on index N-1 and
+the fs sample unchanged. sync.boundary pulses one cycle after the last beat of
+the window, and sync.collecting is high from the cycle before the first beat
+through the cycle of sync.boundary.
+
+The descriptor is registered with the first sample and held until the next
+window, except at an abort. The table gives its fields.
+
+=================== =========================================================
+Field               Value
+=================== =========================================================
+symbol              window count since confirmation, from 0
+mode, guard         confirmed pair
+shift               s of the boundary before this window (0 for the first)
+acc                 A(n) of this window
+generation, bank    cfg.cfg.generation and cfg.cfg.bank at the first sample
+branches            branches in use at the first sample, less aborted ones
+disc.restart        first window after confirmation
+disc.commit         generation differs from the previous window's
+disc.branch_set     set differs from the previous window's, or a branch aborted
+disc.lock, drop     0 (set downstream)
+=================== =========================================================
+
+Status
+======
+
+The table lists the status outputs, all registered.
+
+================== ==================================================
+Signal             Value
+================== ==================================================
+mode, guard        pair of the running windows
+pair_valid         state RUN
+window_offset      A(n) of the current window
+branch_active      branches in use
+ev_branch_lost     pulse, a branch declared lost
+ev_pair_change     pulse with acq.change
+ev_window          pulse with sync.boundary
+================== ==================================================
+
+Timing
+======
+
+The table gives the latencies in clock cycles, counted from the cycle in which
+fs[b].valid is high.
+
+=============================================== ===========================
+Event                                           Latency (cycles)
+=============================================== ===========================
+first window beat (branch 0, branch 1)          3, 4
+sync.boundary after the last window sample      4 (S), 5 (D)
+acq.confirmed or acq.change after the sample    52 + pair index
+at which the qualifying peak is emitted
+=============================================== ===========================
+
+Acquisition time in SEARCH
+==========================
+
+Confirmation in SEARCH takes a bounded number of symbols of the received pair.
+The table gives the budget for Q = 3 and A = 2, the values of the tests.
+
+=============================================== ====================
+Step                                            Symbols (at most)
+=============================================== ====================
+fill the delay span of the pair (N + Ng)        1
+wait for the first complete pulse               1
+Q - 1 further pulses                            2
+emission delay of the last peak (L/2)           0.5
+total to acq.confirmed                          4.5
+first window start after acq.confirmed          0.5 + Ng/2 samples
+=============================================== ====================
+
+This leaves at least seven symbols of the twelve-symbol acquisition target to
+FREQ, PHASE and TRACK. After a change of guard by the broadcaster the old pair
+loses its streak at the first new symbol and the new pair qualifies within
+Q + 0.5 symbols of the change, which acq.change reports. After acq.reacquire
+the new pair is confirmed at its next peak, one period later, so the new
+windows start within Q + 2 symbols of the change.
+
+Verification
+============
+
+The testbench (dv/unit/acq) feeds Fs samples from files written by its own
+NumPy generator (ISDB-T-like symbols with the invented pilot set, AWGN with the
+SNR taken over the full Fs band, a carrier offset and a random start). Expected
+values come from a floating-point reference of the algorithm above
+(dv/unit/acq/acq_ref.py). Checks compare the design's first window start with
+the reference within 2 samples, frac_word within 2.5e-4 carrier spacing, the
+metric within 64 LSB, the window start against the generated guard (within
+[0, Ng] of its start) and the frac offset against the generated offset within
+0.05 carrier spacing. The table lists the tests.
+
+=================== ========================================================
+Test                Content
+=================== ========================================================
+acq_detect          12 pairs, 2 seeds, 5 dB, levels over 26 dB, samples
+                    24 cycles apart
+acq_cadence         Farrow cadence of 48 cycles with repeats (24) and skips
+                    (72), checker on
+acq_guard_change    mode 2, guard 1/16 to 1/4 while running, loop stand-in
+                    answers acq.change with acq.reacquire
+acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
+                    -2048 (clipped), +1000 and steps, a commit in between
+acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
+acq_reset           rst_n in mid-window, sample in the first cycle after it
+acq_restart         cfg.restart in mid-window, sample in the next cycle
+acq_spacing_assert  samples 20 cycles apart must trip a_sample_spacing
+acq-sweep           12 pairs, 6 seeds each (use case 3 count), outside CI
+=================== ========================================================
+
+The table gives the measured results.
+
+================================================ =========================== ===================
+Result                                           Value                       Target
+================================================ =========================== ===================
+correct pair within 6 symbols (make acq-sweep)   72 of 72 trials             95%
+correct pair within 6 symbols (acq_detect)       24 of 24 trials             95%
+confirmation time, mean (make acq-sweep)         4.00 symbols                4.5 symbols
+confirmation time, maximum (make acq-sweep)      4.48 symbols                4.5 symbols
+new guard confirmed after a change               4.50 symbols                16 symbols
+(acq_guard_change)
+================================================ =========================== ===================
+
+The sweep runs with ``make acq-sweep``. The time of the full acquisition
+(SEARCH to LOCKED) is measured at the top level and is not covered here.

@@ -1,0 +1,186 @@
+# =============================================================================
+# acq_ref.py : floating-point reference of the acquisition algorithm
+# =============================================================================
+import numpy as np
+
+NUM_PAIRS = 12
+MAX_COUNT = 15
+CORR_SHIFT = 4     # samples reduced to 12 bits
+MIN_TERM_SHIFT = 6  # energy below 64 per term reads as no signal
+PROD_SHIFT = 4     # products and powers reduced before the running sums
+ANG_TURN = 1 << 18
+
+
+def pair_params(pair):
+    mode, guard = pair >> 2, pair & 3
+    n = 2048 << mode
+    ng = n >> (2 + guard)
+    return mode, guard, n, ng
+
+
+def metrics(i, q):
+    """Normalized metric and correlation angle of every pair at every sample."""
+    a = (np.asarray(i) >> CORR_SHIFT) + 1j * (np.asarray(q) >> CORR_SHIFT)
+    ai = a.real.astype(np.int64)
+    aq = a.imag.astype(np.int64)
+    total = len(ai)
+    rho = np.zeros((NUM_PAIRS, total))
+    theta = np.zeros((NUM_PAIRS, total))
+    power = (ai * ai + aq * aq)
+    for pair in range(NUM_PAIRS):
+        _, _, n, ng = pair_params(pair)
+        pr = np.zeros(total, dtype=np.int64)
+        pi = np.zeros(total, dtype=np.int64)
+        pe = np.zeros(total, dtype=np.int64)
+        # product x[t] * conj(x[t-n]) and the two powers, scaled down
+        pr[n:] = (ai[n:] * ai[:-n] + aq[n:] * aq[:-n]) >> PROD_SHIFT
+        pi[n:] = (aq[n:] * ai[:-n] - ai[n:] * aq[:-n]) >> PROD_SHIFT
+        pe[n:] = (power[n:] + power[:-n]) >> PROD_SHIFT
+        pe[:n] = power[:n] >> PROD_SHIFT
+        gr = np.cumsum(pr)
+        gi = np.cumsum(pi)
+        ge = np.cumsum(pe)
+        gr[ng:] = gr[ng:] - gr[:-ng]
+        gi[ng:] = gi[ng:] - gi[:-ng]
+        ge[ng:] = ge[ng:] - ge[:-ng]
+        with np.errstate(divide="ignore", invalid="ignore"):
+            r = np.where(ge >= (ng << MIN_TERM_SHIFT), 2.0 * np.hypot(gr, gi) / ge, 0.0)
+        r = np.minimum(r, 65535.0 / 65536.0)
+        r[: n + ng] = 0.0
+        rho[pair] = np.floor(r * 65536.0) / 65536.0
+        theta[pair] = np.angle(gr + 1j * gi) / (2 * np.pi)
+    return rho, theta
+
+
+def wrap_turn(x):
+    return (x + 0.5) % 1.0 - 0.5
+
+
+class Tracker:
+    def __init__(self, pair):
+        self.pair = pair
+        self.mode, self.guard, self.n, self.ng = pair_params(pair)
+        self.period = self.n + self.ng
+        self.half = self.period // 2
+        self.tol = self.ng >> 2
+        self.cand_rho = 0.0
+        self.cand_t = 0
+        self.cand_theta = 0.0
+        self.cand_start = 0
+        self.cand_end = 0
+        self.cand_open = False
+        self.in_run = False
+        self.run_start = 0
+        self.last_peak = 0.0
+        self.count = 0
+        self.proj = 0
+        self.sum_d = 0
+        self.theta0 = 0.0
+        self.sum_theta = 0.0
+
+
+class Reference:
+    """Runs the trackers, the threshold and the confirmation over a sample
+    sequence. Returns the events in sample order."""
+
+    def __init__(self, threshold=128, confirm=3, average=1):
+        self.factor = threshold / 256.0
+        self.confirm = confirm
+        self.average = min(average, 3)
+
+    def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True):
+        trackers = [Tracker(p) for p in range(NUM_PAIRS)]
+        events = []
+        avg_count = 1 << self.average
+        need = max(self.confirm, avg_count, 2)
+        searching = True
+        current = None
+        reported = None
+        total = rho.shape[1]
+        for t in range(total):
+            snapshot_peak = [tr.last_peak for tr in trackers]
+            snapshot_count = [tr.count for tr in trackers]
+            g = max(snapshot_peak)
+            for tr in trackers:
+                r = rho[tr.pair, t]
+                th = theta[tr.pair, t]
+                thr_run = np.floor(self.factor * tr.last_peak * 65536) / 65536
+                above = r >= thr_run
+                if above and not tr.in_run:
+                    tr.run_start = t
+                tr.in_run = above
+                if r > tr.cand_rho:
+                    tr.cand_rho = r
+                    tr.cand_t = t
+                    tr.cand_theta = th
+                    tr.cand_start = tr.run_start if above else t
+                    tr.cand_end = t
+                    tr.cand_open = above
+                elif tr.cand_open:
+                    if above:
+                        tr.cand_end = t
+                    else:
+                        tr.cand_open = False
+                if t - tr.cand_t != tr.half:
+                    continue
+                # emission
+                # pulse run, clipped to Ng either side of the candidate
+                if tr.last_peak > 0:
+                    start = max(tr.cand_start, tr.cand_t - tr.ng)
+                    end = min(tr.cand_end, tr.cand_t + tr.ng)
+                    center = start + ((end - start) >> 1)
+                else:
+                    center = tr.cand_t
+                peak = tr.cand_rho
+                thr_valid = np.floor(self.factor * g * 65536) / 65536
+                valid = peak > 0 and peak >= thr_valid
+                tr.last_peak = peak
+                if valid:
+                    expected = tr.proj + tr.period
+                    if tr.count > 0 and abs(center - expected) <= tr.tol:
+                        index = tr.count
+                        tr.proj = expected
+                        if index < avg_count:
+                            tr.sum_d += center - expected
+                            tr.sum_theta += wrap_turn(tr.cand_theta - tr.theta0)
+                        tr.count = min(tr.count + 1, MAX_COUNT)
+                    else:
+                        tr.count = 1
+                        tr.proj = center
+                        tr.theta0 = tr.cand_theta
+                        tr.sum_d = 0
+                        tr.sum_theta = 0.0
+                else:
+                    tr.count = 0
+                tr.cand_rho = 0.0
+                tr.cand_t = t
+                tr.cand_start = t
+                tr.cand_end = t
+                tr.cand_open = False
+                if tr.count < need:
+                    continue
+                better = any(snapshot_count[q] >= 2 and snapshot_peak[q] > peak
+                             for q in range(NUM_PAIRS) if q != tr.pair)
+                if better:
+                    continue
+                center_avg = tr.proj + (tr.sum_d >> self.average)
+                theta_avg = wrap_turn(tr.theta0 + tr.sum_theta / avg_count)
+                event = dict(t=t, pair=tr.pair, mode=tr.mode, guard=tr.guard,
+                             center=center_avg, theta=theta_avg, metric=peak,
+                             start=center_avg + 1 + tr.ng // 2 + tr.period,
+                             frac_word=int(np.floor(theta_avg * ANG_TURN)) >> tr.mode)
+                if searching:
+                    event["kind"] = "confirmed"
+                    events.append(event)
+                    searching = False
+                    current = tr.pair
+                    reported = None
+                    if stop_after_confirm:
+                        return events
+                elif tr.pair != current and tr.pair != reported:
+                    event["kind"] = "change"
+                    events.append(event)
+                    reported = tr.pair
+                    if reacquire_on_change:
+                        searching = True
+        return events

@@ -1,0 +1,455 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acq_test.py : jcs_acq unit tests, signals, simulation and checks
+# =============================================================================
+import argparse
+import os
+import subprocess
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from acq_ref import Reference, metrics, wrap_turn  # noqa: E402
+from acq_signal import fft_size, guard_len, make_signal, write_samples  # noqa: E402
+
+SNR_DB = 5.0
+SEARCH_BUDGET = 6          # symbols from the first sample to confirmation
+START_TOL = 2              # samples between the design and the reference
+WORD_TOL = 2.5e-4           # carrier spacings between the design and the reference
+METRIC_TOL = 64            # Q0.16 LSB
+TRUE_CFO_TOL = 0.05        # carrier spacings against the generated offset
+CHANGE_BUDGET = 16         # symbols from a guard change to the new confirmation
+CONFIRM_LATENCY = 52       # cycles from the emitting strobe to acq.confirmed, plus the pair
+BEAT_LATENCY = 3           # cycles from a strobe to the first window beat
+EMIT_TOL = 3               # samples between the design's and the reference's emission
+
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+def simulate(binary, work, files, plusargs):
+    log = os.path.join(work, "acq.log")
+    cmd = [binary, f"+log={log}", "+verilator+rand+reset+2", "+verilator+seed+7"]
+    cmd += [f"+samples{b}={f}" for b, f in enumerate(files)]
+    cmd += [f"+{k}={v}" for k, v in plusargs.items()]
+    run = subprocess.run(cmd, capture_output=True, text=True)
+    text = run.stdout + run.stderr
+    events = []
+    if os.path.exists(log):
+        with open(log) as f:
+            for line in f:
+                parts = line.split()
+                if parts:
+                    events.append((parts[0], [int(v) if v.lstrip("-").isdigit() else v
+                                              for v in parts[1:]]))
+    return run.returncode, text, events
+
+
+def sim_ok(rc, text):
+    return rc == 0 and "TB DONE errors=0" in text
+
+
+def of_kind(events, kind):
+    return [v for k, v in events if k == kind]
+
+
+def reference(i, q, **kwargs):
+    rho, theta = metrics(i, q)
+    return Reference().run(rho, theta, **kwargs)
+
+
+def word_error(a, b, mode):
+    span = 1 << (18 - mode)
+    return (a - b + span // 2) % span - span // 2
+
+
+def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0):
+    """got: CONFIRM fields and the first WIN fields; ref: reference event."""
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    conf, first_win = got
+    if (conf[1], conf[2]) != (mode, guard):
+        errors.append(f"{tag}: confirmed mode {conf[1]} guard {conf[2]}, sent {mode} {guard}")
+        return
+    if ref is None or (ref["mode"], ref["guard"]) != (mode, guard):
+        errors.append(f"{tag}: reference did not confirm the sent pair")
+        return
+    if first_win is None:
+        errors.append(f"{tag}: no window after confirmation")
+        return
+    if abs(first_win[1] - ref["start"]) > START_TOL:
+        errors.append(f"{tag}: first window at {first_win[1]}, reference {ref['start']}")
+    if abs(word_error(conf[3], ref["frac_word"], mode)) > WORD_TOL * (1 << (18 - mode)):
+        errors.append(f"{tag}: frac_word {conf[3]}, reference {ref['frac_word']}")
+    # the strobe 52 + pair cycles before acq.confirmed is the emitting sample,
+    # which may differ by a few samples from the reference where the
+    # quantized metric breaks a tie differently
+    latency = CONFIRM_LATENCY + 4 * mode + guard
+    backs = [k for k in range(4) if conf[5 + k] == latency]
+    if not backs:
+        errors.append(f"{tag}: confirmation latencies {conf[5:]}, none is {latency}")
+    elif abs(conf[0] - backs[0] - ref["t"]) > EMIT_TOL:
+        errors.append(f"{tag}: peak emitted at {conf[0] - backs[0]}, reference {ref['t']}")
+    if abs(conf[4] - int(round(ref["metric"] * 65536))) > METRIC_TOL:
+        errors.append(f"{tag}: metric {conf[4]}, reference {ref['metric'] * 65536:.0f}")
+    # against the generated signal
+    offsets = [first_win[1] - (p - base) for p, m, g in starts if (m, g) == (mode, guard)]
+    offset = min(offsets, key=abs)
+    if not 0 <= offset <= ng:
+        errors.append(f"{tag}: window starts {offset} samples after the guard start, Ng {ng}")
+    frac = conf[3] / float(1 << (18 - mode))
+    if abs(wrap_turn(frac - cfo)) > TRUE_CFO_TOL:
+        errors.append(f"{tag}: frac offset {frac:.4f} against {cfo:.4f} sent")
+
+
+def check_latency(tag, events, branches, errors):
+    got = {}
+    for v in of_kind(events, "LATENCY"):
+        if v[0] == "beat":
+            got[("beat", v[1])] = v[2]
+        else:
+            got[("boundary", 0)] = v[1]
+    expect = {("beat", b): BEAT_LATENCY + b for b in range(branches)}
+    expect[("boundary", 0)] = BEAT_LATENCY + branches
+    if got != expect:
+        errors.append(f"{tag}: latencies {got}, expected {expect}")
+
+
+# -----------------------------------------------------------------------------
+# Trials
+# -----------------------------------------------------------------------------
+def trial_detect(args):
+    binary, work, pair, seed, extra = args
+    os.makedirs(work, exist_ok=True)
+    mode, guard = pair >> 2, pair & 3
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    rng = np.random.default_rng(seed * 131 + pair)
+    offset = int(rng.integers(0, n + ng))
+    cfo = float(rng.uniform(-3.45, 3.45))
+    level = 400.0 * 20.0 ** float(rng.uniform(0.0, 1.0))
+    i, q, starts = make_signal([(mode, guard, 8)], seed * 131 + pair, SNR_DB, cfo, offset,
+                               rms=level)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    rc, text, events = simulate(binary, work, [path], extra)
+    tag = f"pair {pair} seed {seed} level {level:.0f}"
+    errors = []
+    if not sim_ok(rc, text):
+        return tag, [f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}"], None
+    refs = reference(i, q, stop_after_confirm=True)
+    ref = refs[0] if refs else None
+    confirms = of_kind(events, "CONFIRM")
+    if not confirms:
+        return tag, [f"{tag}: MISS, no confirmation"], None
+    conf = confirms[0]
+    symbols = conf[0] / (n + ng)
+    detected = symbols if (conf[1], conf[2]) == (mode, guard) and symbols <= SEARCH_BUDGET else None
+    if conf[0] > SEARCH_BUDGET * (n + ng):
+        errors.append(f"{tag}: confirmed after {conf[0] / (n + ng):.2f} symbols")
+    wins = of_kind(events, "WIN")
+    check_confirm(tag, (conf, wins[0] if wins else None), ref, mode, guard, starts, cfo, errors)
+    for a, b in zip(wins, wins[1:]):
+        if b[1] - a[1] != n + ng:
+            errors.append(f"{tag}: windows {a[0]} and {b[0]} are {b[1] - a[1]} apart")
+    if of_kind(events, "CHANGE"):
+        errors.append(f"{tag}: unexpected change report")
+    check_latency(tag, events, 1, errors)
+    return tag, errors, detected
+
+
+def run_detect(binary, work, seeds, jobs, extra=None, need_all=True):
+    jobs_list = [(binary, os.path.join(work, f"p{p}_s{s}"), p, s, extra or {})
+                 for s in seeds for p in range(12)]
+    with Pool(jobs) as pool:
+        results = pool.map(trial_detect, jobs_list)
+    errors = []
+    times = []
+    for tag, errs, detected in results:
+        errors += errs
+        if detected is None:
+            print(f"{tag}: MISSED")
+        else:
+            times.append(detected)
+            print(f"{tag}: confirmed after {detected:.2f} symbols")
+    hits = len(times)
+    print(f"detected {hits} of {len(results)} trials ({100.0 * hits / len(results):.1f}%)")
+    if times:
+        print(f"confirmation after {np.mean(times):.2f} symbols on average, "
+              f"{np.percentile(times, 95):.2f} at the 95th percentile, {max(times):.2f} at most")
+    if not need_all:
+        misses = [e for e in errors if "MISS" in e or "confirmed mode" in e or "symbols" in e]
+        other = [e for e in errors if e not in misses]
+        for e in misses:
+            print("miss:", e)
+        return other + ([] if hits >= 0.95 * len(results) else ["detection rate below 95%"])
+    return errors
+
+
+def test_detect(binary, work, jobs):
+    return run_detect(binary, work, [1, 2], jobs)
+
+
+def test_sweep(binary, work, jobs):
+    return run_detect(binary, work, [11, 12, 13, 14, 15, 16], jobs, need_all=False)
+
+
+def test_cadence(binary, work, jobs):
+    errors = []
+    for pair, seed in ((1, 5), (6, 6)):
+        tag, errs, _ = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
+                                     {"jitter": 1}))
+        errors += errs
+    return errors
+
+
+def test_guard_change(binary, work, jobs):
+    os.makedirs(work, exist_ok=True)
+    mode, g1, g2 = 1, 2, 0
+    n = fft_size(mode)
+    segments = [(mode, g1, 9), (mode, g2, 18)]
+    cfo = 0.21
+    i, q, starts = make_signal(segments, 77, SNR_DB, cfo, 1000)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    rc, text, events = simulate(binary, work, [path], {"reacquire_on_change": 1})
+    if not sim_ok(rc, text):
+        return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
+    refs = reference(i, q, reacquire_on_change=True)
+    errors = []
+    got = [(k, v) for k, v in events if k in ("CONFIRM", "CHANGE")]
+    print("design:", [(k, v[0], v[1], v[2]) for k, v in got])
+    print("reference:", [(e["kind"], e["t"], e["mode"], e["guard"]) for e in refs])
+    kinds = [(k, v[1], v[2]) for k, v in got]
+    expect = [("CONFIRM", mode, g1), ("CHANGE", mode, g2), ("CONFIRM", mode, g2)]
+    if kinds != expect:
+        return [f"events {kinds}, expected {expect}"]
+    ref_kinds = [({"confirmed": "CONFIRM", "change": "CHANGE"}[e["kind"]], e["mode"], e["guard"])
+                 for e in refs]
+    if ref_kinds != expect:
+        errors.append(f"reference events {ref_kinds}")
+    change_at = [p for p, m, g in starts if g == g2][0]
+    period = n + guard_len(mode, g2)
+    reconfirm = got[2][1][0]
+    symbols = (reconfirm - change_at) / period
+    print(f"new guard confirmed {symbols:.2f} symbols after the change")
+    if symbols > CHANGE_BUDGET:
+        errors.append(f"reacquired after {symbols:.2f} symbols")
+    wins = [v for k, v in events if k == "WIN" and v[1] > reconfirm]
+    ref2 = refs[2] if len(refs) > 2 else None
+    check_confirm("after change", (got[2][1], wins[0] if wins else None), ref2, mode, g2,
+                  starts, cfo, errors)
+    if wins and wins[0][9] != 1:
+        errors.append("first window after reacquisition without disc.restart")
+    return errors
+
+
+def clip(shift, ng):
+    return max(shift, -ng)
+
+
+def test_shift(binary, work, jobs):
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 1
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    i, q, starts = make_signal([(mode, guard, 20)], 31, SNR_DB, -0.3, 700)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    commands = {1: (5, 0), 2: (-3, 100), 3: (-300, -50), 4: (0, 4095), 6: (-256, 0),
+                7: (37, -4096), 8: (-2048, 7), 9: (1000, 0)}
+    cmd_path = os.path.join(work, "cmds.txt")
+    with open(cmd_path, "w") as f:
+        for k, (s, p) in commands.items():
+            f.write(f"{k} {s} {p}\n")
+    refs = reference(i, q, stop_after_confirm=True)
+    commit_sample = refs[0]["start"] + 5 * (n + ng) + 100 if refs else 0
+    rc, text, events = simulate(binary, work, [path], {"cmds": cmd_path,
+                                                      "commit_at": commit_sample})
+    if not sim_ok(rc, text):
+        return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
+    errors = []
+    wins = of_kind(events, "WIN")
+    bnds = {v[0]: v for v in of_kind(events, "BND")}
+    if not refs or len(wins) < 11:
+        return [f"only {len(wins)} windows"]
+    if wins[0][1] != refs[0]["start"]:
+        errors.append(f"first window at {wins[0][1]}, reference {refs[0]['start']}")
+    acc = 0
+    modulus = n * 4096
+    commit = of_kind(events, "COMMIT")
+    for k, (a, b) in enumerate(zip(wins, wins[1:])):
+        shift, step = commands.get(k, (0, 0))
+        applied = clip(shift, ng)
+        acc = (acc + applied * 4096 + step) % modulus
+        if b[1] - a[1] != n + ng + applied:
+            errors.append(f"window {k + 1} at {b[1]}, expected {a[1] + n + ng + applied}")
+        bnd = bnds.get(k)
+        if bnd is None or bnd[1:4] != [applied, step, acc]:
+            errors.append(f"boundary {k}: {bnd}, expected shift {applied} step {step} acc {acc}")
+        if b[4] != applied or b[5] != acc:
+            errors.append(f"descriptor {k + 1}: shift {b[4]} acc {b[5]}")
+        if bnd and bnd[4] != a[1] + n - 1:
+            errors.append(f"boundary {k} after sample {bnd[4]}, window ended at {a[1] + n - 1}")
+        first_new = commit and a[1] <= commit[0][0] < b[1]
+        if b[10] != int(bool(first_new)):
+            errors.append(f"descriptor {k + 1}: disc.commit {b[10]}")
+        if b[9] != 0 or b[11] != 0:
+            errors.append(f"descriptor {k + 1}: restart {b[9]} branch_set {b[11]}")
+        if commit and b[1] > commit[0][0] and (b[6], b[7]) != (commit[0][1], 1):
+            errors.append(f"descriptor {k + 1}: generation {b[6]} bank {b[7]}")
+    if not commit:
+        errors.append("no commit landed")
+    return errors
+
+
+def test_branch_loss(binary, work, jobs):
+    errors = []
+    mode, guard = 1, 1
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    for lost in (1, 0):
+        sub = os.path.join(work, f"lose{lost}")
+        os.makedirs(sub, exist_ok=True)
+        files = []
+        for b in range(2):
+            i, q, starts = make_signal([(mode, guard, 10)], 55, SNR_DB, 0.12, 333,
+                                       noise_seed=900 + b)
+            files.append(os.path.join(sub, f"b{b}.hex"))
+            write_samples(files[-1], i, q)
+            if b == 0:
+                i0, q0 = i, q
+        refs = reference(i0, q0, stop_after_confirm=True)
+        if not refs:
+            errors.append("reference did not confirm")
+            continue
+        lose_at = refs[0]["start"] + (n + ng) + n // 2
+        rc, text, events = simulate(binary, sub, files, {"lose_branch": lost, "lose_at": lose_at})
+        tag = f"branch {lost} lost"
+        if not sim_ok(rc, text):
+            errors.append(f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        wins = of_kind(events, "WIN")
+        aborts = of_kind(events, "ABORT")
+        if [a[1] for a in aborts] != [1 << lost]:
+            errors.append(f"{tag}: aborts {aborts}")
+        if not of_kind(events, "LOST"):
+            errors.append(f"{tag}: no lost event")
+        for a, b in zip(wins, wins[1:]):
+            if b[1] - a[1] != n + ng:
+                errors.append(f"{tag}: windows {a[0]} and {b[0]} are {b[1] - a[1]} apart")
+            if b[0] != a[0] + 1:
+                errors.append(f"{tag}: window numbers {a[0]} then {b[0]}")
+        after = [w for w in wins if w[1] > lose_at]
+        before = [w for w in wins if w[1] <= lose_at]
+        if len(after) < 3:
+            errors.append(f"{tag}: {len(after)} windows after the loss")
+        else:
+            if after[0][8] != 3 - (1 << lost) or after[0][11] != 1:
+                errors.append(f"{tag}: first window after the loss branches {after[0][8]} "
+                              f"branch_set {after[0][11]}")
+            if any(w[11] for w in after[1:]):
+                errors.append(f"{tag}: branch_set repeated")
+        if any(w[8] != 3 for w in before):
+            errors.append(f"{tag}: windows before the loss without both branches")
+        if of_kind(events, "CHANGE"):
+            errors.append(f"{tag}: change reported after the loss")
+        check_latency(tag, events, 2, errors)
+        print(f"{tag}: {len(before)} windows before, {len(after)} after, aborts {aborts}")
+    return errors
+
+
+def reset_case(binary, work, kind):
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 1, 3
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    cfo = -0.17
+    i, q, starts = make_signal([(mode, guard, 16)], 91, SNR_DB, cfo, 2000)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    at = refs[0]["start"] + 2 * (n + ng) + 1000
+    rc, text, events = simulate(binary, work, [path], {f"{kind}_at": at})
+    if not sim_ok(rc, text):
+        return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
+    errors = []
+    marker = [i for i, (k, v) in enumerate(events) if k == kind.upper()]
+    if not marker:
+        return [f"no {kind} in the log"]
+    before, after = events[:marker[0]], events[marker[0] + 1:]
+    if len(of_kind(before, "WIN")) != 3:
+        errors.append(f"{len(of_kind(before, 'WIN'))} windows before the {kind}")
+    aborts = of_kind(after, "ABORT")
+    if kind == "restart" and [a[1] for a in aborts[:1]] != [1]:
+        errors.append(f"open window not aborted at the restart: {aborts}")
+    refs2 = reference(i[at:], q[at:], stop_after_confirm=True)
+    confirms = of_kind(after, "CONFIRM")
+    wins = of_kind(after, "WIN")
+    if not confirms:
+        return errors + [f"no confirmation after the {kind}"]
+    check_confirm(f"after {kind}", (confirms[0], wins[0] if wins else None),
+                  refs2[0] if refs2 else None, mode, guard, starts, cfo, errors, base=at)
+    if wins and (wins[0][0] != 0 or wins[0][9] != 1):
+        errors.append(f"first window after the {kind}: symbol {wins[0][0]} restart {wins[0][9]}")
+    print(f"{kind} at sample {at}, reacquired at {confirms[0][0]} after it")
+    return errors
+
+
+def test_reset(binary, work, jobs):
+    return reset_case(binary, work, "reset")
+
+
+def test_restart(binary, work, jobs):
+    return reset_case(binary, work, "restart")
+
+
+def test_spacing_assert(binary, work, jobs):
+    """Samples 20 cycles apart must trip the sample-spacing assertion."""
+    os.makedirs(work, exist_ok=True)
+    i, q, _ = make_signal([(0, 3, 2)], 3, SNR_DB, 0.0, 0)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    rc, text, _ = simulate(binary, work, [path], {"spacing": 20})
+    if rc != 0 and "accesses are pending" in text:
+        print("assertion fired as expected")
+        return []
+    return [f"sample-spacing assertion did not fire (exit {rc})"]
+
+
+TESTS = {
+    "detect": test_detect,
+    "sweep": test_sweep,
+    "cadence": test_cadence,
+    "guard_change": test_guard_change,
+    "shift": test_shift,
+    "branch_loss": test_branch_loss,
+    "reset": test_reset,
+    "restart": test_restart,
+    "spacing_assert": test_spacing_assert,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    errors = TESTS[args.test](args.bin, args.work, args.jobs)
+    for e in errors:
+        print("ERROR", e)
+    if errors:
+        print(f"TEST FAILED {args.test}: {len(errors)} errors")
+        return 1
+    print(f"TEST PASSED {args.test}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

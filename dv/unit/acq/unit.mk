@@ -1,0 +1,29 @@
+# =============================================================================
+# unit.mk : jcs_acq unit testbench, variants S and D
+# =============================================================================
+ACQ_RTL  := $(sort $(wildcard rtl/acq/*.sv))
+ACQ_SRC  := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_acq_chk.sv \
+            $(ACQ_RTL) dv/unit/acq/tb_acq.sv
+ACQ_PY   := dv/unit/acq/acq_test.py dv/unit/acq/acq_ref.py dv/unit/acq/acq_signal.py
+ACQ_RUN   = $(PYTHON) dv/unit/acq/acq_test.py
+ACQ_JOBS ?= 4
+
+$(BUILD)/acq/s/Vtb_acq: $(ACQ_SRC)
+	$(call vbuild,$(BUILD)/acq/s,tb_acq,$(ACQ_SRC) -GBRANCHES=1)
+
+$(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
+	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
+
+ACQ_S_TESTS := detect cadence guard_change shift reset restart spacing_assert
+TESTS += $(addprefix acq_,$(ACQ_S_TESTS)) acq_branch_loss
+
+$(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY)
+	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
+
+run-acq_branch_loss: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
+	@scripts/run_test acq_branch_loss $(ACQ_RUN) branch_loss --bin $< --work $(BUILD)/acq/branch_loss
+
+# Blind detection, six seeds for each of the twelve pairs (outside CI)
+.PHONY: acq-sweep
+acq-sweep: $(BUILD)/acq/s/Vtb_acq
+	@scripts/run_test acq_sweep $(ACQ_RUN) sweep --bin $< --work $(BUILD)/acq/sweep --jobs $(JOBS)

@@ -1,0 +1,306 @@
+// =============================================================================
+// jcs_acq.sv : acquisition correlator and window generator
+// =============================================================================
+module jcs_acq
+  import jcs_pkg::*;
+#(
+    parameter int BRANCHES = 1
+) (
+    input logic           clk,
+    input logic           rst_n,
+          jcs_fs_if.dst   fs   [BRANCHES],
+          jcs_cfg_if.unit cfg,
+          jcs_ctl_if.unit ctl,
+          jcs_acq_if.acq  acq,
+          jcs_sync_if.src sync,
+          jcs_win_if.src  win,
+          jcs_stat_if.acq stat
+);
+
+  localparam int TIME_W = 24;
+
+  typedef enum logic {
+    ACQ_SEARCH = 1'b0,
+    ACQ_RUN    = 1'b1
+  } acq_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Branch inputs
+  // ---------------------------------------------------------------------------
+  logic                       fs_valid   [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_i       [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_q       [BRANCHES];
+  logic        [BRANCHES-1:0] fs_active;
+  logic        [BRANCHES-1:0] fs_lost;
+  logic        [BRANCHES-1:0] lost_hold;
+  logic        [BRANCHES-1:0] in_use;
+  logic        [BRANCHES-1:0] tick_set;
+  logic        [BRANCHES-1:0] lost_event;
+  logic                       flush;
+
+  assign flush = cfg.restart || !cfg.cfg.enable;
+
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fs_valid[b]  <= 1'b0;
+        fs_active[b] <= 1'b0;
+        fs_lost[b]   <= 1'b0;
+      end else begin
+        fs_valid[b]  <= fs[b].valid;
+        fs_active[b] <= fs[b].active;
+        fs_lost[b]   <= fs[b].lost;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fs_i[b] <= fs[b].i;
+      fs_q[b] <= fs[b].q;
+    end
+
+    // A lost branch stays out until a commit lands with it enabled
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.restart) begin
+        lost_hold[b] <= 1'b0;
+      end else if (fs_lost[b]) begin
+        lost_hold[b] <= 1'b1;
+      end else if (cfg.land && cfg.cfg.branch_en[b]) begin
+        lost_hold[b] <= 1'b0;
+      end
+    end
+
+    assign in_use[b] = cfg.cfg.branch_en[b] && fs_active[b] && !lost_hold[b] && !fs_lost[b];
+    assign tick_set[b] = fs_valid[b] && in_use[b];
+    assign lost_event[b] = fs_lost[b] && !lost_hold[b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Corrected timeline and primary branch
+  // ---------------------------------------------------------------------------
+  logic                     tick;
+  logic        [TIME_W-1:0] tick_time;
+  logic                     primary_valid;
+  logic signed [ SMP_W-1:0] primary_i;
+  logic signed [ SMP_W-1:0] primary_q;
+
+  assign tick = tick_set != '0;
+
+  always_comb begin
+    primary_valid = 1'b0;
+    primary_i     = fs_i[0];
+    primary_q     = fs_q[0];
+    for (int b = BRANCHES - 1; b >= 0; b--) begin
+      if (in_use[b]) begin
+        primary_valid = fs_valid[b];
+        primary_i     = fs_i[b];
+        primary_q     = fs_q[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tick_time <= '0;
+    end else if (tick) begin
+      tick_time <= tick_time + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correlator, metric and peak trackers
+  // ---------------------------------------------------------------------------
+  logic                       corr_sample;
+  logic                       corr_busy;
+  logic                       sum_valid;
+  logic        [         3:0] sum_pair;
+  logic                       sum_span;
+  logic        [  TIME_W-1:0] sum_time;
+  logic signed [        31:0] sum_re;
+  logic signed [        31:0] sum_im;
+  logic        [        31:0] sum_energy;
+  logic                       met_valid;
+  logic        [         3:0] met_pair;
+  logic        [  TIME_W-1:0] met_time;
+  logic        [METRIC_W-1:0] met_rho;
+  logic signed [   ANG_W-1:0] met_angle;
+  logic                       ev_valid;
+  logic        [         3:0] ev_pair;
+  logic        [  TIME_W-1:0] ev_start;
+  logic signed [   ANG_W-1:0] ev_angle;
+  logic        [METRIC_W-1:0] ev_metric;
+
+  assign corr_sample = tick && primary_valid;
+
+  jcs_acq_corr #(
+      .TIME_W(TIME_W)
+  ) u_corr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .sample_valid(corr_sample),
+      .sample_i    (primary_i),
+      .sample_q    (primary_q),
+      .sample_time (tick_time),
+      .busy        (corr_busy),
+      .sum_valid   (sum_valid),
+      .sum_pair    (sum_pair),
+      .sum_span    (sum_span),
+      .sum_time    (sum_time),
+      .sum_re      (sum_re),
+      .sum_im      (sum_im),
+      .sum_energy  (sum_energy)
+  );
+
+  jcs_acq_metric #(
+      .TIME_W(TIME_W)
+  ) u_metric (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .sum_valid (sum_valid),
+      .sum_pair  (sum_pair),
+      .sum_span  (sum_span),
+      .sum_time  (sum_time),
+      .sum_re    (sum_re),
+      .sum_im    (sum_im),
+      .sum_energy(sum_energy),
+      .met_valid (met_valid),
+      .met_pair  (met_pair),
+      .met_time  (met_time),
+      .met_rho   (met_rho),
+      .met_angle (met_angle)
+  );
+
+  jcs_acq_peak #(
+      .TIME_W(TIME_W)
+  ) u_peak (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .acq_cfg  (cfg.cfg.acq),
+      .met_valid(met_valid),
+      .met_pair (met_pair),
+      .met_time (met_time),
+      .met_rho  (met_rho),
+      .met_angle(met_angle),
+      .ev_valid (ev_valid),
+      .ev_pair  (ev_pair),
+      .ev_start (ev_start),
+      .ev_angle (ev_angle),
+      .ev_metric(ev_metric)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Confirmation and change
+  // ---------------------------------------------------------------------------
+  acq_state_e              state;
+  logic        [      3:0] run_pair;
+  logic                    reported_valid;
+  logic        [      3:0] reported_pair;
+  logic                    confirm_now;
+  logic                    change_now;
+  logic signed [NCO_W-1:0] ev_word;
+
+  assign confirm_now = ev_valid && !acq.reacquire && (state == ACQ_SEARCH);
+  assign change_now  = ev_valid && !acq.reacquire && (state == ACQ_RUN) && (ev_pair != run_pair)
+                     && !(reported_valid && (ev_pair == reported_pair));
+  assign ev_word = NCO_W'(ev_angle) >>> ev_pair[3:2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state          <= ACQ_SEARCH;
+      run_pair       <= '0;
+      reported_valid <= 1'b0;
+      reported_pair  <= '0;
+    end else if (acq.reacquire) begin
+      state          <= ACQ_SEARCH;
+      reported_valid <= 1'b0;
+    end else if (confirm_now) begin
+      state          <= ACQ_RUN;
+      run_pair       <= ev_pair;
+      reported_valid <= 1'b0;
+    end else if (change_now) begin
+      reported_valid <= 1'b1;
+      reported_pair  <= ev_pair;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      acq.confirmed <= 1'b0;
+      acq.change    <= 1'b0;
+      acq.mode      <= MODE_1;
+      acq.guard     <= GUARD_1_4;
+      acq.frac_word <= '0;
+      acq.metric    <= '0;
+    end else begin
+      acq.confirmed <= confirm_now;
+      acq.change    <= change_now;
+      if (confirm_now || change_now) begin
+        acq.mode      <= mode_e'(ev_pair[3:2]);
+        acq.guard     <= guard_e'(ev_pair[1:0]);
+        acq.frac_word <= ev_word;
+        acq.metric    <= ev_metric;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window generator
+  // ---------------------------------------------------------------------------
+  logic [ACC_W-1:0] window_offset;
+
+  jcs_acq_win #(
+      .BRANCHES(BRANCHES),
+      .TIME_W  (TIME_W)
+  ) u_win (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .stop         (acq.reacquire),
+      .start        (confirm_now),
+      .start_time   (ev_start),
+      .start_mode   (mode_e'(ev_pair[3:2])),
+      .start_guard  (guard_e'(ev_pair[1:0])),
+      .tick         (tick),
+      .tick_time    (tick_time),
+      .tick_i       (fs_i),
+      .tick_q       (fs_q),
+      .in_use       (in_use),
+      .lost         (fs_lost),
+      .cmd_valid    (ctl.cmd_valid),
+      .cmd_shift    (ctl.shift),
+      .cmd_step     (ctl.step),
+      .generation   (cfg.cfg.generation),
+      .bank         (cfg.cfg.bank),
+      .win          (win),
+      .sync         (sync),
+      .window_offset(window_offset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.mode           <= MODE_1;
+      stat.guard          <= GUARD_1_4;
+      stat.pair_valid     <= 1'b0;
+      stat.window_offset  <= '0;
+      stat.branch_active  <= '0;
+      stat.ev_branch_lost <= '0;
+      stat.ev_pair_change <= 1'b0;
+      stat.ev_window      <= 1'b0;
+    end else begin
+      stat.mode           <= mode_e'(run_pair[3:2]);
+      stat.guard          <= guard_e'(run_pair[1:0]);
+      stat.pair_valid     <= state == ACQ_RUN;
+      stat.window_offset  <= window_offset;
+      stat.branch_active  <= MAX_BRANCHES'(in_use);
+      stat.ev_branch_lost <= MAX_BRANCHES'(lost_event);
+      stat.ev_pair_change <= change_now;
+      stat.ev_window      <= sync.boundary;
+    end
+  end
+
+endmodule

@@ -1,0 +1,611 @@
+// =============================================================================
+// jcs_acq_peak.sv : peak trackers, threshold, consistency and averaging
+// =============================================================================
+module jcs_acq_peak
+  import jcs_pkg::*;
+#(
+    parameter int TIME_W = 24
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     flush,
+    input acq_cfg_t acq_cfg,
+
+    // Metric of pairs 0 to 11 on consecutive cycles
+    input logic                       met_valid,
+    input logic        [         3:0] met_pair,
+    input logic        [  TIME_W-1:0] met_time,
+    input logic        [METRIC_W-1:0] met_rho,
+    input logic signed [   ANG_W-1:0] met_angle,
+
+    // A pair qualifies: consistent peaks and no better pair
+    output logic                       ev_valid,
+    output logic        [         3:0] ev_pair,
+    output logic        [  TIME_W-1:0] ev_start,  // first sample of the next window
+    output logic signed [   ANG_W-1:0] ev_angle,  // averaged correlation angle
+    output logic        [METRIC_W-1:0] ev_metric
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int NUM_PAIRS = 12;
+  localparam int COUNT_W = 4;
+  localparam int SUM_D_W = 14;
+  localparam int SUM_A_W = ANG_W + 3;
+  localparam int MAX_AVG = 3;
+
+  typedef logic [TIME_W-1:0] time_t;
+
+  function automatic time_t pair_period(logic [3:0] pair);
+    return time_t'(fft_size(mode_e'(pair[3:2]))) +
+        time_t'(guard_len(mode_e'(pair[3:2]), guard_e'(pair[1:0])));
+  endfunction
+
+  function automatic time_t pair_guard(logic [3:0] pair);
+    return time_t'(guard_len(mode_e'(pair[3:2]), guard_e'(pair[1:0])));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  logic [        1:0] avg_log2;
+  logic [COUNT_W-1:0] avg_count;
+  logic [COUNT_W-1:0] need;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avg_log2  <= '0;
+      avg_count <= COUNT_W'(1);
+      need      <= COUNT_W'(2);
+    end else begin
+      avg_log2  <= (acq_cfg.average > 4'(MAX_AVG)) ? 2'(MAX_AVG) : acq_cfg.average[1:0];
+      avg_count <= COUNT_W'(1) << avg_log2;
+      if (acq_cfg.confirm >= avg_count && acq_cfg.confirm >= COUNT_W'(2)) begin
+        need <= acq_cfg.confirm;
+      end else if (avg_count >= COUNT_W'(2)) begin
+        need <= avg_count;
+      end else begin
+        need <= COUNT_W'(2);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracker state, one entry per pair
+  // ---------------------------------------------------------------------------
+  logic                       tr_in_run    [NUM_PAIRS];
+  time_t                      tr_run_start [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_cand_rho  [NUM_PAIRS];
+  time_t                      tr_cand_time [NUM_PAIRS];
+  logic signed [   ANG_W-1:0] tr_cand_angle[NUM_PAIRS];
+  time_t                      tr_cand_start[NUM_PAIRS];
+  time_t                      tr_cand_end  [NUM_PAIRS];
+  logic                       tr_cand_open [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_last_peak [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_thr_run   [NUM_PAIRS];
+
+  logic        [ COUNT_W-1:0] cs_count     [NUM_PAIRS];
+  time_t                      cs_proj      [NUM_PAIRS];
+  logic signed [ SUM_D_W-1:0] cs_sum_d     [NUM_PAIRS];
+  logic signed [   ANG_W-1:0] cs_angle0    [NUM_PAIRS];
+  logic signed [ SUM_A_W-1:0] cs_sum_angle [NUM_PAIRS];
+
+  // ---------------------------------------------------------------------------
+  // Highest recent peak and per-sample snapshot
+  // ---------------------------------------------------------------------------
+  // The snapshot is taken with pair 0 of every sample, so every pair of that
+  // sample is judged against the same values.
+  logic        [METRIC_W-1:0] group_max    [        3];
+  logic        [METRIC_W-1:0] all_max;
+  logic        [METRIC_W-1:0] snap_max;
+  logic        [METRIC_W-1:0] snap_peak    [NUM_PAIRS];
+  logic        [ COUNT_W-1:0] snap_count   [NUM_PAIRS];
+  logic        [METRIC_W-1:0] thr_valid;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < 3; g++) begin
+      logic [METRIC_W-1:0] m;
+      m = tr_last_peak[4*g];
+      for (int k = 1; k < 4; k++) begin
+        if (tr_last_peak[4*g+k] > m) begin
+          m = tr_last_peak[4*g+k];
+        end
+      end
+      group_max[g] <= m;
+    end
+  end
+
+  always_comb begin
+    all_max = group_max[0];
+    if (group_max[1] > all_max) begin
+      all_max = group_max[1];
+    end
+    if (group_max[2] > all_max) begin
+      all_max = group_max[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      snap_max <= '0;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        snap_peak[p]  <= '0;
+        snap_count[p] <= '0;
+      end
+    end else if (met_valid && met_pair == 4'd0) begin
+      snap_max <= all_max;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        snap_peak[p]  <= tr_last_peak[p];
+        snap_count[p] <= cs_count[p];
+      end
+    end
+  end
+
+  logic [METRIC_W+7:0] thr_valid_product;
+
+  assign thr_valid_product = snap_max * acq_cfg.threshold;
+
+  always_ff @(posedge clk) begin
+    thr_valid <= thr_valid_product[METRIC_W+7:8];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: tracker state of the pair
+  // ---------------------------------------------------------------------------
+  logic                       s1_valid;
+  logic        [         3:0] s1_pair;
+  time_t                      s1_time;
+  logic        [METRIC_W-1:0] s1_rho;
+  logic signed [   ANG_W-1:0] s1_angle;
+  logic                       s1_in_run;
+  time_t                      s1_run_start;
+  logic        [METRIC_W-1:0] s1_cand_rho;
+  time_t                      s1_cand_time;
+  logic signed [   ANG_W-1:0] s1_cand_angle;
+  time_t                      s1_cand_start;
+  time_t                      s1_cand_end;
+  logic                       s1_cand_open;
+  logic        [METRIC_W-1:0] s1_last_peak;
+  logic        [METRIC_W-1:0] s1_thr_run;
+  time_t                      s1_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= met_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_pair       <= met_pair;
+    s1_time       <= met_time;
+    s1_rho        <= met_rho;
+    s1_angle      <= met_angle;
+    s1_in_run     <= tr_in_run[met_pair];
+    s1_run_start  <= tr_run_start[met_pair];
+    s1_cand_rho   <= tr_cand_rho[met_pair];
+    s1_cand_time  <= tr_cand_time[met_pair];
+    s1_cand_angle <= tr_cand_angle[met_pair];
+    s1_cand_start <= tr_cand_start[met_pair];
+    s1_cand_end   <= tr_cand_end[met_pair];
+    s1_cand_open  <= tr_cand_open[met_pair];
+    s1_last_peak  <= tr_last_peak[met_pair];
+    s1_thr_run    <= tr_thr_run[met_pair];
+    s1_half       <= pair_period(met_pair) >> 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1 logic: pulse run, candidate and emission
+  // ---------------------------------------------------------------------------
+  logic  above;
+  time_t run_start_next;
+  logic  new_cand;
+  logic  emit;
+  time_t cand_start_next;
+  time_t cand_end_next;
+  logic  cand_open_next;
+
+  always_comb begin
+    above           = s1_rho >= s1_thr_run;
+    run_start_next  = (above && !s1_in_run) ? s1_time : s1_run_start;
+    new_cand        = s1_rho > s1_cand_rho;
+    emit            = !new_cand && (s1_time - s1_cand_time == s1_half);
+    cand_start_next = s1_cand_start;
+    cand_end_next   = s1_cand_end;
+    cand_open_next  = s1_cand_open;
+    if (new_cand) begin
+      cand_start_next = above ? run_start_next : s1_time;
+      cand_end_next   = s1_time;
+      cand_open_next  = above;
+    end else if (s1_cand_open) begin
+      if (above) begin
+        cand_end_next = s1_time;
+      end else begin
+        cand_open_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        tr_in_run[p]     <= 1'b0;
+        tr_run_start[p]  <= '0;
+        tr_cand_rho[p]   <= '0;
+        tr_cand_time[p]  <= '0;
+        tr_cand_angle[p] <= '0;
+        tr_cand_start[p] <= '0;
+        tr_cand_end[p]   <= '0;
+        tr_cand_open[p]  <= 1'b0;
+        tr_last_peak[p]  <= '0;
+      end
+    end else if (s1_valid) begin
+      tr_in_run[s1_pair]    <= above;
+      tr_run_start[s1_pair] <= run_start_next;
+      if (emit) begin
+        tr_cand_rho[s1_pair]   <= '0;
+        tr_cand_time[s1_pair]  <= s1_time;
+        tr_cand_start[s1_pair] <= s1_time;
+        tr_cand_end[s1_pair]   <= s1_time;
+        tr_cand_open[s1_pair]  <= 1'b0;
+        tr_last_peak[s1_pair]  <= s1_cand_rho;
+      end else begin
+        if (new_cand) begin
+          tr_cand_rho[s1_pair]   <= s1_rho;
+          tr_cand_time[s1_pair]  <= s1_time;
+          tr_cand_angle[s1_pair] <= s1_angle;
+        end
+        tr_cand_start[s1_pair] <= cand_start_next;
+        tr_cand_end[s1_pair]   <= cand_end_next;
+        tr_cand_open[s1_pair]  <= cand_open_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: emitted peak, run threshold for the next one
+  // ---------------------------------------------------------------------------
+  logic                       s2_valid;
+  logic        [         3:0] s2_pair;
+  logic        [METRIC_W-1:0] s2_peak;
+  logic                       s2_first;
+  time_t                      s2_cand_time;
+  time_t                      s2_start;
+  time_t                      s2_end;
+  time_t                      s2_guard;
+  logic signed [   ANG_W-1:0] s2_angle;
+  logic        [METRIC_W+7:0] thr_run_product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid && emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_pair      <= s1_pair;
+    s2_peak      <= s1_cand_rho;
+    s2_first     <= s1_last_peak == '0;
+    s2_cand_time <= s1_cand_time;
+    s2_start     <= cand_start_next;
+    s2_end       <= cand_end_next;
+    s2_guard     <= pair_guard(s1_pair);
+    s2_angle     <= s1_cand_angle;
+  end
+
+  assign thr_run_product = s2_peak * acq_cfg.threshold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        tr_thr_run[p] <= '0;
+      end
+    end else if (s2_valid) begin
+      tr_thr_run[s2_pair] <= thr_run_product[METRIC_W+7:8];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: pulse run clipped to Ng either side of the candidate, validity
+  // ---------------------------------------------------------------------------
+  // Noise near the threshold can stretch a run far from the pulse, so only Ng
+  // samples either side of the candidate count. The first peak of a pair has
+  // no threshold yet and takes the candidate's own position.
+  time_t                      run_before;
+  time_t                      run_after;
+  logic                       ck_valid;
+  logic        [         3:0] ck_pair;
+  logic        [METRIC_W-1:0] ck_peak;
+  logic                       ck_good;
+  time_t                      ck_cand_time;
+  time_t                      ck_before;
+  time_t                      ck_after;
+  logic signed [   ANG_W-1:0] ck_angle;
+
+  assign run_before = s2_cand_time - s2_start;
+  assign run_after  = s2_end - s2_cand_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ck_valid <= 1'b0;
+    end else begin
+      ck_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ck_pair      <= s2_pair;
+    ck_peak      <= s2_peak;
+    ck_good      <= (s2_peak != '0) && (s2_peak >= thr_valid);
+    ck_cand_time <= s2_cand_time;
+    ck_angle     <= s2_angle;
+    if (s2_first) begin
+      ck_before <= '0;
+      ck_after  <= '0;
+    end else begin
+      ck_before <= (run_before > s2_guard) ? s2_guard : run_before;
+      ck_after  <= (run_after > s2_guard) ? s2_guard : run_after;
+    end
+  end
+
+  logic                       hf_valid;
+  logic        [         3:0] hf_pair;
+  logic        [METRIC_W-1:0] hf_peak;
+  logic                       hf_good;
+  time_t                      hf_start;
+  time_t                      hf_width;
+  logic signed [   ANG_W-1:0] hf_angle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      hf_valid <= 1'b0;
+    end else begin
+      hf_valid <= ck_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hf_pair  <= ck_pair;
+    hf_peak  <= ck_peak;
+    hf_good  <= ck_good;
+    hf_start <= ck_cand_time - ck_before;
+    hf_width <= ck_before + ck_after;
+    hf_angle <= ck_angle;
+  end
+
+  // Pulse center
+  logic                       s3_valid;
+  logic        [         3:0] s3_pair;
+  logic        [METRIC_W-1:0] s3_peak;
+  logic                       s3_good;
+  time_t                      s3_center;
+  logic signed [   ANG_W-1:0] s3_angle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= hf_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_pair   <= hf_pair;
+    s3_peak   <= hf_peak;
+    s3_good   <= hf_good;
+    s3_center <= hf_start + (hf_width >> 1);
+    s3_angle  <= hf_angle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: streak state of the pair
+  // ---------------------------------------------------------------------------
+  logic                       s4_valid;
+  logic        [         3:0] s4_pair;
+  logic        [METRIC_W-1:0] s4_peak;
+  logic                       s4_good;
+  time_t                      s4_center;
+  logic signed [   ANG_W-1:0] s4_angle;
+  time_t                      s4_expected;
+  time_t                      s4_proj;
+  logic        [ COUNT_W-1:0] s4_count;
+  logic signed [ SUM_D_W-1:0] s4_sum_d;
+  logic signed [   ANG_W-1:0] s4_angle0;
+  logic signed [ SUM_A_W-1:0] s4_sum_angle;
+  time_t                      s4_tol;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_pair      <= s3_pair;
+    s4_peak      <= s3_peak;
+    s4_good      <= s3_good;
+    s4_center    <= s3_center;
+    s4_angle     <= s3_angle;
+    s4_expected  <= cs_proj[s3_pair] + pair_period(s3_pair);
+    s4_proj      <= cs_proj[s3_pair];
+    s4_count     <= cs_count[s3_pair];
+    s4_sum_d     <= cs_sum_d[s3_pair];
+    s4_angle0    <= cs_angle0[s3_pair];
+    s4_sum_angle <= cs_sum_angle[s3_pair];
+    s4_tol       <= pair_guard(s3_pair) >> 2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: deviation from the projection, better pairs
+  // ---------------------------------------------------------------------------
+  logic signed [  TIME_W-1:0] deviation;
+  logic                       better;
+  logic                       s5_valid;
+  logic        [         3:0] s5_pair;
+  logic        [METRIC_W-1:0] s5_peak;
+  logic                       s5_good;
+  logic                       s5_better;
+  logic                       s5_consistent;
+  logic signed [ SUM_D_W-1:0] s5_deviation;
+  time_t                      s5_center;
+  logic signed [   ANG_W-1:0] s5_angle;
+  time_t                      s5_expected;
+  time_t                      s5_proj;
+  logic        [ COUNT_W-1:0] s5_count;
+  logic signed [ SUM_D_W-1:0] s5_sum_d;
+  logic signed [   ANG_W-1:0] s5_angle0;
+  logic signed [ SUM_A_W-1:0] s5_sum_angle;
+
+  always_comb begin
+    deviation = signed'(s4_center - s4_expected);
+    better    = 1'b0;
+    for (int q = 0; q < NUM_PAIRS; q++) begin
+      if (4'(q) != s4_pair && snap_count[q] >= COUNT_W'(2) && snap_peak[q] > s4_peak) begin
+        better = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_pair <= s4_pair;
+    s5_peak <= s4_peak;
+    s5_good <= s4_good;
+    s5_better <= better;
+    s5_consistent <= (s4_count != '0) && (deviation <= signed'(s4_tol))
+                   && (deviation >= -signed'(s4_tol));
+    s5_deviation <= SUM_D_W'(deviation);
+    s5_center <= s4_center;
+    s5_angle <= s4_angle;
+    s5_expected <= s4_expected;
+    s5_proj <= s4_proj;
+    s5_count <= s4_count;
+    s5_sum_d <= s4_sum_d;
+    s5_angle0 <= s4_angle0;
+    s5_sum_angle <= s4_sum_angle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5 logic: streak update
+  // ---------------------------------------------------------------------------
+  logic        [COUNT_W-1:0] count_next;
+  time_t                     proj_next;
+  logic signed [SUM_D_W-1:0] sum_d_next;
+  logic signed [  ANG_W-1:0] angle0_next;
+  logic signed [SUM_A_W-1:0] sum_angle_next;
+  logic signed [  ANG_W-1:0] angle_step;
+
+  always_comb begin
+    angle_step     = s5_angle - s5_angle0;
+    count_next     = s5_count;
+    proj_next      = s5_proj;
+    sum_d_next     = s5_sum_d;
+    angle0_next    = s5_angle0;
+    sum_angle_next = s5_sum_angle;
+    if (!s5_good) begin
+      count_next = '0;
+    end else if (s5_consistent) begin
+      count_next = (s5_count == '1) ? s5_count : s5_count + 1'b1;
+      proj_next  = s5_expected;
+      if (s5_count < avg_count) begin
+        sum_d_next     = s5_sum_d + s5_deviation;
+        sum_angle_next = s5_sum_angle + SUM_A_W'(angle_step);
+      end
+    end else begin
+      count_next     = COUNT_W'(1);
+      proj_next      = s5_center;
+      sum_d_next     = '0;
+      angle0_next    = s5_angle;
+      sum_angle_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        cs_count[p]     <= '0;
+        cs_proj[p]      <= '0;
+        cs_sum_d[p]     <= '0;
+        cs_angle0[p]    <= '0;
+        cs_sum_angle[p] <= '0;
+      end
+    end else if (s5_valid) begin
+      cs_count[s5_pair]     <= count_next;
+      cs_proj[s5_pair]      <= proj_next;
+      cs_sum_d[s5_pair]     <= sum_d_next;
+      cs_angle0[s5_pair]    <= angle0_next;
+      cs_sum_angle[s5_pair] <= sum_angle_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: qualified pair, averaged center and angle
+  // ---------------------------------------------------------------------------
+  logic                       s6_valid;
+  logic        [         3:0] s6_pair;
+  logic        [METRIC_W-1:0] s6_peak;
+  time_t                      s6_proj;
+  logic signed [   ANG_W-1:0] s6_angle0;
+  logic signed [ SUM_D_W-1:0] s6_avg_deviation;
+  logic signed [ SUM_A_W-1:0] s6_avg_step;
+  logic                       s7_valid;
+  logic        [         3:0] s7_pair;
+  logic        [METRIC_W-1:0] s7_peak;
+  time_t                      s7_center;
+  logic signed [   ANG_W-1:0] s7_angle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s6_valid <= 1'b0;
+      s7_valid <= 1'b0;
+    end else begin
+      s6_valid <= s5_valid && s5_good && (count_next >= need) && !s5_better;
+      s7_valid <= s6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_pair          <= s5_pair;
+    s6_peak          <= s5_peak;
+    s6_proj          <= proj_next;
+    s6_angle0        <= angle0_next;
+    s6_avg_deviation <= sum_d_next >>> avg_log2;
+    s6_avg_step      <= sum_angle_next >>> avg_log2;
+    s7_pair          <= s6_pair;
+    s7_peak          <= s6_peak;
+    s7_center        <= s6_proj + time_t'(s6_avg_deviation);
+    s7_angle         <= s6_angle0 + ANG_W'(s6_avg_step);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output: next window start, Ng/2 into the guard after the next pulse
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ev_valid <= 1'b0;
+    end else begin
+      ev_valid <= s7_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_pair   <= s7_pair;
+    ev_start  <= s7_center + pair_period(s7_pair) + (pair_guard(s7_pair) >> 1) + time_t'(1);
+    ev_angle  <= s7_angle;
+    ev_metric <= s7_peak;
+  end
+
+endmodule
