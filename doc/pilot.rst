@@ -396,7 +396,8 @@ echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB 
 ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR, timing +-6     ioff equals the offset, ioff_ok, terr_ok clear
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB, flags exact,
                       and r, carrier error over consecutive symbols, breaks by    cerr within 4 LSB of the reference, cerr_ok rules
-                      disc, bank, mode, branch set and a restart mid-symbol
+                      disc, bank, mode, branch set, a soft restart and a reset
+                      in the middle of a symbol
 phase            yes  pattern phase in PHASE at 5 dB, energy in TRACK at 20 dB    phase equals the truth, energy within 2%
 profile          no   six profiles with thresholds 0 to 255 and wrapped paths     first and last exact, prof_ok sequence
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference

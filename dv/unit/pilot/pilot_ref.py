@@ -289,11 +289,12 @@ class Stimulus:
         self.file.write(f"G {threshold}\n")
 
     def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
-               state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None):
+               state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None,
+               reset_at=None):
         """One symbol; branches is a list of (branch number, yi, yq).
 
-        With restart_at, a soft restart is pulsed after that carrier index and
-        no error record is awaited. mask overrides the descriptor branch set."""
+        With restart_at (reset_at), a soft restart (rst_n) is pulsed after that
+        carrier index and no error record is awaited. mask overrides the descriptor branch set."""
         if mask is None:
             mask = 0
             for b, _, _ in branches:
@@ -310,8 +311,10 @@ class Stimulus:
                 lines.append(f"C {b} {k} {yi[k]} {yq[k]} 3 {gaps[k * count + j]}\n")
             if k == restart_at:
                 lines.append("R\n")
+            if k == reset_at:
+                lines.append("H\n")
         self.file.writelines(lines)
-        self.file.write("W\n" if restart_at is None else "X\n")
+        self.file.write("W\n" if restart_at is None and reset_at is None else "X\n")
 
     def profile(self, pi, pq):
         self.file.write("F\n")

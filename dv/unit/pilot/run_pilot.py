@@ -347,19 +347,23 @@ def test_rotator(args):
 
     # A soft restart in the middle of a symbol drops the rest of it, and the
     # next symbol has no carrier error because the history is gone.
+    # A reset in the middle of a symbol does the same.
     mode, guard = 0, 2
     cut = 700
-    for number in range(2):
+    cut_symbols = []
+    for number in range(4):
         x = ref.transmit(pilots, mode, symbol, 0, rng)
         y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, snr_db=30, rng=rng)
         parts = [ref.quantize(y) for _ in range(args.branches)]
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
-                    restart_at=cut if number == 0 else None)
-        if number == 0:
-            cut_rows = (cut + 1) * args.branches
+                    restart_at=cut if number == 0 else None,
+                    reset_at=cut if number == 2 else None)
+        if number % 2 == 0:
+            cut_symbols.append(symbol)
         else:
             plan.append((symbol, mode, guard, 0, 0, parts, None))
         symbol += 1
+    cut_rows = (cut + 1) * args.branches
     stim.close()
     rot, err, _ = simulate(args.binary, args.work, "rotator", args.seed)
     check = Check("rotator, pilot flags and carrier error")
@@ -368,10 +372,9 @@ def test_rotator(args):
     worst = 0.0
     total = 0
     for number, (symbol, mode, guard, acc, phase, parts, cerr) in enumerate(plan):
-        if number == len(plan) - 1:
+        if symbol - 1 in cut_symbols:
             # carriers accepted before the restart may leave the pipeline or not
-            cut_symbol = symbol - 1
-            left = [row for row in rot[position:] if row[10] == cut_symbol]
+            left = [row for row in rot[position:] if row[10] == symbol - 1]
             check.expect(len(left) <= cut_rows, f"{len(left)} carriers after the restart")
             position += len(left)
         k_total = ref.num_carriers(mode)

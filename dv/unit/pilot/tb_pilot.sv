@@ -307,6 +307,12 @@ module tb_pilot
           prof_if.last  = 1'b0;
           idle(GRID_N + 200);
         end
+        "H": begin
+          car_if.valid = 1'b0;
+          rst_n        = 1'b0;
+          idle(4);
+          rst_n = 1'b1;
+        end
         "R": begin
           car_if.valid   = 1'b0;
           cfg_if.restart = 1'b1;
