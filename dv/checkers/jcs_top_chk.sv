@@ -20,6 +20,7 @@ module jcs_top_chk
     input logic                           pslverr,
     input logic                           irq,
     input sync_state_e                    state,
+    input logic signed [      TERR_W-1:0] guard_offset,
     input mode_e                          sync_mode,
     input guard_e                         sync_guard,
     input logic                           running,
@@ -299,20 +300,26 @@ module jcs_top_chk
     return best;
   endfunction
 
+  // Fields go through locals of their own width before they are printed.
   always @(posedge clk) begin
-    real start;
-    int  s;
+    real                       start;
+    int                        s;
+    logic signed [SHIFT_W-1:0] shift;
+    logic        [  ACC_W-1:0] acc;
     if (rst_n && win_valid && win_first && win_branch == lowest(win_desc.branches)) begin
       start = real'(strobes - 1) - ddc_delay;
+      shift = win_desc.shift;
+      acc   = win_desc.acc;
       if (win_fd != 0)
         $fdisplay(
             win_fd,
-            "%0d %0d %.1f %0d %0d",
-            win_desc.symbol,
-            state,
+            "%0d %0d %.1f %0d %0d %0d",
+            int'(win_desc.symbol),
+            int'(state),
             start,
-            win_desc.shift,
-            win_desc.acc
+            int'(shift),
+            int'(acc),
+            int'(guard_offset)
         );
       if (state == ST_LOCKED && useful.size() > 0) begin
         s = nearest(start);
@@ -330,17 +337,19 @@ module jcs_top_chk
   // FFT output record for the timing measurement
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    logic [SYM_W-1:0] symbol;
+    symbol = car_desc.symbol;
     if (rst_n && car_valid && fft_fd != 0)
       $fdisplay(
           fft_fd,
           "%0d %0d %0d %0d %0d %0d %0d",
-          car_desc.symbol,
-          car_branch,
-          car_index,
-          car_i,
-          car_q,
-          car_exponent,
-          state
+          int'(symbol),
+          int'(car_branch),
+          int'(car_index),
+          int'(car_i),
+          int'(car_q),
+          int'(car_exponent),
+          int'(state)
       );
   end
 
@@ -368,6 +377,7 @@ bind jcs_ofdm jcs_top_chk #(
     .pslverr      (pslverr),
     .irq          (irq),
     .state        (ctl_bus.state),
+    .guard_offset (ctl_bus.r),
     .sync_mode    (sync_bus.mode),
     .sync_guard   (sync_bus.guard),
     .running      (sync_bus.running),

@@ -254,13 +254,13 @@ module jcs_scoreboard
         $fdisplay(
             dump_fd,
             "%0d %0d %0d %0d %0d %0d %0d",
-            beat_symbol,
-            beat_carrier,
-            beat_i,
-            beat_q,
-            beat_csi,
-            beat_shift,
-            beat_disc
+            int'(beat_symbol),
+            int'(beat_carrier),
+            int'(beat_i),
+            int'(beat_q),
+            int'(beat_csi),
+            int'(beat_shift),
+            int'(beat_disc)
         );
       if (int'(beat_carrier) != carrier_next) begin
         $error("scoreboard: carrier %0d where %0d was due", beat_carrier, carrier_next);

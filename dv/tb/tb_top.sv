@@ -12,25 +12,38 @@ module tb_top
   // Register map
   // ---------------------------------------------------------------------------
   localparam logic [PADDR_W-1:0] REG_CTRL = 12'h000;
-  localparam logic [PADDR_W-1:0] REG_COMMIT = 12'h004;
-  localparam logic [PADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [PADDR_W-1:0] REG_CMD = 12'h004;
   localparam logic [PADDR_W-1:0] REG_IF_WORD = 12'h010;
-  localparam logic [PADDR_W-1:0] REG_SPACING = 12'h040;
-  localparam logic [PADDR_W-1:0] REG_POLY = 12'h044;
-  localparam logic [PADDR_W-1:0] REG_BOOST = 12'h048;
-  localparam logic [PADDR_W-1:0] REG_CP_LEN = 12'h04C;
-  localparam logic [PADDR_W-1:0] REG_SEED0 = 12'h050;
+  localparam logic [PADDR_W-1:0] REG_PILOT = 12'h040;
+  localparam logic [PADDR_W-1:0] REG_LFSR_POLY = 12'h044;
+  localparam logic [PADDR_W-1:0] REG_CP_LEN = 12'h048;
+  localparam logic [PADDR_W-1:0] REG_SEED0 = 12'h080;
   localparam logic [PADDR_W-1:0] REG_GAIN_ACQ = 12'h100;
-  localparam logic [PADDR_W-1:0] REG_GAIN_TRK = 12'h120;
-  localparam logic [PADDR_W-1:0] REG_LOCK_THR = 12'h140;
-  localparam logic [PADDR_W-1:0] REG_LOCK_CNT = 12'h148;
+  localparam logic [PADDR_W-1:0] REG_GAIN_TRK = 12'h110;
+  localparam logic [PADDR_W-1:0] REG_LOCK_ERR = 12'h130;
+  localparam logic [PADDR_W-1:0] REG_LOCK_PATTERN = 12'h134;
+  localparam logic [PADDR_W-1:0] REG_GUARD_CENTER = 12'h144;
+  localparam logic [PADDR_W-1:0] REG_SYNC_STATUS = 12'h200;
   localparam logic [PADDR_W-1:0] REG_TABLE = 12'h800;
 
   localparam int CTRL_ENABLE = 0;
-  localparam int CTRL_RESTART = 1;
-  localparam int CTRL_BRANCH = 2;
-  localparam int GAIN_WORDS = 5;
+  localparam int CTRL_BRANCH = 4;
+  localparam int CMD_COMMIT = 0;
+  localparam int CMD_RESTART = 1;
   localparam int PILOT_WORDS = 468;
+
+  // Loop settings of the loop specification, written in every test so that the
+  // design and the model run the same gains whatever the reset values are.
+  localparam logic [31:0] GAIN_ACQ_T = {16'd8192, 16'd12288};
+  localparam logic [31:0] GAIN_ACQ_C = {16'd4096, 16'd1024};
+  localparam logic [31:0] GAIN_ACQ_R = 32'd2048;
+  localparam logic [31:0] GAIN_TRK_T = {16'd4096, 16'd8192};
+  localparam logic [31:0] GAIN_TRK_C = {16'd3072, 16'd512};
+  localparam logic [31:0] GAIN_TRK_R = 32'd1024;
+  localparam logic [31:0] LOCK_ERR = {16'd8192, 16'd8192};
+  localparam logic [31:0] LOCK_PATTERN = {4'd0, 4'd8, 4'd0, 4'd2, 16'd5120};
+  localparam logic [31:0] LOCK_ERR_OPEN = 32'hFFFF_FFFF;
+  localparam logic [31:0] GC_THRESHOLD = 32'd16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ADC cadence
@@ -161,33 +174,41 @@ module tb_top
   endtask
 
   task automatic write_pilots();
-    u_apb.write(REG_SPACING, {16'(pilot_words[1]), 16'(pilot_words[0])});
-    u_apb.write(REG_POLY, 32'(pilot_words[2]));
-    u_apb.write(REG_BOOST, 32'(pilot_words[3]));
+    u_apb.write(REG_PILOT, {
+                4'd0, 12'(pilot_words[3]), 4'd0, 4'(pilot_words[1]), 3'd0, 5'(pilot_words[0])});
+    u_apb.write(REG_LFSR_POLY, 32'(pilot_words[2]));
     for (int s = 0; s < NUM_SEGMENTS; s++)
       u_apb.write(REG_SEED0 + PADDR_W'(4 * s), 32'(pilot_words[4+s]));
-    u_apb.write(REG_CP_LEN, {5'd0, 9'(pilot_words[19]), 9'(pilot_words[18]), 9'(pilot_words[17])});
+    for (int m = 0; m < 3; m++) u_apb.write(REG_CP_LEN + PADDR_W'(4 * m), 32'(pilot_words[17+m]));
     for (int a = 0; a < CP_BANK_WORDS; a++)
       u_apb.write(REG_TABLE + PADDR_W'(4 * a), 32'(pilot_words[20+a]));
   endtask
 
-  task automatic write_gains(input logic [PADDR_W-1:0] base, input logic [GAIN_W-1:0] value);
-    for (int g = 0; g < GAIN_WORDS; g++) u_apb.write(base + PADDR_W'(4 * g), 32'(value));
+  // With hold set, the timing gains (t_kp, t_kd, r_k) are zero in both sets and
+  // the lock thresholds are open, so the window stays where acquisition put it.
+  // The carrier loop keeps its gains.
+  task automatic write_loops();
+    logic [31:0] timing_mask;
+    timing_mask = (hold != 0) ? 32'h0 : 32'hFFFF_FFFF;
+    u_apb.write(REG_GAIN_ACQ, GAIN_ACQ_T & timing_mask);
+    u_apb.write(REG_GAIN_ACQ + 4, GAIN_ACQ_C);
+    u_apb.write(REG_GAIN_ACQ + 8, GAIN_ACQ_R & timing_mask);
+    u_apb.write(REG_GAIN_TRK, GAIN_TRK_T & timing_mask);
+    u_apb.write(REG_GAIN_TRK + 4, GAIN_TRK_C);
+    u_apb.write(REG_GAIN_TRK + 8, GAIN_TRK_R & timing_mask);
+    u_apb.write(REG_LOCK_ERR, (hold != 0) ? LOCK_ERR_OPEN : LOCK_ERR);
+    u_apb.write(REG_LOCK_PATTERN, LOCK_PATTERN);
+    u_apb.write(REG_GUARD_CENTER, GC_THRESHOLD);
   endtask
 
   task automatic commit();
-    u_apb.write(REG_COMMIT, 32'h1);
+    u_apb.write(REG_CMD, 32'(1 << CMD_COMMIT));
   endtask
 
   task automatic configure();
     write_pilots();
     u_apb.write(REG_IF_WORD, 32'h3000_0000);
-    if (hold != 0) begin
-      write_gains(REG_GAIN_ACQ, '0);
-      write_gains(REG_GAIN_TRK, '0);
-      u_apb.write(REG_LOCK_THR, 32'hFFFF_FFFF);
-      u_apb.write(REG_LOCK_THR + 4, 32'h0000_FFFF);
-    end
+    write_loops();
     u_apb.write(REG_CTRL, 32'(1 << CTRL_ENABLE) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
     commit();
   endtask
@@ -210,7 +231,7 @@ module tb_top
     u_score.new_run(1'b1);
     repeat ($urandom_range(12, 1)) @(posedge clk);
     #0.1 rst_n = 1'b1;
-    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_SYNC_STATUS, status);
     $display("tb: status 0x%08h in the first access after reset", status);
     configure();
 
@@ -219,11 +240,9 @@ module tb_top
     wait (m_axis_tvalid);
     repeat ($urandom_range(200, 1)) @(posedge clk);
     $display("tb: soft restart in mid-traffic at cycle %0d", cycles);
-    u_apb.write(
-        REG_CTRL,
-        32'(1 << CTRL_ENABLE) | 32'(1 << CTRL_RESTART) | 32'(((1 << BRANCHES) - 1) << CTRL_BRANCH));
+    u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
     u_score.new_run(1'b0);
-    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_SYNC_STATUS, status);
     $display("tb: status 0x%08h in the first access after the restart", status);
   endtask
 

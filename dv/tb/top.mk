@@ -59,7 +59,7 @@ run-top_echo_m1g32: $(TOP_SIM)
 
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +verilator+seed+3 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 +verilator+seed+3 \
 	  -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
