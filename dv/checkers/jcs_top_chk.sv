@@ -266,9 +266,12 @@ module jcs_top_chk
     if ($value$plusargs("fftdump=%s", path)) fft_fd = $fopen(path, "w");
   end
 
+  // ADC samples are counted from the first strobe of the run, across resets,
+  // because the truth is indexed by the sample file.
+  initial strobes = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) strobes <= 0;
-    else if (|adc_valid) strobes <= strobes + 1;
+    if (|adc_valid) strobes <= strobes + 1;
   end
 
   sync_state_e state_seen;

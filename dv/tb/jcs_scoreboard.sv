@@ -43,6 +43,7 @@ module jcs_scoreboard
   real         run_model_error;
   real         run_model_signal;
   real         run_model_diff;
+  real         run_paired_error;
   real         worst_diff_db;
 
   // Packet being received
@@ -67,6 +68,7 @@ module jcs_scoreboard
     run_model_error  = 0.0;
     run_model_signal = 0.0;
     run_model_diff   = 0.0;
+    run_paired_error = 0.0;
     worst_diff_db    = -1000.0;
     carrier_next     = 0;
     last_symbol      = -1;
@@ -210,6 +212,7 @@ module jcs_scoreboard
       run_model_signal += sig;
       run_model_error += merr;
       run_model_diff += diff;
+      run_paired_error += err;
       if (db(diff / mpow) > worst_diff_db) worst_diff_db = db(diff / mpow);
       $display("scoreboard: symbol %5d tx %3d MER %6.2f dB, model %6.2f dB, difference %7.2f dB",
                packet_symbol, tx, db(sig / err), db(sig / merr), db(diff / mpow));
@@ -326,6 +329,10 @@ module jcs_scoreboard
     return db(run_signal / run_error);
   endfunction
 
+  function automatic real paired_mer_db();
+    return db(run_model_signal / run_paired_error);
+  endfunction
+
   function automatic real model_mer_db();
     return db(run_model_signal / run_model_error);
   endfunction
@@ -334,11 +341,12 @@ module jcs_scoreboard
     $display("scoreboard: %0d packets, %0d matched, run MER %.2f dB", packets, matched,
              matched > 0 ? run_mer_db() : -1000.0);
     if (run_model_signal > 0.0) begin
-      $display("scoreboard: model MER over the same symbols %.2f dB, worst difference %.2f dB",
-               model_mer_db(), worst_diff_db);
-      if (run_mer_db() < model_mer_db() - model_margin_db) begin
-        $error("scoreboard: run MER %.2f dB more than %.2f dB below the model's %.2f dB",
-               run_mer_db(), model_margin_db, model_mer_db());
+      $display("scoreboard: on the symbols the model also put out, MER %.2f dB, model %.2f dB,",
+               paired_mer_db(), model_mer_db());
+      $display("scoreboard: worst carrier difference from the model %.2f dB", worst_diff_db);
+      if (paired_mer_db() < model_mer_db() - model_margin_db) begin
+        $error("scoreboard: MER %.2f dB more than %.2f dB below the model's %.2f dB",
+               paired_mer_db(), model_margin_db, model_mer_db());
         errors++;
       end
     end

@@ -36,7 +36,7 @@ class Scenario:
     start: float = None        # Fs samples into the first symbol, None for random
     first_symbol: int = 0      # transmitter symbol number of symbol 0
     backoff_db: float = 12.0   # IF rms below full scale
-    gc_threshold: float = 0.1  # significant path power relative to the strongest
+    gc_threshold: float = 0.0625  # significant path power relative to the strongest
     seed: int = 1
 
 

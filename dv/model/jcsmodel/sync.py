@@ -41,7 +41,7 @@ class Settings:
     hold_window: bool = False  # timing gains zero, lock thresholds open
     delay: int = 2
     slope_entries: int = 16
-    gc_threshold: float = 0.1  # significant path power against the strongest
+    gc_threshold: float = 0.0625  # significant path power against the strongest
     terr_thr: float = 2.0    # samples
     cerr_thr: float = 2 * np.pi / 32  # radians
     energy_thr: float = 1.25
