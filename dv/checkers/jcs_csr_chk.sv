@@ -1,0 +1,189 @@
+// =============================================================================
+// jcs_csr_chk.sv : APB, commit and table-bank checks for jcs_csr
+// =============================================================================
+module jcs_csr_chk
+  import jcs_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       psel,
+  input logic                       penable,
+  input logic                       pwrite,
+  input logic       [  PADDR_W-1:0] paddr,
+  input logic       [  PDATA_W-1:0] pwdata,
+  input logic       [PDATA_W/8-1:0] pstrb,
+  input logic                       pready,
+  input logic                       pslverr,
+  input logic                       irq,
+  input logic       [          7:0] irq_raw,
+  input logic       [          7:0] irq_enable,
+  input logic                       boundary,
+  input logic                       collecting,
+  input logic                       land,
+  input logic                       table_busy,
+  input logic                       clearing,
+  input logic                       copying,
+  input logic       [   BANK_W-1:0] bank_shadow,
+  input logic       [   BANK_W-1:0] bank_retiring,
+  input jcs_cfg_t                   active,
+  input pilot_cfg_t [NUM_BANKS-1:0] pilot,
+  input logic                       cfg_land,
+  input logic                       cfg_restart,
+  input logic                       tbl_rd,
+  input logic       [   BANK_W-1:0] tbl_bank
+);
+
+  logic       live;
+  pilot_cfg_t landed;
+
+  // Checks that compare with the previous cycle start one cycle after reset
+  always_ff @(posedge clk) begin
+    live <= rst_n;
+  end
+
+  always_comb begin
+    landed = pilot[0];
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      if (active.bank == BANK_W'(b)) begin
+        landed = pilot[b];
+      end
+    end
+  end
+
+  function automatic logic pilot_valid(pilot_cfg_t p);
+    logic [6:0] s;
+    logic [6:0] k;
+    s = 7'(p.spacing);
+    k = 7'(p.shift);
+    return (p.shift >= 4'd3) && ((s == k) || (s == 2 * k) || (s == 3 * k) || (s == 4 * k)) &&
+           (p.cp_len[0] <= 9'd64) && (p.cp_len[1] <= 9'd128) && (p.cp_len[2] <= 9'd256);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("jcs_csr: PREADY high during reset");
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("jcs_csr: PSLVERR without PREADY");
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("jcs_csr: PREADY outside an access phase");
+
+  a_master_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("jcs_csr: APB setup phase not followed by an access phase");
+
+  a_master_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !live)
+    psel && penable && !pready |=> psel && $stable(
+    {pwrite, paddr, pwdata, pstrb}
+  ))
+  else $error("jcs_csr: APB transfer changed while waiting");
+
+  // ---------------------------------------------------------------------------
+  // Commits
+  // ---------------------------------------------------------------------------
+  a_land_point :
+  assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !collecting)
+  else $error("jcs_csr: commit landed inside a window");
+
+  a_land_idle_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) land |-> !table_busy)
+  else $error("jcs_csr: commit landed during a table refresh");
+
+  a_land_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_land |=> !cfg_land)
+  else $error("jcs_csr: land longer than one cycle");
+
+  a_land_generation :
+  assert property (@(posedge clk) disable iff (!rst_n || !live)
+    cfg_land |-> active.generation == $past(
+    active.generation
+  ) + 1'b1)
+  else $error("jcs_csr: generation did not advance by one");
+
+  a_active_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !live) !cfg_land |-> $stable(active))
+  else $error("jcs_csr: active configuration changed without a landing");
+
+  a_active_pilot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !live) !cfg_land |-> $stable(landed))
+  else $error("jcs_csr: active pilot bank changed without a landing");
+
+  a_landed_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_land |-> pilot_valid(landed))
+  else $error("jcs_csr: an invalid pilot configuration landed");
+
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_restart |=> !cfg_restart)
+  else $error("jcs_csr: restart longer than one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Table banks
+  // ---------------------------------------------------------------------------
+  a_banks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active.bank < BANK_W'(NUM_BANKS)) && (bank_shadow < BANK_W'(NUM_BANKS)) &&
+    (bank_retiring < BANK_W'(NUM_BANKS)) && (active.bank != bank_shadow) &&
+    (active.bank != bank_retiring) && (bank_shadow != bank_retiring))
+  else $error("jcs_csr: bank roles are not a permutation");
+
+  a_tbl_not_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_rd |-> (tbl_bank != bank_shadow) && (tbl_bank < BANK_W'(NUM_BANKS)))
+  else $error("jcs_csr: table read of the shadow bank");
+
+  a_tbl_no_copy_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_rd && copying |-> tbl_bank != active.bank)
+  else $error("jcs_csr: table read of the active bank during its refresh");
+
+  a_tbl_no_clear_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd |-> !clearing)
+  else $error("jcs_csr: table read during the clear after reset");
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n || !live) irq == $past(
+    |(irq_raw & irq_enable)
+  ))
+  else $error("jcs_csr: irq differs from the enabled raw bits");
+
+endmodule
+
+bind jcs_csr jcs_csr_chk u_csr_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .psel         (psel),
+  .penable      (penable),
+  .pwrite       (pwrite),
+  .paddr        (paddr),
+  .pwdata       (pwdata),
+  .pstrb        (pstrb),
+  .pready       (pready),
+  .pslverr      (pslverr),
+  .irq          (irq),
+  .irq_raw      (irq_raw),
+  .irq_enable   (irq_enable),
+  .boundary     (sync.boundary),
+  .collecting   (sync.collecting),
+  .land         (land),
+  .table_busy   (table_busy),
+  .clearing     (u_tables.clear_run),
+  .copying      (u_tables.busy && !u_tables.clear_run),
+  .bank_shadow  (bank_shadow),
+  .bank_retiring(bank_retiring),
+  .active       (active),
+  .pilot        (pilot_bank),
+  .cfg_land     (cfg.land),
+  .cfg_restart  (cfg.restart),
+  .tbl_rd       (cfg.tbl_rd),
+  .tbl_bank     (cfg.tbl_bank)
+);

@@ -1,0 +1,104 @@
+// =============================================================================
+// jcs_csr_events.sv : event counters and interrupt status
+// =============================================================================
+module jcs_csr_events
+  import jcs_pkg::*;
+#(
+  localparam int COUNTERS = 8,
+  localparam int COUNT_W  = 32,
+  localparam int IRQ_W    = 8
+) (
+  input  logic                                       clk,
+  input  logic                                       rst_n,
+         jcs_stat_if.csr                             stat,
+  input  logic                                       land,
+  input  logic                                       refuse,
+  input  logic           [   IRQ_W-1:0]              raw_clear,
+  input  logic                                       enable_write,
+  input  logic           [   IRQ_W-1:0]              enable_wdata,
+  output logic           [COUNTERS-1:0][COUNT_W-1:0] counters,
+  output logic           [   IRQ_W-1:0]              irq_raw,
+  output logic           [   IRQ_W-1:0]              irq_enable,
+  output logic                                       irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  localparam int C_WINDOWS = 0;
+  localparam int C_SYMBOLS = 1;
+  localparam int C_DROP_UNLOCKED = 2;
+  localparam int C_DROP_BUSY = 3;
+  localparam int C_DROP_FLUSH = 4;
+  localparam int C_LOCK_LOSSES = 5;
+  localparam int C_COMMITS = 6;
+  localparam int C_REFUSED = 7;
+
+  logic [COUNTERS-1:0] count_event;
+
+  always_comb begin
+    count_event                  = '0;
+    count_event[C_WINDOWS]       = stat.ev_window;
+    count_event[C_SYMBOLS]       = stat.ev_symbol_out;
+    count_event[C_DROP_UNLOCKED] = stat.ev_drop_unlocked;
+    count_event[C_DROP_BUSY]     = stat.ev_drop_busy;
+    count_event[C_DROP_FLUSH]    = stat.ev_drop_flush;
+    count_event[C_LOCK_LOSSES]   = stat.ev_unlock;
+    count_event[C_COMMITS]       = land;
+    count_event[C_REFUSED]       = refuse;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counters <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (count_event[c]) begin
+          counters[c] <= counters[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  localparam int I_LOCK = 0;
+  localparam int I_UNLOCK = 1;
+  localparam int I_PAIR_CHANGE = 2;
+  localparam int I_LANDED = 3;
+  localparam int I_REFUSED = 4;
+  localparam int I_DROP = 5;
+  localparam int I_BRANCH_LOST = 6;
+  localparam int I_OVERRUN = 7;
+
+  logic [IRQ_W-1:0] irq_set;
+
+  always_comb begin
+    irq_set                = '0;
+    irq_set[I_LOCK]        = stat.ev_lock;
+    irq_set[I_UNLOCK]      = stat.ev_unlock;
+    irq_set[I_PAIR_CHANGE] = stat.ev_pair_change;
+    irq_set[I_LANDED]      = land;
+    irq_set[I_REFUSED]     = refuse;
+    irq_set[I_DROP]        = stat.ev_drop_unlocked || stat.ev_drop_busy || stat.ev_drop_flush;
+    irq_set[I_BRANCH_LOST] = |stat.ev_branch_lost;
+    irq_set[I_OVERRUN]     = stat.ev_overrun;
+  end
+
+  // A bit that sets in the cycle it is cleared stays set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_raw    <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
+    end else begin
+      irq_raw <= (irq_raw & ~raw_clear) | irq_set;
+      if (enable_write) begin
+        irq_enable <= enable_wdata;
+      end
+      irq <= |(irq_raw & irq_enable);
+    end
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+// =============================================================================
+// jcs_csr_seq.sv : commit sequencer and pilot bank rotation
+// =============================================================================
+module jcs_csr_seq
+  import jcs_pkg::*;
+#(
+  localparam int ERROR_W = 5
+) (
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               request,
+  input  logic                               boundary,
+  input  logic                               collecting,
+  input  logic                               table_busy,
+  input  logic [SPACING_W-1:0]               spacing_shadow,
+  input  logic [ PSHIFT_W-1:0]               shift_shadow,
+  input  logic [          2:0][CP_LEN_W-1:0] cp_len_shadow,
+  input  logic [   BANK_W-1:0]               bank_active,
+  output logic                               land,
+  output logic                               refuse,
+  output logic                               pending,
+  output logic [  ERROR_W-1:0]               error,
+  output logic [   BANK_W-1:0]               bank_shadow,
+  output logic [   BANK_W-1:0]               bank_retiring
+);
+
+  // ---------------------------------------------------------------------------
+  // Shadow checks
+  // ---------------------------------------------------------------------------
+  localparam int MIN_SHIFT = 3;
+  localparam int MULT_W = SPACING_W + 1;
+
+  localparam logic [CP_LEN_W-1:0] CP_CAPACITY[3] = '{CP_LEN_W'(64), CP_LEN_W'(128), CP_LEN_W'(256)};
+
+  localparam int E_SPACING = 0;
+  localparam int E_SHIFT = 1;
+  localparam int E_CP_LEN = 2;
+
+  logic [ MULT_W-1:0] spacing;
+  logic [ MULT_W-1:0] shift;
+  logic [ERROR_W-1:0] fault;
+  logic               decide;
+
+  assign spacing = MULT_W'(spacing_shadow);
+  assign shift   = MULT_W'(shift_shadow);
+
+  // Spacing must be P * shift with P = 1 .. 4
+  always_comb begin
+    fault = '0;
+    fault[E_SPACING]  = !((spacing == shift) || (spacing == (shift << 1)) ||
+                          (spacing == (shift << 1) + shift) || (spacing == (shift << 2)));
+    fault[E_SHIFT] = (shift_shadow < PSHIFT_W'(MIN_SHIFT));
+    for (int m = 0; m < 3; m++) begin
+      fault[E_CP_LEN+m] = (cp_len_shadow[m] > CP_CAPACITY[m]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Landing decision
+  // ---------------------------------------------------------------------------
+  // A request waits for the table refresh, then takes the next boundary, or
+  // lands at once while no window is being collected.
+  assign decide = pending && (boundary || !collecting) && !table_busy;
+  assign land   = decide && (fault == '0);
+  assign refuse = decide && (fault != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      error   <= '0;
+    end else begin
+      pending <= request || (pending && !decide);
+      if (land) begin
+        error <= '0;
+      end else if (refuse) begin
+        error <= fault;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank rotation
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_shadow   <= BANK_W'(1);
+      bank_retiring <= BANK_W'(2);
+    end else if (land) begin
+      bank_shadow   <= bank_retiring;
+      bank_retiring <= bank_active;
+    end
+  end
+
+endmodule
