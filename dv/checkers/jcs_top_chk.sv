@@ -204,15 +204,20 @@ module jcs_top_chk
   // ---------------------------------------------------------------------------
   // Locked window start inside the ISI-free region of the truth
   // ---------------------------------------------------------------------------
-  real    isi_lo      [$];
-  real    isi_hi      [$];
-  real    useful      [$];
+  // A delay step in the channel moves the region under a locked window, so the
+  // symbols from a step (+isi_exempt_from, a transmitted symbol) for the
+  // settling time of the use cases (+isi_exempt_count) are left out.
+  real    isi_lo       [$];
+  real    isi_hi       [$];
+  real    useful       [$];
   real    ddc_delay;
   real    tolerance;
   longint strobes;
   int     win_fd;
   int     fft_fd;
   int     isi_checked;
+  int     exempt_from;
+  int     exempt_count;
 
   initial begin
     string path;
@@ -234,6 +239,8 @@ module jcs_top_chk
     fft_fd      = 0;
     if (!$value$plusargs("ddc_delay=%f", ddc_delay)) ddc_delay = 0.0;
     if (!$value$plusargs("isi_tolerance=%f", tolerance)) tolerance = 8.0;
+    if (!$value$plusargs("isi_exempt_from=%d", exempt_from)) exempt_from = -1;
+    if (!$value$plusargs("isi_exempt_count=%d", exempt_count)) exempt_count = 0;
     if ($value$plusargs("truth=%s", path)) begin
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "top: cannot open %s", path);
@@ -324,8 +331,8 @@ module jcs_top_chk
             int'(acc),
             int'(guard_offset)
         );
-      if (state == ST_LOCKED && useful.size() > 0) begin
-        s = nearest(start);
+      s = useful.size() > 0 ? nearest(start) : 0;
+      if (state == ST_LOCKED && useful.size() > 0 && !(s >= exempt_from && s < exempt_from + exempt_count)) begin
         isi_checked++;
         if (start < isi_lo[s] - tolerance || start > isi_hi[s] + tolerance) begin
           errors++;

@@ -156,6 +156,8 @@ def main():
                         help="symbols measured after the first output symbol")
     parser.add_argument("--model-margin", type=float, default=0.5)
     parser.add_argument("--no-mer", action="store_true", help="skip the MER comparisons")
+    parser.add_argument("--allow-cut", action="store_true",
+                        help="leave out packets cut short by a reset")
     parser.add_argument("--perfect-margin", type=float, default=None)
     parser.add_argument("--rms-timing", type=float, default=None)
     parser.add_argument("--lock-within", type=float, default=None)
@@ -202,7 +204,10 @@ def main():
         data = sym.kind == 0
         got = packets[position]
         if got.size != sym.carriers.size:
-            failures.append(f"symbol {number} has {got.size} carriers")
+            if args.allow_cut and got.size < sym.carriers.size:
+                print(f"symbol {number} cut after {got.size} carriers, left out")
+            else:
+                failures.append(f"symbol {number} has {got.size} carriers")
             continue
         if tx not in model_by_tx or tx not in ideal_by_tx:
             continue

@@ -9,7 +9,7 @@ module tb_top
 );
 
   // ---------------------------------------------------------------------------
-  // Register map
+  // Register map (sw/jcs_regs.h)
   // ---------------------------------------------------------------------------
   localparam logic [PADDR_W-1:0] REG_CTRL = 12'h000;
   localparam logic [PADDR_W-1:0] REG_CMD = 12'h004;
@@ -20,6 +20,7 @@ module tb_top
   localparam logic [PADDR_W-1:0] REG_SEED0 = 12'h080;
   localparam logic [PADDR_W-1:0] REG_GAIN_ACQ = 12'h100;
   localparam logic [PADDR_W-1:0] REG_GAIN_TRK = 12'h110;
+  localparam logic [PADDR_W-1:0] REG_DELAY = 12'h120;
   localparam logic [PADDR_W-1:0] REG_LOCK_ERR = 12'h130;
   localparam logic [PADDR_W-1:0] REG_LOCK_PATTERN = 12'h134;
   localparam logic [PADDR_W-1:0] REG_GUARD_CENTER = 12'h144;
@@ -201,6 +202,19 @@ module tb_top
     u_apb.write(REG_GUARD_CENTER, GC_THRESHOLD);
   endtask
 
+  // Reset values of the loop fields as the loop specification lists them
+  task automatic check_loop_reset();
+    u_apb.read_expect(REG_GAIN_ACQ, GAIN_ACQ_T);
+    u_apb.read_expect(REG_GAIN_ACQ + 4, GAIN_ACQ_C);
+    u_apb.read_expect(REG_GAIN_ACQ + 8, GAIN_ACQ_R);
+    u_apb.read_expect(REG_GAIN_TRK, GAIN_TRK_T);
+    u_apb.read_expect(REG_GAIN_TRK + 4, GAIN_TRK_C);
+    u_apb.read_expect(REG_GAIN_TRK + 8, GAIN_TRK_R);
+    u_apb.read_expect(REG_DELAY, 32'h00AA_AAAA);
+    u_apb.read_expect(REG_LOCK_ERR, LOCK_ERR);
+    u_apb.read_expect(REG_LOCK_PATTERN, LOCK_PATTERN);
+  endtask
+
   task automatic commit();
     u_apb.write(REG_CMD, 32'(1 << CMD_COMMIT));
   endtask
@@ -233,6 +247,7 @@ module tb_top
     #0.1 rst_n = 1'b1;
     u_apb.read(REG_SYNC_STATUS, status);
     $display("tb: status 0x%08h in the first access after reset", status);
+    check_loop_reset();
     configure();
 
     seen = u_sink.packets;

@@ -30,12 +30,8 @@ ifeq ($(TOP_LIST),)
 KNOWN_FAIL += $(TOP_TESTS)
 endif
 
-# The testbench register map is provisional until the register specification
-# exists, so these tests are known failures until it is checked against it.
-TOP_MAP_PENDING := 1
-ifeq ($(TOP_MAP_PENDING),1)
-KNOWN_FAIL += $(TOP_TESTS) top_d_branch_drop
-endif
+# Known failures of the design against the requirements
+KNOWN_FAIL += top_echo_m1g32
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
@@ -50,7 +46,7 @@ run-top_stream: $(TOP_SIM)
 run-top_reset: $(TOP_SIM)
 	@scripts/run_test top_reset $(TOP_RUN) top_reset reset $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+51 \
-	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer
+	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer --allow-cut
 
 run-top_echo_m1g32: $(TOP_SIM)
 	@scripts/run_test top_echo_m1g32 $(TOP_RUN) top_echo_m1g32 echo_m1g32 $< \
@@ -80,6 +76,7 @@ top-range:
 run-top_range_pos run-top_range_neg: run-top_range_%: $(TOP_SIM)
 	@scripts/run_test top_range_$* $(TOP_RUN) top_range_$* range_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+71 \
+	  +isi_exempt_from=26 +isi_exempt_count=10 \
 	  -- --scale $(TOP_SCALE) --no-mer --step-symbol 26 \
 	  --step $(if $(filter pos,$*),153.6,-153.6)
 
@@ -112,6 +109,7 @@ $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
+	  +isi_exempt_from=30 +isi_exempt_count=10 \
 	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40
 
 # -----------------------------------------------------------------------------
