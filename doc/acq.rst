@@ -61,7 +61,9 @@ stat        jcs_stat_if    mode, guard, pair_valid, window_offset, branch_active
                            ev_branch_lost, ev_pair_change, ev_window
 =========== ============== ============================================================
 
-The parameter BRANCHES is 1 in variant S and 2 in variant D.
+The parameter BRANCHES is 1 in variant S and 2 in variant D. In the equations
+mode is the enum value (0, 1, 2 for 2K, 4K, 8K), while the test descriptions
+name the standard's modes 1 to 3.
 
 Branches and timeline
 =====================
@@ -389,6 +391,9 @@ acq_cadence         Farrow cadence of 48 cycles with repeats (24) and skips
                     (72), checker on
 acq_guard_change    mode 2, guard 1/16 to 1/4 while running, loop stand-in
                     answers acq.change with acq.reacquire
+acq_ppm             +20 ppm sampling offset, mode 3 guard 1/8, and -20 ppm
+                    with a guard change in mode 1 (1/32 to 1/8), Farrow
+                    cadence with repeats and skips
 acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
                     -2048 (clipped), +1000 and steps, a commit in between
 acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window

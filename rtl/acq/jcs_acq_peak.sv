@@ -167,8 +167,9 @@ module jcs_acq_peak
   time_t                      s1_cand_end;
   logic                       s1_cand_open;
   logic        [METRIC_W-1:0] s1_last_peak;
-  logic        [METRIC_W-1:0] s1_thr_run;
-  time_t                      s1_half;
+  logic                       s1_above;
+  logic                       s1_higher;
+  logic                       s1_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -192,8 +193,9 @@ module jcs_acq_peak
     s1_cand_end   <= tr_cand_end[met_pair];
     s1_cand_open  <= tr_cand_open[met_pair];
     s1_last_peak  <= tr_last_peak[met_pair];
-    s1_thr_run    <= tr_thr_run[met_pair];
-    s1_half       <= pair_period(met_pair) >> 1;
+    s1_above      <= met_rho >= tr_thr_run[met_pair];
+    s1_higher     <= met_rho > tr_cand_rho[met_pair];
+    s1_due        <= met_time - tr_cand_time[met_pair] == pair_period(met_pair) >> 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -208,10 +210,10 @@ module jcs_acq_peak
   logic  cand_open_next;
 
   always_comb begin
-    above           = s1_rho >= s1_thr_run;
+    above           = s1_above;
     run_start_next  = (above && !s1_in_run) ? s1_time : s1_run_start;
-    new_cand        = s1_rho > s1_cand_rho;
-    emit            = !new_cand && (s1_time - s1_cand_time == s1_half);
+    new_cand        = s1_higher;
+    emit            = !new_cand && s1_due;
     cand_start_next = s1_cand_start;
     cand_end_next   = s1_cand_end;
     cand_open_next  = s1_cand_open;

@@ -73,9 +73,28 @@ def ofdm_symbols(mode, guard, count, rng, first_symbol=0):
     return np.concatenate(out)
 
 
-def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_seed=None):
+def resample(x, ratio, over=8):
+    """Samples of x at times n * ratio, by band-limited upsampling and linear
+    interpolation between the upsampled points."""
+    size = len(x)
+    spectrum = np.fft.fft(x)
+    wide = np.zeros(size * over, dtype=complex)
+    half = size // 2
+    wide[:half] = spectrum[:half]
+    wide[-(size - half):] = spectrum[half:]
+    fine = np.fft.ifft(wide) * over
+    count = int((size - 2) / ratio)
+    t = np.arange(count) * ratio * over
+    return np.interp(t, np.arange(size * over), fine.real) + 1j * np.interp(
+        t, np.arange(size * over), fine.imag)
+
+
+def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_seed=None,
+                ppm=0.0):
     """segments: list of (mode, guard, symbols). Returns the 16-bit samples and
-    the index of every symbol start (guard start) after the start offset."""
+    the index of every symbol start (guard start) after the start offset. A
+    sampling offset of ppm makes receiver sample n fall at transmitter time
+    n (1 + ppm 1e-6)."""
     rng = np.random.default_rng(seed)
     noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
     pieces = []
@@ -92,6 +111,10 @@ def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_see
     mode0 = segments[0][0]
     t = np.arange(len(x))
     x = x * np.exp(2j * np.pi * cfo * t / fft_size(mode0))
+    if ppm != 0.0:
+        ratio = 1.0 + ppm * 1e-6
+        x = resample(x, ratio)
+        starts = [(p / ratio, m, g) for p, m, g in starts]
     power = np.mean(np.abs(x) ** 2)
     noise_power = power / (10.0 ** (snr_db / 10.0))
     x = x + np.sqrt(noise_power / 2.0) * (noise_rng.standard_normal(len(x))
@@ -100,7 +123,7 @@ def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_see
     x = x * rms / np.sqrt(np.mean(np.abs(x) ** 2) / 2.0)
     i = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
     q = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
-    starts = [(p - start_offset, m, g) for p, m, g in starts if p >= start_offset]
+    starts = [(int(round(p)) - start_offset, m, g) for p, m, g in starts if p >= start_offset]
     return i, q, starts
 
 

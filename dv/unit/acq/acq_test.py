@@ -121,7 +121,8 @@ def check_latency(tag, events, branches, errors):
 # Trials
 # -----------------------------------------------------------------------------
 def trial_detect(args):
-    binary, work, pair, seed, extra = args
+    binary, work, pair, seed, extra = args[:5]
+    ppm = args[5] if len(args) > 5 else 0.0
     os.makedirs(work, exist_ok=True)
     mode, guard = pair >> 2, pair & 3
     n = fft_size(mode)
@@ -131,7 +132,7 @@ def trial_detect(args):
     cfo = float(rng.uniform(-3.45, 3.45))
     level = 400.0 * 20.0 ** float(rng.uniform(0.0, 1.0))
     i, q, starts = make_signal([(mode, guard, 8)], seed * 131 + pair, SNR_DB, cfo, offset,
-                               rms=level)
+                               rms=level, ppm=ppm)
     path = os.path.join(work, "b0.hex")
     write_samples(path, i, q)
     rc, text, events = simulate(binary, work, [path], extra)
@@ -205,16 +206,15 @@ def test_cadence(binary, work, jobs):
     return errors
 
 
-def test_guard_change(binary, work, jobs):
+def guard_change_case(binary, work, mode, g1, g2, ppm, plusargs):
     os.makedirs(work, exist_ok=True)
-    mode, g1, g2 = 1, 2, 0
     n = fft_size(mode)
     segments = [(mode, g1, 9), (mode, g2, 18)]
     cfo = 0.21
-    i, q, starts = make_signal(segments, 77, SNR_DB, cfo, 1000)
+    i, q, starts = make_signal(segments, 77, SNR_DB, cfo, 1000, ppm=ppm)
     path = os.path.join(work, "b0.hex")
     write_samples(path, i, q)
-    rc, text, events = simulate(binary, work, [path], {"reacquire_on_change": 1})
+    rc, text, events = simulate(binary, work, [path], dict(plusargs, reacquire_on_change=1))
     if not sim_ok(rc, text):
         return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
     refs = reference(i, q, reacquire_on_change=True)
@@ -243,6 +243,22 @@ def test_guard_change(binary, work, jobs):
                   starts, cfo, errors)
     if wins and wins[0][9] != 1:
         errors.append("first window after reacquisition without disc.restart")
+    return errors
+
+
+def test_guard_change(binary, work, jobs):
+    return guard_change_case(binary, work, 1, 2, 0, 0.0, {})
+
+
+def test_ppm(binary, work, jobs):
+    """DR-7: sampling offsets of +-20 ppm with the Farrow cadence of repeats
+    and skips, acquisition and a guard change."""
+    errors = []
+    tag, errs, detected = trial_detect((binary, os.path.join(work, "plus"), 9, 3,
+                                        {"jitter": 1}, 20.0))
+    errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
+    errors += guard_change_case(binary, os.path.join(work, "minus"), 0, 3, 1, -20.0,
+                                {"jitter": 1})
     return errors
 
 
@@ -426,6 +442,7 @@ TESTS = {
     "sweep": test_sweep,
     "cadence": test_cadence,
     "guard_change": test_guard_change,
+    "ppm": test_ppm,
     "shift": test_shift,
     "branch_loss": test_branch_loss,
     "reset": test_reset,
