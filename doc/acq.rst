@@ -119,8 +119,6 @@ period L = N + Ng. At sample n its sums are
    E_k(n) = \sum_{j=n-N_g+1}^{n} e(x_j, x_{j-N})
 
 held as 32-bit two's complement (gamma) and 32-bit unsigned (E) registers.
-Because rho is set to 0 below 64 Ng (section Metric), a signal must reach
-about 256 LSB RMS per component at the fs port to be acquired.
 Each sample adds the entering term of its mode and subtracts the leaving term
 p(x_{n-Ng}, x_{n-Ng-N}) of the pair. A sample older than the number of samples
 written since the last flush reads as zero, which makes the leaving term equal
@@ -164,7 +162,8 @@ For every updated sum the metric pipeline computes
 with rho in Q0.16 (1.0 saturates to 0xFFFF) and theta in ANG_W = 18 bits per
 turn. Rho is 0 while fewer than N + Ng samples have been written since the last
 flush and while E < 64 Ng, the level at which the term truncation starts to
-dominate. The pipeline has no divide operator:
+dominate, so a signal must reach about 256 LSB RMS per component at the fs
+port to be acquired. The pipeline has no divide operator:
 
 1. The energy is normalized by its leading zeros (at most 19), and the top
    17 bits of the shifted gamma components and the top 16 bits of the shifted
@@ -285,6 +284,10 @@ with A(0) = 0. The boundary carries s_n on sync.shift_applied, step_n on
 sync.step_applied, A(n+1) on sync.acc and the number of the ended window on
 sync.symbol, all valid with sync.boundary.
 
+sync.running is set with acq.confirmed and cleared by acq.reacquire, a soft
+restart or a reset. sync.mode and sync.guard give the pair of the running
+windows.
+
 Window port and descriptor
 --------------------------
 
@@ -388,7 +391,7 @@ Test                Content
 acq_detect          12 pairs, 2 seeds, 5 dB, levels over 26 dB, samples
                     24 cycles apart
 acq_cadence         Farrow cadence of 48 cycles with repeats (24) and skips
-                    (72), checker on
+                    (72), and samples 22 cycles apart, checker on
 acq_guard_change    mode 2, guard 1/16 to 1/4 while running, loop stand-in
                     answers acq.change with acq.reacquire
 acq_ppm             +20 ppm sampling offset, mode 3 guard 1/8, and -20 ppm

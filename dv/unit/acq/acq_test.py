@@ -199,10 +199,11 @@ def test_sweep(binary, work, jobs):
 
 def test_cadence(binary, work, jobs):
     errors = []
-    for pair, seed in ((1, 5), (6, 6)):
-        tag, errs, _ = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
-                                     {"jitter": 1}))
-        errors += errs
+    for pair, seed, plusargs in ((1, 5, {"jitter": 1}), (6, 6, {"jitter": 1}),
+                                 (3, 7, {"spacing": 22})):
+        tag, errs, detected = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
+                                            plusargs))
+        errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
     return errors
 
 
