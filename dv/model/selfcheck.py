@@ -2,7 +2,10 @@
 # =============================================================================
 # selfcheck.py : model self-check on clean signals
 # =============================================================================
+import pathlib
+import subprocess
 import sys
+import tempfile
 
 import numpy as np
 
@@ -76,6 +79,13 @@ def check_lock(failures):
 
 
 def check_pilots(failures):
+    committed = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "pilot_default.hex"
+    with tempfile.TemporaryDirectory() as tmp:
+        fresh = pathlib.Path(tmp) / "pilot.hex"
+        subprocess.run([sys.executable, str(pathlib.Path(__file__).with_name("gen_cases.py")),
+                        str(fresh)], check=True, capture_output=True)
+        if not committed.exists() or fresh.read_text() != committed.read_text():
+            failures.append("dv/tests/cases/pilot_default.hex differs from its generator")
     cfg = ofdm.default_pilot_config()
     for mode in range(3):
         table = cfg.cp[mode]
