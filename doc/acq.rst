@@ -397,6 +397,8 @@ acq_guard_change    mode 2, guard 1/16 to 1/4 while running, loop stand-in
 acq_ppm             +20 ppm sampling offset, mode 3 guard 1/8, and -20 ppm
                     with a guard change in mode 1 (1/32 to 1/8), Farrow
                     cadence with repeats and skips
+acq_echo            two-path channel, echo of -3 dB at Ng/2, modes 2 and 3 with
+                    guard 1/8, window start checked against the ISI-free part
 acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
                     -2048 (clipped), +1000 and steps, a commit in between
 acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window

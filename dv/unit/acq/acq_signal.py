@@ -90,11 +90,11 @@ def resample(x, ratio, over=8):
 
 
 def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_seed=None,
-                ppm=0.0):
+                ppm=0.0, echo=None):
     """segments: list of (mode, guard, symbols). Returns the 16-bit samples and
     the index of every symbol start (guard start) after the start offset. A
     sampling offset of ppm makes receiver sample n fall at transmitter time
-    n (1 + ppm 1e-6)."""
+    n (1 + ppm 1e-6). An echo (delay, gain) adds a second path."""
     rng = np.random.default_rng(seed)
     noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
     pieces = []
@@ -108,6 +108,9 @@ def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_see
             starts.append((position + s * (n + ng), mode, guard))
         position += count * (n + ng)
     x = np.concatenate(pieces)
+    if echo is not None:
+        delay, gain = echo
+        x = x + gain * np.concatenate([np.zeros(delay, dtype=complex), x[:len(x) - delay]])
     mode0 = segments[0][0]
     t = np.arange(len(x))
     x = x * np.exp(2j * np.pi * cfo * t / fft_size(mode0))

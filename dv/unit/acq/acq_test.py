@@ -65,7 +65,7 @@ def word_error(a, b, mode):
     return (a - b + span // 2) % span - span // 2
 
 
-def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0):
+def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0, spread=0):
     """got: CONFIRM fields and the first WIN fields; ref: reference event."""
     n = fft_size(mode)
     ng = guard_len(mode, guard)
@@ -97,8 +97,9 @@ def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0):
     # against the generated signal
     offsets = [first_win[1] - (p - base) for p, m, g in starts if (m, g) == (mode, guard)]
     offset = min(offsets, key=abs)
-    if not 0 <= offset <= ng:
-        errors.append(f"{tag}: window starts {offset} samples after the guard start, Ng {ng}")
+    if not spread <= offset <= ng:
+        errors.append(f"{tag}: window starts {offset} samples after the guard start, "
+                      f"ISI-free from {spread} to {ng}")
     frac = conf[3] / float(1 << (18 - mode))
     if abs(wrap_turn(frac - cfo)) > TRUE_CFO_TOL:
         errors.append(f"{tag}: frac offset {frac:.4f} against {cfo:.4f} sent")
@@ -123,6 +124,7 @@ def check_latency(tag, events, branches, errors):
 def trial_detect(args):
     binary, work, pair, seed, extra = args[:5]
     ppm = args[5] if len(args) > 5 else 0.0
+    echo = args[6] if len(args) > 6 else None
     os.makedirs(work, exist_ok=True)
     mode, guard = pair >> 2, pair & 3
     n = fft_size(mode)
@@ -132,7 +134,7 @@ def trial_detect(args):
     cfo = float(rng.uniform(-3.45, 3.45))
     level = 400.0 * 20.0 ** float(rng.uniform(0.0, 1.0))
     i, q, starts = make_signal([(mode, guard, 8)], seed * 131 + pair, SNR_DB, cfo, offset,
-                               rms=level, ppm=ppm)
+                               rms=level, ppm=ppm, echo=echo)
     path = os.path.join(work, "b0.hex")
     write_samples(path, i, q)
     rc, text, events = simulate(binary, work, [path], extra)
@@ -151,7 +153,8 @@ def trial_detect(args):
     if conf[0] > SEARCH_BUDGET * (n + ng):
         errors.append(f"{tag}: confirmed after {conf[0] / (n + ng):.2f} symbols")
     wins = of_kind(events, "WIN")
-    check_confirm(tag, (conf, wins[0] if wins else None), ref, mode, guard, starts, cfo, errors)
+    check_confirm(tag, (conf, wins[0] if wins else None), ref, mode, guard, starts, cfo, errors,
+                  spread=echo[0] if echo else 0)
     for a, b in zip(wins, wins[1:]):
         if b[1] - a[1] != n + ng:
             errors.append(f"{tag}: windows {a[0]} and {b[0]} are {b[1] - a[1]} apart")
@@ -203,6 +206,18 @@ def test_cadence(binary, work, jobs):
                                  (3, 7, {"spacing": 22})):
         tag, errs, detected = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
                                             plusargs))
+        errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
+    return errors
+
+
+def test_echo(binary, work, jobs):
+    """Two-path channel, echo of -3 dB at half the guard: the pulse widens and
+    the window must still start in the ISI-free part of the guard."""
+    errors = []
+    for pair, seed in ((5, 21), (9, 22)):
+        ng = guard_len(pair >> 2, pair & 3)
+        tag, errs, detected = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
+                                            {}, 0.0, (ng // 2, 0.7)))
         errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
     return errors
 
@@ -444,6 +459,7 @@ TESTS = {
     "cadence": test_cadence,
     "guard_change": test_guard_change,
     "ppm": test_ppm,
+    "echo": test_echo,
     "shift": test_shift,
     "branch_loss": test_branch_loss,
     "reset": test_reset,
