@@ -437,6 +437,7 @@ module jcs_csr
     .clk           (clk),
     .rst_n         (rst_n),
     .request       (commit_request),
+    .restart       (restart_q),
     .boundary      (sync.boundary),
     .collecting    (sync.collecting),
     .table_busy    (table_busy),

@@ -9,6 +9,7 @@ module jcs_csr_seq
   input  logic                               clk,
   input  logic                               rst_n,
   input  logic                               request,
+  input  logic                               restart,
   input  logic                               boundary,
   input  logic                               collecting,
   input  logic                               table_busy,
@@ -56,11 +57,35 @@ module jcs_csr_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Drain interval
+  // ---------------------------------------------------------------------------
+  // The symbol of the last window can still be in jcs_pilot and jcs_eq for one
+  // symbol period after its boundary, reading the bank that the next landing
+  // retires. A landing without a boundary therefore waits for the longest
+  // symbol period (mode 3, guard 1/4) after the last boundary, unless a reset
+  // or soft restart has flushed the data path since.
+  localparam int DRAIN_CYCLES = (8192 + 2048) * 48;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
+
+  logic [DRAIN_W-1:0] drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      drain <= '0;
+    end else if (boundary) begin
+      drain <= DRAIN_W'(DRAIN_CYCLES - 1);
+    end else if (drain != '0) begin
+      drain <= drain - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Landing decision
   // ---------------------------------------------------------------------------
   // A request waits for the table refresh, then takes the next boundary, or
-  // lands at once while no window is being collected.
-  assign decide = pending && (boundary || !collecting) && !table_busy;
+  // lands at once while no window is being collected and the data path is
+  // drained.
+  assign decide = pending && !table_busy && (boundary || (!collecting && (drain == '0)));
   assign land   = decide && (fault == '0);
   assign refuse = decide && (fault != '0);
 

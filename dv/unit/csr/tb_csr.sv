@@ -48,7 +48,8 @@ module tb_csr;
   localparam int TABLE_WORDS = 448;
   localparam int CLEAR_CYCLES = 448;
   localparam int REFRESH_CYCLES = 450;
-  localparam int WATCHDOG = 2_000_000;
+  localparam int DRAIN_CYCLES = 491_520;
+  localparam int WATCHDOG = 4_000_000;
 
   typedef enum int {
     K_RW,
@@ -486,7 +487,10 @@ module tb_csr;
     end
   endtask
 
+  int last_boundary = 0;
+
   task automatic pulse_boundary();
+    last_boundary = cycle;
     sync.boundary = 1'b1;
     tick();
     sync.boundary = 1'b0;
@@ -668,16 +672,50 @@ module tb_csr;
     rd_check(CFG_STATUS, {14'b0, 1'b0, 1'b0, 5'b0, 2'(bank_active), 8'(generation)}, "status");
     expect_irq(8'h08, "landed");
 
-    // At once when no window is collected
+    // Without a boundary, a request waits for the drain interval after the
+    // last boundary, then lands at once
     random_config();
     sync.collecting = 1'b0;
     wr(CMD, 32'h1);
-    wait_land(cycles, 10);
-    if (cycles > 1) begin
-      fail($sformatf("landing while idle took %0d cycles", cycles));
+    wait_land(cycles, DRAIN_CYCLES + 10);
+    if (cycle != last_boundary + DRAIN_CYCLES + 1) begin
+      fail($sformatf(
+           "idle landing at cycle %0d, expected %0d", cycle, last_boundary + DRAIN_CYCLES + 1));
     end
     model_land();
+    check_active("idle landing after the drain interval");
+    wait_tables_idle();
+
+    // With no boundary since, it lands in the cycle after the request
+    random_config();
+    fork
+      wr(CMD, 32'h1);
+      begin
+        wait_land(cycles, 10);
+        if (cycles != 2) begin
+          fail($sformatf("idle landing took %0d cycles", cycles));
+        end
+      end
+    join
+    model_land();
     check_active("idle landing");
+    wait_tables_idle();
+
+    // A soft restart ends the drain interval
+    commit_at_boundary("before restart");
+    wait_tables_idle();
+    random_config();
+    sync.collecting = 1'b0;
+    wr(CMD, 32'h1);
+    tick(20);
+    check_active("waiting for the drain interval");
+    wr(CMD, 32'h2);
+    wait_land(cycles, 10);
+    if (!cfg.land) begin
+      fail("no landing after the restart");
+    end
+    model_land();
+    check_active("idle landing after a restart");
     wait_tables_idle();
 
     // Two requests merge into one landing

@@ -1,0 +1,184 @@
+==============================
+Interface
+==============================
+
+.. sectnum::
+
+Ports
+=====
+
+jcs_ofdm has flat ports in the single clock domain of clk. Every output leaves
+a register, except that pready is also masked by rst_n. The table lists every
+port. BRANCHES is 1 in variant S and 2 in variant D.
+
+================ ========= ================= ==================================================
+Port             Direction Width             Use
+================ ========= ================= ==================================================
+clk              in        1                 48 Fs clock, 390.1 MHz
+rst_n            in        1                 synchronous reset, active low
+adc_data         in        BRANCHES x 12     real IF sample of each branch, two's complement
+adc_valid        in        BRANCHES          sample strobe of each branch, one every 6 cycles
+m_axis_tdata     out       64                carrier I, Q and CSI (section `Output stream`_)
+m_axis_tuser     out       42                symbol, carrier, shift and discontinuity fields
+m_axis_tlast     out       1                 last carrier of a symbol
+m_axis_tvalid    out       1                 beat valid
+m_axis_tready    in        1                 sink ready
+psel             in        1                 APB select
+penable          in        1                 APB access phase
+pwrite           in        1                 APB write
+paddr            in        12                APB byte address
+pwdata           in        32                APB write data
+pstrb            in        4                 APB write byte strobes
+prdata           out       32                APB read data
+pready           out       1                 APB transfer completes
+pslverr          out       1                 APB transfer error
+irq              out       1                 interrupt, level, active high
+================ ========= ================= ==================================================
+
+The registers behind the APB port are specified in registers.rst, and the C
+header sw/jcs_regs.h gives their offsets and fields.
+
+APB4 transfers
+==============
+
+The slave decodes a transfer in its first cycle with psel high, which is the
+setup phase. In that cycle a register write takes effect (it is visible from the
+next cycle on) and a register read samples its value. PREADY is then high in the
+first access cycle, so a register transfer takes two cycles and back-to-back
+transfers need no idle cycle. The table lists the wait states.
+
+==================================================== ============================
+Transfer                                             Wait states
+==================================================== ============================
+register read or write, PSLVERR transfers            0
+table write (CP_TABLE), tables idle                  0
+table read, tables idle                              1
+table access in a landing cycle                      until the refresh ends
+table access during the clear after reset            until the clear ends
+table access during a refresh                        until the refresh ends
+==================================================== ============================
+
+The clear after reset lasts 448 cycles from the first cycle after reset. The
+refresh lasts the 450 cycles after a landing. A table access whose setup phase
+falls in either waits with PREADY low and is performed in the first cycle after
+it, so its effect and its read data follow the refresh. penable is not needed
+to decode a transfer, and the requester must keep paddr, pwrite, pwdata and
+pstrb stable until PREADY (asserted in the checker). A requester that drops
+psel while it waits abandons the transfer, and nothing is written.
+
+Byte strobes act as follows:
+
+- A register write changes the byte lanes whose PSTRB bit is set. With PSTRB
+  zero it changes nothing and completes without error.
+- CMD and IRQ_RAW act on the bits of byte lane 0 only when PSTRB[0] is set.
+- A table word (13 bits) is written only when PSTRB[1:0] is 0b11. Any other
+  strobe pattern leaves it unchanged and completes without error.
+- Reads ignore PSTRB.
+
+PSLVERR is high with PREADY, with PRDATA zero and nothing changed, for a read
+or write of an address that is not in the register map (including 0xF00 to
+0xFFC and every address whose two low bits are not zero) and for a write to an
+RO register. Every other transfer completes with PSLVERR low.
+
+Interrupt
+=========
+
+irq is a level output, the registered OR of IRQ_RAW AND IRQ_ENABLE. An event in
+cycle t sets its IRQ_RAW bit at the end of t, and irq rises in cycle t + 2 when
+the bit is enabled. A landing decided in cycle t sets COMMIT_LANDED together
+with cfg.land in cycle t + 1. After a W1C that clears the last enabled bit in
+its setup cycle t, irq is low from cycle t + 2. irq is low from the first clock
+edge of reset on and stays low after reset, because IRQ_ENABLE resets to zero.
+
+Reset
+=====
+
+rst_n is sampled on the rising edge of clk, and a single low cycle is a full
+reset. It returns every register of the block to its reset value, the
+configuration included, and discards all data in flight. The table gives what
+every port does while rst_n is low and in the first cycle after it rises.
+
+================= ======================================== ==========================================
+Port              While rst_n is low                       First cycle after
+================= ======================================== ==========================================
+adc_data,         ignored                                  a strobe is accepted as sample 0 of the
+adc_valid                                                  new run (ddc.rst)
+m_axis_tvalid     low, the first reset cycle included      low, and no packet until the pilot store
+                                                           has warmed up again (stream.rst)
+m_axis_tdata,     hold no meaning                          hold no meaning until TVALID
+tuser, tlast
+m_axis_tready     ignored                                  ignored until TVALID
+psel .. pstrb     no transfer is accepted                  a setup phase in this cycle is decoded
+pready            low in every reset cycle                 low, high one cycle after a setup phase
+prdata, pslverr   zero from the first edge                 zero until a transfer completes
+irq               low from the first edge                  low
+================= ======================================== ==========================================
+
+A transfer that is in progress when rst_n falls is not accepted. If the
+requester still presents it after rst_n rises, the slave decodes it in that
+first cycle as a new transfer and completes it one cycle later with the reset
+register values as its starting point. A commit requested in the first cycles
+after reset lands when the table clear has ended, 448 cycles after reset,
+because no window is being collected.
+
+Soft restart
+============
+
+Writing CMD.RESTART pulses cfg.restart for one cycle, the cycle after the write
+is decoded, which is its first access cycle. The soft restart returns
+synchronization to SEARCH and empties the data path, and it keeps every
+register, counter, interrupt bit and pending commit. The table gives what every
+port does.
+
+================= ===============================================================
+Port              At and after a soft restart
+================= ===============================================================
+adc_data,         accepted throughout; samples in flight are discarded, and a
+adc_valid         strobe in the cycle of the cfg.restart pulse is the first sample
+                  of the new run (ddc.rst)
+m_axis_*          no packet is cut; a symbol already in the output buffer is sent
+                  to its last beat, and a symbol still being written is dropped
+                  and counted as flushed (stream.rst)
+psel .. pslverr   unaffected, transfers continue with no wait state
+irq               unaffected; events of the restart (drops, loss of lock) set
+                  their bits as usual
+================= ===============================================================
+
+A soft restart ends the drain interval of the commit sequencer (registers.rst,
+section "Commits"), so a pending commit lands as soon as jcs_acq stops
+collecting windows.
+
+Collisions
+==========
+
+Requests that meet on one register, bank or cycle resolve as listed in the
+table. Cycle numbers refer to the cycle in which a transfer is decoded.
+
+=========================================== ===================================================
+Case                                        Outcome
+=========================================== ===================================================
+shadow register write in the landing cycle  The landing takes the shadow as it was at the start
+                                            of the cycle. The write goes into the new shadow
+                                            and lands with the next commit.
+commit request in the landing cycle         The landing proceeds, and the new request stays
+                                            pending for the next decision.
+second commit request before the decision   Merged with the first, one landing.
+W1C in the cycle its bit sets               The bit stays set.
+counter read in the cycle it counts         The read returns the value before the count.
+status read in the cycle it changes         The read returns the value before the change.
+table access during a refresh               PREADY stays low until the refresh ends. A write
+                                            then goes into the new shadow bank after the copy,
+                                            so it lands with the next commit.
+table access in the landing cycle           As during a refresh.
+commit request during a refresh             Pending until the refresh ends, then decided.
+soft restart with a commit pending          The commit is neither cancelled nor forced. It
+                                            lands at the next boundary or, once jcs_acq stops
+                                            collecting, at once.
+CMD with COMMIT and RESTART set together    Both act. cfg.restart pulses, and the commit lands
+                                            as for a restart with a commit pending.
+IRQ_ENABLE write                            Takes effect at once, it is not shadowed.
+pilot read of the shadow bank, or of the    Not allowed. The checker asserts that it never
+active bank during its refresh              happens (registers.rst, "Pilot banks and tables").
+=========================================== ===================================================
+
+.. include:: stream.rst

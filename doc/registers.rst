@@ -1,0 +1,408 @@
+==============================
+Registers (jcs_csr)
+==============================
+
+.. sectnum::
+
+Design
+======
+
+jcs_csr is the APB4 slave of the block. It holds two copies of the
+configuration. Firmware writes the shadow copy, and a commit copies the whole
+shadow into the active copy in one cycle at a symbol boundary, so no window
+ever sees a mix of old and new settings. The active copy drives cfg.cfg and the
+pilot banks cfg.pilot of jcs_cfg_if. The unit also holds the continual-pilot
+tables, reports the status of the other units, counts their events and raises
+the interrupt.
+
+.. code-block:: text
+
+    APB --> jcs_csr (decode, shadow, active, read mux) --> cfg.cfg, cfg.pilot[3], land, restart
+              |            |                  |
+              |            v                  v
+              |       jcs_csr_seq        jcs_csr_tables  <--> cfg.tbl (jcs_pilot)
+              |   (checks, landing,     (3 banks x 448 words,
+              |    bank rotation)        clear and refresh)
+              v
+        jcs_csr_events (counters, IRQ_RAW, irq) <-- stat events
+
+The table lists the sub-modules.
+
+================ =============================================================
+Module           Contents
+================ =============================================================
+jcs_csr          APB transfer, address decode, shadow and active registers,
+                 pilot configuration banks, read multiplexer
+jcs_csr_seq      shadow checks, landing decision, drain interval, bank rotation
+jcs_csr_tables   three jcs_ram_sp banks of 448 x 13 bits, clear after reset,
+                 refresh after a landing, pilot read port
+jcs_csr_events   event counters, interrupt status and enable, irq
+================ =============================================================
+
+The table lists the ports. The APB signals follow the interface specification
+(interface.rst).
+
+============ ============== ===================================================
+Port         Direction      Use
+============ ============== ===================================================
+clk          in             48 Fs clock
+rst_n        in             synchronous reset, active low
+psel ..      in             APB4 requester signals (psel, penable, pwrite,
+pstrb                       paddr[11:0], pwdata[31:0], pstrb[3:0])
+prdata       out            read data, 32 bits
+pready       out            transfer completes
+pslverr      out            transfer error
+irq          out            interrupt, active high
+cfg          jcs_cfg_if.csr cfg, pilot, land, restart out, tbl read port in
+sync         jcs_sync_if    boundary, collecting (other fields unused)
+stat         jcs_stat_if    status levels and event pulses of the units
+============ ============== ===================================================
+
+Register map
+============
+
+Every register is 32 bits wide at a word-aligned byte address. Bits that no
+field occupies read as zero and ignore writes. The table defines the access
+types.
+
+====== =========================================================================
+Access Meaning
+====== =========================================================================
+RW     configuration, written into the shadow copy and read back from it; takes
+       effect when a commit lands
+RWI    written and read directly, takes effect at once
+RO     read only, a write answers PSLVERR and changes nothing
+W1C    read, a 1 written to a bit clears it
+W1P    a 1 written to a bit requests an action, reads as zero
+====== =========================================================================
+
+The next table is the map. Any address not in it, and any address whose two
+low bits are not zero, answers PSLVERR.
+
+========= ================ ====== ============ ===========================================
+Offset    Name             Access Reset        Contents
+========= ================ ====== ============ ===========================================
+0x000     CTRL             RW     0x0000_0030  enable, branch enables, gain-set force
+0x004     CMD              W1P    0x0000_0000  commit, soft restart
+0x010     IF_WORD          RW     0x3000_0000  nominal NCO word
+0x040     PILOT            RW     0x0555_030C  spacing, shift, boost
+0x044     LFSR_POLY        RW     0x0000_0000  pilot sign LFSR polynomial
+0x048     CP_LEN_M1        RW     0x0000_0000  mode 1 continual-pilot count
+0x04C     CP_LEN_M2        RW     0x0000_0000  mode 2 continual-pilot count
+0x050     CP_LEN_M3        RW     0x0000_0000  mode 3 continual-pilot count
+0x080     SEED0 .. SEED12  RW     0x0000_0000  LFSR seed of segment s at 0x080 + 4 s
+0x100     GAIN_ACQ_T       RW     0x2000_3000  acquisition set, timing gains
+0x104     GAIN_ACQ_C       RW     0x1000_0400  acquisition set, carrier gains
+0x108     GAIN_ACQ_R       RW     0x0000_0800  acquisition set, guard-centering gain
+0x110     GAIN_TRK_T       RW     0x1000_2000  tracking set, timing gains
+0x114     GAIN_TRK_C       RW     0x0C00_0200  tracking set, carrier gains
+0x118     GAIN_TRK_R       RW     0x0000_0400  tracking set, guard-centering gain
+0x120     DELAY            RW     0x00AA_AAAA  Smith predictor delay of the 12 pairs
+0x130     LOCK_ERR         RW     0x2000_2000  timing and carrier lock thresholds
+0x134     LOCK_PATTERN     RW     0x0802_1400  pattern threshold, lock and loss counts
+0x140     ACQ              RW     0x0000_1380  acquisition threshold, confirm, average
+0x144     GUARD_CENTER     RW     0x0000_001A  significant-path threshold
+0x148     BRANCH_LOSS      RW     0x0000_0004  missed strobes before a branch is lost
+0x200     SYNC_STATUS      RO     input        state, mode, guard, lock flags, branches
+0x204     CARRIER_OFFSET   RO     input        NCO correction of the carrier loop
+0x208     TIMING_RATE      RO     input        Farrow rate word
+0x20C     WINDOW_OFFSET    RO     input        accumulated correction A(n)
+0x210     GUARD_OFFSET     RO     input        guard-centering offset r
+0x214     CFG_STATUS       RO     0x0002_0000  generation, active bank, pending, busy
+0x218     COMMIT_ERROR     RO     0x0000_0000  reasons of the last refused commit
+0x300     CNT_WINDOWS      RO     0x0000_0000  windows collected
+0x304     CNT_SYMBOLS      RO     0x0000_0000  symbols output
+0x308     CNT_DROP_UNLOCK  RO     0x0000_0000  symbols dropped while not locked
+0x30C     CNT_DROP_BUSY    RO     0x0000_0000  symbols dropped, output buffer busy
+0x310     CNT_DROP_FLUSH   RO     0x0000_0000  symbols dropped by a flush
+0x314     CNT_LOCK_LOSSES  RO     0x0000_0000  losses of lock
+0x318     CNT_COMMITS      RO     0x0000_0000  commits landed
+0x31C     CNT_REFUSED      RO     0x0000_0000  commits refused
+0x380     IRQ_RAW          W1C    0x0000_0000  interrupt status before the enable
+0x384     IRQ_ENABLE       RWI    0x0000_0000  interrupt enables
+0x388     IRQ_STATUS       RO     0x0000_0000  IRQ_RAW and IRQ_ENABLE
+0x800     CP_TABLE[0..447] RW     0x0000_0000  continual-pilot tables, word i at
+                                               0x800 + 4 i
+========= ================ ====== ============ ===========================================
+
+The reset value of a status register marked input is the value of its inputs,
+which are at their own reset values (zero) from the first cycle after reset.
+CFG_STATUS reads 0x0002_0000 while the tables are cleared after reset and
+0x0000_0000 afterwards. The C header sw/jcs_regs.h gives every offset, shift
+and mask of this section.
+
+Fields
+======
+
+Control and front end
+---------------------
+
+The table lists the control fields. The cfg column names the field of jcs_cfg_t
+that the active copy drives.
+
+============== ======= ===== ======= ===================== ====================================
+Register       Bits    Acc.  Reset   cfg                   Meaning
+============== ======= ===== ======= ===================== ====================================
+CTRL           0       RW    0       enable                block enabled
+CTRL           5:4     RW    0b11    branch_en             branch b in use when bit b is set,
+                                                           bit 1 has no effect in variant S
+CTRL           9:8     RW    0       gain_force            0 automatic, 1 acquisition set,
+                                                           2 tracking set, 3 acts as 0
+CMD            0       W1P   0       (land)                commit request
+CMD            1       W1P   0       (restart)             soft restart, one pulse on
+                                                           cfg.restart
+IF_WORD        31:0    RW    0x3000  if_word               NCO word per 8 Fs sample, reset
+                             _0000                         1.5 Fs
+============== ======= ===== ======= ===================== ====================================
+
+Pilots
+------
+
+The pilot fields go to the pilot bank named by cfg.cfg.bank (section
+`Pilot banks and tables`_). The table lists them.
+
+============== ======= ===== ======= ===================== ====================================
+Register       Bits    Acc.  Reset   pilot_cfg_t           Meaning
+============== ======= ===== ======= ===================== ====================================
+PILOT          4:0     RW    12      spacing               scattered-pilot spacing
+PILOT          11:8    RW    3       shift                 per-symbol pilot shift
+PILOT          27:16   RW    1365    boost                 pilot amplitude, unsigned Q2.10
+LFSR_POLY      10:0    RW    0       poly                  LFSR feedback mask
+SEEDs          10:0    RW    0       seeds[s]              LFSR state at the first carrier of
+                                                           segment s
+CP_LEN_M1      8:0     RW    0       cp_len[0]             words used at table index 0
+CP_LEN_M2      8:0     RW    0       cp_len[1]             words used at table index 64
+CP_LEN_M3      8:0     RW    0       cp_len[2]             words used at table index 192
+CP_TABLE[i]    12:0    RW    0       (table RAM)           carrier index of a continual pilot
+============== ======= ===== ======= ===================== ====================================
+
+The polynomial, the seeds and the tables reset to zero because none of the
+standard's values is built in. Firmware loads them before it enables the block.
+
+Loops and acquisition
+---------------------
+
+Every gain is an unsigned Q2.14 number (16384 is 1.0), and the reset values are
+those of the loop specification (loop.rst, section "Reset values"). The table
+lists the fields.
+
+============== ======= ===== ======= ===================== ====================================
+Register       Bits    Acc.  Reset   cfg                   Meaning
+============== ======= ===== ======= ===================== ====================================
+GAIN_ACQ_T     15:0    RW    12288   gain_acq.t_kp         timing proportional, 0.75
+GAIN_ACQ_T     31:16   RW    8192    gain_acq.t_kd         timing differential, 0.5
+GAIN_ACQ_C     15:0    RW    1024    gain_acq.c_kp         carrier proportional, 0.0625
+GAIN_ACQ_C     31:16   RW    4096    gain_acq.c_ki         carrier integral, 0.25
+GAIN_ACQ_R     15:0    RW    2048    gain_acq.r_k          guard-centering step, 0.125
+GAIN_TRK_T     15:0    RW    8192    gain_trk.t_kp         0.5
+GAIN_TRK_T     31:16   RW    4096    gain_trk.t_kd         0.25
+GAIN_TRK_C     15:0    RW    512     gain_trk.c_kp         0.03125
+GAIN_TRK_C     31:16   RW    3072    gain_trk.c_ki         0.1875
+GAIN_TRK_R     15:0    RW    1024    gain_trk.r_k          0.0625
+DELAY          2p+1:2p RW    2       delay[p]              model delay in symbols of pair
+                                                           p = 4 mode + guard
+LOCK_ERR       15:0    RW    8192    lock.terr_thr         timing threshold, Q4.12 samples (2)
+LOCK_ERR       31:16   RW    8192    lock.cerr_thr         carrier threshold, 2^-18 turn (1/32)
+LOCK_PATTERN   15:0    RW    5120    lock.energy_thr       pattern energy ratio, Q4.12 (1.25)
+LOCK_PATTERN   19:16   RW    2       lock.lock_count       good symbols to lock
+LOCK_PATTERN   27:24   RW    8       lock.loss_count       bad symbols to lose lock
+ACQ            7:0     RW    128     acq.threshold         adaptive threshold factor, Q0.8
+ACQ            11:8    RW    3       acq.confirm           peaks to confirm a pair
+ACQ            15:12   RW    1       acq.average           log2 of the pulse centers averaged
+GUARD_CENTER   7:0     RW    26      gc_threshold          significant path, Q0.8 of the
+                                                           strongest (0.102)
+BRANCH_LOSS    7:0     RW    4       loss_strobes          missed strobes before a branch is
+                                                           declared lost
+============== ======= ===== ======= ===================== ====================================
+
+Status
+------
+
+The status registers show the stat inputs of the cycle in which the read is
+decoded (interface.rst, section "APB4 transfers"). Signed fields are sign
+extended to 32 bits. The table lists the fields.
+
+============== ======= ========================================================
+Register       Bits    Field
+============== ======= ========================================================
+SYNC_STATUS    2:0     state (0 SEARCH, 1 FREQ, 2 PHASE, 3 TRACK, 4 LOCKED)
+SYNC_STATUS    5:4     mode of the confirmed pair
+SYNC_STATUS    7:6     guard of the confirmed pair
+SYNC_STATUS    8       pair_valid
+SYNC_STATUS    12      lock_timing
+SYNC_STATUS    13      lock_carrier
+SYNC_STATUS    14      lock_pattern
+SYNC_STATUS    17:16   branch_active
+CARRIER_OFFSET 31:0    carrier_offset, signed NCO LSB
+TIMING_RATE    31:0    timing_rate, signed, 2^-32 of the nominal Farrow step
+WINDOW_OFFSET  24:0    window_offset, A(n) in 1/4096 sample
+GUARD_OFFSET   31:0    guard_offset r, signed Q11.12 samples
+CFG_STATUS     7:0     configuration generation of the active copy
+CFG_STATUS     9:8     active bank (cfg.cfg.bank)
+CFG_STATUS     16      a commit request is pending
+CFG_STATUS     17      a table bank is being cleared or refreshed
+COMMIT_ERROR   0       spacing is not P times shift with P from 1 to 4
+COMMIT_ERROR   1       shift below 3
+COMMIT_ERROR   2       CP_LEN_M1 above 64
+COMMIT_ERROR   3       CP_LEN_M2 above 128
+COMMIT_ERROR   4       CP_LEN_M3 above 256
+============== ======= ========================================================
+
+COMMIT_ERROR holds the reasons of the most recent refusal and is cleared when a
+commit lands.
+
+Counters and interrupts
+-----------------------
+
+Each counter is 32 bits wide, counts one per cycle in which its event is high,
+wraps from 0xFFFF_FFFF to 0, and is cleared only by rst_n. The table gives the
+event of every counter and interrupt bit. An interrupt bit of IRQ_RAW is set in
+the cycle after its event and stays set until it is cleared by W1C.
+
+===== ================ ===================================== =================
+Bit   IRQ_RAW name     Event                                 Counter
+===== ================ ===================================== =================
+0     LOCK             stat.ev_lock
+1     UNLOCK           stat.ev_unlock                        CNT_LOCK_LOSSES
+2     PAIR_CHANGE      stat.ev_pair_change
+3     COMMIT_LANDED    a commit lands                        CNT_COMMITS
+4     COMMIT_REFUSED   a commit is refused                   CNT_REFUSED
+5     DROP             stat.ev_drop_unlocked, ev_drop_busy   CNT_DROP_UNLOCK,
+                       or ev_drop_flush                      CNT_DROP_BUSY,
+                                                             CNT_DROP_FLUSH
+6     BRANCH_LOST      any bit of stat.ev_branch_lost
+7     OVERRUN          stat.ev_overrun
+\-    \-               stat.ev_window                        CNT_WINDOWS
+\-    \-               stat.ev_symbol_out                    CNT_SYMBOLS
+===== ================ ===================================== =================
+
+IRQ_STATUS is IRQ_RAW AND IRQ_ENABLE, and irq is the OR of IRQ_STATUS taken
+through one register.
+
+Commits
+=======
+
+A commit request (CMD.COMMIT) is held pending until the sequencer decides on
+it. The decision is taken in the first cycle in which a request is pending, no
+table bank is being cleared or refreshed, and one of these holds:
+
+- sync.boundary is high (the end of a window);
+- sync.collecting is low, and either 491,520 cycles have passed since the last
+  boundary or a reset or soft restart has occurred since it.
+
+The 491,520 cycles are the longest symbol period (mode 3, guard 1/4). Symbol n
+is read by jcs_pilot and jcs_eq until at most one symbol period after its own
+boundary, and a landing without a boundary would otherwise retire the bank that
+symbol still reads (section `Pilot banks and tables`_). After reset, while the
+block is disabled before it ever ran, and after a soft restart, a request
+therefore lands in the cycle after it is written. A second request before the
+decision merges with the first.
+
+In the decision cycle the sequencer checks the shadow pilot configuration. The
+spacing must equal P times the shift with P from 1 to 4, the shift must be at
+least 3, and each continual-pilot count must fit its table (64, 128 and 256).
+When the checks pass, the commit lands at the end of the decision cycle:
+
+- the active copy takes the shadow copy, and the generation increments by one
+  (modulo 256);
+- the pilot banks rotate (next section);
+- cfg.land is high for exactly one cycle, the first in which cfg.cfg holds the
+  new values;
+- CNT_COMMITS increments and IRQ_RAW.COMMIT_LANDED is set.
+
+When a check fails, the commit is refused. The active copy, the banks and the
+generation stay as they were, the shadow copy keeps what firmware wrote,
+COMMIT_ERROR holds the failed checks, CNT_REFUSED increments and
+IRQ_RAW.COMMIT_REFUSED is set. In both cases the request is no longer pending.
+
+A landing at a boundary therefore changes cfg.cfg in the cycle after
+sync.boundary, before the first sample of the next window.
+
+Pilot banks and tables
+======================
+
+The pilot configuration (pilot_cfg_t, in flops) and the continual-pilot tables
+(RAM) exist in three banks, numbered 0 to 2. One bank is active and is named by
+cfg.cfg.bank, one is the shadow that the pilot registers and CP_TABLE address,
+and one is retiring. At reset bank 0 is active, 1 is shadow and 2 is retiring.
+At each landing the shadow bank becomes active, the active bank becomes
+retiring, and the retiring bank becomes the new shadow. The pilot registers of
+the new shadow take the values of the new active bank in the landing cycle, so
+reads return the same configuration as before the landing.
+
+Each table bank is one jcs_ram_sp of 448 words of 13 bits, with the tables of
+mode 1, 2 and 3 at word 0, 64 and 192. After a landing the new shadow table is
+refreshed with a copy of the new active one. The copy reads one word per cycle
+from the active bank and writes it two cycles later into the shadow bank, and it
+occupies the 450 cycles after the landing. After reset every bank is cleared to
+zero in 448 cycles. CFG_STATUS.TABLE_BUSY is high during both, and in that
+time an APB table access waits and a commit is not decided.
+
+jcs_pilot reads a table through cfg.tbl. A request (tbl_rd, tbl_bank,
+tbl_addr) in cycle t returns the word on tbl_data in cycle t + 2. tbl_data holds
+its value until the next read returns. The pilot unit reads only the bank of its
+symbol (desc.bank), which is the active or the retiring bank, never the shadow.
+
+The refresh never meets a pilot read of the same bank, for these reasons:
+
+- The refresh writes the new shadow bank. It was the retiring bank, named only
+  by windows that started before the previous landing. With landings at
+  boundaries, those symbols were read before the boundary of the landing that
+  starts this refresh, because the work for symbol n ends before window n + 1
+  ends. A landing without a boundary waits out the drain interval of the
+  previous section for the same reason.
+- The refresh reads the new active bank. The first window that names it starts
+  after the landing and must be collected whole (N samples, at least 2048
+  strobes 24 to 72 cycles apart, about 98,000 cycles) before jcs_pilot reads
+  the table for it. The refresh ends 450 cycles after the landing.
+- A second landing waits until the refresh has ended.
+
+The bound checker asserts that no pilot read addresses the shadow bank, the
+active bank during a refresh, or any bank during the clear.
+
+Verification
+============
+
+The unit testbench (dv/unit/csr/tb_csr.sv) drives the APB port through a task
+bus-functional model, drives every stat and sync input, and compares reads,
+cfg.cfg, cfg.pilot and the table port with its own model of the register map
+written from this section. It starts from random initial state with fixed
+seeds, and the checker dv/checkers/jcs_csr_chk.sv is bound throughout. The table
+lists the tests, each run by make run-<test>. All five passed in the build of
+this revision.
+
+============== ===============================================================
+Test           Checks
+============== ===============================================================
+csr_regs       reset value and access type of every register, the 16 PSTRB
+               patterns on every RW register, PSLVERR and zero data on 31
+               unmapped or misaligned addresses and 64 random ones, writes to
+               every RO register, random writes read back
+csr_commit     shadow readback, landing at a boundary, landing without a
+               boundary after the drain interval (to the cycle), at once and
+               after a soft restart, merged requests, nine refused
+               configurations (shift 1 and 2, spacings that are not P times
+               the shift, each table too long) with COMMIT_ERROR,
+               CNT_REFUSED, IRQ_RAW and irq, a write and a request in the
+               landing cycle
+csr_events     all counters under random event traffic, a counter read in its
+               counting cycle, every interrupt source through raw, enable,
+               status and irq, W1C with PSTRB 0, a W1C in the cycle the bit
+               sets, every status field
+csr_tables     clear after reset, write and readback of all 448 words, partial
+               PSTRB, the refresh wait, the copy in the new shadow, the active
+               and retiring banks through the pilot port, a table write in the
+               landing cycle, three rotations
+csr_reset      soft restart alone (registers and counters kept, one pulse),
+               a soft restart with a commit pending, restart and commit in one
+               write, reset in mid-access with the transfer held and abandoned,
+               a commit and accesses in the first cycle after reset
+============== ===============================================================
+
+The checker asserts PREADY low in every reset cycle, PSLVERR only with
+PREADY, PREADY only in an access phase, landings only at a boundary or without
+collection and never during a refresh, one-cycle cfg.land and cfg.restart
+pulses, a generation step of one per landing, an active configuration and
+active pilot bank that change only with cfg.land, a valid pilot configuration in
+every landed bank, distinct bank roles, the table-port rules of the previous
+section and the registered irq.
