@@ -210,6 +210,7 @@ module jcs_top_chk
   real    isi_lo       [$];
   real    isi_hi       [$];
   real    useful       [$];
+  real    span         [$];
   real    ddc_delay;
   real    tolerance;
   longint strobes;
@@ -266,6 +267,7 @@ module jcs_top_chk
         isi_lo.push_back(lo);
         isi_hi.push_back(hi);
         useful.push_back(useful_start);
+        span.push_back(4.0 * real'(n + ng));
       end
       $fclose(fd);
     end
@@ -332,7 +334,10 @@ module jcs_top_chk
             int'(guard_offset)
         );
       s = useful.size() > 0 ? nearest(start) : 0;
-      if (state == ST_LOCKED && useful.size() > 0 && !(s >= exempt_from && s < exempt_from + exempt_count)) begin
+
+      // Windows past the end of the stimulus belong to no symbol of the truth.
+      if (state == ST_LOCKED && useful.size() > 0 && start < useful[s] + span[s]
+          && !(s >= exempt_from && s < exempt_from + exempt_count)) begin
         isi_checked++;
         if (start < isi_lo[s] - tolerance || start > isi_hi[s] + tolerance) begin
           errors++;
