@@ -76,7 +76,13 @@ module jcs_fft_collect
       in_last   <= win.last;
       in_i      <= win.i;
       in_q      <= win.q;
-      in_desc   <= win.desc;
+    end
+  end
+
+  // The descriptor is also taken at an abort, which clears the branch in it
+  always_ff @(posedge clk) begin
+    if (win.valid || (win.abort[BRANCHES-1:0] != '0)) begin
+      in_desc <= win.desc;
     end
   end
 
@@ -133,16 +139,17 @@ module jcs_fft_collect
   logic  [$clog2(NUM_BUF+1)-1:0]            fifo_count;
 
   always_ff @(posedge clk) begin
-    logic [ NUM_BUF-1:0][      1:0] own;
-    logic [BRANCHES-1:0][      1:0] state;
-    logic [BRANCHES-1:0][BUF_W-1:0] owned;
-    logic                           open;
-    logic [BRANCHES-1:0]            need;
-    logic [BRANCHES-1:0]            done;
-    logic [BRANCHES-1:0]            resolved;
-    logic [BRANCHES-1:0][BUF_W-1:0] bufs;
-    logic                           collector_takes;
-    int                             b;
+    logic  [ NUM_BUF-1:0][      1:0] own;
+    logic  [BRANCHES-1:0][      1:0] state;
+    logic  [BRANCHES-1:0][BUF_W-1:0] owned;
+    logic                            open;
+    desc_t                           desc;
+    logic  [BRANCHES-1:0]            need;
+    logic  [BRANCHES-1:0]            done;
+    logic  [BRANCHES-1:0]            resolved;
+    logic  [BRANCHES-1:0][BUF_W-1:0] bufs;
+    logic                            collector_takes;
+    int                              b;
 
     if (!rst_n || restart) begin
       owner          <= '{default: OWN_FREE};
@@ -169,6 +176,7 @@ module jcs_fft_collect
       state           = col_state;
       owned           = col_owned;
       open            = group_open;
+      desc            = group_desc;
       need            = group_need;
       done            = group_done;
       resolved        = group_resolved;
@@ -204,6 +212,9 @@ module jcs_fft_collect
           resolved[n] = 1'b1;
         end
       end
+      if (open && (in_abort != '0) && (in_desc.symbol == desc.symbol)) begin
+        desc = in_desc;
+      end
 
       // A new window of a branch already resolved closes the open group, and
       // the branches that never finished are dropped with their buffers.
@@ -224,7 +235,7 @@ module jcs_fft_collect
         open = 1'b0;
         if (done != '0) begin
           push      <= 1'b1;
-          push_data <= {group_desc, done, bufs};
+          push_data <= {desc, done, bufs};
         end
       end
 
@@ -232,8 +243,8 @@ module jcs_fft_collect
       if (in_valid && b < BRANCHES) begin
         if (in_first && state[b] != COL_BUSY) begin
           if (!open) begin
-            open = 1'b1;
-            group_desc <= in_desc;
+            open     = 1'b1;
+            desc     = in_desc;
             need     = in_desc.branches[BRANCHES-1:0];
             done     = '0;
             resolved = '0;
@@ -271,7 +282,7 @@ module jcs_fft_collect
         open = 1'b0;
         if (done != '0) begin
           push      <= 1'b1;
-          push_data <= {group_desc, done, bufs};
+          push_data <= {desc, done, bufs};
         end
       end
 
@@ -287,6 +298,7 @@ module jcs_fft_collect
       col_state      <= state;
       col_owned      <= owned;
       group_open     <= open;
+      group_desc     <= desc;
       group_need     <= need;
       group_done     <= done;
       group_resolved <= resolved;
