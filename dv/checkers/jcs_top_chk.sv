@@ -35,6 +35,7 @@ module jcs_top_chk
     input logic        [    BRANCH_W-1:0] win_branch,
     input desc_t                          win_desc,
     input logic                           car_valid,
+    input logic                           car_sos,
     input logic        [    BRANCH_W-1:0] car_branch,
     input logic        [       CAR_W-1:0] car_index,
     input logic signed [       FFT_W-1:0] car_i,
@@ -351,20 +352,28 @@ module jcs_top_chk
   // ---------------------------------------------------------------------------
   // FFT output record for the timing measurement
   // ---------------------------------------------------------------------------
+  // Each carrier line carries the guard offset r in force at the first carrier
+  // of its symbol, the value jcs_pilot latches for that symbol's timing error.
+  logic signed [TERR_W-1:0] sos_offset;
+
   always @(posedge clk) begin
-    logic [SYM_W-1:0] symbol;
+    logic        [ SYM_W-1:0] symbol;
+    logic signed [TERR_W-1:0] offset;
     symbol = car_desc.symbol;
+    offset = (car_valid && car_sos) ? guard_offset : sos_offset;
+    if (car_valid && car_sos) sos_offset <= guard_offset;
     if (rst_n && car_valid && fft_fd != 0)
       $fdisplay(
           fft_fd,
-          "%0d %0d %0d %0d %0d %0d %0d",
+          "%0d %0d %0d %0d %0d %0d %0d %0d",
           int'(symbol),
           int'(car_branch),
           int'(car_index),
           int'(car_i),
           int'(car_q),
           int'(car_exponent),
-          int'(state)
+          int'(state),
+          int'(offset)
       );
   end
 
@@ -407,6 +416,7 @@ bind jcs_ofdm jcs_top_chk #(
     .win_branch   (win_bus.branch),
     .win_desc     (win_bus.desc),
     .car_valid    (car_bus.valid),
+    .car_sos      (car_bus.sos),
     .car_branch   (car_bus.branch),
     .car_index    (car_bus.index),
     .car_i        (car_bus.i),

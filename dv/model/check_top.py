@@ -47,8 +47,9 @@ def read_fft(path):
     data = data[data[:, 1] == 0]
     for number in np.unique(data[:, 0]):
         rows = data[data[:, 0] == number]
+        r = rows[0, 7] / 4096.0 if rows.shape[1] > 7 else None
         result[int(number)] = (rows[:, 2], (rows[:, 3] + 1j * rows[:, 4]) * 2.0 ** rows[:, 5],
-                               int(rows[-1, 6]))
+                               int(rows[-1, 6]), r)
     return result
 
 
@@ -110,10 +111,12 @@ def timing_errors(fft, windows, symbols, paths, sc, loop_set_point):
     own, half a guard before the strongest path moved by the r of the window.
     """
     errors = {}
-    for number, (index, carriers, state) in sorted(fft.items()):
+    for number, (index, carriers, state, r_latched) in sorted(fft.items()):
         if state < 3 or number not in windows or windows[number][0] >= len(symbols):
             continue
         tx, r = windows[number]
+        if r_latched is not None:
+            r = r_latched
         sym = symbols[tx]
         here = moved(paths, sym, sc)
         if loop_set_point:

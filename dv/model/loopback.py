@@ -21,7 +21,7 @@ def write_run(out, windows, noise=0.0, seed=0):
         for w in windows:
             for k, c in enumerate(w.raw):
                 f.write(f"{w.number} 0 {k} {int(round(c.real * 1000))} "
-                        f"{int(round(c.imag * 1000))} 0 {w.state}\n")
+                        f"{int(round(c.imag * 1000))} 0 {w.state} {int(round(w.r * 4096))}\n")
     with open(out / "windows.txt", "w") as f:
         for w in windows:
             f.write(f"{w.number} {w.state} {w.start_adc:.1f} {w.shift} 0 "
