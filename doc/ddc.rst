@@ -158,8 +158,9 @@ the range is +/-1953 ppm. The 20 ppm and 50 ppm rates are words 85899 and
 214748.
 
 A phase step of p (ctl.step, 1/4096 Fs sample) is added to a pending sum when
-sync.boundary and ctl.cmd_valid are asserted together. Each output takes from
-the pending sum a slice :math:`s_k` clipped to +/-1024, that is a quarter of an Fs
+sync.boundary and ctl.cmd_valid are asserted together. The sum saturates at
+three Fs samples (+/-12288), which only a branch without strobes reaches.
+Each output takes from the pending sum a slice :math:`s_k` clipped to +/-1024, that is a quarter of an Fs
 sample, so a step of up to +/-4096 completes within four outputs and the base
 index never advances by less than one or more than three input samples. A
 positive step moves the sampling instants later.

@@ -40,6 +40,7 @@ module jcs_ddc_farrow
 
   localparam logic signed [PEND_W-1:0] PEND_MAX = PEND_W'(SLICE_MAX);
   localparam logic signed [PEND_W-1:0] PEND_MIN = -PEND_W'(SLICE_MAX);
+  localparam logic signed [PEND_W:0] PEND_LIMIT = (PEND_W + 1)'(3 * 4096);
   localparam logic [WAIT_W-1:0] WAIT_START = WAIT_W'(4);
   localparam logic signed [COEF_W-1:0] COEF_MAX = COEF_W'(2 ** (COEF_W - 1) - 1);
   localparam logic signed [COEF_W-1:0] COEF_MIN = -COEF_W'(2 ** (COEF_W - 1));
@@ -56,6 +57,9 @@ module jcs_ddc_farrow
   logic signed [RATE_W-1:0] rate_active;
   logic signed [PEND_W-1:0] pending;
   logic signed [PEND_W-1:0] slice;
+  logic signed [  PEND_W:0] slice_taken;
+  logic signed [  PEND_W:0] step_added;
+  logic signed [  PEND_W:0] pending_sum;
   logic                     trigger;
 
   assign slice = (pending > PEND_MAX) ? PEND_MAX : (pending < PEND_MIN) ? PEND_MIN : pending;
@@ -70,11 +74,21 @@ module jcs_ddc_farrow
 
   // A step larger than a quarter Fs sample is spread over several outputs,
   // so the base index never advances by less than one or more than three.
+  // The sum saturates because a branch without strobes takes no slices while
+  // the boundaries keep adding steps.
+  assign slice_taken = trigger ? (PEND_W + 1)'(slice) : '0;
+  assign step_added  = step_load ? (PEND_W + 1)'(step) : '0;
+  assign pending_sum = (PEND_W + 1)'(pending) - slice_taken + step_added;
+
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       pending <= '0;
+    end else if (pending_sum > PEND_LIMIT) begin
+      pending <= PEND_W'(PEND_LIMIT);
+    end else if (pending_sum < -PEND_LIMIT) begin
+      pending <= PEND_W'(-PEND_LIMIT);
     end else begin
-      pending <= pending - (trigger ? slice : '0) + (step_load ? PEND_W'(step) : '0);
+      pending <= PEND_W'(pending_sum);
     end
   end
 
