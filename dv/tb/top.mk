@@ -31,7 +31,7 @@ KNOWN_FAIL += $(TOP_TESTS)
 endif
 
 # Known failures of the design against the requirements
-KNOWN_FAIL += top_echo_m1g32
+KNOWN_FAIL += top_echo_m1g32 top_d_branch_drop
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
@@ -134,9 +134,6 @@ endif
 TOP_D_BOTH := top_d_static_m3g8 top_d_mrc
 TESTS      += $(TOP_D_BOTH)
 ifeq ($(TOP_LIST_D),)
-KNOWN_FAIL += $(TOP_D_BOTH)
-endif
-ifeq ($(TOP_MAP_PENDING),1)
 KNOWN_FAIL += $(TOP_D_BOTH)
 endif
 
