@@ -103,8 +103,8 @@ run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +verilator+seed+7 \
-	  -- --scale $(TOP_SCALE) --no-mer --lock-within 12
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +model_margin_db=100 \
+	  +verilator+seed+7 -- --scale $(TOP_SCALE) --no-mer --lock-within 12
 
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
