@@ -26,8 +26,8 @@ endef
 TESTS      :=
 KNOWN_FAIL :=
 
-.PHONY: all lint elab test model clean
-all: lint test elab
+.PHONY: all lint elab test mutants model clean
+all: lint elab test mutants
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
@@ -65,6 +65,12 @@ test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TESTS)) || true
 	@scripts/summary $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+# -----------------------------------------------------------------------------
+# Mutants of the units listed in dv/mutants/units.txt
+# -----------------------------------------------------------------------------
+mutants:
+	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_mutants
 
 clean:
 	rm -rf $(BUILD)
