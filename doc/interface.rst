@@ -8,7 +8,7 @@ Ports
 =====
 
 jcs_ofdm has flat ports in the single clock domain of clk. Every output leaves
-a register, except that pready is also masked by rst_n. The table lists every
+a register. pready and m_axis_tvalid are also masked by rst_n. The table lists every
 port. BRANCHES is 1 in variant S and 2 in variant D.
 
 ================ ========= ================= ==================================================

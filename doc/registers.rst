@@ -101,7 +101,7 @@ Offset    Name             Access Reset        Contents
 0x130     LOCK_ERR         RW     0x2000_2000  timing and carrier lock thresholds
 0x134     LOCK_PATTERN     RW     0x0802_1400  pattern threshold, lock and loss counts
 0x140     ACQ              RW     0x0000_1380  acquisition threshold, confirm, average
-0x144     GUARD_CENTER     RW     0x0000_001A  significant-path threshold
+0x144     GUARD_CENTER     RW     0x0000_0010  significant-path threshold
 0x148     BRANCH_LOSS      RW     0x0000_0004  missed strobes before a branch is lost
 0x200     SYNC_STATUS      RO     input        state, mode, guard, lock flags, branches
 0x204     CARRIER_OFFSET   RO     input        NCO correction of the carrier loop
@@ -209,8 +209,8 @@ LOCK_PATTERN   27:24   RW    8       lock.loss_count       bad symbols to lose l
 ACQ            7:0     RW    128     acq.threshold         adaptive threshold factor, Q0.8
 ACQ            11:8    RW    3       acq.confirm           peaks to confirm a pair
 ACQ            15:12   RW    1       acq.average           log2 of the pulse centers averaged
-GUARD_CENTER   7:0     RW    26      gc_threshold          significant path, Q0.8 of the
-                                                           strongest (0.102)
+GUARD_CENTER   7:0     RW    16      gc_threshold          significant path, Q0.8 of the
+                                                           strongest (0.0625)
 BRANCH_LOSS    7:0     RW    4       loss_strobes          missed strobes before a branch is
                                                            declared lost
 ============== ======= ===== ======= ===================== ====================================
@@ -368,7 +368,7 @@ bus-functional model, drives every stat and sync input, and compares reads,
 cfg.cfg, cfg.pilot and the table port with its own model of the register map
 written from this section. It starts from random initial state with fixed
 seeds, and the checker dv/checkers/jcs_csr_chk.sv is bound throughout. The table
-lists the tests, each run by make run-<test>. All five passed in the build of
+lists the tests, each run by make run-<test>. All six passed in the build of
 this revision.
 
 ============== ===============================================================
@@ -397,6 +397,12 @@ csr_reset      soft restart alone (registers and counters kept, one pulse),
                a soft restart with a commit pending, restart and commit in one
                write, reset in mid-access with the transfer held and abandoned,
                a commit and accesses in the first cycle after reset
+csr_random     4000 random register writes, commits, soft restarts and reads
+               against random collection periods and boundaries, with a cycle
+               model of the decision rules checking every decision cycle, every
+               landed configuration and pilot bank, and finally the shadow,
+               the counters and CNT_COMMITS and CNT_REFUSED (26 landings and
+               17 refusals with the fixed seed)
 ============== ===============================================================
 
 The checker asserts PREADY low in every reset cycle, PSLVERR only with

@@ -99,7 +99,7 @@ module jcs_csr
       loss_count: 4'd8
     },
     acq: '{threshold: 8'h80, confirm: 4'd3, average: 4'd1},
-    gc_threshold: 8'h1A,
+    gc_threshold: 8'h10,
     loss_strobes: 8'h04,
     generation: '0,
     bank: '0

@@ -101,7 +101,7 @@ module tb_csr;
     add(LOCK_ERR, "LOCK_ERR", K_RW, 32'h2000_2000, 32'hFFFF_FFFF);
     add(LOCK_PATTERN, "LOCK_PATTERN", K_RW, 32'h0802_1400, 32'h0F0F_FFFF);
     add(ACQ, "ACQ", K_RW, 32'h0000_1380, 32'h0000_FFFF);
-    add(GUARD_CENTER, "GUARD_CENTER", K_RW, 32'h0000_001A, 32'h0000_00FF);
+    add(GUARD_CENTER, "GUARD_CENTER", K_RW, 32'h0000_0010, 32'h0000_00FF);
     add(BRANCH_LOSS, "BRANCH_LOSS", K_RW, 32'h0000_0004, 32'h0000_00FF);
     add(SYNC_STATUS, "SYNC_STATUS", K_RO, 32'h0, 32'h0);
     add(CARRIER_OFFSET, "CARRIER_OFFSET", K_RO, 32'h0, 32'h0);
@@ -257,33 +257,58 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   // APB bus-functional model
   // ---------------------------------------------------------------------------
-  // Called 1 ns after an edge; returns 1 ns after the edge that completed the
+  // One process drives every transfer, and the tasks below only hand it a
+  // request, which keeps the code of each call small. A request is made 1 ns
+  // after an edge; the task returns 1 ns after the edge that completed the
   // transfer with PSEL low, so two calls in a row run back to back.
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                     output int waits);
+  bit          bfm_req = 1'b0;
+  bit          bfm_write;
+  logic [11:0] bfm_addr;
+  logic [31:0] bfm_wdata;
+  logic [ 3:0] bfm_strb;
+  logic [31:0] bfm_rdata;
+  bit          bfm_err;
+  int          bfm_waits;
+
+  always begin
+    wait (bfm_req);
     psel    = 1'b1;
     penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = write ? data : 32'($urandom);
-    pstrb   = write ? strb : 4'h0;
+    pwrite  = bfm_write;
+    paddr   = bfm_addr;
+    pwdata  = bfm_write ? bfm_wdata : 32'($urandom);
+    pstrb   = bfm_write ? bfm_strb : 4'h0;
     tick();
-    penable = 1'b1;
-    waits   = 0;
+    penable   = 1'b1;
+    bfm_waits = 0;
     while (!pready) begin
       tick();
-      waits++;
-      if (waits > 10_000) begin
-        fail($sformatf("APB transfer to 0x%03h never completed", addr));
+      bfm_waits++;
+      if (bfm_waits > 10_000) begin
+        fail($sformatf("APB transfer to 0x%03h never completed", bfm_addr));
         break;
       end
     end
-    rdata = prdata;
-    err   = pslverr;
+    bfm_rdata = prdata;
+    bfm_err   = pslverr;
     tick();
     psel    = 1'b0;
     penable = 1'b0;
+    bfm_req = 1'b0;
+  end
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    bfm_write = write;
+    bfm_addr  = addr;
+    bfm_wdata = data;
+    bfm_strb  = strb;
+    bfm_req   = 1'b1;
+    wait (!bfm_req);
+    rdata = bfm_rdata;
+    err   = bfm_err;
+    waits = bfm_waits;
   endtask
 
   task automatic wr(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
@@ -1350,6 +1375,184 @@ module tb_csr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: random traffic against a cycle model of the sequencer
+  // ---------------------------------------------------------------------------
+  // The monitor applies every decoded write to the model, predicts each
+  // decision cycle from the sequencer rules, and checks cfg.cfg and the active
+  // pilot bank in the cycle of every cfg.land.
+  bit monitor_on = 1'b0;
+  bit xfer_active = 1'b0;
+  bit expect_land = 1'b0;
+  bit m_pending = 1'b0;
+  int m_busy = 0;
+  int m_drain = 0;
+  int decisions = 0;
+
+  always @(posedge clk) begin
+    logic [31:0] start   [logic [11:0]];
+    logic [ 4:0] reasons;
+    bit          decode;
+    bit          request;
+    bit          decide;
+    bit          valid;
+    if (monitor_on) begin
+      start   = model;
+      decode  = psel && !xfer_active;
+      request = decode && pwrite && (paddr == CMD) && pstrb[0] && pwdata[0];
+
+      // Landing of the previous cycle
+      if (cfg.land != expect_land) begin
+        fail($sformatf("cfg.land %0d, model expected %0d", cfg.land, expect_land));
+      end
+      if (cfg.land) begin
+        check_active("random landing");
+      end
+
+      // Decision of this cycle
+      decide = m_pending && (m_busy == 0) &&
+               (sync.boundary || (!sync.collecting && (m_drain == 0)));
+      valid = model_valid(start, reasons);
+      if (decide != (u_dut.land || u_dut.refuse)) begin
+        fail($sformatf(
+             "decision %0d, model expected %0d (busy %0d, drain %0d)",
+             u_dut.land || u_dut.refuse,
+             decide,
+             m_busy,
+             m_drain
+             ));
+      end
+      expect_land = decide && valid;
+      if (decide) begin
+        decisions++;
+        if (valid) begin
+          int old_active;
+          old_active    = bank_active;
+          landed        = start;
+          generation    = (generation + 1) % 256;
+          bank_active   = bank_shadow;
+          bank_shadow   = bank_retiring;
+          bank_retiring = old_active;
+          commits++;
+        end else begin
+          refused++;
+        end
+      end
+
+      // Sequencer state
+      m_pending = request || (m_pending && !decide);
+      m_busy = (decide && valid) ? 450 : ((m_busy > 0) ? m_busy - 1 : 0);
+      m_drain   = cfg.restart ? 0 : (sync.boundary ? DRAIN_CYCLES - 1 :
+                                     ((m_drain > 0) ? m_drain - 1 : 0));
+
+      // Write decoded in this cycle
+      if (decode && pwrite) begin
+        model_write(paddr, pwdata, pstrb);
+      end
+      if (decode) begin
+        xfer_active = 1'b1;
+      end else if (!psel || (penable && pready)) begin
+        xfer_active = 1'b0;
+      end
+    end
+  end
+
+  bit traffic_on = 1'b0;
+
+  task automatic random_sync();
+    while (traffic_on) begin
+      int length = 200 + $urandom % 3000;
+      sync.collecting = 1'b1;
+      while (length > 0 && traffic_on) begin
+        int gap = 60 + $urandom % 700;
+        tick(gap);
+        length -= gap;
+        pulse_boundary();
+      end
+      sync.collecting = 1'b0;
+      tick(100 + $urandom % 2000);
+    end
+  endtask
+
+  function automatic logic [31:0] random_pilot();
+    int shift = 3 + $urandom % 5;
+    int p = 1 + $urandom % 4;
+    if (($urandom % 20) == 0 || shift * p > 31) begin
+      return {4'h0, 12'($urandom), 4'h0, 4'($urandom), 3'b0, 5'($urandom)};
+    end
+    return {4'h0, 12'($urandom), 4'h0, 4'(shift), 3'b0, 5'(shift * p)};
+  endfunction
+
+  task automatic random_op();
+    int          choice = $urandom % 100;
+    logic [31:0] data;
+    if (choice < 15) begin
+      wr(CMD, 32'h1);
+    end else if (choice < 17) begin
+      wr(CMD, 32'h2 | 32'($urandom % 2));
+    end else if (choice < 27) begin
+      wr(PILOT, random_pilot(), (($urandom % 8) == 0) ? 4'($urandom) : 4'hF);
+    end else if (choice < 32) begin
+      wr(CP_LEN_M1 + 12'(4 * ($urandom % 3)), ($urandom % 20 == 0) ? $urandom : $urandom % 65);
+    end else if (choice < 40) begin
+      rd(CFG_STATUS, data);
+    end else begin
+      int i;
+      do begin
+        i = $urandom % regs.size();
+      end while (regs[i].kind != K_RW || regs[i].addr == IRQ_ENABLE || regs[i].addr == PILOT || regs
+                 [i].addr == CP_LEN_M1 || regs[i].addr == CP_LEN_M2 || regs[i].addr == CP_LEN_M3);
+      data = $urandom;
+      if (regs[i].addr == CTRL) begin
+        data[9:8] = 2'($urandom % 3);
+      end
+      wr(regs[i].addr, data, 4'($urandom));
+    end
+    tick($urandom % 6);
+  endtask
+
+  task automatic test_random();
+    logic [31:0] data;
+    wait_tables_idle();
+    foreach (expected_count[c]) begin
+      expected_count[c] = 0;
+    end
+    monitor_on = 1'b1;
+    traffic_on = 1'b1;
+    events_on  = 1'b1;
+    fork
+      random_sync();
+      begin
+        repeat (4000) begin
+          random_op();
+        end
+        traffic_on = 1'b0;
+      end
+    join
+    stop_events();
+
+    // Drain what is pending, then compare everything
+    sync.collecting = 1'b0;
+    wr(CMD, 32'h2);
+    tick(500);
+    while (m_pending || m_busy != 0) begin
+      tick();
+    end
+    tick(2);
+    monitor_on = 1'b0;
+    $display("random: %0d decisions, %0d landed, %0d refused", decisions, commits, refused);
+    if (commits < 20 || refused < 2) begin
+      fail("random traffic reached too few landings or refusals");
+    end
+    check_active("end of random traffic");
+    check_shadow_readback("end of random traffic");
+    check_counter(CNT_COMMITS, commits, "commits");
+    check_counter(CNT_REFUSED, refused, "refused");
+    for (int c = 0; c < 6; c++) begin
+      check_counter(c, expected_count[c], $sformatf("counter %0d", c));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1388,6 +1591,7 @@ module tb_csr;
       "events": test_events();
       "tables": test_tables();
       "reset":  test_reset();
+      "random": test_random();
       default:  fail({"unknown test ", test});
     endcase
 

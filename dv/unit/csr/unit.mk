@@ -3,7 +3,7 @@
 # =============================================================================
 CSR_SRC := $(RTL_BASE) $(wildcard rtl/csr/*.sv) dv/checkers/jcs_csr_chk.sv dv/unit/csr/tb_csr.sv
 CSR_BIN := $(BUILD)/csr/Vtb_csr
-CSR_TESTS := regs commit events tables reset
+CSR_TESTS := regs commit events tables reset random
 
 $(CSR_BIN): $(CSR_SRC)
 	$(call vbuild,$(BUILD)/csr,tb_csr,$(CSR_SRC))
