@@ -78,16 +78,21 @@ clean:
 # -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI), VARIANT=s or d
 # -----------------------------------------------------------------------------
-VARIANT ?= s
-FLOW_MAKE = $(MAKE) -C $(BUILD)/flow_$(VARIANT) -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
-            WORK_HOME=$(CURDIR)/$(BUILD)/flow_$(VARIANT) NUM_CORES=$(JOBS)
+VARIANT   ?= s
+FLOW_WORK  = $(abspath $(BUILD))/flow_$(VARIANT)
+FLOW_MAKE  = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
+             WORK_HOME=$(FLOW_WORK) NUM_CORES=$(JOBS)
+
+FLOW_CHECK = test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD flow"; exit 1; }
 
 .PHONY: synth pnr
 synth:
-	@mkdir -p $(BUILD)/flow_$(VARIANT)
+	@$(FLOW_CHECK)
+	@mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(FLOW_MAKE) synth
 
 pnr:
-	@mkdir -p $(BUILD)/flow_$(VARIANT)
+	@$(FLOW_CHECK)
+	@mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(FLOW_MAKE)

@@ -10,8 +10,17 @@ export PLATFORM           = asap7
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
-export VERILOG_FILES      = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_ROOT)/rtl/jcs_$(VARIANT).f) \
-                            $(PLATFORM_DIR)/verilog/fakeram7_2048x39.v
+
+# Keep every unit top so that each unit is counted and timed on its own
+export SYNTH_KEEP_MODULES = $(foreach unit,acq fft pilot loop eq csr,jcs_$(unit)$$jcs_ofdm.u_$(unit))
+
+# The macro tiling is not in the file lists. The macro itself is read from its
+# Liberty view, because slang would give the platform model's parameters to a
+# cell that has none.
+JCS_MACRO_TILES           = $(JCS_ROOT)/rtl/common/jcs_ram_fakeram.sv
+JCS_RTL_FILES             = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_ROOT)/rtl/jcs_$(VARIANT).f)
+export VERILOG_FILES      = $(filter-out $(JCS_MACRO_TILES),$(JCS_RTL_FILES)) \
+                            $(JCS_MACRO_TILES)
 export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = BRANCHES $(if $(filter d,$(VARIANT)),2,1)
 export SDC_FILE           = $(JCS_ROOT)/syn/constraint.sdc
