@@ -38,6 +38,11 @@ The macro is read from its Liberty view, and the platform's Verilog model of
 the macro is not given to the front end, because slang would then pass its
 parameters to a cell that has none.
 
+The figures in the following sections were measured on the sources of commit
+922c799 together with the jcs_acq and jcs_csr sources and the jcs_pilot and
+jcs_eq_est changes that were present in the working tree but not yet committed.
+Later RTL changes are not reflected.
+
 Memories
 ========
 
