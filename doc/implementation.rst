@@ -148,6 +148,23 @@ jcs_csr     1672       u_seq bank_shadow to table macro     commit check, bank a
 No unit has a negative slack. The worst path of the whole design is the
 jcs_eq path in the table.
 
+Variant D was timed on its synthesis of the previous configuration with
+syn/top_sta.tcl, which times the whole design and selects the flip-flops and
+macros of each unit by instance name. The table gives the worst slack of each
+unit under the same conditions.
+
+=========== ========== ====================================================
+Unit        Slack (ps) Worst path, start to end
+=========== ========== ====================================================
+jcs_ddc     1099       u_farrow horner to product (each branch)
+jcs_acq     1215       u_cordic x to x
+jcs_fft     1351       u_datapath diff_re to part_high
+jcs_pilot   1168       u_rotate stage_rot to stage_rot
+jcs_loop    1267       u_calc step_q to pending
+jcs_eq      983        u_est out_h_i to u_comb s1_pow_i
+jcs_csr     1579       u_seq bank_shadow to u_events counters
+=========== ========== ====================================================
+
 Layout
 ======
 
@@ -160,4 +177,4 @@ from rst_n to pready (pready is pready_q AND rst_n in jcs_csr) and a worst hold
 slack of -1.9 ps at a macro input at the BC corner, before clock tree synthesis
 and hold repair. Global placement was still running when this section was
 written, so no placed or routed result, post-layout timing or power is given.
-Variant D was synthesized but not laid out, and its units were not timed.
+Variant D was synthesized but not laid out.
