@@ -164,6 +164,7 @@ The sections below specify each unit.
    eq
    registers
    interface
+   implementation
+   verification
    design_review
    known_issues
-   verification

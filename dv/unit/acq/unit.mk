@@ -2,7 +2,7 @@
 # unit.mk : jcs_acq unit testbench, variants S and D
 # =============================================================================
 ACQ_RTL  := $(sort $(wildcard rtl/acq/*.sv))
-ACQ_SRC  := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_acq_chk.sv \
+ACQ_SRC  := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv \
             $(ACQ_RTL) dv/unit/acq/tb_acq.sv
 ACQ_PY   := dv/unit/acq/acq_test.py dv/unit/acq/acq_ref.py dv/unit/acq/acq_signal.py
 ACQ_RUN   = $(PYTHON) dv/unit/acq/acq_test.py

@@ -523,13 +523,13 @@ def test_cordic(args):
 # -----------------------------------------------------------------------------
 # Other pilot patterns: P = 3, 2 and 1
 # -----------------------------------------------------------------------------
-def test_patterns(args):
+def test_patterns(args, first=1000):
     banks = [ref.PilotSet(spacing=9, shift=3, seed=21), ref.PilotSet(spacing=8, shift=4, seed=22),
              ref.PilotSet(spacing=5, shift=5, seed=23)]
     stim = ref.Stimulus(os.path.join(args.work, "patterns.stim"), banks, gap_prob=0.02)
     rng = np.random.default_rng(19)
     plan = []
-    symbol = 1000
+    symbol = first
     for bank, pilots in enumerate(banks):
         for number in range(6):
             mode = number % 3
@@ -586,6 +586,9 @@ TESTS = {
     "profile": test_profile,
     "cordic": test_cordic,
     "patterns": test_patterns,
+    # P = 3 with symbol numbers crossing 2^14, where (symbol + phase) mod 3
+    # needs every bit of the symbol number
+    "patterns_high": lambda args: test_patterns(args, first=16381),
 }
 
 

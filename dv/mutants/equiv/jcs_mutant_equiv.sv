@@ -1,0 +1,34 @@
+// =============================================================================
+// jcs_mutant_equiv.sv : mutated expressions beside their originals
+// =============================================================================
+// Each pair copies one line of the mutant table with the widths of its RTL.
+
+// M20, jcs_loop: rounded halving of the rate drift, MIX_W = 30, MOVED_W = 26
+module m20_orig (
+  input  logic signed [29:0] book_half_q,
+  output logic signed [25:0] book_drift
+);
+  assign book_drift = 26'((book_half_q + 30'(1)) >>> 1);
+endmodule
+
+module m20_mut (
+  input  logic signed [29:0] book_half_q,
+  output logic signed [25:0] book_drift
+);
+  assign book_drift = 26'((book_half_q + 30'(1)) >> 1);
+endmodule
+
+// M24, jcs_acq_corr: product term scaling, PROD_W = 24, TERM_W = 21
+module m24_orig (
+  input  logic signed [24:0] add_re,
+  output logic signed [20:0] trm_re
+);
+  assign trm_re = 21'(add_re >>> 4);
+endmodule
+
+module m24_mut (
+  input  logic signed [24:0] add_re,
+  output logic signed [20:0] trm_re
+);
+  assign trm_re = 21'(add_re >> 4);
+endmodule
