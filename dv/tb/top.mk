@@ -31,7 +31,7 @@ KNOWN_FAIL += $(TOP_TESTS)
 endif
 
 # Known failures of the design against the requirements
-KNOWN_FAIL += top_echo_m1g32 top_d_branch_drop
+KNOWN_FAIL += top_echo_m1g32
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
