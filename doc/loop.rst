@@ -78,8 +78,8 @@ FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m)
                                                     at the next boundary, to PHASE
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
-TRACK    loops and guard centering with the         all three lock detectors asserted, to LOCKED     16 windows
-         acquisition gain set (unless forced)
+TRACK    loops and guard centering with the         all three lock detectors asserted and guard      16 windows
+         acquisition gain set (unless forced)       centering settled, to LOCKED
 LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
          tracking gain set (unless forced)
 ======== ========================================== ================================================ ============
@@ -105,8 +105,9 @@ its phase_ok is ignored.
 
 The requirement of LOCKED within 12 symbols from the first sample is divided as
 the next table states, with windows numbered from the first one after the
-confirmation. The TRACK share holds with the default lock count of 2 and an
-initial timing error within the timing lock threshold.
+confirmation. The TRACK share holds with the default lock count of 2, an
+initial timing error within the timing lock threshold and settled guard
+centering.
 
 ============================== ========= ==================================================
 Phase of acquisition           Symbols   Reached when
@@ -157,12 +158,14 @@ boundaries n and n + 1,
 
    e_{abs}(n) = \mathrm{terr}(n) - r(n)
 
-   e_p(n) = \mathrm{sat}_{24}\Bigl(e_{abs}(n) + r_{new} + \sum_{k=0}^{D-2} a(n-k)\Bigr)
+   e_p(n) = \mathrm{sat}_{24}\Bigl(\mathrm{terr}(n) + \sum_{k=0}^{D-2} a(n-k)\Bigr)
 
-   u(n) = \mathrm{clip}\bigl(\mathrm{mulr}(-e_p(n), t\_kp, 14),\ -2048 \cdot 4096,\ 2047 \cdot 4096\bigr)
+   u(n) = \mathrm{clip}\bigl(\mathrm{mulr}(-e_p(n), t\_kp, 14) - (r_{new} - r(n)),\ -2048 \cdot 4096,\ 2047 \cdot 4096\bigr)
 
 where r(n) is ctl.r while symbol n was measured and r_new is the guard-centering
-offset computed from the same error (`Guard centering`_). mulr(x, g, s) is
+offset computed from the same error (`Guard centering`_). The move of the
+set-point is commanded in full rather than through t_kp, so the window follows
+a moving r without lag. mulr(x, g, s) is
 floor((x g + 2^(s-1)) / 2^s), saturated to 32 bits. The command is split into
 
 .. math::
@@ -223,9 +226,20 @@ strongest path,
 
    r_{new} = \mathrm{clip}\bigl(r + \mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2048\,N_g,\ 2048\,N_g\bigr)
 
-so r never leaves +/-Ng/2 samples and a single path drives r to zero. The new r
-enters the proportional term of the same symbol, so the window follows through
-ordinary shifts and steps.
+so r never leaves +/-Ng/2 samples and a single path drives r to zero. The
+change r_new - r is added to the command of the same symbol, so the window
+follows through ordinary shifts and steps.
+
+Guard centering is settled unless the last symbol with err.prof_ok since the
+entry to TRACK had
+
+.. math::
+
+   \left|\mathrm{clip}\bigl(r^{*},\ -2048\,N_g,\ 2048\,N_g\bigr) - r\right| > \mathrm{terr\_thr}
+
+and TRACK passes to LOCKED only while it is settled, so a locked window starts
+inside the ISI-free region. Entry to TRACK clears the condition, which means
+that a lock reached before the first profile is not held back.
 
 Carrier loop
 ============
@@ -256,7 +270,7 @@ acq.confirmed, and the clearing on entry to SEARCH.
 
 An error that arrives while the bookkeeping of a boundary is in progress (five
 cycles) waits for it. The measured longest time from err.valid to the results
-is 100 cycles (make run-loop_guard). If a boundary passes before the results are
+is 101 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.
@@ -324,7 +338,7 @@ gain_acq.t_kp        12288       0.75
 gain_acq.t_kd        8192        0.5
 gain_acq.c_kp        1024        0.0625
 gain_acq.c_ki        4096        0.25
-gain_acq.r_k         2048        0.125
+gain_acq.r_k         8192        0.5
 gain_trk.t_kp        8192        0.5
 gain_trk.t_kd        4096        0.25
 gain_trk.c_kp        512         0.03125
@@ -381,8 +395,13 @@ lock       thresholds, hysteresis band, counts, invalid symbols       lock after
                                                                       after 8
 carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual
                                                                       at most 1 LSB after 30 symbols
-guard      echo at +100 samples, then single path, then pre-echo      r = -49.8, -0.3 and 29.8 samples (targets -50, 0,
-           at -60 samples                                             30), lock kept
+guard      echo at +100 samples, then single path, then pre-echo      LOCKED 7 symbols after TRACK entry 1.6 samples from
+           at -60 samples                                             the centre, r = -50.0, -0.3 and 29.8 samples
+                                                                      (targets -50, 0, 30), lock kept
+follow     r walking 44 samples while locked, mode 3 guard 1/8,       RMS window start minus its own set-point 0.011
+           20 ppm, noise 0.02 sample RMS                              sample (target 1/16), lock kept
+settle     guard centre 3 samples away with the detectors locked,     LOCKED held off one symbol, taken 1.5 samples from
+           a centre move in LOCKED, an echo at +120 from TRACK entry  the centre, lock kept in LOCKED, r -59.6 (target -60)
 delay      model delay 3, 1, 0 and 2 against the plant delay of 2     settles in 13, 11, 11 and 7 symbols, overshoot
                                                                       0.3%, 25%, 25% and 0%
 late       boundary 10 cycles after four errors                       commands dropped, the loop recovers to 0.00 sample

@@ -93,7 +93,7 @@ Offset    Name             Access Reset        Contents
 0x080     SEED0 .. SEED12  RW     0x0000_0000  LFSR seed of segment s at 0x080 + 4 s
 0x100     GAIN_ACQ_T       RW     0x2000_3000  acquisition set, timing gains
 0x104     GAIN_ACQ_C       RW     0x1000_0400  acquisition set, carrier gains
-0x108     GAIN_ACQ_R       RW     0x0000_0800  acquisition set, guard-centering gain
+0x108     GAIN_ACQ_R       RW     0x0000_2000  acquisition set, guard-centering gain
 0x110     GAIN_TRK_T       RW     0x1000_2000  tracking set, timing gains
 0x114     GAIN_TRK_C       RW     0x0C00_0200  tracking set, carrier gains
 0x118     GAIN_TRK_R       RW     0x0000_0400  tracking set, guard-centering gain
@@ -193,7 +193,7 @@ GAIN_ACQ_T     15:0    RW    12288   gain_acq.t_kp         timing proportional, 
 GAIN_ACQ_T     31:16   RW    8192    gain_acq.t_kd         timing differential, 0.5
 GAIN_ACQ_C     15:0    RW    1024    gain_acq.c_kp         carrier proportional, 0.0625
 GAIN_ACQ_C     31:16   RW    4096    gain_acq.c_ki         carrier integral, 0.25
-GAIN_ACQ_R     15:0    RW    2048    gain_acq.r_k          guard-centering step, 0.125
+GAIN_ACQ_R     15:0    RW    8192    gain_acq.r_k          guard-centering step, 0.5
 GAIN_TRK_T     15:0    RW    8192    gain_trk.t_kp         0.5
 GAIN_TRK_T     31:16   RW    4096    gain_trk.t_kd         0.25
 GAIN_TRK_C     15:0    RW    512     gain_trk.c_kp         0.03125

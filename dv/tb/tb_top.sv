@@ -37,7 +37,7 @@ module tb_top
   // design and the model run the same gains whatever the reset values are.
   localparam logic [31:0] GAIN_ACQ_T = {16'd8192, 16'd12288};
   localparam logic [31:0] GAIN_ACQ_C = {16'd4096, 16'd1024};
-  localparam logic [31:0] GAIN_ACQ_R = 32'd2048;
+  localparam logic [31:0] GAIN_ACQ_R = 32'd8192;
   localparam logic [31:0] GAIN_TRK_T = {16'd4096, 16'd8192};
   localparam logic [31:0] GAIN_TRK_C = {16'd3072, 16'd512};
   localparam logic [31:0] GAIN_TRK_R = 32'd1024;

@@ -72,7 +72,7 @@ module jcs_csr
     t_kd: 16'h2000,
     c_kp: 16'h0400,
     c_ki: 16'h1000,
-    r_k: 16'h0800
+    r_k: 16'h2000
   };
 
   localparam gains_t GAIN_TRK_RESET = '{

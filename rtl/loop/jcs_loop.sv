@@ -96,6 +96,7 @@ module jcs_loop
   logic signed [  SHIFT_W-1:0] calc_shift;
   logic signed [   STEP_W-1:0] calc_step;
   logic signed [   TERR_W-1:0] calc_r;
+  logic                        calc_guard_far;
   logic                        calc_rate_ok;
   logic signed [   RATE_W-1:0] calc_rate;
   logic                        calc_nco_ok;
@@ -440,7 +441,7 @@ module jcs_loop
           if (calc_nco_ok) begin
             nco_next_q <= calc_nco;
           end
-          if ((state_q == ST_TRACK) && (locked == 3'b111)) begin
+          if ((state_q == ST_TRACK) && (locked == 3'b111) && !calc_guard_far) begin
             state_q   <= ST_LOCKED;
             ev_lock_q <= 1'b1;
           end
@@ -465,6 +466,7 @@ module jcs_loop
       .guard     (guard_q),
       .gains     (gains_q),
       .delay     (calc_start ? cfg.cfg.delay[pair_index(mode_q, guard_q)] : delay_q),
+      .terr_thr  (cfg.cfg.lock.terr_thr),
       .symbol    (err_symbol_q),
       .terr      (err_terr_q),
       .cerr      (err_cerr_q),
@@ -483,6 +485,7 @@ module jcs_loop
       .shift     (calc_shift),
       .step      (calc_step),
       .r_next    (calc_r),
+      .guard_far (calc_guard_far),
       .rate_ok   (calc_rate_ok),
       .rate_next (calc_rate),
       .nco_ok    (calc_nco_ok),

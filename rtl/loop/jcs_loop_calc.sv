@@ -16,10 +16,11 @@ module jcs_loop_calc
     output logic done,
 
     // Symbol parameters and gains
-    input mode_e        mode,
-    input guard_e       guard,
-    input gains_t       gains,
-    input logic   [1:0] delay,
+    input mode_e         mode,
+    input guard_e        guard,
+    input gains_t        gains,
+    input logic   [ 1:0] delay,
+    input logic   [15:0] terr_thr,
 
     // Measurements of the symbol
     input logic        [  SYM_W-1:0] symbol,
@@ -44,6 +45,7 @@ module jcs_loop_calc
     output logic signed [SHIFT_W-1:0] shift,
     output logic signed [ STEP_W-1:0] step,
     output logic signed [ TERR_W-1:0] r_next,
+    output logic                      guard_far,
     output logic                      rate_ok,
     output logic signed [ RATE_W-1:0] rate_next,
     output logic                      nco_ok,
@@ -148,6 +150,7 @@ module jcs_loop_calc
     ST_EP_PEND,
     ST_EP_SAT,
     ST_U_ISSUE,
+    ST_U_FEED,
     ST_U_CLAMP,
     ST_U_SHIFT,
     ST_U_STEP,
@@ -185,6 +188,10 @@ module jcs_loop_calc
   logic signed [     E_W-1:0] pending;
   logic signed [     E_W-1:0] work;
   logic signed [     E_W-1:0] r_limit;
+  logic signed [     E_W-1:0] r_move;
+  logic signed [     E_W-1:0] r_goal;
+  logic signed [     E_W-1:0] r_error;
+  logic signed [     E_W-1:0] r_settled;
   logic signed [     O_W-1:0] slope;
   logic signed [     O_W-1:0] deviation;
   logic signed [   SUM_W-1:0] sum_next;
@@ -206,6 +213,7 @@ module jcs_loop_calc
 
   logic        [         1:0] model_delay;
   assign model_delay = (delay == 2'd0) ? 2'd1 : delay;
+  assign r_settled   = E_W'(signed'({1'b0, terr_thr}));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -223,6 +231,10 @@ module jcs_loop_calc
       pending     <= '0;
       work        <= '0;
       r_limit     <= '0;
+      r_move      <= '0;
+      r_goal      <= '0;
+      r_error     <= '0;
+      guard_far   <= 1'b0;
       slope       <= '0;
       deviation   <= '0;
       sum_next    <= '0;
@@ -285,6 +297,13 @@ module jcs_loop_calc
         end
 
         ST_R_ISSUE: begin
+          if (work > r_limit) begin
+            r_goal <= r_limit;
+          end else if (work < -r_limit) begin
+            r_goal <= -r_limit;
+          end else begin
+            r_goal <= work;
+          end
           mul_operand <= MUL_W'(work - E_W'(r_now));
           mul_gain    <= gains.r_k;
           mul_shift   <= 5'(GAIN_FRAC);
@@ -294,11 +313,14 @@ module jcs_loop_calc
         end
 
         ST_R_SUM: begin
-          work   <= E_W'(r_now) + E_W'(product);
-          step_q <= ST_R_CLAMP;
+          work    <= E_W'(r_now) + E_W'(product);
+          r_error <= r_goal - E_W'(r_now);
+          step_q  <= ST_R_CLAMP;
         end
 
+        // A guard centre further than the timing threshold holds off LOCKED
         ST_R_CLAMP: begin
+          guard_far <= (r_error > r_settled) || (r_error < -r_settled);
           if (work > r_limit) begin
             r_next <= TERR_W'(r_limit);
           end else if (work < -r_limit) begin
@@ -309,9 +331,10 @@ module jcs_loop_calc
           step_q <= ST_EP_SUM;
         end
 
-        // Proportional term on the predicted error
+        // Proportional term on the predicted error, set-point move fed forward
         ST_EP_SUM: begin
-          work   <= error_abs + E_W'(r_next);
+          work   <= error_abs + E_W'(r_now);
+          r_move <= E_W'(r_next) - E_W'(r_now);
           step_q <= ST_EP_PEND;
         end
 
@@ -334,17 +357,20 @@ module jcs_loop_calc
           mul_gain    <= gains.t_kp;
           mul_shift   <= 5'(GAIN_FRAC);
           mul_start   <= 1'b1;
-          return_q    <= ST_U_CLAMP;
+          return_q    <= ST_U_FEED;
           step_q      <= ST_WAIT;
         end
 
+        ST_U_FEED: begin
+          u_value <= product - MUL_W'(r_move);
+          step_q  <= ST_U_CLAMP;
+        end
+
         ST_U_CLAMP: begin
-          if (product > U_MAX) begin
+          if (u_value > U_MAX) begin
             u_value <= U_MAX;
-          end else if (product < U_MIN) begin
+          end else if (u_value < U_MIN) begin
             u_value <= U_MIN;
-          end else begin
-            u_value <= product;
           end
           step_q <= ST_U_SHIFT;
         end

@@ -23,7 +23,7 @@ class Gains:
     t_kd: float = 0.5        # Farrow rate, share of the remaining rate error
     c_kp: float = 0.0625     # carrier proportional
     c_ki: float = 0.25       # carrier integral
-    r_k: float = 0.125       # guard centering
+    r_k: float = 0.5         # guard centering
 
 
 @dataclasses.dataclass
@@ -339,6 +339,7 @@ class SyncModel:
         slopes = []
         f_prev = 0.0
         r = 0.0
+        guard_far = False
         profile = None
         detectors = [LockDetector(s) for _ in range(3)]
         eq = Equalizer(self.cfg, mode)
@@ -391,6 +392,7 @@ class SyncModel:
                     for d in detectors:
                         d.clear()
                     slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
+                    guard_far = False
             else:
                 terr = timing_error(carriers, self.cfg, mode, guard, number, phase, r)
                 cerr = None
@@ -403,6 +405,8 @@ class SyncModel:
                 r_new = r
                 if profile is not None:
                     first, last = profile
+                    goal = float(np.clip(-(first + last) / 2, -ng / 2, ng / 2))
+                    guard_far = abs(goal - r) > s.terr_thr
                     r_new = float(np.clip(r + gains.r_k * (-(first + last) / 2 - r),
                                           -ng / 2, ng / 2))
                     self.trace.append((number, first, last, r_new))
@@ -414,7 +418,7 @@ class SyncModel:
                 # Timing controller with Smith predictor
                 e_abs = terr - r
                 in_flight = sum(applied[len(applied) - (s.delay - 1):]) if s.delay > 1 else 0.0
-                u = -gains.t_kp * (e_abs + r_new + in_flight)
+                u = -gains.t_kp * (e_abs + r + in_flight) - (r_new - r)
                 total = int(np.clip(round(u * 4096), -2048 * 4096, 2047 * 4096))
                 cmd_shift = (total + 2048) >> 12
                 cmd_step = total - cmd_shift * 4096
@@ -445,7 +449,7 @@ class SyncModel:
                     detectors[1].update(abs(cerr) <= s.cerr_thr, abs(cerr) > 2 * s.cerr_thr)
                 detectors[2].update(ratio >= s.energy_thr, ratio < s.energy_thr * 7 / 8)
                 locked = all(d.locked for d in detectors)
-                if state == TRACK and locked:
+                if state == TRACK and locked and not guard_far:
                     state, in_state = LOCKED, 0
                 elif state == LOCKED and not locked:
                     state = SEARCH

@@ -26,7 +26,7 @@ SLOPE_MAX = 8192
 GUARD_RECIP = [26214, 29127, 30840, 31775]
 COUNT_RECIP = [0] + [round(32768 / k) for k in range(1, MA_LEN + 1)]
 
-DEFAULT_ACQ = dict(t_kp=12288, t_kd=8192, c_kp=1024, c_ki=4096, r_k=2048)
+DEFAULT_ACQ = dict(t_kp=12288, t_kd=8192, c_kp=1024, c_ki=4096, r_k=8192)
 DEFAULT_TRK = dict(t_kp=8192, t_kd=4096, c_kp=512, c_ki=3072, r_k=1024)
 DEFAULT_LOCK = dict(terr_thr=8192, cerr_thr=8192, energy_thr=5120,
                     lock_count=2, loss_count=8)
@@ -139,6 +139,7 @@ class LoopRef:
         self.sum = 0
         self.ma = 0
         self.f4_prev = 0
+        self.guard_far = 0
 
     def locks(self):
         return [d.flag for d in self.det]
@@ -249,7 +250,7 @@ class LoopRef:
         thr = lk["energy_thr"]
         self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
                            lk["lock_count"], lk["loss_count"])
-        if self.state == TRACK and all(self.locks()):
+        if self.state == TRACK and all(self.locks()) and not self.guard_far:
             self.state = LOCKED
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
@@ -264,18 +265,20 @@ class LoopRef:
         rn = self.r
         if e["prof_ok"]:
             target = -((e["first"] + e["last"]) << 11)
+            goal = max(-(ng << 11), min(ng << 11, target))
+            self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
             rn = self.r + mulr(target - self.r, gains["r_k"], 14)
             rn = max(-(ng << 11), min(ng << 11, rn))
         self.r_next = rn
 
-        # Proportional term on the Smith-predicted error
+        # Proportional term on the Smith-predicted error, set-point move fed forward
         pend = 0
         if self.delay() >= 2:
             pend += self.a_hist[0]
         if self.delay() >= 3:
             pend += self.a_hist[1]
-        ep = sat(eabs + rn + pend, 24)
-        u = mulr(-ep, gains["t_kp"], 14)
+        ep = sat(eabs + self.r + pend, 24)
+        u = mulr(-ep, gains["t_kp"], 14) - (rn - self.r)
         u = max(-2048 * 4096, min(2047 * 4096, u))
         shift = (u + 2048) >> 12
         self.cmd_valid, self.shift, self.step = 1, shift, u - (shift << 12)
@@ -715,8 +718,15 @@ def scenario_guard(b, fails):
     r = b.ref
     b.acquire(2, 1, 0, 0, 0.0)
     b.prof = (1, 0, 100)
-    for _ in range(70):
+    lock_at, r_at_lock = None, None
+    for k in range(70):
+        r_window = r.r
         b.symbol_step()
+        if r.state == LOCKED and lock_at is None:
+            lock_at, r_at_lock = k + 1, r_window
+    check(lock_at is not None and abs(r_at_lock + 50 * 4096) <= b.cfg.lock["terr_thr"],
+          "LOCKED %s symbols after TRACK entry, r %.2f samples from the guard centre" %
+          (lock_at, (r_at_lock + 50 * 4096) / 4096 if lock_at else float("nan")), fails)
     check(abs(r.r + 50 * 4096) < 4096, "echo at +100: r = %.2f samples (target -50)" %
           (r.r / 4096), fails)
     xs = b.trace[-1][2]
@@ -732,6 +742,61 @@ def scenario_guard(b, fails):
         b.symbol_step()
     check(abs(r.r - 30 * 4096) < 4096, "pre-echo at -60: r = %.2f samples (target 30)" %
           (r.r / 4096), fails)
+
+
+def scenario_follow(b, fails):
+    r = b.ref
+    b.drift = ppm_word(20)
+    b.terr_noise = 0.02
+    b.acquire(2, 1, 0, 0, 0.5)
+    for _ in range(30):
+        b.symbol_step()
+    b.prof = (1, 0, 88)
+    # Set-point of a window: the r in effect while it is collected
+    errors = []
+    for _ in range(60):
+        r_window = r.r
+        b.symbol_step()
+        errors.append(b.trace[-1][2] + r_window / 4096)
+    rms = math.sqrt(sum(v * v for v in errors) / len(errors))
+    print("  window minus its set-point while r walks: %s" %
+          " ".join("%.2f" % v for v in errors[:12]))
+    check(abs(r.r + 44 * 4096) < 4096, "r = %.2f samples (target -44)" % (r.r / 4096), fails)
+    check(rms < 1 / 16, "RMS error against the moving set-point %.4f sample (target 1/16)" % rms,
+          fails)
+    check(r.state == LOCKED, "lock kept while r walks", fails)
+
+
+def scenario_settle(b, fails):
+    r = b.ref
+    b.drift = ppm_word(5)
+    b.acquire(1, 3, 0, 0, 0.0)
+    b.symbol_step()
+    # Guard centre 3 samples away: the detectors lock, guard centering holds it off
+    b.prof = (1, 0, 6)
+    b.symbol_step()
+    check(all(r.locks()) and r.state == TRACK,
+          "detectors locked, LOCKED held off 3 samples from the guard centre", fails)
+    b.symbol_step()
+    check(r.state == LOCKED, "LOCKED once r is %.2f samples from the guard centre" %
+          ((r.r + 3 * 4096) / 4096), fails)
+    # A profile while locked does not hold off or lose the lock
+    b.prof = (1, 0, 40)
+    for _ in range(4):
+        b.symbol_step()
+    check(r.state == LOCKED, "lock kept when the guard centre moves in LOCKED", fails)
+    # The first profile after a clean TRACK entry
+    b.ref.reset()
+    b.reset()
+    b.prof = (1, 0, 120)
+    b.acquire(2, 1, 0, 0, 0.0)
+    states = []
+    for _ in range(12):
+        b.symbol_step()
+        states.append(STATE_NAMES[r.state][0])
+    print("  states after TRACK entry with an echo at +120: %s" % "".join(states))
+    check(r.state == LOCKED and abs(r.r + 60 * 4096) <= b.cfg.lock["terr_thr"],
+          "LOCKED with r %.2f samples (target -60)" % (r.r / 4096), fails)
 
 
 def scenario_delay(b, fails):
@@ -827,6 +892,8 @@ SCENARIOS = {
     "lock": scenario_lock,
     "carrier": scenario_carrier,
     "guard": scenario_guard,
+    "follow": scenario_follow,
+    "settle": scenario_settle,
 }
 
 
