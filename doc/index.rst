@@ -166,5 +166,6 @@ The sections below specify each unit.
    interface
    implementation
    verification
+   acceptance
    design_review
    known_issues
