@@ -24,14 +24,13 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
 # -----------------------------------------------------------------------------
 TOP_PAIRS := $(foreach m,1 2,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
 M3_PAIRS  := $(foreach g,0 1 2 3,top_pair_m3g$(g))
-TOP_TESTS := top_static_m3g8 top_stream top_reset top_echo_m1g32 $(TOP_PAIRS)
+TOP_TESTS := top_static_m3g8 top_stream top_reset top_echo_m1g32 $(TOP_PAIRS) $(M3_PAIRS) \
+             top_range_pos top_range_neg
 TESTS     += $(TOP_TESTS)
 ifeq ($(TOP_LIST),)
 KNOWN_FAIL += $(TOP_TESTS)
 endif
 
-# Known failures of the design against the requirements
-KNOWN_FAIL += top_echo_m1g32
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \

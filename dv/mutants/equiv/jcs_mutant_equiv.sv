@@ -32,3 +32,26 @@ module m24_mut (
 );
   assign trm_re = 21'(add_re >> 4);
 endmodule
+
+// M29, jcs_csr: byte-lane mask of a write, STRB_W = 4
+module m29_orig (
+  input  logic [ 3:0] pstrb,
+  output logic [31:0] lane_mask
+);
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      lane_mask[lane*8+:8] = {8{pstrb[lane]}};
+    end
+  end
+endmodule
+
+module m29_mut (
+  input  logic [ 3:0] pstrb,
+  output logic [31:0] lane_mask
+);
+  always_comb begin
+    for (int lane = 0; lane <= 4; lane++) begin
+      lane_mask[lane*8+:8] = {8{pstrb[lane]}};
+    end
+  end
+endmodule
