@@ -32,7 +32,9 @@ The table lists the findings.
        wrapped terms are averaged.
      - pilot_s_setpoint and pilot_d_setpoint (all twelve pairs, pass),
        pilot_s_pullin and pilot_d_pullin (+-90% of the range at every guard,
-       pass). Use case 3 at guards 1/4 and 1/16 (top-uc3, outside CI) not run.
+       pass), top_range_pos and top_range_neg (steps of +-153.6 samples in mode 2
+       guard 1/32, pass). Use case 3 at guards 1/4 and 1/16 (top-uc3, outside
+       CI) locks late, see the known-issues list.
    * - DR-2
      - After reset, firmware commits a distant IF word. Commits land only at a
        window end, and no window runs until acquisition confirms a pair, which
@@ -51,7 +53,8 @@ The table lists the findings.
        the branches in use, and the symbol in progress is output from the
        survivor with the discontinuity flag.
      - ddc_monitor and acq_branch_loss (each branch lost, pass);
-       top_d_branch_drop (see the known-issues list).
+       top_d_branch_drop (second branch stops mid-window in variant D, the
+       symbol in progress is flagged, pass).
    * - DR-4
      - An echo at 90% of the guard moves the guard-centering offset r. The
        rotator removed r as well as A(n), which already contains the shifts
@@ -61,8 +64,10 @@ The table lists the findings.
      - The rotator removes Ng/2 + A(n) only, and r appears only in the
        reference angle.
      - pilot_s_rotator and pilot_d_rotator (ramp with a guard-centering offset,
-       pass); top_echo_m1g32 (see the known-issues list). The echo sweep in
-       mode 3 against the model is not written yet.
+       pass); top_echo_m1g32 (mode 1 guard 1/32, echo at 90% of the guard, no
+       locked window outside the ISI-free region, MER within 0.5 dB of the
+       model, pass). The echo sweep in mode 3 at the top level is not written
+       yet.
    * - DR-5
      - Mode 2 guard 1/32, error -153.6 samples: the shift is clipped to
        -Ng = -128, the remainder was carried, and the loop commanded it again,
@@ -71,8 +76,10 @@ The table lists the findings.
      - The clipped part is not carried, and the loop commands it again from
        the next error.
      - acq_shift (clip at -Ng, not carried, pass) and loop_clip (mode 2 at
-       153.6 samples and mode 1 at 76.8 samples, no overshoot, pass). The
-       top-level steps against the model trajectory are not written yet.
+       153.6 samples and mode 1 at 76.8 samples, no overshoot, pass),
+       top_range_neg (-153.6 samples in mode 2 guard 1/32, within one sample
+       after 10 symbols, pass). The step in mode 1 at the top level is not
+       written yet.
    * - DR-6
      - Equal weights on the wrapped differences telescope to the two edge
        pilots, so a -6 dB echo at 300 samples leaves the loop about 0.15
@@ -82,7 +89,7 @@ The table lists the findings.
        by the actual count of differences.
      - pilot_s_echo and pilot_d_echo (-6 dB echo from 16 to 1000 samples in
        mode 3, error at most 0.018 samples, pass). Use case 1 (top-uc1,
-       outside CI) not run.
+       outside CI) misses its timing target, see the known-issues list.
    * - DR-7
      - A Farrow repeat delivers two samples 24 cycles apart. A correlator
        scheduled for 48 cycles per sample misses an update, and the recursive

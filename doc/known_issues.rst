@@ -17,27 +17,30 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_echo_m1g32
-     - With an echo at 90% of guard 1/32 in mode 1, lock is declared before
-       guard centering has converged, so the first locked windows start
-       outside the ISI-free region (22.8 samples early). The model following
-       the specification does the same.
    * - make top-uc1
-     - Use case 1: MER passes (20.61 and 20.58 dB against the model's 20.31
-       and 20.40 dB and the perfect receiver's 20.93 and 20.96 dB), but the RMS
-       timing error is 2.45 to 2.47 samples against 1/16, because guard
-       centering keeps moving the set-point after lock and the timing loop
-       trails it.
+     - Use case 1: with the loop of this release, top_uc1_pos measures an RMS
+       timing error of 0.268 samples against 1/16, with MER 20.81 dB against
+       the model's 20.79 dB and the perfect receiver's 20.91 dB. The error is
+       taken from the carrier phase slope in check_top.py, which reads 0.225
+       samples RMS on the model's own windows whose true error is 0.013
+       samples, so the measurement has to be made finer before the figure
+       means anything. Before the loop change the figure was 2.47 and 2.45
+       samples.
    * - make top-uc3
-     - Use case 3: 41 of 72 trials lock within 12 symbols against 95%, with
-       mode and guard correct in every trial. The misses lock after 12.0 to
-       14.1 symbols, because acquisition places the first window 10 to 20
-       samples off at 5 dB and TRACK needs about 5 windows where the loop
-       budget allows 2.
+     - Use case 3: 41 of 72 trials locked within 12 symbols against 95%, with
+       mode and guard correct in every trial (measured before the loop change
+       of this release, which left the lock time of three rerun trials
+       unchanged). The misses lock after 12.0 to 14.1 symbols, because
+       acquisition places the first window 10 to 150 samples off at 5 dB and
+       TRACK needs 4 or more windows where the loop budget allows 2. Trial
+       m1g3_2 locked in time but its MER was 2.4 dB below the model's.
    * - make top-uc4
-     - Use case 4: the bulk of a 40-sample step is corrected in 3 symbols, but
-       the delay profile taken across the step moves r by about 20 samples,
-       and the error is still 1.03 samples at 10 symbols.
+     - Use case 4 (measured before the loop change of this release): the
+       error was 1.94 samples 10 symbols after a 40-sample step, with 0.2%
+       overshoot. The pilot store mixes symbols from before and after the
+       step, the delay profile shows false paths and guard centering moves r
+       by about 20 samples. The three symbols at the step leave at about
+       -3 dB MER without a discontinuity flag.
    * - DR-9
      - The full acceptance runs are the make target top-acceptance, outside
        make test, because they fail and take about an hour of CPU.
@@ -50,12 +53,19 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
+- With multipath, lock is held off until guard centering has settled once a
+  delay profile has arrived (18 symbols with the echo of top_echo_m1g32, 17.5
+  in use case 1). A lock reached before the first profile is not prevented.
+- The use-case timing check takes its set-point from the guard-centering
+  offset the design latches with each symbol, not from the model.
 - Use case 2 (reconfiguration in operation) has no test, and the model has no
   maximal-ratio combining, no guard-change detection and no commit behaviour,
   so variant D tests compare against the single-branch model as a bound.
-- Corner cases without a test: a window shift that crosses a whole sample while
-  a commit is pending, and a commit of a distant IF word followed by lock at
-  the top level.
+- Corner cases without a top-level test: a window shift that crosses a whole
+  sample while a commit is pending, a commit of a distant IF word followed by
+  lock, an echo appearing while locked, an echo-delay sweep in mode 3, a step
+  of 90% of the range in mode 1, and acquisition and guard-change detection
+  at +20 and -20 ppm.
 - Line and branch coverage and SymbiYosys proofs were not run.
 - make pnr was started on variant S and stopped in global placement. No
   layout, post-layout timing or gate-level simulation exists. The timing
