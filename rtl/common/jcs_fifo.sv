@@ -2,24 +2,24 @@
 // jcs_fifo.sv : small synchronous FIFO in flops
 // =============================================================================
 module jcs_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
+    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             flush,
-  input  logic             push,
-  input  logic [WIDTH-1:0] push_data,
-  output logic             full,
-  input  logic             pop,
-  output logic [WIDTH-1:0] pop_data,
-  output logic             empty,
-  output logic [CNT_W-1:0] count
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             flush,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    output logic             full,
+    input  logic             pop,
+    output logic [WIDTH-1:0] pop_data,
+    output logic             empty,
+    output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
 

@@ -4,21 +4,21 @@
 module jcs_csr
   import jcs_pkg::*;
 (
-  input  logic                           clk,
-  input  logic                           rst_n,
-  input  logic                           psel,
-  input  logic                           penable,
-  input  logic                           pwrite,
-  input  logic           [  PADDR_W-1:0] paddr,
-  input  logic           [  PDATA_W-1:0] pwdata,
-  input  logic           [PDATA_W/8-1:0] pstrb,
-  output logic           [  PDATA_W-1:0] prdata,
-  output logic                           pready,
-  output logic                           pslverr,
-  output logic                           irq,
-         jcs_cfg_if.csr                  cfg,
-         jcs_sync_if.dst                 sync,
-         jcs_stat_if.csr                 stat
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic           [  PADDR_W-1:0] paddr,
+    input  logic           [  PDATA_W-1:0] pwdata,
+    input  logic           [PDATA_W/8-1:0] pstrb,
+    output logic           [  PDATA_W-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+    output logic                           irq,
+           jcs_cfg_if.csr                  cfg,
+           jcs_sync_if.dst                 sync,
+           jcs_stat_if.csr                 stat
 );
 
   // ---------------------------------------------------------------------------
@@ -68,50 +68,50 @@ module jcs_csr
   // Reset values
   // ---------------------------------------------------------------------------
   localparam gains_t GAIN_ACQ_RESET = '{
-    t_kp: 16'h3000,
-    t_kd: 16'h2000,
-    c_kp: 16'h0400,
-    c_ki: 16'h1000,
-    r_k: 16'h2000
+      t_kp: 16'h3000,
+      t_kd: 16'h2000,
+      c_kp: 16'h0400,
+      c_ki: 16'h1000,
+      r_k: 16'h2000
   };
 
   localparam gains_t GAIN_TRK_RESET = '{
-    t_kp: 16'h2000,
-    t_kd: 16'h1000,
-    c_kp: 16'h0200,
-    c_ki: 16'h0C00,
-    r_k: 16'h0400
+      t_kp: 16'h2000,
+      t_kd: 16'h1000,
+      c_kp: 16'h0200,
+      c_ki: 16'h0C00,
+      r_k: 16'h0400
   };
 
   localparam jcs_cfg_t CFG_RESET = '{
-    enable: 1'b0,
-    branch_en: '1,
-    gain_force: GAIN_AUTO,
-    if_word: 32'h3000_0000,
-    gain_acq: GAIN_ACQ_RESET,
-    gain_trk: GAIN_TRK_RESET,
-    delay: {12{2'd2}},
-    lock: '{
-      terr_thr: 16'h2000,
-      cerr_thr: 16'h2000,
-      energy_thr: 16'h1400,
-      lock_count: 4'd2,
-      loss_count: 4'd8
-    },
-    acq: '{threshold: 8'h80, confirm: 4'd3, average: 4'd1},
-    gc_threshold: 8'h10,
-    loss_strobes: 8'h04,
-    generation: '0,
-    bank: '0
+      enable: 1'b0,
+      branch_en: '1,
+      gain_force: GAIN_AUTO,
+      if_word: 32'h3000_0000,
+      gain_acq: GAIN_ACQ_RESET,
+      gain_trk: GAIN_TRK_RESET,
+      delay: {12{2'd2}},
+      lock: '{
+          terr_thr: 16'h2000,
+          cerr_thr: 16'h2000,
+          energy_thr: 16'h1400,
+          lock_count: 4'd2,
+          loss_count: 4'd8
+      },
+      acq: '{threshold: 8'h80, confirm: 4'd3, average: 4'd1},
+      gc_threshold: 8'h10,
+      loss_strobes: 8'h04,
+      generation: '0,
+      bank: '0
   };
 
   localparam pilot_cfg_t PILOT_RESET = '{
-    spacing: SPACING_W'(12),
-    shift: PSHIFT_W'(3),
-    poly: '0,
-    seeds: '0,
-    boost: BOOST_W'(1365),
-    cp_len: '0
+      spacing: SPACING_W'(12),
+      shift: PSHIFT_W'(3),
+      poly: '0,
+      seeds: '0,
+      boost: BOOST_W'(1365),
+      cp_len: '0
   };
 
   // ---------------------------------------------------------------------------
@@ -434,60 +434,60 @@ module jcs_csr
   // Sequencer, tables, events
   // ---------------------------------------------------------------------------
   jcs_csr_seq u_seq (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .request       (commit_request),
-    .restart       (restart_q),
-    .boundary      (sync.boundary),
-    .collecting    (sync.collecting),
-    .table_busy    (table_busy),
-    .spacing_shadow(pilot_shadow.spacing),
-    .shift_shadow  (pilot_shadow.shift),
-    .cp_len_shadow (pilot_shadow.cp_len),
-    .bank_active   (active.bank),
-    .land          (land),
-    .refuse        (refuse),
-    .pending       (pending),
-    .error         (commit_error),
-    .bank_shadow   (bank_shadow),
-    .bank_retiring (bank_retiring)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (commit_request),
+      .restart       (restart_q),
+      .boundary      (sync.boundary),
+      .collecting    (sync.collecting),
+      .table_busy    (table_busy),
+      .spacing_shadow(pilot_shadow.spacing),
+      .shift_shadow  (pilot_shadow.shift),
+      .cp_len_shadow (pilot_shadow.cp_len),
+      .bank_active   (active.bank),
+      .land          (land),
+      .refuse        (refuse),
+      .pending       (pending),
+      .error         (commit_error),
+      .bank_shadow   (bank_shadow),
+      .bank_retiring (bank_retiring)
   );
 
   assign access_req = psel && (((apb_state == APB_IDLE) && table_hit) || (apb_state == APB_WAIT));
 
   jcs_csr_tables u_tables (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .land        (land),
-    .bank_active (active.bank),
-    .bank_shadow (bank_shadow),
-    .busy        (table_busy),
-    .access_req  (access_req),
-    .access_write(pwrite),
-    .access_full (pstrb[1:0] == 2'b11),
-    .access_addr (paddr[CP_ADDR_W+1:2] - A_TABLE_BASE[CP_ADDR_W+1:2]),
-    .access_wdata(pwdata[CAR_W-1:0]),
-    .access_grant(access_grant),
-    .access_rdata(access_rdata),
-    .tbl_rd      (cfg.tbl_rd),
-    .tbl_bank    (cfg.tbl_bank),
-    .tbl_addr    (cfg.tbl_addr),
-    .tbl_data    (cfg.tbl_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .land        (land),
+      .bank_active (active.bank),
+      .bank_shadow (bank_shadow),
+      .busy        (table_busy),
+      .access_req  (access_req),
+      .access_write(pwrite),
+      .access_full (pstrb[1:0] == 2'b11),
+      .access_addr (paddr[CP_ADDR_W+1:2] - A_TABLE_BASE[CP_ADDR_W+1:2]),
+      .access_wdata(pwdata[CAR_W-1:0]),
+      .access_grant(access_grant),
+      .access_rdata(access_rdata),
+      .tbl_rd      (cfg.tbl_rd),
+      .tbl_bank    (cfg.tbl_bank),
+      .tbl_addr    (cfg.tbl_addr),
+      .tbl_data    (cfg.tbl_data)
   );
 
   jcs_csr_events u_events (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .stat        (stat),
-    .land        (land),
-    .refuse      (refuse),
-    .raw_clear   (raw_clear),
-    .enable_write(enable_write),
-    .enable_wdata(merged[IRQ_W-1:0]),
-    .counters    (counters),
-    .irq_raw     (irq_raw),
-    .irq_enable  (irq_enable),
-    .irq         (irq)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stat        (stat),
+      .land        (land),
+      .refuse      (refuse),
+      .raw_clear   (raw_clear),
+      .enable_write(enable_write),
+      .enable_wdata(merged[IRQ_W-1:0]),
+      .counters    (counters),
+      .irq_raw     (irq_raw),
+      .irq_enable  (irq_enable),
+      .irq         (irq)
   );
 
   // ---------------------------------------------------------------------------

@@ -4,22 +4,22 @@
 module jcs_csr_events
   import jcs_pkg::*;
 #(
-  localparam int COUNTERS = 8,
-  localparam int COUNT_W  = 32,
-  localparam int IRQ_W    = 8
+    localparam int COUNTERS = 8,
+    localparam int COUNT_W  = 32,
+    localparam int IRQ_W    = 8
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
-         jcs_stat_if.csr                             stat,
-  input  logic                                       land,
-  input  logic                                       refuse,
-  input  logic           [   IRQ_W-1:0]              raw_clear,
-  input  logic                                       enable_write,
-  input  logic           [   IRQ_W-1:0]              enable_wdata,
-  output logic           [COUNTERS-1:0][COUNT_W-1:0] counters,
-  output logic           [   IRQ_W-1:0]              irq_raw,
-  output logic           [   IRQ_W-1:0]              irq_enable,
-  output logic                                       irq
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+           jcs_stat_if.csr                             stat,
+    input  logic                                       land,
+    input  logic                                       refuse,
+    input  logic           [   IRQ_W-1:0]              raw_clear,
+    input  logic                                       enable_write,
+    input  logic           [   IRQ_W-1:0]              enable_wdata,
+    output logic           [COUNTERS-1:0][COUNT_W-1:0] counters,
+    output logic           [   IRQ_W-1:0]              irq_raw,
+    output logic           [   IRQ_W-1:0]              irq_enable,
+    output logic                                       irq
 );
 
   // ---------------------------------------------------------------------------

@@ -4,25 +4,25 @@
 module jcs_csr_seq
   import jcs_pkg::*;
 #(
-  localparam int ERROR_W = 5
+    localparam int ERROR_W = 5
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
-  input  logic                               request,
-  input  logic                               restart,
-  input  logic                               boundary,
-  input  logic                               collecting,
-  input  logic                               table_busy,
-  input  logic [SPACING_W-1:0]               spacing_shadow,
-  input  logic [ PSHIFT_W-1:0]               shift_shadow,
-  input  logic [          2:0][CP_LEN_W-1:0] cp_len_shadow,
-  input  logic [   BANK_W-1:0]               bank_active,
-  output logic                               land,
-  output logic                               refuse,
-  output logic                               pending,
-  output logic [  ERROR_W-1:0]               error,
-  output logic [   BANK_W-1:0]               bank_shadow,
-  output logic [   BANK_W-1:0]               bank_retiring
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               request,
+    input  logic                               restart,
+    input  logic                               boundary,
+    input  logic                               collecting,
+    input  logic                               table_busy,
+    input  logic [SPACING_W-1:0]               spacing_shadow,
+    input  logic [ PSHIFT_W-1:0]               shift_shadow,
+    input  logic [          2:0][CP_LEN_W-1:0] cp_len_shadow,
+    input  logic [   BANK_W-1:0]               bank_active,
+    output logic                               land,
+    output logic                               refuse,
+    output logic                               pending,
+    output logic [  ERROR_W-1:0]               error,
+    output logic [   BANK_W-1:0]               bank_shadow,
+    output logic [   BANK_W-1:0]               bank_retiring
 );
 
   // ---------------------------------------------------------------------------

@@ -4,27 +4,27 @@
 module jcs_csr_tables
   import jcs_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              land,
-  input  logic [BANK_W-1:0] bank_active,
-  input  logic [BANK_W-1:0] bank_shadow,
-  output logic              busy,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              land,
+    input  logic [BANK_W-1:0] bank_active,
+    input  logic [BANK_W-1:0] bank_shadow,
+    output logic              busy,
 
-  // APB access to the shadow bank
-  input  logic                 access_req,
-  input  logic                 access_write,
-  input  logic                 access_full,
-  input  logic [CP_ADDR_W-1:0] access_addr,
-  input  logic [    CAR_W-1:0] access_wdata,
-  output logic                 access_grant,
-  output logic [    CAR_W-1:0] access_rdata,
+    // APB access to the shadow bank
+    input  logic                 access_req,
+    input  logic                 access_write,
+    input  logic                 access_full,
+    input  logic [CP_ADDR_W-1:0] access_addr,
+    input  logic [    CAR_W-1:0] access_wdata,
+    output logic                 access_grant,
+    output logic [    CAR_W-1:0] access_rdata,
 
-  // Pilot unit read port
-  input  logic                 tbl_rd,
-  input  logic [   BANK_W-1:0] tbl_bank,
-  input  logic [CP_ADDR_W-1:0] tbl_addr,
-  output logic [    CAR_W-1:0] tbl_data
+    // Pilot unit read port
+    input  logic                 tbl_rd,
+    input  logic [   BANK_W-1:0] tbl_bank,
+    input  logic [CP_ADDR_W-1:0] tbl_addr,
+    output logic [    CAR_W-1:0] tbl_data
 );
 
   localparam logic [CP_ADDR_W-1:0] LAST_WORD = CP_ADDR_W'(CP_BANK_WORDS - 1);
@@ -140,15 +140,15 @@ module jcs_csr_tables
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     jcs_ram_sp #(
-      .DEPTH(CP_BANK_WORDS),
-      .WIDTH(CAR_W)
+        .DEPTH(CP_BANK_WORDS),
+        .WIDTH(CAR_W)
     ) u_ram (
-      .clk  (clk),
-      .en   (ram_en[b]),
-      .we   (ram_we[b]),
-      .addr (ram_addr[b]),
-      .wdata(ram_wdata[b]),
-      .rdata(ram_rdata[b])
+        .clk  (clk),
+        .en   (ram_en[b]),
+        .we   (ram_we[b]),
+        .addr (ram_addr[b]),
+        .wdata(ram_wdata[b]),
+        .rdata(ram_rdata[b])
     );
   end
 

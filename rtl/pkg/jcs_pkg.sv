@@ -6,6 +6,7 @@ package jcs_pkg;
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int MAX_BRANCHES = 2;
   localparam int BRANCH_W     = 1;
 
@@ -51,6 +52,7 @@ package jcs_pkg;
   localparam int TUSER_W      = 42;
   localparam int PADDR_W      = 12;
   localparam int PDATA_W      = 32;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Mode, guard and synchronization state
@@ -109,51 +111,51 @@ package jcs_pkg;
   // Configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [GAIN_W-1:0] t_kp;   // timing proportional
-    logic [GAIN_W-1:0] t_kd;   // timing differential (Farrow rate)
-    logic [GAIN_W-1:0] c_kp;   // carrier proportional
-    logic [GAIN_W-1:0] c_ki;   // carrier integral
-    logic [GAIN_W-1:0] r_k;    // guard-centering step
+    logic [GAIN_W-1:0] t_kp;  // timing proportional
+    logic [GAIN_W-1:0] t_kd;  // timing differential (Farrow rate)
+    logic [GAIN_W-1:0] c_kp;  // carrier proportional
+    logic [GAIN_W-1:0] c_ki;  // carrier integral
+    logic [GAIN_W-1:0] r_k;   // guard-centering step
   } gains_t;
 
   typedef struct packed {
-    logic [15:0] terr_thr;     // timing error, Q4.12 samples
-    logic [15:0] cerr_thr;     // carrier error, ANG_W LSB
-    logic [15:0] energy_thr;   // pilot-pattern energy ratio, Q4.12
-    logic [3:0]  lock_count;   // consecutive good symbols to lock
-    logic [3:0]  loss_count;   // consecutive bad symbols to lose lock
+    logic [15:0] terr_thr;    // timing error, Q4.12 samples
+    logic [15:0] cerr_thr;    // carrier error, ANG_W LSB
+    logic [15:0] energy_thr;  // pilot-pattern energy ratio, Q4.12
+    logic [3:0]  lock_count;  // consecutive good symbols to lock
+    logic [3:0]  loss_count;  // consecutive bad symbols to lose lock
   } lock_cfg_t;
 
   typedef struct packed {
-    logic [7:0] threshold;     // adaptive threshold factor, Q0.8
-    logic [3:0] confirm;       // consecutive consistent peaks
-    logic [3:0] average;       // pulse centers averaged, log2
+    logic [7:0] threshold;  // adaptive threshold factor, Q0.8
+    logic [3:0] confirm;    // consecutive consistent peaks
+    logic [3:0] average;    // pulse centers averaged, log2
   } acq_cfg_t;
 
   // Banked per generation, selected by desc_t.bank
   typedef struct packed {
-    logic [SPACING_W-1:0]                   spacing;
-    logic [PSHIFT_W-1:0]                    shift;
-    logic [LFSR_W-1:0]                      poly;
-    logic [NUM_SEGMENTS-1:0][LFSR_W-1:0]    seeds;
-    logic [BOOST_W-1:0]                     boost;
-    logic [2:0][CP_LEN_W-1:0]               cp_len;  // per mode
+    logic [SPACING_W-1:0]                spacing;
+    logic [PSHIFT_W-1:0]                 shift;
+    logic [LFSR_W-1:0]                   poly;
+    logic [NUM_SEGMENTS-1:0][LFSR_W-1:0] seeds;
+    logic [BOOST_W-1:0]                  boost;
+    logic [2:0][CP_LEN_W-1:0]            cp_len;   // per mode
   } pilot_cfg_t;
 
   typedef struct packed {
-    logic                      enable;
-    logic [MAX_BRANCHES-1:0]   branch_en;
-    gain_force_e               gain_force;
-    logic [NCO_W-1:0]          if_word;
-    gains_t                    gain_acq;
-    gains_t                    gain_trk;
-    logic [11:0][1:0]          delay;        // Smith delay per mode*4 + guard
-    lock_cfg_t                 lock;
-    acq_cfg_t                  acq;
-    logic [7:0]                gc_threshold; // significant path, Q0.8 of the peak power
-    logic [7:0]                loss_strobes; // missed strobes before a branch is lost
-    logic [GEN_W-1:0]          generation;
-    logic [BANK_W-1:0]         bank;
+    logic                    enable;
+    logic [MAX_BRANCHES-1:0] branch_en;
+    gain_force_e             gain_force;
+    logic [NCO_W-1:0]        if_word;
+    gains_t                  gain_acq;
+    gains_t                  gain_trk;
+    logic [11:0][1:0]        delay;         // Smith delay per mode*4 + guard
+    lock_cfg_t               lock;
+    acq_cfg_t                acq;
+    logic [7:0]              gc_threshold;  // significant path, Q0.8 of the peak power
+    logic [7:0]              loss_strobes;  // missed strobes before a branch is lost
+    logic [GEN_W-1:0]        generation;
+    logic [BANK_W-1:0]       bank;
   } jcs_cfg_t;
 
   // ---------------------------------------------------------------------------
