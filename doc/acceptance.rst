@@ -110,3 +110,24 @@ update. It then decays by 1/16 per symbol, and the window follows the moving
 set-point one to two samples behind. The model windows of the same run give
 0.913 samples at symbol 10 against the r of each window. The three symbols at the step leave the stream with an
 MER near -3 dB in both the design and the model.
+
+After the loop change
+=====================
+
+The timing loop was then changed to feed the guard-centering move forward in
+full and to hold LOCKED until guard centering settles. Use cases 1 and 4 were
+run again on that loop with the make targets named in the table. Use case 3
+was not run again in full.
+
+===== ========================================== ============================================= ===================
+Use   Target                                     Measured                                      Make target
+===== ========================================== ============================================= ===================
+1     MER within 0.5 dB of the model             20.81 dB against 20.79 dB (+20 ppm) and       run-top_uc1_pos,
+                                                 20.81 dB against 20.86 dB (-20 ppm), pass     run-top_uc1_neg
+1     MER within 1.5 dB of the float receiver    -0.10 dB and -0.15 dB, pass                   run-top_uc1_pos,
+                                                                                               run-top_uc1_neg
+1     RMS timing error under 1/16 sample         0.268 (+20 ppm) and 1.286 (-20 ppm) samples,  run-top_uc1_pos,
+                                                 fail                                          run-top_uc1_neg
+4     within one sample 10 symbols after the     1.010 samples, fail                           run-top_uc4
+      step
+===== ========================================== ============================================= ===================

@@ -18,14 +18,15 @@ The table lists the tests and figures that miss the requirements.
    * - Test or target
      - Issue and reason
    * - make top-uc1
-     - Use case 1: with the loop of this release, top_uc1_pos measures an RMS
-       timing error of 0.268 samples against 1/16, with MER 20.81 dB against
-       the model's 20.79 dB and the perfect receiver's 20.91 dB. The error is
-       taken from the carrier phase slope in check_top.py, which reads 0.225
-       samples RMS on the model's own windows whose true error is 0.013
-       samples, so the measurement has to be made finer before the figure
-       means anything. Before the loop change the figure was 2.47 and 2.45
-       samples.
+     - Use case 1, after two attempts: with the loop of this release the RMS
+       timing error is 0.268 samples at +20 ppm (top_uc1_pos) and 1.29
+       samples at -20 ppm (top_uc1_neg, mean -1.04 samples) against 1/16. MER
+       passes in both (20.81 dB against the model's 20.79 and 20.86 dB and the
+       perfect receiver's 20.91 and 20.96 dB). The error is taken from the
+       carrier phase slope in check_top.py, which reads 0.225 samples RMS on
+       the model's own windows whose true error is 0.013 samples, so the
+       measurement also has to be made finer. Before the loop change the
+       figures were 2.47 and 2.45 samples.
    * - make top-uc3
      - Use case 3: 41 of 72 trials locked within 12 symbols against 95%, with
        mode and guard correct in every trial (measured before the loop change
@@ -35,12 +36,14 @@ The table lists the tests and figures that miss the requirements.
        TRACK needs 4 or more windows where the loop budget allows 2. Trial
        m1g3_2 locked in time but its MER was 2.4 dB below the model's.
    * - make top-uc4
-     - Use case 4 (measured before the loop change of this release): the
-       error was 1.94 samples 10 symbols after a 40-sample step, with 0.2%
-       overshoot. The pilot store mixes symbols from before and after the
-       step, the delay profile shows false paths and guard centering moves r
-       by about 20 samples. The three symbols at the step leave at about
-       -3 dB MER without a discontinuity flag.
+     - Use case 4, after two attempts: the error is 1.01 samples 10 symbols
+       after a 40-sample step with the loop of this release (1.94 samples
+       before it). The step itself is removed in 2 symbols, but the pilot
+       store mixes symbols from before and after the step, the delay profile
+       shows false paths and guard centering moves r, and the window follows
+       it by about 10 samples before it settles. Guard centering should hold
+       while the pilot store spans a timing discontinuity. The symbols at the
+       step leave at low MER without a discontinuity flag.
    * - DR-9
      - The full acceptance runs are the make target top-acceptance, outside
        make test, because they fail and take about an hour of CPU.

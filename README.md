@@ -73,17 +73,20 @@ read_slang, GNU make, g++ and Python 3.11 with NumPy and SciPy.
 ## Measured results
 
 The table gives the figures measured so far, each with the make target that
-measured it. The acceptance figures of use cases 1, 3 and 4 come from commit
-a158afc, run with make top-uc1, top-uc3 and top-uc4 (doc/acceptance.rst).
+measured it. Use case 3 was measured with make top-uc3 before the loop change
+of this release (doc/acceptance.rst). Use cases 1 and 4 were measured again
+after it with make run-top_uc1_pos, run-top_uc1_neg and run-top_uc4.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | MER, mode 3 guard 1/8, window held, static two-path channel | the model's within 0.5 dB | 25.94 dB, model 25.94 dB, perfect receiver 25.95 dB | run-top_static_m3g8 |
-| Use case 1, MER against the model (+20 / -20 ppm) | within 0.5 dB | +0.30 / +0.18 dB | top-uc1 |
-| Use case 1, MER against the perfect receiver | within 1.5 dB | -0.32 / -0.38 dB | top-uc1 |
-| Use case 1, RMS timing error | under 1/16 sample | 2.47 / 2.45 samples (missed) | top-uc1 |
+| Use case 1, MER against the model (+20 / -20 ppm) | within 0.5 dB | +0.02 / -0.05 dB | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, MER against the perfect receiver | within 1.5 dB | -0.10 / -0.15 dB | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, RMS timing error | under 1/16 sample | 0.27 / 1.29 samples (missed) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 57% (41 of 72), mode and guard right in all (missed) | top-uc3 |
-| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25% | 1.94 samples at 10 symbols (missed), overshoot 0.2% | top-uc4 |
+| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols | 1.01 samples at 10 symbols (missed) | run-top_uc4 |
+| Echo at 90% of guard 1/32, mode 1 | no locked window outside the ISI-free region | none outside, MER 25.77 dB, model 25.76 dB | run-top_echo_m1g32 |
+| Step of 90% of the range, mode 2 guard 1/32 | within 1 sample in 10 symbols | pass both signs | run-top_range_pos, run-top_range_neg |
 | Blind detection in jcs_acq alone, 12 pairs x 6 seeds at 5 dB | | 72 of 72, confirmed after 4.0 symbols on average | acq-sweep |
 | Decimator passband deviation, stopband attenuation | as doc/ddc.rst | 0.054 dB, 76.7 dB | run-ddc_mask |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | 40% of the symbol | 40.7% (missed) | run-fft_d_b2b |
@@ -97,6 +100,6 @@ has been completed.
 
 The known-issues list is doc/known_issues.rst. In short, the closed loops do
 not yet meet the timing-accuracy, lock-time and step targets of use cases 1, 3
-and 4, guard centering lets the first locked windows start outside the
-ISI-free region with an echo at 90% of guard 1/32, use case 2 has no test, and
-coverage, formal proofs and layout were not run.
+and 4, the FFT's work per symbol in variant D is 40.7% against 40%, use case 2
+and several synchronization corner cases have no test, and coverage, formal
+proofs and layout were not run.
