@@ -92,7 +92,17 @@ deliberate test bugs, applied only to copies of the repository by
 scripts/run_mutants (make mutants), and each copy runs its unit's tests in the
 order of dv/mutants/tests.txt until one fails. A survivor gets a new test, an
 equivalence proof (dv/mutants/equiv, SAT on the mutated expression against the
-original) or one of at most two waivers (dv/mutants/waived.txt).
+original) or one of at most two waivers (dv/mutants/waived.txt). The test
+column of the table names the test that killed each fault.
+
+In the run recorded for this release (make mutants), 26 faults were killed,
+three survivors were proved equal to their originals (M20, M24 and M29, where
+the mutated bits are cut away by the width of the destination) and one was
+waived (M18, an extra generate pass whose bank is indexed past the bank array).
+Two of the killed faults (M02 and M09, pipeline valid flags of jcs_acq left set
+after a reset or flush) survived the first run and are now caught by the flush
+checker jcs_acq_pipe_chk, and one (M19, the symbol number cut to 14 bits in the
+pattern phase of jcs_pilot) by the test pilot_s_patterns_high.
 
 Not run
 =======
