@@ -32,7 +32,7 @@ module jcs_csr
   localparam logic [PADDR_W-1:0] A_CP_LEN_M1 = 12'h048;
   localparam logic [PADDR_W-1:0] A_CP_LEN_M2 = 12'h04C;
   localparam logic [PADDR_W-1:0] A_CP_LEN_M3 = 12'h050;
-  localparam logic [PADDR_W-1:0] A_SEED_BASE = 12'h080;
+  localparam logic [PADDR_W-1:0] A_SEED_BASE = 12'h400;
   localparam logic [PADDR_W-1:0] A_GAIN_ACQ_T = 12'h100;
   localparam logic [PADDR_W-1:0] A_GAIN_ACQ_C = 12'h104;
   localparam logic [PADDR_W-1:0] A_GAIN_ACQ_R = 12'h108;
@@ -100,6 +100,8 @@ module jcs_csr
       },
       acq: '{threshold: 8'h80, confirm: 4'd3, average: 4'd1},
       gc_threshold: 8'h10,
+      coh_threshold: 8'h40,
+      csi_scale: 16'h0100,
       loss_strobes: 8'h04,
       generation: '0,
       bank: '0
@@ -135,6 +137,7 @@ module jcs_csr
   logic                                    seed_hit;
   logic                                    counter_hit;
   logic       [          3:0]              seed_index;
+  logic       [          1:0]              seed_mode;
   logic       [          2:0]              counter_index;
   logic                                    reg_mapped;
   logic                                    reg_read_only;
@@ -179,8 +182,9 @@ module jcs_csr
   assign decode = (apb_state == APB_IDLE) && psel;
   assign table_hit     = paddr[PADDR_W-1] && (paddr[1:0] == 2'b00) &&
                          (paddr[PADDR_W-2:2] < (PADDR_W - 3)'(CP_BANK_WORDS));
-  assign seed_hit      = (paddr[PADDR_W-1:6] == A_SEED_BASE[PADDR_W-1:6]) && (paddr[1:0] == 2'b00) &&
-                         (paddr[5:2] < 4'(NUM_SEGMENTS));
+  assign seed_hit      = (paddr[PADDR_W-1:8] == A_SEED_BASE[PADDR_W-1:8]) && (paddr[1:0] == 2'b00) &&
+                         (paddr[7:6] != 2'd3) && (paddr[5:2] < 4'(NUM_SEGMENTS));
+  assign seed_mode  = paddr[7:6];
   assign seed_index = paddr[5:2];
   assign counter_hit = (paddr[PADDR_W-1:5] == A_COUNTER_BASE[PADDR_W-1:5]) && (paddr[1:0] == 2'b00);
   assign counter_index = paddr[4:2];
@@ -289,7 +293,7 @@ module jcs_csr
 
       default: begin
         if (seed_hit) begin
-          read_view[LFSR_W-1:0] = pilot_shadow.seeds[seed_index];
+          read_view[LFSR_W-1:0] = pilot_shadow.seeds[seed_mode][seed_index];
         end else if (counter_hit) begin
           reg_read_only = 1'b1;
           read_view     = counters[counter_index];
@@ -371,7 +375,7 @@ module jcs_csr
         A_BRANCH_LOSS:  shadow_next.loss_strobes = merged[7:0];
         default: begin
           if (seed_hit) begin
-            pilot_next.seeds[seed_index] = merged[LFSR_W-1:0];
+            pilot_next.seeds[seed_mode][seed_index] = merged[LFSR_W-1:0];
           end
         end
       endcase

@@ -18,6 +18,7 @@ interface jcs_err_if;
   logic                        prof_ok;     // delay profile scanned for this symbol
   logic signed [SHIFT_W-1:0]   prof_first;  // first significant path, samples from the strongest
   logic signed [SHIFT_W-1:0]   prof_last;   // last significant path, samples from the strongest
+  logic [MAX_BRANCHES-1:0]     coherent;    // branch pilot coherence above its threshold
 
   modport src (
     output valid,
@@ -33,7 +34,8 @@ interface jcs_err_if;
     output phase_ok,
     output prof_ok,
     output prof_first,
-    output prof_last
+    output prof_last,
+    output coherent
   );
 
   modport dst (
@@ -50,6 +52,7 @@ interface jcs_err_if;
     input phase_ok,
     input prof_ok,
     input prof_first,
-    input prof_last
+    input prof_last,
+    input coherent
   );
 endinterface

@@ -155,7 +155,7 @@ module jcs_pilot_setup
     sym.sp_residue  = sp_residue;
     sym.symbol_mod  = symbol_mod;
     sym.poly        = held_pilot.poly;
-    sym.seeds       = held_pilot.seeds;
+    sym.seeds       = held_pilot.seeds[held_desc.mode];
     sym.seg_len     = CAR_W'(108) << held_desc.mode;
     sym.theta_r     = theta_r;
     sym.ramp_step   = ramp_step;

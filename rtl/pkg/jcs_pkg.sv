@@ -93,6 +93,7 @@ package jcs_pkg;
     logic restart;     // first symbol after a soft restart or reacquisition
     logic commit;      // first symbol of a new configuration generation
     logic branch_set;  // branch set differs from the previous symbol
+    logic timing;      // window or channel jumped within the pilot store span
   } disc_t;
 
   typedef struct packed {
@@ -104,6 +105,7 @@ package jcs_pkg;
     logic [GEN_W-1:0]          generation;
     logic [BANK_W-1:0]         bank;        // pilot configuration bank
     logic [MAX_BRANCHES-1:0]   branches;    // branch set of this window
+    logic [1:0]                pattern;     // window count modulo the pattern period P
     disc_t                     disc;
   } desc_t;
 
@@ -137,7 +139,7 @@ package jcs_pkg;
     logic [SPACING_W-1:0]                spacing;
     logic [PSHIFT_W-1:0]                 shift;
     logic [LFSR_W-1:0]                   poly;
-    logic [NUM_SEGMENTS-1:0][LFSR_W-1:0] seeds;
+    logic [2:0][NUM_SEGMENTS-1:0][LFSR_W-1:0] seeds;  // per mode
     logic [BOOST_W-1:0]                  boost;
     logic [2:0][CP_LEN_W-1:0]            cp_len;   // per mode
   } pilot_cfg_t;
@@ -153,6 +155,8 @@ package jcs_pkg;
     lock_cfg_t               lock;
     acq_cfg_t                acq;
     logic [7:0]              gc_threshold;  // significant path, Q0.8 of the peak power
+    logic [7:0]              coh_threshold; // branch pilot coherence, Q0.8
+    logic [15:0]             csi_scale;     // CSI per unit of combined channel power
     logic [7:0]              loss_strobes;  // missed strobes before a branch is lost
     logic [GEN_W-1:0]        generation;
     logic [BANK_W-1:0]       bank;
