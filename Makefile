@@ -31,6 +31,7 @@ all: lint elab test mutants
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/tb/top_d.mk
 -include dv/model/model.mk
 
 # -----------------------------------------------------------------------------
