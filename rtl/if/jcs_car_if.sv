@@ -16,6 +16,7 @@ interface jcs_car_if;
   logic                        sp;        // scattered pilot
   logic                        sp_sign;   // pilot BPSK sign, 1 for negative
   logic                        cp;        // continual pilot
+  logic signed [TERR_W-1:0]    r;         // guard-centering offset the rotator removed, held
 
   modport src (
     output valid,
@@ -29,7 +30,8 @@ interface jcs_car_if;
     output desc,
     output sp,
     output sp_sign,
-    output cp
+    output cp,
+    output r
   );
 
   modport dst (
@@ -44,6 +46,7 @@ interface jcs_car_if;
     input desc,
     input sp,
     input sp_sign,
-    input cp
+    input cp,
+    input r
   );
 endinterface
