@@ -90,7 +90,6 @@ Offset    Name             Access Reset        Contents
 0x048     CP_LEN_M1        RW     0x0000_0000  mode 1 continual-pilot count
 0x04C     CP_LEN_M2        RW     0x0000_0000  mode 2 continual-pilot count
 0x050     CP_LEN_M3        RW     0x0000_0000  mode 3 continual-pilot count
-0x080     SEED0 .. SEED12  RW     0x0000_0000  LFSR seed of segment s at 0x080 + 4 s
 0x100     GAIN_ACQ_T       RW     0x2000_3000  acquisition set, timing gains
 0x104     GAIN_ACQ_C       RW     0x1000_0400  acquisition set, carrier gains
 0x108     GAIN_ACQ_R       RW     0x0000_2000  acquisition set, guard-centering gain
@@ -103,6 +102,8 @@ Offset    Name             Access Reset        Contents
 0x140     ACQ              RW     0x0000_1380  acquisition threshold, confirm, average
 0x144     GUARD_CENTER     RW     0x0000_0010  significant-path threshold
 0x148     BRANCH_LOSS      RW     0x0000_0004  missed strobes before a branch is lost
+0x14C     COHERENCE        RW     0x0000_0040  branch pilot coherence threshold
+0x150     CSI_SCALE        RW     0x0000_0100  CSI per unit of channel power
 0x200     SYNC_STATUS      RO     input        state, mode, guard, lock flags, branches
 0x204     CARRIER_OFFSET   RO     input        NCO correction of the carrier loop
 0x208     TIMING_RATE      RO     input        Farrow rate word
@@ -121,6 +122,9 @@ Offset    Name             Access Reset        Contents
 0x380     IRQ_RAW          W1C    0x0000_0000  interrupt status before the enable
 0x384     IRQ_ENABLE       RWI    0x0000_0000  interrupt enables
 0x388     IRQ_STATUS       RO     0x0000_0000  IRQ_RAW and IRQ_ENABLE
+0x400     SEED[m][s]       RW     0x0000_0000  LFSR seed of mode m (0 to 2) and
+                                               segment s (0 to 12) at
+                                               0x400 + 0x40 m + 4 s
 0x800     CP_TABLE[0..447] RW     0x0000_0000  continual-pilot tables, word i at
                                                0x800 + 4 i
 ========= ================ ====== ============ ===========================================
@@ -168,13 +172,17 @@ PILOT          4:0     RW    12      spacing               scattered-pilot spaci
 PILOT          11:8    RW    3       shift                 per-symbol pilot shift
 PILOT          27:16   RW    1365    boost                 pilot amplitude, unsigned Q2.10
 LFSR_POLY      10:0    RW    0       poly                  LFSR feedback mask
-SEEDs          10:0    RW    0       seeds[s]              LFSR state at the first carrier of
-                                                           segment s
+SEED[m][s]     10:0    RW    0       seeds[m][s]           LFSR state at the first carrier of
+                                                           segment s in mode m + 1
 CP_LEN_M1      8:0     RW    0       cp_len[0]             words used at table index 0
 CP_LEN_M2      8:0     RW    0       cp_len[1]             words used at table index 64
 CP_LEN_M3      8:0     RW    0       cp_len[2]             words used at table index 192
 CP_TABLE[i]    12:0    RW    0       (table RAM)           carrier index of a continual pilot
 ============== ======= ===== ======= ===================== ====================================
+
+jcs_pilot takes the seed set of the mode in the symbol's descriptor. Each mode
+needs its own set because the sign sequence runs across the whole band, so its
+state at a segment start differs by mode.
 
 The polynomial, the seeds and the tables reset to zero because none of the
 standard's values is built in. Firmware loads them before it enables the block.
@@ -213,6 +221,11 @@ GUARD_CENTER   7:0     RW    16      gc_threshold          significant path, Q0.
                                                            strongest (0.0625)
 BRANCH_LOSS    7:0     RW    4       loss_strobes          missed strobes before a branch is
                                                            declared lost
+COHERENCE      7:0     RW    64      coh_threshold         pilot coherence below which a
+                                                           branch gets no loop weight, Q0.8
+                                                           (0.25)
+CSI_SCALE      15:0    RW    256     csi_scale             CSI per unit of combined channel
+                                                           power (eq.rst)
 ============== ======= ===== ======= ===================== ====================================
 
 Status

@@ -15,7 +15,6 @@
 #define JCS_CP_LEN_M1             0x048u
 #define JCS_CP_LEN_M2             0x04Cu
 #define JCS_CP_LEN_M3             0x050u
-#define JCS_SEED(s)               (0x080u + 4u * (s))  /* s = 0 .. 12 */
 #define JCS_GAIN_ACQ_T            0x100u
 #define JCS_GAIN_ACQ_C            0x104u
 #define JCS_GAIN_ACQ_R            0x108u
@@ -28,6 +27,8 @@
 #define JCS_ACQ                   0x140u
 #define JCS_GUARD_CENTER          0x144u
 #define JCS_BRANCH_LOSS           0x148u
+#define JCS_COHERENCE             0x14Cu
+#define JCS_CSI_SCALE             0x150u
 #define JCS_SYNC_STATUS           0x200u
 #define JCS_CARRIER_OFFSET        0x204u
 #define JCS_TIMING_RATE           0x208u
@@ -46,6 +47,7 @@
 #define JCS_IRQ_RAW               0x380u
 #define JCS_IRQ_ENABLE            0x384u
 #define JCS_IRQ_STATUS            0x388u
+#define JCS_SEED(m, s)            (0x400u + 0x40u * (m) + 4u * (s))  /* mode m = 0 .. 2, segment s = 0 .. 12 */
 #define JCS_CP_TABLE(i)           (0x800u + 4u * (i))  /* i = 0 .. 447 */
 
 /* Continual-pilot table word index of each mode */
@@ -84,7 +86,7 @@
 #define JCS_PILOT_BOOST_SHIFT            16u
 #define JCS_PILOT_BOOST_MASK             0x0FFF0000u
 
-/* LFSR_POLY, SEED(s), CP_LEN_Mx, CP_TABLE(i) */
+/* LFSR_POLY, SEED(m, s), CP_LEN_Mx, CP_TABLE(i) */
 #define JCS_LFSR_POLY_MASK               0x000007FFu
 #define JCS_SEED_MASK                    0x000007FFu
 #define JCS_CP_LEN_MASK                  0x000001FFu
@@ -135,6 +137,10 @@
 /* GUARD_CENTER, BRANCH_LOSS */
 #define JCS_GUARD_CENTER_THRESHOLD_MASK  0x000000FFu
 #define JCS_BRANCH_LOSS_STROBES_MASK     0x000000FFu
+
+/* COHERENCE, CSI_SCALE */
+#define JCS_COHERENCE_THRESHOLD_MASK     0x000000FFu
+#define JCS_CSI_SCALE_MASK               0x0000FFFFu
 
 /* SYNC_STATUS */
 #define JCS_SYNC_STATUS_STATE_SHIFT      0u

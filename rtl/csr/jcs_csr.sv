@@ -45,6 +45,8 @@ module jcs_csr
   localparam logic [PADDR_W-1:0] A_ACQ = 12'h140;
   localparam logic [PADDR_W-1:0] A_GUARD_CENTER = 12'h144;
   localparam logic [PADDR_W-1:0] A_BRANCH_LOSS = 12'h148;
+  localparam logic [PADDR_W-1:0] A_COHERENCE = 12'h14C;
+  localparam logic [PADDR_W-1:0] A_CSI_SCALE = 12'h150;
   localparam logic [PADDR_W-1:0] A_SYNC_STATUS = 12'h200;
   localparam logic [PADDR_W-1:0] A_CARRIER_OFFSET = 12'h204;
   localparam logic [PADDR_W-1:0] A_TIMING_RATE = 12'h208;
@@ -242,6 +244,8 @@ module jcs_csr
       end
       A_GUARD_CENTER: read_view[7:0] = shadow.gc_threshold;
       A_BRANCH_LOSS:  read_view[7:0] = shadow.loss_strobes;
+      A_COHERENCE:    read_view[7:0] = shadow.coh_threshold;
+      A_CSI_SCALE:    read_view[15:0] = shadow.csi_scale;
 
       // Status
       A_SYNC_STATUS: begin
@@ -373,6 +377,8 @@ module jcs_csr
         end
         A_GUARD_CENTER: shadow_next.gc_threshold = merged[7:0];
         A_BRANCH_LOSS:  shadow_next.loss_strobes = merged[7:0];
+        A_COHERENCE:    shadow_next.coh_threshold = merged[7:0];
+        A_CSI_SCALE:    shadow_next.csi_scale = merged[15:0];
         default: begin
           if (seed_hit) begin
             pilot_next.seeds[seed_mode][seed_index] = merged[LFSR_W-1:0];

@@ -17,7 +17,7 @@ module tb_csr;
   localparam logic [11:0] CP_LEN_M1 = 12'h048;
   localparam logic [11:0] CP_LEN_M2 = 12'h04C;
   localparam logic [11:0] CP_LEN_M3 = 12'h050;
-  localparam logic [11:0] SEED0 = 12'h080;
+  localparam logic [11:0] SEED_BASE = 12'h400;
   localparam logic [11:0] GAIN_ACQ_T = 12'h100;
   localparam logic [11:0] GAIN_ACQ_C = 12'h104;
   localparam logic [11:0] GAIN_ACQ_R = 12'h108;
@@ -30,6 +30,8 @@ module tb_csr;
   localparam logic [11:0] ACQ = 12'h140;
   localparam logic [11:0] GUARD_CENTER = 12'h144;
   localparam logic [11:0] BRANCH_LOSS = 12'h148;
+  localparam logic [11:0] COHERENCE = 12'h14C;
+  localparam logic [11:0] CSI_SCALE = 12'h150;
   localparam logic [11:0] SYNC_STATUS = 12'h200;
   localparam logic [11:0] CARRIER_OFFSET = 12'h204;
   localparam logic [11:0] TIMING_RATE = 12'h208;
@@ -79,6 +81,10 @@ module tb_csr;
     regs.push_back(r);
   endfunction
 
+  function automatic logic [11:0] seed_addr(int mode, int segment);
+    return SEED_BASE + 12'(64 * mode) + 12'(4 * segment);
+  endfunction
+
   function automatic void build_map();
     add(CTRL, "CTRL", K_RW, 32'h0000_0030, 32'h0000_0331);
     add(CMD, "CMD", K_CMD, 32'h0, 32'h0);
@@ -88,8 +94,10 @@ module tb_csr;
     add(CP_LEN_M1, "CP_LEN_M1", K_RW, 32'h0, 32'h0000_01FF);
     add(CP_LEN_M2, "CP_LEN_M2", K_RW, 32'h0, 32'h0000_01FF);
     add(CP_LEN_M3, "CP_LEN_M3", K_RW, 32'h0, 32'h0000_01FF);
-    for (int s = 0; s < 13; s++) begin
-      add(SEED0 + 12'(4 * s), $sformatf("SEED%0d", s), K_RW, 32'h0, 32'h0000_07FF);
+    for (int m = 0; m < 3; m++) begin
+      for (int s = 0; s < 13; s++) begin
+        add(seed_addr(m, s), $sformatf("SEED_M%0d_%0d", m + 1, s), K_RW, 32'h0, 32'h0000_07FF);
+      end
     end
     add(GAIN_ACQ_T, "GAIN_ACQ_T", K_RW, 32'h2000_3000, 32'hFFFF_FFFF);
     add(GAIN_ACQ_C, "GAIN_ACQ_C", K_RW, 32'h1000_0400, 32'hFFFF_FFFF);
@@ -103,6 +111,8 @@ module tb_csr;
     add(ACQ, "ACQ", K_RW, 32'h0000_1380, 32'h0000_FFFF);
     add(GUARD_CENTER, "GUARD_CENTER", K_RW, 32'h0000_0010, 32'h0000_00FF);
     add(BRANCH_LOSS, "BRANCH_LOSS", K_RW, 32'h0000_0004, 32'h0000_00FF);
+    add(COHERENCE, "COHERENCE", K_RW, 32'h0000_0040, 32'h0000_00FF);
+    add(CSI_SCALE, "CSI_SCALE", K_RW, 32'h0000_0100, 32'h0000_FFFF);
     add(SYNC_STATUS, "SYNC_STATUS", K_RO, 32'h0, 32'h0);
     add(CARRIER_OFFSET, "CARRIER_OFFSET", K_RO, 32'h0, 32'h0);
     add(TIMING_RATE, "TIMING_RATE", K_RO, 32'h0, 32'h0);
@@ -418,6 +428,8 @@ module tb_csr;
     c.acq.confirm     = m[ACQ][11:8];
     c.acq.average     = m[ACQ][15:12];
     c.gc_threshold    = m[GUARD_CENTER][7:0];
+    c.coh_threshold   = m[COHERENCE][7:0];
+    c.csi_scale       = m[CSI_SCALE][15:0];
     c.loss_strobes    = m[BRANCH_LOSS][7:0];
     c.generation      = GEN_W'(generation);
     c.bank            = BANK_W'(bank_active);
@@ -433,8 +445,10 @@ module tb_csr;
     p.cp_len[0] = m[CP_LEN_M1][8:0];
     p.cp_len[1] = m[CP_LEN_M2][8:0];
     p.cp_len[2] = m[CP_LEN_M3][8:0];
-    for (int s = 0; s < 13; s++) begin
-      p.seeds[s] = m[SEED0+12'(4*s)][10:0];
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int s = 0; s < 13; s++) begin
+        p.seeds[mode][s] = m[seed_addr(mode, s)][10:0];
+      end
     end
     return p;
   endfunction
@@ -537,7 +551,10 @@ module tb_csr;
     mwr(ACQ, $urandom);
     mwr(CTRL, $urandom & 32'h0000_0031 | 32'h0000_0100 * ($urandom % 3));
     mwr(LFSR_POLY, $urandom);
-    mwr(SEED0 + 12'(4 * ($urandom % 13)), $urandom);
+    mwr(seed_addr($urandom % 3, $urandom % 13), $urandom);
+    mwr(seed_addr($urandom % 3, $urandom % 13), $urandom);
+    mwr(COHERENCE, $urandom);
+    mwr(CSI_SCALE, $urandom);
     mwr(PILOT, {4'h0, 12'($urandom), 4'h0, 4'd4, 3'b0, 5'd16});
     mwr(CP_LEN_M1, $urandom % 65);
     mwr(CP_LEN_M2, $urandom % 129);
@@ -615,7 +632,19 @@ module tb_csr;
       12'h11C,
       12'h124,
       12'h138,
-      12'h14C,
+      12'h154,
+      12'h080,
+      12'h0B0,
+      12'h3FC,
+      12'h434,
+      12'h438,
+      12'h43C,
+      12'h474,
+      12'h4B4,
+      12'h4C0,
+      12'h4FC,
+      12'h500,
+      12'h402,
       12'h1FC,
       12'h21C,
       12'h2FC,
@@ -641,6 +670,14 @@ module tb_csr;
     for (int k = 0; k < 64; k++) begin
       logic [11:0] addr = 12'h600 + 12'($urandom % 12'h200);
       rd(addr, data, 1'b1);
+    end
+    for (int k = 0; k < 64; k++) begin
+      logic [11:0] addr = 12'h400 + 12'($urandom % 12'h100);
+      bit hole = (addr[1:0] != 2'b00) || (addr[7:6] == 2'd3) || (addr[5:2] > 4'd12);
+      rd(addr, data, hole);
+      if (hole) begin
+        wr(addr, $urandom, 4'hF, 1'b1);
+      end
     end
     check_shadow_readback("after unmapped writes");
     check_active("no commit");
