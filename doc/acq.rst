@@ -310,11 +310,24 @@ shift               s of the boundary before this window (0 for the first)
 acc                 A(n) of this window
 generation, bank    cfg.cfg.generation and cfg.cfg.bank at the first sample
 branches            branches in use at the first sample, less aborted ones
+pattern             window count since confirmation modulo P of the bank
 disc.restart        first window after confirmation
 disc.commit         generation differs from the previous window's
 disc.branch_set     set differs from the previous window's, or a branch aborted
+disc.timing         a timing jump at the boundary before this window
 disc.lock, drop     0 (set downstream)
 =================== =========================================================
+
+The pattern period P is spacing / shift of the pilot bank that the window
+takes (cfg.pilot[cfg.cfg.bank]), one of 1 to 4, and it is 1 when the spacing
+is not 1 to 4 times the shift. The generator keeps the window count modulo 12,
+a multiple of every period, and reduces it to P for each window. The count
+restarts at 0 with the first window after confirmation and runs on when the
+16-bit symbol number wraps, so the scattered-pilot phase never jumps there. A
+bank with another P continues from the same count.
+
+A window carries disc.timing when the shift applied at the boundary before it
+is larger than 8 samples either way.
 
 Status
 ======
@@ -400,11 +413,15 @@ acq_ppm             +20 ppm sampling offset, mode 3 guard 1/8, and -20 ppm
 acq_echo            two-path channel, echo of -3 dB at Ng/2, modes 2 and 3 with
                     guard 1/8, window start checked against the ISI-free part
 acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
-                    -2048 (clipped), +1000 and steps, a commit in between
+                    -2048 (clipped), +1000 and steps, a commit in between,
+                    disc.timing after every shift beyond 8 samples
 acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
 acq_reset           rst_n in mid-window, sample in the first cycle after it
 acq_restart         cfg.restart in mid-window, sample in the next cycle
 acq_spacing_assert  samples 20 cycles apart must trip a_sample_spacing
+acq_pattern         mode 1 guard 1/32, symbol counter preset to 65,530 after
+                    the first window by the testbench, P = 3 across the wrap,
+                    then P = 4 after a commit that switches the bank
 acq-sweep           12 pairs, 6 seeds each (use case 3 count), outside CI
 =================== ========================================================
 

@@ -248,7 +248,26 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Window generator
   // ---------------------------------------------------------------------------
-  logic [ACC_W-1:0] window_offset;
+  logic       [  ACC_W-1:0] window_offset;
+  logic       [SPACING_W:0] pilot_spacing;
+  logic       [SPACING_W:0] pilot_step;
+  logic       [        2:0] pattern_period;
+
+  // Pattern period P = spacing / shift of the bank the next window takes
+  assign pilot_spacing = (SPACING_W + 1)'(cfg.pilot[cfg.cfg.bank].spacing);
+  assign pilot_step    = (SPACING_W + 1)'(cfg.pilot[cfg.cfg.bank].shift);
+
+  always_comb begin
+    if (pilot_spacing == pilot_step << 2) begin
+      pattern_period = 3'd4;
+    end else if (pilot_spacing == (pilot_step << 1) + pilot_step) begin
+      pattern_period = 3'd3;
+    end else if (pilot_spacing == pilot_step << 1) begin
+      pattern_period = 3'd2;
+    end else begin
+      pattern_period = 3'd1;
+    end
+  end
 
   jcs_acq_win #(
       .BRANCHES(BRANCHES),
@@ -271,8 +290,10 @@ module jcs_acq
       .cmd_valid    (ctl.cmd_valid),
       .cmd_shift    (ctl.shift),
       .cmd_step     (ctl.step),
+      .cmd_jump     (1'b0),
       .generation   (cfg.cfg.generation),
       .bank         (cfg.cfg.bank),
+      .period       (pattern_period),
       .win          (win),
       .sync         (sync),
       .window_offset(window_offset)

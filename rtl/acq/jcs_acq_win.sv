@@ -30,8 +30,10 @@ module jcs_acq_win
     input logic                      cmd_valid,
     input logic signed [SHIFT_W-1:0] cmd_shift,
     input logic signed [ STEP_W-1:0] cmd_step,
+    input logic                      cmd_jump,
     input logic        [  GEN_W-1:0] generation,
     input logic        [ BANK_W-1:0] bank,
+    input logic        [        2:0] period,
 
            jcs_win_if.src              win,
            jcs_sync_if.src             sync,
@@ -51,6 +53,20 @@ module jcs_acq_win
 
   localparam int GAP_W = SHIFT_W + 1;
   localparam int DELTA_W = ACC_W + 1;
+  localparam int CYCLE_W = 4;
+  localparam int CYCLE_LEN = 12;  // common multiple of the pattern periods 1 to 4
+  localparam int JUMP_SHIFT = 8;
+
+  // Window count modulo 12 reduced to the pattern period
+  function automatic logic [1:0] pattern_of(logic [CYCLE_W-1:0] windows, logic [2:0] length);
+    case (length)
+      3'd2:    return {1'b0, windows[0]};
+      3'd3:    return 2'(windows - ((windows >= 4'd9) ? 4'd9 : (windows >= 4'd6) ? 4'd6 :
+                                    (windows >= 4'd3) ? 4'd3 : 4'd0));
+      3'd4:    return windows[1:0];
+      default: return 2'd0;
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Window state
@@ -69,6 +85,8 @@ module jcs_acq_win
   logic        [BRANCHES-1:0] open_set;
   logic        [   ACC_W-1:0] acc;
   logic signed [ SHIFT_W-1:0] last_shift;
+  logic                       last_jump;
+  logic        [ CYCLE_W-1:0] cycle;
   desc_t                      desc;
 
   // Pending loop command, clipped when it arrives
@@ -76,6 +94,7 @@ module jcs_acq_win
   logic signed [ SHIFT_W-1:0] pend_shift;
   logic signed [  STEP_W-1:0] pend_step;
   logic signed [ DELTA_W-1:0] pend_delta;
+  logic                       pend_jump;
 
   // Samples of the current tick, one beat per branch
   logic        [BRANCHES-1:0] beat_pend;
@@ -100,6 +119,7 @@ module jcs_acq_win
   logic signed [  STEP_W-1:0] applied_step;
   logic signed [ DELTA_W-1:0] applied_delta;
   logic        [   ACC_W-1:0] acc_next;
+  logic                       shift_jump;
 
   assign guard_samples = guard_len(mode, guard);
   assign last_index = BIN_W'(fft_size(mode) - 1'b1);
@@ -117,6 +137,7 @@ module jcs_acq_win
   assign applied_step = pend ? pend_step : '0;
   assign applied_delta = pend ? pend_delta : '0;
   assign acc_next = ACC_W'(DELTA_W'(acc) + applied_delta) & acc_mask;
+  assign shift_jump = (last_shift > SHIFT_W'(JUMP_SHIFT)) || (last_shift < -SHIFT_W'(JUMP_SHIFT));
 
   always_comb begin
     beat_pick = '0;
@@ -155,6 +176,8 @@ module jcs_acq_win
       open_set        <= '0;
       acc             <= '0;
       last_shift      <= '0;
+      last_jump       <= 1'b0;
+      cycle           <= '0;
       beat_pend       <= '0;
       beat_index      <= '0;
       beat_first      <= 1'b0;
@@ -169,6 +192,8 @@ module jcs_acq_win
         first_window <= 1'b1;
         acc          <= '0;
         last_shift   <= '0;
+        last_jump    <= 1'b0;
+        cycle        <= '0;
       end
 
       // Sample of a window
@@ -185,6 +210,7 @@ module jcs_acq_win
 
       if (begin_window) begin
         count           <= count + 1'b1;
+        cycle           <= (cycle == CYCLE_W'(CYCLE_LEN - 1)) ? '0 : cycle + 1'b1;
         first_window    <= 1'b0;
         prev_generation <= generation;
         prev_set        <= in_use;
@@ -206,6 +232,7 @@ module jcs_acq_win
         state      <= WG_GAP;
         gap_left   <= GAP_W'(guard_samples) + GAP_W'(applied_shift);
         last_shift <= applied_shift;
+        last_jump  <= pend && pend_jump;
         acc        <= acc_next;
       end
 
@@ -223,11 +250,13 @@ module jcs_acq_win
       pend_shift <= '0;
       pend_step  <= '0;
       pend_delta <= '0;
+      pend_jump  <= 1'b0;
     end else if (cmd_valid && state != WG_IDLE) begin
       pend       <= 1'b1;
       pend_shift <= clip_shift;
       pend_step  <= cmd_step;
       pend_delta <= (DELTA_W'(clip_shift) <<< FRAC_BITS) + DELTA_W'(cmd_step);
+      pend_jump  <= cmd_jump;
     end else if (boundary) begin
       pend <= 1'b0;
     end
@@ -248,11 +277,13 @@ module jcs_acq_win
       desc.generation      <= generation;
       desc.bank            <= bank;
       desc.branches        <= MAX_BRANCHES'(in_use);
+      desc.pattern         <= pattern_of(cycle, period);
       desc.disc.lock       <= 1'b0;
       desc.disc.drop       <= 1'b0;
       desc.disc.restart    <= first_window;
       desc.disc.commit     <= !first_window && (generation != prev_generation);
       desc.disc.branch_set <= !first_window && (in_use != prev_set);
+      desc.disc.timing     <= shift_jump || last_jump;
     end else if (abort_now != '0) begin
       desc.branches        <= desc.branches & ~MAX_BRANCHES'(abort_now);
       desc.disc.branch_set <= 1'b1;

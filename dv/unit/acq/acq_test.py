@@ -24,6 +24,7 @@ CHANGE_BUDGET = 16         # symbols from a guard change to the new confirmation
 CONFIRM_LATENCY = 52       # cycles from the emitting strobe to acq.confirmed, plus the pair
 BEAT_LATENCY = 3           # cycles from a strobe to the first window beat
 EMIT_TOL = 3               # samples between the design's and the reference's emission
+JUMP_SHIFT = 8             # applied shifts beyond this flag the next window as a timing jump
 
 
 # -----------------------------------------------------------------------------
@@ -63,6 +64,13 @@ def reference(i, q, **kwargs):
 def word_error(a, b, mode):
     span = 1 << (18 - mode)
     return (a - b + span // 2) % span - span // 2
+
+
+def window_error(first_win, mode, guard, starts, base=0):
+    """First window start against the generated signal, in samples after the
+    point Ng/2 into the guard of the nearest symbol of the pair."""
+    offsets = [first_win[1] - (p - base) for p, m, g in starts if (m, g) == (mode, guard)]
+    return min(offsets, key=abs) - guard_len(mode, guard) // 2
 
 
 def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0, spread=0):
@@ -153,6 +161,8 @@ def trial_detect(args):
     if conf[0] > SEARCH_BUDGET * (n + ng):
         errors.append(f"{tag}: confirmed after {conf[0] / (n + ng):.2f} symbols")
     wins = of_kind(events, "WIN")
+    if detected is not None:
+        detected = (detected, window_error(wins[0], mode, guard, starts) if wins else None)
     check_confirm(tag, (conf, wins[0] if wins else None), ref, mode, guard, starts, cfo, errors,
                   spread=echo[0] if echo else 0)
     for a, b in zip(wins, wins[1:]):
@@ -171,18 +181,27 @@ def run_detect(binary, work, seeds, jobs, extra=None, need_all=True):
         results = pool.map(trial_detect, jobs_list)
     errors = []
     times = []
+    offsets = []
     for tag, errs, detected in results:
         errors += errs
         if detected is None:
             print(f"{tag}: MISSED")
         else:
-            times.append(detected)
-            print(f"{tag}: confirmed after {detected:.2f} symbols")
+            times.append(detected[0])
+            print(f"{tag}: confirmed after {detected[0]:.2f} symbols, first window "
+                  f"{detected[1]} samples from Ng/2")
+            if detected[1] is not None:
+                offsets.append(detected[1])
     hits = len(times)
     print(f"detected {hits} of {len(results)} trials ({100.0 * hits / len(results):.1f}%)")
     if times:
         print(f"confirmation after {np.mean(times):.2f} symbols on average, "
               f"{np.percentile(times, 95):.2f} at the 95th percentile, {max(times):.2f} at most")
+    if offsets:
+        offsets = np.array(offsets, dtype=float)
+        print(f"first window error: mean {np.mean(offsets):+.1f}, RMS "
+              f"{np.sqrt(np.mean(offsets ** 2)):.1f}, worst {offsets[np.argmax(abs(offsets))]:+.0f} "
+              f"samples over {len(offsets)} windows")
     if not need_all:
         misses = [e for e in errors if "MISS" in e or "confirmed mode" in e or "symbols" in e]
         other = [e for e in errors if e not in misses]
@@ -330,6 +349,8 @@ def test_shift(binary, work, jobs):
             errors.append(f"descriptor {k + 1}: disc.commit {b[10]}")
         if b[9] != 0 or b[11] != 0:
             errors.append(f"descriptor {k + 1}: restart {b[9]} branch_set {b[11]}")
+        if b[13] != int(abs(applied) > JUMP_SHIFT):
+            errors.append(f"descriptor {k + 1}: disc.timing {b[13]} after a shift of {applied}")
         if commit and b[1] > commit[0][0] and (b[6], b[7]) != (commit[0][1], 1):
             errors.append(f"descriptor {k + 1}: generation {b[6]} bank {b[7]}")
     if not commit:
@@ -390,6 +411,54 @@ def test_branch_loss(binary, work, jobs):
             errors.append(f"{tag}: change reported after the loss")
         check_latency(tag, events, 2, errors)
         print(f"{tag}: {len(before)} windows before, {len(after)} after, aborts {aborts}")
+    return errors
+
+
+def test_pattern(binary, work, jobs):
+    """Pattern count across the wrap of the 16-bit symbol number with period 3,
+    then period 4 after a commit that switches the pilot bank."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 3
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    i, q, starts = make_signal([(mode, guard, 40)], 41, SNR_DB, 0.1, 500)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    preset = 65530
+    commit_window = 20
+    periods = {0: 12 // 4, 1: 12 // 3, 2: 12 // 6}
+    commit_sample = refs[0]["start"] + commit_window * (n + ng) + 100
+    rc, text, events = simulate(binary, work, [path], {
+        "symbol_preset": preset, "commit_at": commit_sample,
+        "spacing0": 12, "shift0": 4, "spacing1": 12, "shift1": 3, "spacing2": 12, "shift2": 6})
+    if not sim_ok(rc, text):
+        return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
+    errors = []
+    wins = of_kind(events, "WIN")
+    if len(wins) < commit_window + 6:
+        return [f"only {len(wins)} windows"]
+    wrapped = False
+    for k, w in enumerate(wins):
+        symbol = 0 if k == 0 else (preset + k - 1) % 65536
+        period = periods[w[7]]
+        if w[0] != symbol:
+            errors.append(f"window {k}: symbol {w[0]}, expected {symbol}")
+        if w[12] != k % period:
+            errors.append(f"window {k} (symbol {w[0]}, bank {w[7]}): pattern {w[12]}, "
+                          f"expected {k % period}")
+        if w[13] != 0:
+            errors.append(f"window {k}: disc.timing set without a shift")
+        wrapped = wrapped or (k > 0 and w[0] == 0)
+    banks = sorted({w[7] for w in wins})
+    print(f"{len(wins)} windows, symbols {wins[1][0]} to {wins[-1][0]}, banks {banks}, "
+          f"patterns {''.join(str(w[12]) for w in wins)}")
+    if not wrapped:
+        errors.append("the symbol number did not wrap")
+    if banks != [0, 1]:
+        errors.append(f"banks {banks}, expected a switch from 0 to 1")
     return errors
 
 
@@ -465,6 +534,7 @@ TESTS = {
     "reset": test_reset,
     "restart": test_restart,
     "spacing_assert": test_spacing_assert,
+    "pattern": test_pattern,
 }
 
 

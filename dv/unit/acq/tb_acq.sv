@@ -50,6 +50,9 @@ module tb_acq #(
   int          commit_at = -1;
   int          lose_branch = -1;
   int          lose_at = -1;
+  int          symbol_preset = -1;
+  int          bank_spacing                                                  [NUM_BANKS];
+  int          bank_shift                                                    [NUM_BANKS];
   longint      max_cycles = 64'd200_000_000;
   string       sample_file                                                   [BRANCHES];
   string       cmd_file = "";
@@ -105,6 +108,7 @@ module tb_acq #(
   // Configuration and loop stand-in
   // ---------------------------------------------------------------------------
   jcs_cfg_t                  cfg_value;
+  pilot_cfg_t [NUM_BANKS-1:0] pilot_value;
   logic                      restart_pulse = 1'b0;
   logic                      land_pulse = 1'b0;
   logic                      reacquire_pulse = 1'b0;
@@ -113,7 +117,7 @@ module tb_acq #(
   logic signed [ STEP_W-1:0] cmd_step_value = '0;
 
   assign cfg.cfg         = cfg_value;
-  assign cfg.pilot       = '0;
+  assign cfg.pilot       = pilot_value;
   assign cfg.land        = land_pulse;
   assign cfg.restart     = restart_pulse;
   assign cfg.tbl_data    = '0;
@@ -208,6 +212,16 @@ module tb_acq #(
     void'($value$plusargs("lose_branch=%d", lose_branch));
     void'($value$plusargs("lose_at=%d", lose_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("symbol_preset=%d", symbol_preset));
+    pilot_value = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      bank_spacing[k] = 12;
+      bank_shift[k]   = 3;
+      void'($value$plusargs($sformatf("spacing%0d=%%d", k), bank_spacing[k]));
+      void'($value$plusargs($sformatf("shift%0d=%%d", k), bank_shift[k]));
+      pilot_value[k].spacing = SPACING_W'(bank_spacing[k]);
+      pilot_value[k].shift   = PSHIFT_W'(bank_shift[k]);
+    end
     void'($value$plusargs("log=%s", log_file));
     void'($value$plusargs("cmds=%s", cmd_file));
     for (int b = 0; b < BRANCHES; b++) begin
@@ -333,6 +347,21 @@ module tb_acq #(
   end
 
   // ---------------------------------------------------------------------------
+  // Symbol counter preset
+  // ---------------------------------------------------------------------------
+  // The symbol counter is moved close to its wrap after the first window, so
+  // the wrap comes within a few windows. The pattern counter is left alone.
+  initial begin
+    @(posedge rst_n);
+    if (symbol_preset >= 0) begin
+      @(posedge clk iff (win.valid && win.first));
+      @(negedge clk);
+      dut.u_win.count = SYM_W'(symbol_preset);
+      $fdisplay(log_fd, "PRESET %0d", symbol_preset);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
   int expect_index[BRANCHES];
@@ -404,11 +433,12 @@ module tb_acq #(
             $display("ERROR first beat with index %0d", win.index);
           end
           if (b == 0 || !win.desc.branches[0]) begin
-            $fdisplay(log_fd, "WIN %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            $fdisplay(log_fd, "WIN %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                       win.desc.symbol, fed - base, int'(win.desc.mode), int'(win.desc.guard),
                       desc_shift, int'(win.desc.acc), int'(win.desc.generation),
                       int'(win.desc.bank), int'(win.desc.branches), int'(win.desc.disc.restart),
-                      int'(win.desc.disc.commit), int'(win.desc.disc.branch_set));
+                      int'(win.desc.disc.commit), int'(win.desc.disc.branch_set),
+                      int'(win.desc.pattern), int'(win.desc.disc.timing));
           end
         end else if (int'(win.index) != expect_index[b]) begin
           errors++;
