@@ -8,7 +8,7 @@ Ports
 =====
 
 jcs_ofdm has flat ports in the single clock domain of clk. Every output leaves
-a register. pready and m_axis_tvalid are also masked by rst_n. The table lists every
+a register. m_axis_tvalid is also masked by rst_n. The table lists every
 port. BRANCHES is 1 in variant S and 2 in variant D.
 
 ================ ========= ================= ==================================================
@@ -109,12 +109,19 @@ m_axis_tdata,     hold no meaning                          hold no meaning until
 tuser, tlast
 m_axis_tready     ignored                                  ignored until TVALID
 psel .. pstrb     no transfer is accepted                  a setup phase in this cycle is decoded
-pready            low in every reset cycle                 low, high one cycle after a setup phase
+pready            see below                                low, high one cycle after a setup phase
 prdata, pslverr   zero from the first edge                 zero until a transfer completes
 irq               low from the first edge                  low
 ================= ======================================== ==========================================
 
-A transfer that is in progress when rst_n falls is not accepted. If the
+pready is a plain register output with no path from rst_n. In the cycle in
+which rst_n is first low it shows the value registered before, so it is high
+when that cycle is the access phase of a transfer decoded in the cycle before.
+That transfer was performed at its decode, before the reset, and the reset
+then returns its register to the reset value. From the first clock edge that
+samples rst_n low, pready is low until one cycle after the first setup phase
+that follows the reset. Any other transfer that is in progress when rst_n
+falls is not accepted. If the
 requester still presents it after rst_n rises, the slave decodes it in that
 first cycle as a new transfer and completes it one cycle later with the reset
 register values as its starting point. A commit requested in the first cycles
@@ -139,7 +146,9 @@ adc_valid         strobe in the cycle of the cfg.restart pulse is the first samp
 m_axis_*          no packet is cut; a symbol already in the output buffer is sent
                   to its last beat, and a symbol still being written is dropped
                   and counted as flushed (stream.rst)
-psel .. pslverr   unaffected, transfers continue with no wait state
+psel .. pslverr   unaffected, transfers continue with no wait state; SYNC_STATUS
+                  reads the restarted values from the first access after the
+                  write to CMD (registers.rst, section "Status")
 irq               unaffected; events of the restart (drops, loss of lock) set
                   their bits as usual
 ================= ===============================================================

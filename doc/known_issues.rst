@@ -81,10 +81,6 @@ Weaknesses
   waits up to 491,520 cycles after the last boundary so that the retiring
   pilot bank is not overwritten while a symbol is still read. After reset and
   soft restart it lands at once.
-- The register read in the first access after a soft restart shows state
-  SEARCH with the pair-valid flag and the old mode and guard for one cycle.
-- pready is gated by rst_n after its register, so there is a combinational
-  path from rst_n to pready.
 - jcs_fft ignores prof.ready and never stalls the profile. A branch that stops
   without an abort releases its symbol only when the next window starts, and
   that recovery path is not simulated.

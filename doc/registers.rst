@@ -233,7 +233,11 @@ Status
 
 The status registers show the stat inputs of the cycle in which the read is
 decoded (interface.rst, section "APB4 transfers"). Signed fields are sign
-extended to 32 bits. The table lists the fields.
+extended to 32 bits. After a soft restart jcs_loop reports SEARCH one cycle
+before jcs_acq clears the pair, so SYNC_STATUS bits 15:0 read zero in the
+second cycle after the write to CMD is decoded. A read decoded right after the
+CMD write therefore sees state SEARCH, no pair, mode and guard zero and no lock
+flags. The table lists the fields.
 
 ============== ======= ========================================================
 Register       Bits    Field

@@ -62,9 +62,11 @@ module jcs_csr_chk
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
+  // PREADY leaves a register, so in the cycle rst_n falls it can still
+  // complete a transfer decoded before the reset.
   a_pready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
-  else $error("jcs_csr: PREADY high during reset");
+  assert property (@(posedge clk) !rst_n |=> !pready)
+  else $error("jcs_csr: PREADY high after a reset edge");
 
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)

@@ -130,7 +130,6 @@ module jcs_csr
 
   apb_state_e                              apb_state;
   apb_state_e                              apb_next;
-  logic                                    pready_q;
   logic       [  PDATA_W-1:0]              prdata_next;
   logic                                    pslverr_next;
 
@@ -157,6 +156,7 @@ module jcs_csr
   pilot_cfg_t                              pilot_next;
   logic                                    land_q;
   logic                                    restart_q;
+  logic                                    restart_settle;
 
   logic                                    commit_request;
   logic                                    restart_request;
@@ -258,6 +258,12 @@ module jcs_csr
         read_view[13]    = stat.lock_carrier;
         read_view[14]    = stat.lock_pattern;
         read_view[17:16] = stat.branch_active;
+
+        // jcs_acq clears the pair one cycle after jcs_loop enters SEARCH, so
+        // the restarted values are read here in the cycle between.
+        if (restart_settle) begin
+          read_view[15:0] = '0;
+        end
       end
       A_CARRIER_OFFSET: begin
         reg_read_only = 1'b1;
@@ -427,11 +433,13 @@ module jcs_csr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      land_q    <= 1'b0;
-      restart_q <= 1'b0;
+      land_q         <= 1'b0;
+      restart_q      <= 1'b0;
+      restart_settle <= 1'b0;
     end else begin
-      land_q    <= land;
-      restart_q <= restart_request;
+      land_q         <= land;
+      restart_q      <= restart_request;
+      restart_settle <= restart_q;
     end
   end
 
@@ -544,19 +552,15 @@ module jcs_csr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apb_state <= APB_IDLE;
-      pready_q  <= 1'b0;
+      pready    <= 1'b0;
       prdata    <= '0;
       pslverr   <= 1'b0;
     end else begin
       apb_state <= apb_next;
-      pready_q  <= (apb_next == APB_DONE);
+      pready    <= (apb_next == APB_DONE);
       prdata    <= prdata_next;
       pslverr   <= pslverr_next;
     end
   end
-
-  // PREADY is gated by reset so that it is low from the first reset cycle on,
-  // before the synchronous reset has cleared the flops.
-  assign pready = pready_q && rst_n;
 
 endmodule

@@ -189,9 +189,16 @@ module tb_csr;
     end
   end
 
-  // PREADY must stay low in every reset cycle, the first one included
+  // PREADY is low in every reset cycle after the first edge that sampled
+  // rst_n low. In the cycle rst_n falls it can still complete a transfer.
+  bit reset_sampled = 1'b0;
+
+  always @(posedge clk) begin
+    reset_sampled <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n && pready) begin
+    if (!rst_n && reset_sampled && pready) begin
       $display("ERROR: PREADY high during reset at cycle %0d", cycle);
       errors++;
     end
@@ -1406,9 +1413,65 @@ module tb_csr;
       fail("register read in the first cycle after reset");
     end
     check32("PILOT after reset", rdata, 32'h0555_030C);
+
+    // A transfer whose access phase falls in the cycle rst_n is asserted
+    // completes there, and the reset then discards its write
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = IF_WORD;
+    pwdata  = 32'h0BAD_F00D;
+    pstrb   = 4'hF;
+    tick();
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    if (!pready || pslverr) begin
+      fail("transfer in the cycle rst_n is asserted did not complete");
+    end
+    tick();
+    if (pready) begin
+      fail("PREADY high in the second reset cycle");
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    tick(2);
+    rst_n = 1'b1;
+    rd_check(IF_WORD, 32'h3000_0000, "write completed as reset was asserted");
     model_reset();
     landed = model;
     check_active("after the last reset");
+
+    // Soft restart as the units report it: jcs_loop shows SEARCH one cycle
+    // after the pulse and jcs_acq clears the pair one cycle later
+    stat.state         = ST_LOCKED;
+    stat.pair_valid    = 1'b1;
+    stat.mode          = MODE_3;
+    stat.guard         = GUARD_1_32;
+    stat.lock_timing   = 1'b1;
+    stat.lock_carrier  = 1'b1;
+    stat.lock_pattern  = 1'b1;
+    stat.branch_active = 2'b01;
+    rd_check(SYNC_STATUS, 32'h0001_71E4, "locked before the soft restart");
+    fork
+      wr(CMD, 32'h2);
+      begin
+        do begin
+          tick();
+        end while (!cfg.restart);
+        tick();
+        stat.state        = ST_SEARCH;
+        stat.lock_timing  = 1'b0;
+        stat.lock_carrier = 1'b0;
+        stat.lock_pattern = 1'b0;
+        tick();
+        stat.pair_valid = 1'b0;
+        stat.mode       = MODE_1;
+        stat.guard      = GUARD_1_4;
+      end
+    join_any
+    rd_check(SYNC_STATUS, 32'h0001_0000, "first read after a soft restart");
+    rd_check(SYNC_STATUS, 32'h0001_0000, "second read after a soft restart");
+    idle_inputs();
   endtask
 
   // ---------------------------------------------------------------------------
