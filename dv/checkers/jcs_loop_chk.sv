@@ -3,28 +3,33 @@
 // =============================================================================
 module jcs_loop_chk
   import jcs_pkg::*;
-(
-    input logic                      clk,
-    input logic                      rst_n,
-    input sync_state_e               state_q,
-    input logic                      enter_search,
-    input logic                      boundary,
-    input logic                      confirmed,
-    input logic                      err_valid,
-    input logic                      err_pending_q,
-    input logic                      calc_wait_q,
-    input logic                      calc_done,
-    input logic                      cmd_valid,
-    input logic signed [SHIFT_W-1:0] shift,
-    input logic signed [ STEP_W-1:0] step,
-    input logic signed [  NCO_W-1:0] nco_corr,
-    input logic signed [ RATE_W-1:0] rate,
-    input logic signed [ TERR_W-1:0] r,
-    input logic signed [ TERR_W-1:0] r_limit,
-    input logic                      sp_phase_ok,
-    input logic                      reacquire,
-    input logic                      ev_lock,
-    input logic                      ev_unlock
+#(
+    parameter int HOLD_BITS = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input sync_state_e                    state_q,
+    input logic                           enter_search,
+    input logic                           boundary,
+    input logic                           confirmed,
+    input logic                           err_valid,
+    input logic                           err_pending_q,
+    input logic                           calc_wait_q,
+    input logic                           calc_done,
+    input logic                           cmd_valid,
+    input logic signed [     SHIFT_W-1:0] shift,
+    input logic signed [      STEP_W-1:0] step,
+    input logic signed [       NCO_W-1:0] nco_corr,
+    input logic signed [      RATE_W-1:0] rate,
+    input logic signed [      TERR_W-1:0] r,
+    input logic signed [      TERR_W-1:0] r_limit,
+    input logic                           sp_phase_ok,
+    input logic                           reacquire,
+    input logic                           ev_lock,
+    input logic                           ev_unlock,
+    input logic                           timing_jump,
+    input logic        [   HOLD_BITS-1:0] hold,
+    input logic        [MAX_BRANCHES-1:0] branch_good
 );
 
   default clocking cb @(posedge clk);
@@ -45,7 +50,7 @@ module jcs_loop_chk
       state_q
   ) == ST_SEARCH && state_q == ST_FREQ) || ($past(
       state_q
-  ) == ST_FREQ && state_q == ST_PHASE) || ($past(
+  ) == ST_FREQ && state_q inside {ST_PHASE, ST_TRACK}) || ($past(
       state_q
   ) == ST_PHASE && state_q == ST_TRACK) || ($past(
       state_q
@@ -84,6 +89,21 @@ module jcs_loop_chk
   a_cmd_tracking :
   assert property (cmd_valid |-> state_q inside {ST_TRACK, ST_LOCKED});
 
+  a_jump_with_cmd :
+  assert property (timing_jump |-> cmd_valid);
+
+  // ---------------------------------------------------------------------------
+  // Guard-centering hold and branch quality
+  // ---------------------------------------------------------------------------
+  a_jump_holds :
+  assert property (timing_jump && !boundary && !enter_search |-> hold != '0);
+
+  a_hold_cleared :
+  assert property (enter_search |=> hold == '0);
+
+  a_good_search :
+  assert property (enter_search |=> branch_good == '1);
+
   // ---------------------------------------------------------------------------
   // Actuators move only at a boundary, a confirmation or a return to SEARCH
   // ---------------------------------------------------------------------------
@@ -117,6 +137,10 @@ module jcs_loop_chk
   cover property (ev_unlock);
   c_clipped_cmd :
   cover property (cmd_valid && boundary && shift < -SHIFT_W'(64));
+  c_jump :
+  cover property (timing_jump && boundary);
+  c_direct_track :
+  cover property ($past(state_q) == ST_FREQ && state_q == ST_TRACK);
 
 endmodule
 
@@ -141,5 +165,8 @@ bind jcs_loop jcs_loop_chk u_loop_chk (
     .sp_phase_ok  (sp_phase_ok_q),
     .reacquire    (reacquire_q),
     .ev_lock      (ev_lock_q),
-    .ev_unlock    (ev_unlock_q)
+    .ev_unlock    (ev_unlock_q),
+    .timing_jump  (timing_jump_q),
+    .hold         (hold_q),
+    .branch_good  (branch_good_q)
 );

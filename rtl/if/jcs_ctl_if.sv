@@ -13,6 +13,8 @@ interface jcs_ctl_if;
   logic signed [TERR_W-1:0]    r;           // guard-centering offset, for theta_r
   logic [1:0]                  sp_phase;    // scattered-pilot pattern phase
   logic                        sp_phase_ok;
+  logic                        timing_jump;  // with cmd_valid, the command answers a jump of the error
+  logic [MAX_BRANCHES-1:0]     branch_good;  // branch usable for synchronization
 
   modport loop (
     output state,
@@ -23,7 +25,9 @@ interface jcs_ctl_if;
     output step,
     output r,
     output sp_phase,
-    output sp_phase_ok
+    output sp_phase_ok,
+    output timing_jump,
+    output branch_good
   );
 
   modport unit (
@@ -35,6 +39,8 @@ interface jcs_ctl_if;
     input step,
     input r,
     input sp_phase,
-    input sp_phase_ok
+    input sp_phase_ok,
+    input timing_jump,
+    input branch_good
   );
 endinterface

@@ -25,96 +25,104 @@ module jcs_loop
   localparam int MOVED_W = 26;  // applied plus rate drift, Q.12 samples
   localparam int MIX_W = 30;
   localparam int ABS_W = TERR_W;
+  localparam int HOLD_W = 4;
+  localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  sync_state_e                 state_q;
-  mode_e                       mode_q;
-  guard_e                      guard_q;
-  logic signed [    NCO_W-1:0] nco_q;
-  logic signed [    NCO_W-1:0] nco_next_q;
-  logic signed [   RATE_W-1:0] rate_q;
-  logic signed [   RATE_W-1:0] rate_next_q;
-  logic signed [   TERR_W-1:0] r_q;
-  logic signed [   TERR_W-1:0] r_next_q;
-  logic                        cmd_valid_q;
-  logic signed [  SHIFT_W-1:0] cmd_shift_q;
-  logic signed [   STEP_W-1:0] cmd_step_q;
-  logic        [          1:0] sp_phase_q;
-  logic                        sp_phase_ok_q;
-  logic                        reacquire_q;
-  logic                        ev_lock_q;
-  logic                        ev_unlock_q;
-  logic        [  COUNT_W-1:0] windows_q;
-  logic                        landed_q;
-  logic        [    SYM_W-1:0] land_symbol_q;
-  logic        [    SYM_W-1:0] last_symbol_q;
-  logic signed [APPLIED_W-1:0] applied_q       [2];
-  logic signed [  MOVED_W-1:0] moved_q         [3];
+  sync_state_e                    state_q;
+  mode_e                          mode_q;
+  guard_e                         guard_q;
+  logic signed [       NCO_W-1:0] nco_q;
+  logic signed [       NCO_W-1:0] nco_next_q;
+  logic signed [      RATE_W-1:0] rate_q;
+  logic signed [      RATE_W-1:0] rate_next_q;
+  logic signed [      TERR_W-1:0] r_q;
+  logic signed [      TERR_W-1:0] r_next_q;
+  logic                           cmd_valid_q;
+  logic signed [     SHIFT_W-1:0] cmd_shift_q;
+  logic signed [      STEP_W-1:0] cmd_step_q;
+  logic        [             1:0] sp_phase_q;
+  logic                           sp_phase_ok_q;
+  logic                           timing_jump_q;
+  logic        [MAX_BRANCHES-1:0] branch_good_q;
+  logic        [      HOLD_W-1:0] hold_q;
+  logic                           skip_pending_q;
+  logic                           skip_armed_q;
+  logic                           reacquire_q;
+  logic                           ev_lock_q;
+  logic                           ev_unlock_q;
+  logic        [     COUNT_W-1:0] windows_q;
+  logic                           landed_q;
+  logic        [       SYM_W-1:0] land_symbol_q;
+  logic        [       SYM_W-1:0] last_symbol_q;
+  logic signed [   APPLIED_W-1:0] applied_q       [2];
+  logic signed [     MOVED_W-1:0] moved_q         [3];
 
   // Error snapshot
-  logic                        err_pending_q;
-  logic                        err_late_q;
-  logic                        calc_wait_q;
-  logic        [    SYM_W-1:0] err_symbol_q;
-  logic signed [   TERR_W-1:0] err_terr_q;
-  logic                        err_terr_ok_q;
-  logic signed [    ANG_W-1:0] err_cerr_q;
-  logic                        err_cerr_ok_q;
-  logic        [ METRIC_W-1:0] err_energy_q;
-  logic signed [   IOFF_W-1:0] err_ioff_q;
-  logic                        err_ioff_ok_q;
-  logic        [          1:0] err_phase_q;
-  logic                        err_phase_ok_q;
-  logic                        err_prof_ok_q;
-  logic signed [  SHIFT_W-1:0] err_first_q;
-  logic signed [  SHIFT_W-1:0] err_last_q;
-  logic        [    ABS_W-1:0] terr_abs_q;
-  logic        [    ANG_W-1:0] cerr_abs_q;
+  logic                           err_pending_q;
+  logic                           err_late_q;
+  logic                           calc_wait_q;
+  logic        [       SYM_W-1:0] err_symbol_q;
+  logic signed [      TERR_W-1:0] err_terr_q;
+  logic                           err_terr_ok_q;
+  logic signed [       ANG_W-1:0] err_cerr_q;
+  logic                           err_cerr_ok_q;
+  logic        [    METRIC_W-1:0] err_energy_q;
+  logic signed [      IOFF_W-1:0] err_ioff_q;
+  logic                           err_ioff_ok_q;
+  logic        [             1:0] err_phase_q;
+  logic                           err_phase_ok_q;
+  logic                           err_prof_ok_q;
+  logic signed [     SHIFT_W-1:0] err_first_q;
+  logic signed [     SHIFT_W-1:0] err_last_q;
+  logic        [       ABS_W-1:0] terr_abs_q;
+  logic        [       ANG_W-1:0] cerr_abs_q;
 
   // Lock detector inputs
-  logic                        det_update_q;
-  logic        [          2:0] det_valid_q;
-  logic        [          2:0] det_good_q;
-  logic        [          2:0] det_bad_q;
-  logic        [          2:0] locked;
-  logic        [ METRIC_W-1:0] energy_loss_q;
+  logic                           det_update_q;
+  logic        [             2:0] det_valid_q;
+  logic        [             2:0] det_good_q;
+  logic        [             2:0] det_bad_q;
+  logic        [             2:0] locked;
+  logic        [    METRIC_W-1:0] energy_loss_q;
 
   // Symbol parameters held for the datapath
-  gains_t                      gains_q;
-  logic        [          1:0] delay_q;
+  gains_t                         gains_q;
+  logic        [             1:0] delay_q;
 
   // ---------------------------------------------------------------------------
   // Datapath handshake
   // ---------------------------------------------------------------------------
-  logic                        calc_start;
-  logic                        calc_clear;
-  logic                        calc_busy;
-  logic                        calc_done;
-  logic                        calc_cmd_ok;
-  logic signed [  SHIFT_W-1:0] calc_shift;
-  logic signed [   STEP_W-1:0] calc_step;
-  logic signed [   TERR_W-1:0] calc_r;
-  logic                        calc_guard_far;
-  logic                        calc_rate_ok;
-  logic signed [   RATE_W-1:0] calc_rate;
-  logic                        calc_nco_ok;
-  logic signed [    NCO_W-1:0] calc_nco;
+  logic                           calc_start;
+  logic                           calc_clear;
+  logic                           calc_busy;
+  logic                           calc_done;
+  logic                           calc_cmd_ok;
+  logic signed [     SHIFT_W-1:0] calc_shift;
+  logic signed [      STEP_W-1:0] calc_step;
+  logic signed [      TERR_W-1:0] calc_r;
+  logic                           calc_guard_far;
+  logic                           calc_jump;
+  logic                           calc_rate_ok;
+  logic signed [      RATE_W-1:0] calc_rate;
+  logic                           calc_nco_ok;
+  logic signed [       NCO_W-1:0] calc_nco;
 
   // ---------------------------------------------------------------------------
   // Boundary bookkeeping pipeline
   // ---------------------------------------------------------------------------
-  logic        [          3:0] book_valid_q;
-  logic signed [  SHIFT_W-1:0] book_shift_q;
-  logic signed [   STEP_W-1:0] book_step_q;
-  logic signed [   RATE_W-1:0] book_rate_old_q;
-  logic signed [   RATE_W-1:0] book_rate_new_q;
-  logic signed [APPLIED_W-1:0] book_applied_q;
-  logic signed [    MIX_W-1:0] book_mix_q;
-  logic signed [    MIX_W-1:0] book_half_q;
-  logic signed [  MOVED_W-1:0] book_drift_q;
-  logic                        book_busy;
+  logic        [             3:0] book_valid_q;
+  logic signed [     SHIFT_W-1:0] book_shift_q;
+  logic signed [      STEP_W-1:0] book_step_q;
+  logic signed [      RATE_W-1:0] book_rate_old_q;
+  logic signed [      RATE_W-1:0] book_rate_new_q;
+  logic signed [   APPLIED_W-1:0] book_applied_q;
+  logic signed [       MIX_W-1:0] book_mix_q;
+  logic signed [       MIX_W-1:0] book_half_q;
+  logic signed [     MOVED_W-1:0] book_drift_q;
+  logic                           book_busy;
 
   assign book_busy = sync.boundary || (book_valid_q != '0);
 
@@ -130,6 +138,9 @@ module jcs_loop
   logic take_error;
   logic tracking;
   logic symbol_ok;
+  logic skip_now;
+  logic freq_done;
+  logic phase_done;
   logic [COUNT_W-1:0] windows_next;
 
   assign tracking      = (state_q == ST_TRACK) || (state_q == ST_LOCKED);
@@ -154,10 +165,14 @@ module jcs_loop
   assign enter_search = firmware_stop || change_stop || timeout || commit_loss;
   assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
   assign symbol_ok = (err_symbol_q == last_symbol_q);
-  assign calc_start = take_error && tracking && !enter_search;
-  assign calc_clear   = enter_search ||
-                        (take_error && (state_q == ST_PHASE) && landed_q &&
-                         (err_symbol_q != land_symbol_q) && err_phase_ok_q);
+  assign skip_now = skip_armed_q && (err_symbol_q == land_symbol_q);
+  assign calc_start = take_error && tracking && !enter_search && !skip_now;
+
+  // Pattern phase decided on the same symbol as the integer offset skips PHASE
+  assign freq_done = take_error && (state_q == ST_FREQ) && err_ioff_ok_q;
+  assign phase_done = take_error && (state_q == ST_PHASE) && landed_q &&
+                      (err_symbol_q != land_symbol_q) && err_phase_ok_q;
+  assign calc_clear = enter_search || phase_done || (freq_done && err_phase_ok_q);
 
   // ---------------------------------------------------------------------------
   // Gain set
@@ -297,63 +312,73 @@ module jcs_loop
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q       <= ST_SEARCH;
-      mode_q        <= MODE_1;
-      guard_q       <= GUARD_1_4;
-      nco_q         <= '0;
-      nco_next_q    <= '0;
-      rate_q        <= '0;
-      rate_next_q   <= '0;
-      r_q           <= '0;
-      r_next_q      <= '0;
-      cmd_valid_q   <= 1'b0;
-      cmd_shift_q   <= '0;
-      cmd_step_q    <= '0;
-      sp_phase_q    <= '0;
-      sp_phase_ok_q <= 1'b0;
-      reacquire_q   <= 1'b0;
-      ev_lock_q     <= 1'b0;
-      ev_unlock_q   <= 1'b0;
-      windows_q     <= '0;
-      landed_q      <= 1'b0;
-      land_symbol_q <= '0;
-      last_symbol_q <= '0;
-      applied_q     <= '{default: '0};
-      moved_q       <= '{default: '0};
-      err_pending_q <= 1'b0;
-      err_late_q    <= 1'b0;
-      calc_wait_q   <= 1'b0;
-      gains_q       <= '0;
-      delay_q       <= 2'd2;
+      state_q        <= ST_SEARCH;
+      mode_q         <= MODE_1;
+      guard_q        <= GUARD_1_4;
+      nco_q          <= '0;
+      nco_next_q     <= '0;
+      rate_q         <= '0;
+      rate_next_q    <= '0;
+      r_q            <= '0;
+      r_next_q       <= '0;
+      cmd_valid_q    <= 1'b0;
+      cmd_shift_q    <= '0;
+      cmd_step_q     <= '0;
+      sp_phase_q     <= '0;
+      sp_phase_ok_q  <= 1'b0;
+      timing_jump_q  <= 1'b0;
+      branch_good_q  <= '1;
+      hold_q         <= '0;
+      skip_pending_q <= 1'b0;
+      skip_armed_q   <= 1'b0;
+      reacquire_q    <= 1'b0;
+      ev_lock_q      <= 1'b0;
+      ev_unlock_q    <= 1'b0;
+      windows_q      <= '0;
+      landed_q       <= 1'b0;
+      land_symbol_q  <= '0;
+      last_symbol_q  <= '0;
+      applied_q      <= '{default: '0};
+      moved_q        <= '{default: '0};
+      err_pending_q  <= 1'b0;
+      err_late_q     <= 1'b0;
+      calc_wait_q    <= 1'b0;
+      gains_q        <= '0;
+      delay_q        <= 2'd2;
     end else begin
       reacquire_q <= 1'b0;
       ev_lock_q   <= 1'b0;
       ev_unlock_q <= 1'b0;
 
       if (enter_search) begin
-        state_q       <= ST_SEARCH;
-        nco_q         <= '0;
-        nco_next_q    <= '0;
-        rate_q        <= '0;
-        rate_next_q   <= '0;
-        r_q           <= '0;
-        r_next_q      <= '0;
-        cmd_valid_q   <= 1'b0;
-        cmd_shift_q   <= '0;
-        cmd_step_q    <= '0;
-        sp_phase_q    <= '0;
-        sp_phase_ok_q <= 1'b0;
-        windows_q     <= '0;
-        landed_q      <= 1'b0;
-        land_symbol_q <= '0;
-        last_symbol_q <= '0;
-        applied_q     <= '{default: '0};
-        moved_q       <= '{default: '0};
-        err_pending_q <= 1'b0;
-        err_late_q    <= 1'b0;
-        calc_wait_q   <= 1'b0;
-        reacquire_q   <= (state_q != ST_SEARCH);
-        ev_unlock_q   <= (state_q == ST_LOCKED) && !firmware_stop;
+        state_q        <= ST_SEARCH;
+        nco_q          <= '0;
+        nco_next_q     <= '0;
+        rate_q         <= '0;
+        rate_next_q    <= '0;
+        r_q            <= '0;
+        r_next_q       <= '0;
+        cmd_valid_q    <= 1'b0;
+        cmd_shift_q    <= '0;
+        cmd_step_q     <= '0;
+        sp_phase_q     <= '0;
+        sp_phase_ok_q  <= 1'b0;
+        timing_jump_q  <= 1'b0;
+        branch_good_q  <= '1;
+        hold_q         <= '0;
+        skip_pending_q <= 1'b0;
+        skip_armed_q   <= 1'b0;
+        windows_q      <= '0;
+        landed_q       <= 1'b0;
+        land_symbol_q  <= '0;
+        last_symbol_q  <= '0;
+        applied_q      <= '{default: '0};
+        moved_q        <= '{default: '0};
+        err_pending_q  <= 1'b0;
+        err_late_q     <= 1'b0;
+        calc_wait_q    <= 1'b0;
+        reacquire_q    <= (state_q != ST_SEARCH);
+        ev_unlock_q    <= (state_q == ST_LOCKED) && !firmware_stop;
       end else begin
 
         // Pair confirmed
@@ -371,6 +396,7 @@ module jcs_loop
           cmd_valid_q   <= 1'b0;
           cmd_shift_q   <= '0;
           cmd_step_q    <= '0;
+          timing_jump_q <= 1'b0;
           rate_q        <= rate_next_q;
           nco_q         <= nco_next_q;
           r_q           <= r_next_q;
@@ -379,6 +405,14 @@ module jcs_loop
           if ((state_q == ST_PHASE) && !landed_q) begin
             landed_q      <= 1'b1;
             land_symbol_q <= sync.symbol;
+          end
+          if (skip_pending_q) begin
+            skip_pending_q <= 1'b0;
+            skip_armed_q   <= 1'b1;
+            land_symbol_q  <= sync.symbol;
+          end
+          if (hold_q != '0) begin
+            hold_q <= hold_q - 1'b1;
           end
           if (err_pending_q || calc_wait_q) begin
             err_late_q <= 1'b1;
@@ -394,15 +428,22 @@ module jcs_loop
           err_pending_q <= 1'b0;
           case (state_q)
             ST_FREQ: begin
-              if (err_ioff_ok_q) begin
+              if (freq_done) begin
                 nco_next_q <= nco_q + (NCO_W'(err_ioff_q) <<< (18 - int'(mode_q)));
-                state_q    <= ST_PHASE;
                 windows_q  <= '0;
                 landed_q   <= 1'b0;
+                if (err_phase_ok_q) begin
+                  sp_phase_q     <= err_phase_q;
+                  sp_phase_ok_q  <= 1'b1;
+                  state_q        <= ST_TRACK;
+                  skip_pending_q <= (err_ioff_q != '0);
+                end else begin
+                  state_q <= ST_PHASE;
+                end
               end
             end
             ST_PHASE: begin
-              if (calc_clear) begin
+              if (phase_done) begin
                 sp_phase_q    <= err_phase_q;
                 sp_phase_ok_q <= 1'b1;
                 state_q       <= ST_TRACK;
@@ -410,9 +451,12 @@ module jcs_loop
               end
             end
             ST_TRACK, ST_LOCKED: begin
-              calc_wait_q <= 1'b1;
-              gains_q     <= gains_sel;
-              delay_q     <= cfg.cfg.delay[pair_index(mode_q, guard_q)];
+              skip_armed_q <= 1'b0;
+              if (!skip_now) begin
+                calc_wait_q <= 1'b1;
+                gains_q     <= gains_sel;
+                delay_q     <= cfg.cfg.delay[pair_index(mode_q, guard_q)];
+              end
             end
             default: ;
           endcase
@@ -422,6 +466,9 @@ module jcs_loop
         if (err.valid) begin
           err_pending_q <= 1'b1;
           err_late_q    <= 1'b0;
+          if (tracking) begin
+            branch_good_q <= err.coherent;
+          end
         end
 
         // Datapath results
@@ -430,10 +477,14 @@ module jcs_loop
           if (calc_cmd_ok) begin
             r_next_q <= calc_r;
             if (!err_late_q && !sync.boundary) begin
-              cmd_valid_q <= 1'b1;
-              cmd_shift_q <= calc_shift;
-              cmd_step_q  <= calc_step;
+              cmd_valid_q   <= 1'b1;
+              cmd_shift_q   <= calc_shift;
+              cmd_step_q    <= calc_step;
+              timing_jump_q <= calc_jump;
             end
+          end
+          if (calc_jump) begin
+            hold_q <= HOLD_WINDOWS;
           end
           if (calc_rate_ok) begin
             rate_next_q <= calc_rate;
@@ -460,6 +511,7 @@ module jcs_loop
       .clear     (calc_clear),
       .timing_en (symbol_ok && err_terr_ok_q),
       .carrier_en(symbol_ok && err_cerr_ok_q),
+      .hold      (hold_q != '0),
       .busy      (calc_busy),
       .done      (calc_done),
       .mode      (mode_q),
@@ -486,6 +538,7 @@ module jcs_loop
       .step      (calc_step),
       .r_next    (calc_r),
       .guard_far (calc_guard_far),
+      .jump      (calc_jump),
       .rate_ok   (calc_rate_ok),
       .rate_next (calc_rate),
       .nco_ok    (calc_nco_ok),
@@ -504,6 +557,8 @@ module jcs_loop
   assign ctl.r               = r_q;
   assign ctl.sp_phase        = sp_phase_q;
   assign ctl.sp_phase_ok     = sp_phase_ok_q;
+  assign ctl.timing_jump     = timing_jump_q;
+  assign ctl.branch_good     = branch_good_q;
 
   assign acq.reacquire       = reacquire_q;
 

@@ -12,6 +12,7 @@ module jcs_loop_calc
     input  logic clear,       // TRACK entry and SEARCH
     input  logic timing_en,
     input  logic carrier_en,
+    input  logic hold,        // guard centering frozen
     output logic busy,
     output logic done,
 
@@ -46,6 +47,7 @@ module jcs_loop_calc
     output logic signed [ STEP_W-1:0] step,
     output logic signed [ TERR_W-1:0] r_next,
     output logic                      guard_far,
+    output logic                      jump,
     output logic                      rate_ok,
     output logic signed [ RATE_W-1:0] rate_next,
     output logic                      nco_ok,
@@ -69,6 +71,8 @@ module jcs_loop_calc
   localparam int CARRIER_FRAC = 18;
 
   localparam logic signed [E_W-1:0] OUTLIER = E_W'(4096);
+  localparam logic signed [E_W-1:0] JUMP = E_W'(8 * 4096);
+  localparam logic [GAIN_W-1:0] UNITY = GAIN_W'(1 << 14);
   localparam logic signed [E_W-1:0] SLOPE_MAX = E_W'(8192);
   localparam logic signed [MUL_W-1:0] U_MAX = MUL_W'(2047 * 4096);
   localparam logic signed [MUL_W-1:0] U_MIN = -MUL_W'(2048 * 4096);
@@ -157,6 +161,7 @@ module jcs_loop_calc
     ST_O_DIFF,
     ST_O_MOVED,
     ST_O_DEV,
+    ST_O_JUMP,
     ST_O_REJECT,
     ST_O_LIMIT,
     ST_O_ADD,
@@ -184,6 +189,8 @@ module jcs_loop_calc
   logic                       timing_q;
   logic                       carrier_q;
   logic                       slope_ok;
+  logic                       first;
+  logic                       jump_now;
   logic signed [     E_W-1:0] error_abs;
   logic signed [     E_W-1:0] pending;
   logic signed [     E_W-1:0] work;
@@ -235,6 +242,8 @@ module jcs_loop_calc
       r_goal      <= '0;
       r_error     <= '0;
       guard_far   <= 1'b0;
+      jump        <= 1'b0;
+      first       <= 1'b1;
       slope       <= '0;
       deviation   <= '0;
       sum_next    <= '0;
@@ -272,6 +281,7 @@ module jcs_loop_calc
             carrier_q <= carrier_en;
             slope_ok <= timing_en && prev_ok && (symbol == prev_symbol + SYM_W'(1));
             cmd_ok <= 1'b0;
+            jump <= 1'b0;
             rate_ok <= 1'b0;
             nco_ok <= 1'b0;
             r_next <= r_now;
@@ -288,7 +298,7 @@ module jcs_loop_calc
           pending   <= ((model_delay >= 2'd2) ? E_W'(applied_0) : '0) +
                        ((model_delay == 2'd3) ? E_W'(applied_1) : '0);
           work <= E_W'(prof_first) + E_W'(prof_last);
-          step_q <= prof_ok ? ST_TARGET : ST_EP_SUM;
+          step_q <= slope_ok ? ST_O_DIFF : (prof_ok && !hold) ? ST_TARGET : ST_EP_SUM;
         end
 
         ST_TARGET: begin
@@ -354,7 +364,8 @@ module jcs_loop_calc
 
         ST_U_ISSUE: begin
           mul_operand <= -MUL_W'(work);
-          mul_gain    <= gains.t_kp;
+          mul_gain    <= first ? UNITY : gains.t_kp;
+          first       <= 1'b0;
           mul_shift   <= 5'(GAIN_FRAC);
           mul_start   <= 1'b1;
           return_q    <= ST_U_FEED;
@@ -383,7 +394,7 @@ module jcs_loop_calc
         ST_U_STEP: begin
           step <= STEP_W'(u_value - (MUL_W'(shift) <<< FRAC_BITS));
           cmd_ok <= 1'b1;
-          step_q <= slope_ok ? ST_O_DIFF : (count != '0) ? ST_RS_ISSUE :
+          step_q <= slope_ok ? ST_O_REJECT : (count != '0) ? ST_RS_ISSUE :
                     carrier_q ? ST_C_ISSUE : ST_DONE;
         end
 
@@ -400,7 +411,13 @@ module jcs_loop_calc
 
         ST_O_DEV: begin
           deviation <= slope - O_W'(average);
-          step_q    <= ST_O_REJECT;
+          step_q    <= ST_O_JUMP;
+        end
+
+        // A jump of the error freezes guard centering before r is computed
+        ST_O_JUMP: begin
+          jump   <= jump_now;
+          step_q <= (prof_ok && !hold && !jump_now) ? ST_TARGET : ST_EP_SUM;
         end
 
         ST_O_REJECT: begin
@@ -557,5 +574,6 @@ module jcs_loop_calc
   end
 
   assign busy = (step_q != ST_IDLE);
+  assign jump_now = (deviation > O_W'(JUMP)) || (deviation < -O_W'(JUMP));
 
 endmodule

@@ -21,6 +21,9 @@ TRACK_LIMIT = 16
 MA_LEN = 16
 OUTLIER = 4096
 SLOPE_MAX = 8192
+JUMP = 8 * 4096
+HOLD_WINDOWS = 8
+UNITY = 16384
 
 # 2^15 / (1 + 2^-(2+guard)) and 2^15 / count
 GUARD_RECIP = [26214, 29127, 30840, 31775]
@@ -120,6 +123,10 @@ class LoopRef:
         self.r = self.r_next = 0
         self.cmd_valid = self.shift = self.step = 0
         self.sp_phase = self.sp_phase_ok = 0
+        self.timing_jump = 0
+        self.branch_good = 3
+        self.hold = 0
+        self.skip_pending = self.skip_armed = 0
         self.a_hist = [0, 0]
         self.c_hist = [0, 0, 0]
         self.last_bsym = 0
@@ -140,6 +147,7 @@ class LoopRef:
         self.ma = 0
         self.f4_prev = 0
         self.guard_far = 0
+        self.first = 1
 
     def locks(self):
         return [d.flag for d in self.det]
@@ -185,6 +193,7 @@ class LoopRef:
     def boundary(self, shift_applied, step_applied, symbol):
         rate_old = self.rate
         self.cmd_valid = self.shift = self.step = 0
+        self.timing_jump = 0
         self.rate = self.rate_next
         self.nco = self.nco_next
         self.r = self.r_next
@@ -196,6 +205,10 @@ class LoopRef:
         self.c_hist = [a + rd, self.c_hist[0], self.c_hist[1]]
         self.last_bsym = symbol
         self.bcount = min(self.bcount + 1, 31)
+        if self.skip_pending:
+            self.skip_pending, self.skip_armed, self.land_symbol = 0, 1, symbol
+        if self.hold:
+            self.hold -= 1
         if self.state == FREQ and self.bcount >= FREQ_LIMIT:
             self.enter_search(True)
         elif self.state == PHASE:
@@ -208,12 +221,20 @@ class LoopRef:
 
     def error(self, e):
         m, g = self.mode, self.guard
+        if self.state in (TRACK, LOCKED):
+            self.branch_good = e["coherent"]
         if self.state == FREQ:
             if e["ioff_ok"]:
                 self.nco_next = wrap(self.nco + (e["ioff"] << (18 - m)), 32)
-                self.state = PHASE
                 self.bcount = 0
                 self.landed = 0
+                if e["phase_ok"]:
+                    self.sp_phase, self.sp_phase_ok = e["phase"], 1
+                    self.state = TRACK
+                    self.skip_pending = int(e["ioff"] != 0)
+                    self.track_init()
+                else:
+                    self.state = PHASE
             return
         if self.state == PHASE:
             if self.landed and e["symbol"] != self.land_symbol and e["phase_ok"]:
@@ -223,6 +244,10 @@ class LoopRef:
                 self.track_init()
             return
         if self.state not in (TRACK, LOCKED):
+            return
+        skip = self.skip_armed and e["symbol"] == self.land_symbol
+        self.skip_armed = 0
+        if skip:
             return
 
         gains = self.gains()
@@ -261,9 +286,16 @@ class LoopRef:
         ng = guard_len(m, g)
         eabs = e["terr"] - self.r
 
+        # Jump of the open-loop error
+        slope = None
+        jump = 0
+        if self.eabs_prev_valid and e["symbol"] == (self.prev_sym + 1) & 0xFFFF:
+            slope = eabs - self.eabs_prev - self.c_hist[self.delay() - 1]
+            jump = int(abs(slope - self.ma) > JUMP)
+
         # Guard centering
         rn = self.r
-        if e["prof_ok"]:
+        if e["prof_ok"] and not self.hold and not jump:
             target = -((e["first"] + e["last"]) << 11)
             goal = max(-(ng << 11), min(ng << 11, target))
             self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
@@ -278,14 +310,18 @@ class LoopRef:
         if self.delay() >= 3:
             pend += self.a_hist[1]
         ep = sat(eabs + self.r + pend, 24)
-        u = mulr(-ep, gains["t_kp"], 14) - (rn - self.r)
+        u = mulr(-ep, UNITY if self.first else gains["t_kp"], 14) - (rn - self.r)
+        self.first = 0
         u = max(-2048 * 4096, min(2047 * 4096, u))
         shift = (u + 2048) >> 12
         self.cmd_valid, self.shift, self.step = 1, shift, u - (shift << 12)
+        self.timing_jump = jump
+        if jump:
+            self.hold = HOLD_WINDOWS
 
         # Open-loop slope and Farrow rate
-        if self.eabs_prev_valid and e["symbol"] == (self.prev_sym + 1) & 0xFFFF:
-            o = eabs - self.eabs_prev - self.c_hist[self.delay() - 1]
+        if slope is not None:
+            o = slope
             if abs(o - self.ma) > OUTLIER:
                 o = self.ma
             o = max(-SLOPE_MAX, min(SLOPE_MAX, o))
@@ -306,12 +342,13 @@ class LoopRef:
 # Plant and scenario writer
 # -----------------------------------------------------------------------------
 ERR_KEYS = ("symbol", "terr", "terr_ok", "cerr", "cerr_ok", "energy", "ioff", "ioff_ok",
-            "phase", "phase_ok", "prof_ok", "first", "last")
+            "phase", "phase_ok", "prof_ok", "first", "last", "coherent")
 
 
 def err_fields(**kw):
     e = dict(symbol=0, terr=0, terr_ok=0, cerr=0, cerr_ok=0, energy=0,
-             ioff=0, ioff_ok=0, phase=0, phase_ok=0, prof_ok=0, first=0, last=0)
+             ioff=0, ioff_ok=0, phase=0, phase_ok=0, prof_ok=0, first=0, last=0,
+             coherent=3)
     e.update(kw)
     return e
 
@@ -341,10 +378,10 @@ class Bench:
         r = self.ref
         lk = r.locks()
         self.lines.append(
-            "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" %
+            "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" %
             (r.state, r.nco, r.rate, r.r, r.cmd_valid, r.shift, r.step,
              r.sp_phase, r.sp_phase_ok, lk[0], lk[1], lk[2],
-             r.reacquire, r.ev_lock, r.ev_unlock))
+             r.reacquire, r.ev_lock, r.ev_unlock, r.timing_jump, r.branch_good))
         r.reacquire = r.ev_lock = r.ev_unlock = 0
 
     def config(self):
@@ -551,7 +588,7 @@ def scenario_states(b, fails):
     unlocks = r.ev_unlock
     b.change()
     check(r.state == SEARCH, "acq.change in LOCKED reacquires", fails)
-    check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1"),
+    check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1 0 3"),
           "acq.change in LOCKED pulses reacquire and ev_unlock", fails)
 
 
@@ -881,7 +918,150 @@ def scenario_limits(b, fails):
     b.cfg.acq["t_kp"] = DEFAULT_ACQ["t_kp"]
 
 
+def scenario_exits(b, fails):
+    """Guard change and signal loss in FREQ, PHASE and TRACK."""
+    r = b.ref
+    b.energy = 7000
+
+    # Guard change in each acquisition state
+    b.confirm(1, 0, 0, 0.0)
+    b.symbol_step()
+    b.change()
+    check(r.state == SEARCH, "guard change in FREQ returns to SEARCH", fails)
+    b.confirm(1, 1, 0, 0.0)
+    b.symbol_step(ioff=2, ioff_ok=1)
+    b.symbol_step()
+    b.change()
+    check(r.state == SEARCH, "guard change in PHASE returns to SEARCH", fails)
+    b.acquire(1, 2, 0, 0, 0.0)
+    b.symbol_step()
+    check(r.state == TRACK, "TRACK before the guard change", fails)
+    b.change()
+    check(r.state == SEARCH and r.rate == 0 and r.r == 0,
+          "guard change in TRACK returns to SEARCH with the loops cleared", fails)
+
+    # Unconfident results are retried on the next symbol
+    b.confirm(0, 1, 0, 0.0)
+    b.symbol_step(ioff=5, ioff_ok=0)
+    check(r.state == FREQ, "FREQ waits while the offset is not confident", fails)
+    b.symbol_step(ioff=1, ioff_ok=1)
+    check(r.state == PHASE, "FREQ takes the next confident offset", fails)
+    b.symbol_step()
+    b.symbol_step(phase=2, phase_ok=0)
+    check(r.state == PHASE, "PHASE waits while the phase is not confident", fails)
+    b.symbol_step(phase=2, phase_ok=1)
+    check(r.state == TRACK and r.sp_phase == 2, "PHASE takes the next confident phase", fails)
+    b.change()
+
+    # Signal loss: no confident result in FREQ and PHASE, no pilots in TRACK
+    b.confirm(2, 1, 0, 0.0)
+    for _ in range(FREQ_LIMIT):
+        b.symbol_step(ioff_ok=0)
+    check(r.state == SEARCH, "signal loss in FREQ: SEARCH after %d windows" % FREQ_LIMIT, fails)
+    b.confirm(2, 1, 0, 0.0)
+    b.symbol_step(ioff=-1, ioff_ok=1)
+    for _ in range(PHASE_LIMIT):
+        b.symbol_step(phase_ok=0)
+    check(r.state == SEARCH, "signal loss in PHASE: SEARCH after %d windows" % PHASE_LIMIT,
+          fails)
+    b.acquire(2, 1, 0, 0, 0.0)
+    b.energy = 0
+    for _ in range(TRACK_LIMIT):
+        b.symbol_step(terr_ok=0, cerr_ok=0)
+    check(r.state == SEARCH, "signal loss in TRACK: SEARCH after %d windows" % TRACK_LIMIT,
+          fails)
+    b.energy = 7000
+
+
+def scenario_timeline(b, fails):
+    """Pattern phase from the integer-offset symbol and the full first correction."""
+    r = b.ref
+    for ioff, x0, want in ((3, 150.0, 6), (0, -150.0, 5), (0, 1.0, 4), (-2, 60.0, 6)):
+        b.ref.reset()
+        b.reset()
+        spacing = 1 << (18 - 2)
+        b.f_true = ioff * spacing + 700
+        b.drift = ppm_word(-20)
+        b.confirm(2, 1, 700, x0)
+        states = []
+        b.symbol_step(ioff=ioff, ioff_ok=1, phase=1, phase_ok=1)
+        states.append(r.state)
+        # The carrier error across the integer correction is not valid
+        b.symbol_step(cerr_ok=0)
+        states.append(r.state)
+        locked_at = None
+        for k in range(2, 12):
+            b.symbol_step(cerr_ok=int(k > 2 or ioff == 0))
+            states.append(r.state)
+            if r.state == LOCKED and locked_at is None:
+                locked_at = k + 1
+        text = "".join(STATE_NAMES[v][0] for v in states)
+        print("  ioff %+d, first window %+.0f samples: %s" % (ioff, x0, text))
+        check(states[0] == TRACK and r.sp_phase == 1,
+              "ioff %+d: phase from the offset symbol enters TRACK" % ioff, fails)
+        check(locked_at is not None and locked_at <= want,
+              "ioff %+d, %+.0f samples: LOCKED on the error of window %s (target %d)" %
+              (ioff, x0, None if locked_at is None else locked_at - 1, want - 1), fails)
+        check(abs(b.trace[-1][2]) < 0.25, "ioff %+d: window %.3f samples from the set-point" %
+              (ioff, b.trace[-1][2]), fails)
+
+
+def scenario_jump(b, fails):
+    """Channel step with an echo: r frozen while the store spans the step."""
+    r = b.ref
+    b.drift = ppm_word(20)
+    b.terr_noise = 0.02
+    b.acquire(2, 1, 0, 0, 0.5)
+    b.prof = (1, 0, 80)
+    for _ in range(60):
+        b.symbol_step()
+    check(r.state == LOCKED, "locked with the echo before the step", fails)
+    b.symbol_step(disturb=40.0)
+    xs, rs, jumps, holds = [], [], 0, []
+    for k in range(16):
+        # The profile of a store that mixes both channels shows a false path
+        b.prof = (1, -120, 80) if k < 6 else (1, 0, 80)
+        b.symbol_step()
+        xs.append(b.trace[-1][2] + b.trace[-1][6] / 4096)
+        rs.append(r.r)
+        jumps += r.timing_jump
+        holds.append(r.hold)
+    settle, over = settle_metrics(xs, 40.0)
+    print("  x after the step %s" % " ".join("%.2f" % v for v in xs[:12]))
+    print("  hold %s" % " ".join(str(v) for v in holds[:12]))
+    check(jumps == 1, "one command flagged as the answer to a jump (%d)" % jumps, fails)
+    # r of the boundary after the step still comes from the error before it
+    check(all(v == rs[0] for v in rs[:9]),
+          "r frozen for the hold (r moved by %.3f samples)" %
+          (max(abs(v - rs[0]) for v in rs[:9]) / 4096), fails)
+    check(settle is not None and settle <= 10,
+          "step of 40 samples settles within 1 sample in %s symbols (target 10)" % settle, fails)
+    check(over < 0.25, "overshoot %.1f%% (target under 25%%)" % (100 * over), fails)
+    check(r.state == LOCKED, "lock kept across the step", fails)
+
+
+def scenario_quality(b, fails):
+    """Branch quality follows the coherence flags while tracking."""
+    r = b.ref
+    b.acquire(0, 1, 0, 0, 0.0)
+    b.symbol_step(coherent=1)
+    check(r.branch_good == 1, "branch B not coherent: branch_good 01", fails)
+    b.symbol_step(coherent=2)
+    check(r.branch_good == 2, "branch A not coherent: branch_good 10", fails)
+    b.symbol_step(coherent=0)
+    check(r.branch_good == 0, "no branch coherent: branch_good 00", fails)
+    b.change()
+    check(r.branch_good == 3, "SEARCH restores branch_good 11", fails)
+    b.confirm(0, 1, 0, 0.0)
+    b.symbol_step(ioff_ok=0, coherent=1)
+    check(r.branch_good == 3, "results outside TRACK and LOCKED leave branch_good", fails)
+
+
 SCENARIOS = {
+    "exits": scenario_exits,
+    "timeline": scenario_timeline,
+    "jump": scenario_jump,
+    "quality": scenario_quality,
     "limits": scenario_limits,
     "late": scenario_late,
     "delay": scenario_delay,

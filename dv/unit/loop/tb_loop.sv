@@ -110,6 +110,7 @@ module tb_loop;
     err_bus.prof_ok        = 1'b0;
     err_bus.prof_first     = '0;
     err_bus.prof_last      = '0;
+    err_bus.coherent       = '1;
   endtask
 
   task automatic wait_cycles(int n);
@@ -288,7 +289,7 @@ module tb_loop;
         "E": begin
           code = $sscanf(
               text,
-              "E %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               v[0],
               v[1],
               v[2],
@@ -301,7 +302,8 @@ module tb_loop;
               v[9],
               v[10],
               v[11],
-              v[12]
+              v[12],
+              v[13]
           );
           err_bus.symbol = SYM_W'(v[0]);
           err_bus.terr = TERR_W'(v[1]);
@@ -316,6 +318,7 @@ module tb_loop;
           err_bus.prof_ok = v[10][0];
           err_bus.prof_first = SHIFT_W'(v[11]);
           err_bus.prof_last = SHIFT_W'(v[12]);
+          err_bus.coherent = MAX_BRANCHES'(v[13]);
           err_bus.valid = 1'b1;
           wait_cycles(1);
           err_bus.valid = 1'b0;
@@ -341,7 +344,7 @@ module tb_loop;
         "X": begin
           code = $sscanf(
               text,
-              "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               v[0],
               v[1],
               v[2],
@@ -356,7 +359,9 @@ module tb_loop;
               v[11],
               v[12],
               v[13],
-              v[14]
+              v[14],
+              v[15],
+              v[16]
           );
           expect_value("state", int'(ctl_bus.state), v[0]);
           expect_value("nco_corr", int'(ctl_bus.nco_corr), v[1]);
@@ -370,6 +375,8 @@ module tb_loop;
           expect_value("lock_timing", int'(stat_bus.lock_timing), v[9]);
           expect_value("lock_carrier", int'(stat_bus.lock_carrier), v[10]);
           expect_value("lock_pattern", int'(stat_bus.lock_pattern), v[11]);
+          expect_value("timing_jump", int'(ctl_bus.timing_jump), v[15]);
+          expect_value("branch_good", int'(ctl_bus.branch_good), v[16]);
           // A pulse still on the bus is counted at the next edge, so count it here
           reacquire_now = reacquire_count + int'(acq_bus.reacquire);
           lock_now = lock_count + int'(stat_bus.ev_lock);
