@@ -9,14 +9,16 @@ module jcs_eq_chk
     input logic restart,
 
     // Passes
-    input logic              in_valid,
-    input logic              in_sos,
-    input logic              in_pass,
-    input logic              accept,
-    input logic [BANK_W-1:0] in_bank,
-    input logic              est_busy,
-    input logic              comb_busy,
-    input logic              sp_off_grid,
+    input logic                in_valid,
+    input logic                in_sos,
+    input logic                in_pass,
+    input logic                accept,
+    input logic [  BANK_W-1:0] in_bank,
+    input logic                est_busy,
+    input logic                comb_busy,
+    input logic                sp_off_grid,
+    input logic [PSHIFT_W-1:0] pilot_shift,
+    input logic                grid_start,
 
     // Output buffer
     input logic             buffer_write,
@@ -128,6 +130,16 @@ module jcs_eq_chk
   assert property (@(posedge clk) disable iff (!rst_n) !sp_off_grid)
   else $error("jcs_eq: scattered pilot off the grid of the pilot shift");
 
+  // The store write-back queues drain only with a pilot shift of 3 or more
+  a_shift_min :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    accept |-> pilot_shift >= PSHIFT_W'(3))
+  else $error("jcs_eq: pilot shift %0d below 3", pilot_shift);
+
+  a_grid_store_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) grid_start |-> !est_busy)
+  else $error("jcs_eq: grid transfer started before the store write-back ended");
+
   a_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_drop_unlocked && ev_drop_busy))
   else $error("jcs_eq: one symbol counted twice");
@@ -162,6 +174,8 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .est_busy        (est_busy),
     .comb_busy       (comb_busy),
     .sp_off_grid     (u_est.in_valid && u_est.in_sp && (u_est.beat_phase != '0)),
+    .pilot_shift     (pilot_shift),
+    .grid_start      (grid_start),
     .buffer_write    (u_out.write),
     .buffer_eop      (u_out.in_eop),
     .buffer_index    (u_out.in_index),

@@ -4,8 +4,7 @@
 module jcs_eq
   import jcs_pkg::*;
 #(
-    parameter int BRANCHES  = 1,
-    parameter int CSI_SHIFT = 28
+    parameter int BRANCHES = 1
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -26,6 +25,8 @@ module jcs_eq
   localparam int HM_W = 16;
   localparam int PITCH_RECIP_W = 17;
   localparam int COUNT_W = 3;
+  localparam int TURN_W = 32;
+  localparam int HALF_BAND = 702;  // (K - 1) / 2 over 2^mode
 
   // round(2^16 / pitch), the interpolation step per carrier
   function automatic logic [PITCH_RECIP_W-1:0] pitch_reciprocal(logic [PSHIFT_W-1:0] pitch);
@@ -83,6 +84,8 @@ module jcs_eq
   logic        [      BANK_W-1:0] in_bank;
   logic        [MAX_BRANCHES-1:0] in_branches;
   disc_t                          in_disc;
+  logic        [       ACC_W-1:0] in_reference;
+  logic        [       GEN_W-1:0] in_generation;
   logic                           in_sp;
   logic                           in_sp_sign;
 
@@ -95,21 +98,23 @@ module jcs_eq
   end
 
   always_ff @(posedge clk) begin
-    in_sos      <= rot.sos;
-    in_eos      <= rot.eos;
-    in_branch   <= (BRANCHES > 1) ? rot.branch : '0;
-    in_index    <= rot.index;
-    in_i        <= rot.i;
-    in_q        <= rot.q;
-    in_exponent <= rot.exponent;
-    in_symbol   <= rot.desc.symbol;
-    in_mode     <= rot.desc.mode;
-    in_shift    <= rot.desc.shift;
-    in_bank     <= rot.desc.bank;
-    in_branches <= rot.desc.branches;
-    in_disc     <= rot.desc.disc;
-    in_sp       <= rot.sp;
-    in_sp_sign  <= rot.sp_sign;
+    in_sos        <= rot.sos;
+    in_eos        <= rot.eos;
+    in_branch     <= (BRANCHES > 1) ? rot.branch : '0;
+    in_index      <= rot.index;
+    in_i          <= rot.i;
+    in_q          <= rot.q;
+    in_exponent   <= rot.exponent;
+    in_symbol     <= rot.desc.symbol;
+    in_mode       <= rot.desc.mode;
+    in_shift      <= rot.desc.shift;
+    in_bank       <= rot.desc.bank;
+    in_branches   <= rot.desc.branches;
+    in_disc       <= rot.desc.disc;
+    in_reference  <= rot.desc.acc + ACC_W'(rot.r);
+    in_generation <= rot.desc.generation;
+    in_sp         <= rot.sp;
+    in_sp_sign    <= rot.sp_sign;
   end
 
   // ---------------------------------------------------------------------------
@@ -129,6 +134,9 @@ module jcs_eq
   logic  [MAX_BRANCHES-1:0]              present;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm_next;
+  logic  [    BRANCHES-1:0]              seen;
+  logic  [    BRANCHES-1:0]              seen_now;
+  logic  [     COUNT_W-1:0]              timing_left;
   logic                                  buffer_empty;
   logic                                  write_pass;
   logic                                  disc;
@@ -164,16 +172,27 @@ module jcs_eq
   end
 
   assign write_pass = locked && (ready_branches != '0) && buffer_empty;
-  assign disc       = pending_disc || (|in_disc) || (ready_branches != last_use);
+  assign disc = pending_disc || (|in_disc) || (ready_branches != last_use) || (timing_left != '0);
+
+  // Branches whose beats the pass has carried so far
+  always_comb begin
+    seen_now = accept ? '0 : seen;
+    if (beat) begin
+      seen_now[in_branch] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
       in_pass      <= 1'b0;
       warm         <= '0;
+      seen         <= '0;
       grid_known   <= 1'b0;
       pending_disc <= 1'b1;
       last_use     <= '0;
+      timing_left  <= '0;
     end else begin
+      seen <= seen_now;
       if (accept) begin
         in_pass    <= !in_eos;
         warm       <= warm_next;
@@ -183,6 +202,11 @@ module jcs_eq
           last_use     <= ready_branches;
         end else begin
           pending_disc <= 1'b1;
+        end
+        if (in_disc.timing) begin
+          timing_left <= period - 1'b1;
+        end else if (timing_left != '0) begin
+          timing_left <= timing_left - 1'b1;
         end
       end else if (beat && in_eos) begin
         in_pass <= 1'b0;
@@ -201,6 +225,23 @@ module jcs_eq
   logic [     BRANCH_W-1:0] pass_primary;
   logic [        EXP_W-1:0] pass_exponent;
   logic                     pass_grid;
+  logic [             15:0] pass_csi_scale;
+  logic [        GEN_W-1:0] scale_generation;
+  logic [             15:0] scale_now;
+  logic [             15:0] scale_before;
+
+  // CSI scale of the symbol's own generation, or of the one before it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_generation <= cfg.cfg.generation;
+      scale_now        <= cfg.cfg.csi_scale;
+      scale_before     <= cfg.cfg.csi_scale;
+    end else if (cfg.cfg.generation != scale_generation) begin
+      scale_generation <= cfg.cfg.generation;
+      scale_now        <= cfg.cfg.csi_scale;
+      scale_before     <= scale_now;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -211,6 +252,7 @@ module jcs_eq
       pass_use          <= ready_branches;
       pass_primary      <= in_branch;
       pass_exponent     <= in_exponent;
+      pass_csi_scale    <= (in_generation == scale_generation) ? scale_now : scale_before;
       last_pitch        <= pilot_shift;
       last_mode         <= in_mode;
     end
@@ -221,6 +263,56 @@ module jcs_eq
       pass_grid <= 1'b0;
     end else if (accept) begin
       pass_grid <= tracking && (warm_next[in_branch] >= period) && !grid_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store rotation by the window movement since each branch's last pass
+  // ---------------------------------------------------------------------------
+  logic  [BRANCHES-1:0][ ACC_W-1:0] last_reference;
+  logic  [BRANCHES-1:0][ ACC_W-1:0] movement;
+  logic  [BRANCHES-1:0][TURN_W-1:0] turn_start;
+  logic  [BRANCHES-1:0][TURN_W-1:0] turn_step;
+  logic  [   ACC_W-1:0]             pass_reference;
+  logic                             turn_load;
+  mode_e                            pass_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      last_reference <= '0;
+      turn_load      <= 1'b0;
+    end else begin
+      turn_load <= accept;
+      if (beat && in_eos && !accept) begin
+        for (int b = 0; b < BRANCHES; b++) begin
+          if (seen_now[b]) begin
+            last_reference[b] <= pass_reference;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      pass_reference <= in_reference;
+      pass_mode      <= in_mode;
+      for (int b = 0; b < BRANCHES; b++) begin
+        movement[b] <= in_reference - last_reference[b];
+      end
+    end
+  end
+
+  // Turns of carrier k = g * s, f(k) * D / N with f(0) = -702 * 2^mode and
+  // D in 1/4096 sample, in 2^-32 turn
+  always_ff @(posedge clk) begin
+    if (turn_load) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        turn_start[b] <= (TURN_W'($signed(movement[b])) * TURN_W'(-HALF_BAND)) << 9;
+        turn_step[b] <= (TURN_W'($signed(
+            movement[b]
+        )) * TURN_W'(pass_pitch)) << (4'd9 - 4'(pass_mode));
+      end
     end
   end
 
@@ -243,21 +335,29 @@ module jcs_eq
   logic                       release_beat;
   logic                       carrier_last;
   logic                       grid_start;
+  logic                       grid_pending;
+  logic                       est_busy;
 
   assign release_beat = held_valid && (beat || held_eop);
   assign carrier_last = held_eop || (held_index != in_index);
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
-      held_valid <= 1'b0;
-      grid_start <= 1'b0;
+      held_valid   <= 1'b0;
+      grid_start   <= 1'b0;
+      grid_pending <= 1'b0;
     end else begin
       if (beat) begin
         held_valid <= 1'b1;
       end else if (release_beat) begin
         held_valid <= 1'b0;
       end
-      grid_start <= release_beat && held_eop && pass_grid;
+      grid_start <= grid_pending && !est_busy;
+      if (release_beat && held_eop && pass_grid) begin
+        grid_pending <= 1'b1;
+      end else if (grid_pending && !est_busy) begin
+        grid_pending <= 1'b0;
+      end
     end
   end
 
@@ -278,7 +378,6 @@ module jcs_eq
   // ---------------------------------------------------------------------------
   // Channel estimate
   // ---------------------------------------------------------------------------
-  logic                       est_busy;
   logic        [  GRID_W-1:0] est_grid;
   logic                       store_rd;
   logic        [BRANCH_W-1:0] store_branch;
@@ -318,6 +417,8 @@ module jcs_eq
       .pitch           (pass_pitch),
       .pitch_recip     (pass_pitch_recip),
       .last_carrier    (pass_last_carrier),
+      .turn_start      (turn_start),
+      .turn_step       (turn_step),
       .grid_rd         (store_rd),
       .grid_branch     (store_branch),
       .grid_addr       (store_addr),
@@ -348,14 +449,13 @@ module jcs_eq
   logic        [CSI_W-1:0] eq_csi;
   logic                    comb_busy;
 
-  jcs_eq_comb #(
-      .CSI_SHIFT(CSI_SHIFT)
-  ) u_comb (
+  jcs_eq_comb u_comb (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (cfg.restart),
       .use_branches   (pass_use),
       .boost          (pass_boost),
+      .csi_scale      (pass_csi_scale),
       .in_valid       (chan_valid),
       .in_eop         (chan_eop),
       .in_carrier_last(chan_carrier_last),

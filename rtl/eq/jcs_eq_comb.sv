@@ -4,9 +4,9 @@
 module jcs_eq_comb
   import jcs_pkg::*;
 #(
-    parameter  int CSI_SHIFT = 28,
-    localparam int HEXP_W    = 6,
-    localparam int HM_W      = 16
+    localparam int HEXP_W   = 6,
+    localparam int HM_W     = 16,
+    localparam int CSCALE_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +15,7 @@ module jcs_eq_comb
     // Pass parameters
     input logic [MAX_BRANCHES-1:0] use_branches,
     input logic [     BOOST_W-1:0] boost,
+    input logic [    CSCALE_W-1:0] csi_scale,
 
     // Beat in
     input logic                       in_valid,
@@ -51,6 +52,8 @@ module jcs_eq_comb
   localparam int RB_W = 18;  // reciprocal times boost
   localparam int Z_W = NM_W + RB_W + 1;
   localparam int STAGES = 15;
+  localparam int CSI_FRAC = 36;  // CSI = P * csi_scale / 2^36
+  localparam int CPROD_W = M_W + CSCALE_W;
 
   typedef logic signed [SCALE_W-1:0] scale_t;
 
@@ -132,15 +135,20 @@ module jcs_eq_comb
     return OUT_W'(scaled);
   endfunction
 
-  // CSI = m * 2^shift, m in [2^15, 2^16)
-  function automatic logic [CSI_W-1:0] scale_csi(logic [M_W-1:0] mantissa, scale_t shift);
-    if (mantissa == '0 || shift < -scale_t'(M_W)) begin
+  // CSI = product * 2^shift, saturated to 12 bits
+  function automatic logic [CSI_W-1:0] scale_csi(logic [CPROD_W-1:0] product, scale_t shift);
+    logic [CPROD_W-1:0] scaled;
+    if (product == '0 || shift <= -scale_t'(CPROD_W)) begin
       return '0;
     end
-    if (shift > -scale_t'(M_W - CSI_W)) begin
+    if (shift >= 0) begin
       return '1;
     end
-    return CSI_W'(mantissa >> (-shift));
+    scaled = product >> (-shift);
+    if (scaled > CPROD_W'(2 ** CSI_W - 1)) begin
+      return '1;
+    end
+    return CSI_W'(scaled);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -353,7 +361,7 @@ module jcs_eq_comb
     s7_shift     <= s6_exponent + scale_t'(SUM_W - NM_W) - scale_t'(s6_num_lead)
                   - scale_t'(PSUM_W - M_W) + scale_t'(s6_pow_lead) - scale_t'(18);
     s7_csi_shift <= scale_t'(PSUM_W - M_W) - scale_t'(s6_pow_lead) + scale_t'(s6_pow_exponent)
-                  - scale_t'(CSI_SHIFT);
+                  - scale_t'(CSI_FRAC);
   end
 
   // ---------------------------------------------------------------------------
@@ -369,23 +377,34 @@ module jcs_eq_comb
   // Numerator, shift and CSI wait beside the reciprocal
   localparam int WAIT = 6;
 
-  logic signed [  NM_W-1:0] wait_num_i[8+WAIT-1:8];
-  logic signed [  NM_W-1:0] wait_num_q[8+WAIT-1:8];
-  scale_t                   wait_shift[8+WAIT-1:8];
-  logic        [ CSI_W-1:0] wait_csi  [8+WAIT-1:8];
-  logic        [8+WAIT-1:8] wait_zero;
+  logic signed [   NM_W-1:0] wait_num_i  [8+WAIT-1:8];
+  logic signed [   NM_W-1:0] wait_num_q  [8+WAIT-1:8];
+  scale_t                    wait_shift  [8+WAIT-1:8];
+  logic        [  CSI_W-1:0] wait_csi    [8+WAIT-1:9];
+  logic        [ 8+WAIT-1:8] wait_zero;
+
+  // CSI product in stage 8, scaled in stage 9
+  logic        [CPROD_W-1:0] csi_product;
+  scale_t                    csi_shift;
+
+  always_ff @(posedge clk) begin
+    csi_product <= s7_pow * csi_scale;
+    csi_shift   <= s7_csi_shift;
+    wait_csi[9] <= scale_csi(csi_product, csi_shift);
+    for (int s = 10; s < 8 + WAIT; s++) begin
+      wait_csi[s] <= wait_csi[s-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     wait_num_i[8] <= s7_num_i;
     wait_num_q[8] <= s7_num_q;
     wait_shift[8] <= s7_shift;
-    wait_csi[8]   <= scale_csi(s7_pow, s7_csi_shift);
     wait_zero[8]  <= (s7_pow == '0);
     for (int s = 9; s < 8 + WAIT; s++) begin
       wait_num_i[s] <= wait_num_i[s-1];
       wait_num_q[s] <= wait_num_q[s-1];
       wait_shift[s] <= wait_shift[s-1];
-      wait_csi[s]   <= wait_csi[s-1];
       wait_zero[s]  <= wait_zero[s-1];
     end
   end

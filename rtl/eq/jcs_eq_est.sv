@@ -9,7 +9,8 @@ module jcs_eq_est
     localparam int HEXP_W        = 6,
     localparam int HM_W          = 16,
     localparam int FRAC_W        = 16,
-    localparam int PITCH_RECIP_W = 17
+    localparam int PITCH_RECIP_W = 17,
+    localparam int TURN_W        = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +34,10 @@ module jcs_eq_est
     input logic [     PSHIFT_W-1:0] pitch,
     input logic [PITCH_RECIP_W-1:0] pitch_recip,
     input logic [        CAR_W-1:0] last_carrier,
+
+    // Store rotation, turns at grid carrier 0 and per grid step
+    input logic [BRANCHES-1:0][TURN_W-1:0] turn_start,
+    input logic [BRANCHES-1:0][TURN_W-1:0] turn_step,
 
     // Grid read port
     input  logic                grid_rd,
@@ -58,8 +63,11 @@ module jcs_eq_est
 
   localparam int WINDOW = 8;
   localparam int WIN_W = 3;
-  localparam int FIFO_DEPTH = BRANCHES * 16 + 8;
+  localparam int ROTATE_LATENCY = 13;
+  localparam int FIFO_DEPTH = BRANCHES * 16 + 8 + ROTATE_LATENCY;
   localparam int COUNT_W = GRID_W + 1;
+  localparam int ROTATE_TURN_W = 20;
+  localparam int WRITE_BACK_DEPTH = 4;
 
   // Beat as carried from the push side to the interpolator
   typedef struct packed {
@@ -138,37 +146,73 @@ module jcs_eq_est
   // ---------------------------------------------------------------------------
   // Pilot store, one access per grid carrier
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [GRID_W-1:0] grid;
+    grid_value_t       value;
+  } write_back_t;
+
   logic                                    event_now;
   logic                                    event_write;
   grid_value_t                             pilot_value;
   logic        [BRANCHES-1:0][STORE_W-1:0] store_rdata;
+  logic        [BRANCHES-1:0]              write_back_push;
+  write_back_t                             write_back_entry;
+  logic        [BRANCHES-1:0]              write_back_pending;
+  logic        [BRANCHES-1:0]              write_back_busy;
 
-  assign event_now            = in_valid && (beat_phase == '0);
-  assign event_write          = event_now && in_sp;
-  assign grid_ack             = grid_rd && !(event_now && (in_branch == grid_branch));
+  assign event_now = in_valid && (beat_phase == '0);
+  assign event_write = event_now && in_sp;
+  assign grid_ack             = grid_rd && !(event_now && (in_branch == grid_branch))
+                              && !write_back_pending[grid_branch];
 
   assign pilot_value.exponent = HEXP_W'(in_exponent) + HEXP_W'(2);
-  assign pilot_value.i        = pilot_mantissa(in_i, in_sp_sign);
-  assign pilot_value.q        = pilot_mantissa(in_q, in_sp_sign);
+  assign pilot_value.i = pilot_mantissa(in_i, in_sp_sign);
+  assign pilot_value.q = pilot_mantissa(in_q, in_sp_sign);
 
+  // Rotated entries go back into the store in cycles the pass leaves free
   for (genvar b = 0; b < BRANCHES; b++) begin : g_store
-    logic              pass_access;
-    logic              grid_access;
-    logic [GRID_W-1:0] address;
+    logic                                         pass_access;
+    logic                                         grid_access;
+    logic                                         write_back;
+    logic                                         write_back_empty;
+    logic                                         write_back_full;
+    write_back_t                                  write_back_head;
+    logic        [                    GRID_W-1:0] address;
+    logic        [$clog2(WRITE_BACK_DEPTH+1)-1:0] write_back_count;
 
     assign pass_access = event_now && (in_branch == BRANCH_W'(b));
     assign grid_access = grid_ack && (grid_branch == BRANCH_W'(b));
-    assign address     = pass_access ? beat_grid : grid_addr;
+    assign write_back = !write_back_empty && !pass_access;
+    assign address = pass_access ? beat_grid : write_back ? write_back_head.grid : grid_addr;
+
+    assign write_back_pending[b] = !write_back_empty;
+    assign write_back_busy[b] = !write_back_empty || write_back_push[b];
+
+    jcs_fifo #(
+        .WIDTH($bits(write_back_t)),
+        .DEPTH(WRITE_BACK_DEPTH)
+    ) u_write_back (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .push     (write_back_push[b]),
+        .push_data(write_back_entry),
+        .full     (write_back_full),
+        .pop      (write_back),
+        .pop_data (write_back_head),
+        .empty    (write_back_empty),
+        .count    (write_back_count)
+    );
 
     jcs_ram_sp #(
         .DEPTH(GRID_N),
         .WIDTH(STORE_W)
     ) u_store (
         .clk  (clk),
-        .en   (pass_access || grid_access),
-        .we   (pass_access && in_sp),
+        .en   (pass_access || write_back || grid_access),
+        .we   ((pass_access && in_sp) || write_back),
         .addr (address),
-        .wdata(pilot_value),
+        .wdata(pass_access ? pilot_value : write_back_head.value),
         .rdata(store_rdata[b])
     );
   end
@@ -211,20 +255,103 @@ module jcs_eq_est
     event_value_q  <= pilot_value;
   end
 
-  // The store output goes straight into the window registers, which are its
-  // output register.
+  // ---------------------------------------------------------------------------
+  // Stored entries turned to the current window
+  // ---------------------------------------------------------------------------
+  // An entry whose turn is zero passes unchanged, with no write-back
+  typedef struct packed {
+    logic                keep;
+    logic [BRANCH_W-1:0] branch;
+    logic [GRID_W-1:0]   grid;
+    grid_value_t         value;
+  } rotate_tag_t;
+
+  logic                                   fetch_valid;
+  logic                                   fetch_write;
+  rotate_tag_t                            fetch_tag;
+  rotate_tag_t                            rotate_tag;
+  grid_value_t                            fetch_value;
+  logic        [BRANCHES-1:0][TURN_W-1:0] turn;
+  logic        [  TURN_W-1:0]             fetch_turn;
+  logic                                   rotated_valid;
+  rotate_tag_t                            rotated_tag;
+  grid_value_t                            rotated_value;
+  logic                                   rotate_busy;
+
   always_ff @(posedge clk) begin
-    if (event_q) begin
-      window[event_branch_q][event_grid_q[WIN_W-1:0]] <=
-          event_write_q ? event_value_q : grid_value_t'(store_rdata[event_branch_q]);
+    if (!rst_n || flush) begin
+      fetch_valid <= 1'b0;
+    end else begin
+      fetch_valid <= event_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fetch_write      <= event_write_q;
+    fetch_tag.keep   <= event_write_q;
+    fetch_tag.branch <= event_branch_q;
+    fetch_tag.grid   <= event_grid_q;
+    fetch_tag.value  <= event_value_q;
+    fetch_value      <= grid_value_t'(store_rdata[event_branch_q]);
+  end
+
+  // Turn of grid carrier g is turn_start + g * turn_step
+  assign fetch_turn = (fetch_tag.grid == '0) ? turn_start[fetch_tag.branch] : turn[fetch_tag.branch];
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid) begin
+      turn[fetch_tag.branch] <= fetch_turn + turn_step[fetch_tag.branch];
+    end
+  end
+
+  always_comb begin
+    rotate_tag = fetch_tag;
+    if (!fetch_write && fetch_turn[TURN_W-1-:ROTATE_TURN_W] == '0) begin
+      rotate_tag.keep  = 1'b1;
+      rotate_tag.value = fetch_value;
+    end
+  end
+
+  jcs_eq_rotate #(
+      .TAG_W($bits(rotate_tag_t))
+  ) u_rotate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (fetch_valid),
+      .in_tag      (rotate_tag),
+      .in_i        (fetch_value.i),
+      .in_q        (fetch_value.q),
+      .in_exponent (fetch_value.exponent),
+      .in_turn     (fetch_turn[TURN_W-1-:ROTATE_TURN_W]),
+      .out_valid   (rotated_valid),
+      .out_tag     (rotated_tag),
+      .out_i       (rotated_value.i),
+      .out_q       (rotated_value.q),
+      .out_exponent(rotated_value.exponent),
+      .busy        (rotate_busy)
+  );
+
+  always_comb begin
+    write_back_push = '0;
+    write_back_push[rotated_tag.branch] = rotated_valid && !rotated_tag.keep;
+  end
+
+  assign write_back_entry.grid  = rotated_tag.grid;
+  assign write_back_entry.value = rotated_value;
+
+  always_ff @(posedge clk) begin
+    if (rotated_valid) begin
+      window[rotated_tag.branch][rotated_tag.grid[WIN_W-1:0]] <=
+          rotated_tag.keep ? rotated_tag.value : rotated_value;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || (in_valid && in_sop)) begin
       produced <= '0;
-    end else if (event_q) begin
-      produced[event_branch_q] <= COUNT_W'(event_grid_q) + 1'b1;
+    end else if (rotated_valid) begin
+      produced[rotated_tag.branch] <= COUNT_W'(rotated_tag.grid) + 1'b1;
     end
   end
 
@@ -418,6 +545,7 @@ module jcs_eq_est
     out_y_exponent   <= stage_beat[STAGES-1].y_exponent;
   end
 
-  assign busy = !fifo_empty || head_valid || event_q || (|stage_valid) || out_valid;
+  assign busy = !fifo_empty || head_valid || event_q || fetch_valid || rotate_busy
+             || (|write_back_busy) || (|stage_valid) || out_valid;
 
 endmodule

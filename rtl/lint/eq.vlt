@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'comb_busy'*"
 // never needed; jcs_fifo_chk asserts that no push meets a full FIFO
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_*.sv" -match "*'fifo_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'fifo_count'*"
+
+// Write-back queues drain at twice the rate they fill (pilot shift of 3 or more)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'write_back_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'write_back_count'*"

@@ -5,15 +5,19 @@
 
 The pilot store, hold in time and linear interpolation in frequency are
 modelled in floating point on the carrier values as delivered (word times
-2^exponent). Only the grid transfer, which the specification defines as an
-integer transform, is modelled bit for bit.
+2^exponent). Every entry keeps the window reference (A + r) of its own symbol
+and is turned to the current window when it is used. The grid transfer is
+modelled bit for bit for entries that have never been turned, and within the
+rotation bound of doc/eq.rst for the others.
 """
 import numpy as np
 
 OUT_ONE = 4096          # output LSB per unit amplitude, Q3.12
 OUT_MAX = 32767
 CSI_MAX = 4095
-CSI_SHIFT = 28
+CSI_SCALE = 256         # reset value of the CSI_SCALE register
+CSI_FRAC = 36
+TURN_ERROR = 3          # store mantissa LSB per part and rotation
 GRID_N = 2048
 FFT_MAX = (1 << 17) - 1
 
@@ -64,9 +68,16 @@ class Store:
         self.exponent = np.zeros(GRID_N, dtype=np.int64)  # stored exponent, e + 2
         self.word_i = np.zeros(GRID_N, dtype=np.int64)    # 16-bit mantissa
         self.word_q = np.zeros(GRID_N, dtype=np.int64)
+        self.reference = np.zeros(GRID_N, dtype=np.int64)  # A + r of the entry's symbol
+        self.turns = np.zeros(GRID_N, dtype=np.int64)      # rotations since written
+        self.last = 0                                       # A + r of the last pass
 
-    def update(self, carriers, pitch):
-        """carriers: dict with y_i, y_q (int arrays), exponent, sp, sign."""
+    def update(self, carriers, pitch, reference=0):
+        """carriers: dict with y_i, y_q (int arrays), exponent, sp, sign.
+        reference: A + r of the pass, 1/4096 sample."""
+        if reference != self.last:
+            self.turns += 1
+        self.last = reference
         idx = np.nonzero(carriers["sp"])[0]
         grid = idx // pitch
         sign = np.where(carriers["sign"][idx] != 0, -1, 1)
@@ -77,8 +88,18 @@ class Store:
         self.exponent[grid] = exponent + 2
         self.word_i[grid] = np.minimum(y_i >> 2, 32767)
         self.word_q[grid] = np.minimum(y_q >> 2, 32767)
+        self.reference[grid] = reference
+        self.turns[grid] = 0
 
-    def estimate(self, count, pitch):
+    def turn(self, mode, pitch):
+        """Factor that refers every entry to the window of the last pass:
+        exp(j 2 pi f D / N), f the carrier's offset from the band centre."""
+        count = num_carriers(mode)
+        f = np.arange(GRID_N) * pitch - (count - 1) // 2
+        movement = (self.last - self.reference) / 4096.0
+        return np.exp(2j * np.pi * f * movement / (2048 << mode))
+
+    def estimate(self, count, pitch, mode=0):
         """Interpolated channel, and the larger stored exponent of the two
         neighbours, per carrier."""
         k = np.arange(count)
@@ -88,26 +109,36 @@ class Store:
         has_right = right * pitch <= count - 1
         right = np.where(has_right, right, left)
         frac = np.where(has_right, phase / pitch, 0.0)
-        value = self.value[left] + (self.value[right] - self.value[left]) * frac
+        stored = self.value * self.turn(mode, pitch)
+        value = stored[left] + (stored[right] - stored[left]) * frac
         exponent = np.maximum(self.exponent[left], self.exponent[right])
         return value, exponent
 
-    def grid_words(self, last_grid, reference):
+    def grid_words(self, last_grid, reference, mode=0, pitch=3):
         """The grid transfer of doc/eq.rst: mantissa * 2^(e - reference),
-        saturated to 18 bits, zero beyond the last grid carrier."""
+        saturated to 18 bits, zero beyond the last grid carrier. Returns the
+        expected words and the allowed error per word."""
         words = np.zeros((GRID_N, 2), dtype=np.int64)
+        bound = np.zeros(GRID_N)
+        factor = self.turn(mode, pitch)
         for g in range(last_grid + 1):
             distance = int(self.exponent[g]) - reference
-            for n, mantissa in enumerate((int(self.word_i[g]), int(self.word_q[g]))):
-                if distance < 0:
-                    word = mantissa >> min(-distance, 15)
-                else:
-                    word = mantissa << min(distance, 40)
-                words[g, n] = max(-FFT_MAX - 1, min(FFT_MAX, word))
-        return words
+            if self.turns[g] == 0:
+                for n, mantissa in enumerate((int(self.word_i[g]), int(self.word_q[g]))):
+                    if distance < 0:
+                        word = mantissa >> min(-distance, 15)
+                    else:
+                        word = mantissa << min(distance, 40)
+                    words[g, n] = max(-FFT_MAX - 1, min(FFT_MAX, word))
+                continue
+            value = (self.word_i[g] + 1j * self.word_q[g]) * factor[g] * 2.0 ** distance
+            for n, part in enumerate((value.real, value.imag)):
+                words[g, n] = int(max(-FFT_MAX - 1, min(FFT_MAX, np.floor(part + 0.5))))
+            bound[g] = TURN_ERROR * self.turns[g] * 2.0 ** distance + 1
+        return words, bound
 
 
-def equalize(branch_carriers, estimates, used, boost, csi_shift=CSI_SHIFT):
+def equalize(branch_carriers, estimates, used, boost, csi_scale=CSI_SCALE):
     """Expected I, Q (output LSB), CSI and the precision figure A per carrier.
 
     branch_carriers[b]: carriers of branch b; estimates[b]: (H, exponent).
@@ -126,7 +157,7 @@ def equalize(branch_carriers, estimates, used, boost, csi_shift=CSI_SHIFT):
     z = numerator / np.where(power > 0, power, 1) * (boost / 1024.0) * OUT_ONE
     z_i = np.clip(np.floor(z.real + 0.5), -OUT_MAX - 1, OUT_MAX)
     z_q = np.clip(np.floor(z.imag + 0.5), -OUT_MAX - 1, OUT_MAX)
-    csi = np.minimum(np.floor(power / 2.0 ** csi_shift), CSI_MAX)
+    csi = np.minimum(np.floor(power * csi_scale / 2.0 ** CSI_FRAC), CSI_MAX)
     return z_i, z_q, csi, z, precision
 
 

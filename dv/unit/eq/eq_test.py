@@ -15,6 +15,9 @@ import eq_ref
 
 ST_PHASE, ST_TRACK, ST_LOCKED = 2, 3, 4
 
+# desc.disc bits
+DISC_TIMING, DISC_BRANCH, DISC_COMMIT, DISC_RESTART, DISC_DROP, DISC_LOCK = 1, 2, 4, 8, 16, 32
+
 SPACING = 12
 BOOST = 1365            # 4/3 in Q2.10
 POLY = 0x2C1
@@ -39,6 +42,11 @@ class Scenario:
         self.commands = []
         self.passes = []
         self.count = eq_ref.num_carriers(mode)
+        self.offsets = np.arange(self.count) - (self.count - 1) // 2
+        self.n_fft = 2048 << mode
+        self.generation = 0
+        self.scale_now = eq_ref.CSI_SCALE
+        self.scale_before = eq_ref.CSI_SCALE
         self.bits = eq_ref.pilot_bits(mode, POLY, SEEDS)
         k = np.arange(self.count) - (self.count - 1) / 2
         n_fft = 2048 << mode
@@ -64,16 +72,35 @@ class Scenario:
     def wait(self, cycles):
         self.commands.append(f"W {cycles}")
 
+    def grid_hold(self, hold):
+        self.commands.append(f"H {int(hold)}")
+
+    def commit_scale(self, scale):
+        """A commit that changes CSI_SCALE and the generation."""
+        self.generation = (self.generation + 1) % 256
+        self.scale_before = self.scale_now
+        self.scale_now = scale
+        self.commands.append(f"K {scale} {self.generation}")
+
+    def scale_of(self, generation):
+        return self.scale_now if generation == self.generation else self.scale_before
+
     def data_symbols(self):
         order = self.rng.choice([2, 4, 8])
         levels = np.arange(-order + 1, order, 2)
         scale = np.sqrt(2 * np.mean(levels.astype(float) ** 2))
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
-    def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None):
+    def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None,
+                 acc=0, offset=0, error=0.0, generation=None):
+        """acc, offset: A and r of the descriptor and rotator, 1/4096 sample.
+        error: timing error left on the rotated carriers, samples."""
+        if generation is None:
+            generation = self.generation
         sp = eq_ref.scattered(self.mode, symbol, self.spacing, self.shift, PHASE)
         pilot = (self.boost / 1024.0) * (1 - 2 * self.bits)
         x = np.where(sp, pilot, self.data_symbols())
+        ramp = np.exp(2j * np.pi * self.offsets * error / self.n_fft)
         carriers = {}
         noise_rms = 10 ** (-SNR_DB / 20) / np.sqrt(2)
         for b in range(self.branches):
@@ -82,7 +109,7 @@ class Scenario:
             exponent = int(self.rng.integers(3, 6))
             noise = noise_rms * (self.rng.standard_normal(self.count)
                                  + 1j * self.rng.standard_normal(self.count))
-            y = (self.channel[b] * x + noise) * LEVEL / 2.0 ** exponent
+            y = (self.channel[b] * ramp * x + noise) * LEVEL / 2.0 ** exponent
             carriers[b] = {
                 "y_i": np.clip(np.round(y.real), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
                 "y_q": np.clip(np.round(y.imag), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
@@ -92,12 +119,13 @@ class Scenario:
             }
         record = {
             "symbol": symbol, "present": present, "disc": disc, "cut": cut,
-            "shift": shift_applied, "carriers": carriers,
+            "shift": shift_applied, "carriers": carriers, "reference": acc + offset,
+            "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp,
         }
         self.passes.append(record)
         used = sorted(carriers)
         lines = [f"P {symbol} {self.mode} {shift_applied} {self.bank} {present} {disc} "
-                 f"{self.count * len(used)} {cut}"]
+                 f"{self.count * len(used)} {cut} {acc} {offset} {generation}"]
         for k in range(self.count):
             for b in used:
                 c = carriers[b]
@@ -143,9 +171,9 @@ def scenario_mrc(seed):
     periodic(s, 2, 8000, present=1)
     periodic(s, 8, 8000, present=3, first=2)
     # Branch B missing from the pass although the descriptor still lists it
-    s.add_pass(10, 3, disc=0b00001, beats_from=1)
+    s.add_pass(10, 3, disc=DISC_BRANCH, beats_from=1)
     s.wait(8000 - s.count)
-    s.add_pass(11, 3, disc=0b00001, beats_from=2)
+    s.add_pass(11, 3, disc=DISC_BRANCH, beats_from=2)
     s.wait(8000 - s.count)
     periodic(s, 3, 8000, present=3, first=12)
     s.wait(6000)
@@ -180,7 +208,7 @@ def scenario_unlocked(seed):
     s.state(ST_PHASE)
     periodic(s, 1, 5000, first=11)
     s.state(ST_LOCKED)
-    periodic(s, 8, 5000, first=12, disc={17: 0b00010, 18: 0b10000})
+    periodic(s, 8, 5000, first=12, disc={17: DISC_COMMIT, 18: DISC_LOCK})
     s.wait(4000)
     return s
 
@@ -231,6 +259,110 @@ def scenario_restart(seed):
     return s
 
 
+def scenario_rotate(seed):
+    """Mode 2 window 153.6 samples late, pulled in at one boundary, then moves
+    of r that the window follows and a small step."""
+    s = Scenario(1, seed, mode=1)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    late = 153.6
+    acc, offset, error = 0, 0, late
+    for n in range(16):
+        disc = 0
+        if n == 6:
+            acc -= round(late * 4096)
+            error = 0.0
+            disc = DISC_TIMING
+        if n == 9:
+            acc -= round(20.5 * 4096)
+            offset += round(20.5 * 4096)
+        if n == 12:
+            acc += round(0.3 * 4096)
+            error += round(0.3 * 4096) / 4096
+        s.add_pass(n, 1, disc=disc, acc=acc, offset=offset, error=error,
+                   shift_applied=-154 if n == 6 else 0)
+        s.wait(12000 - s.count)
+    s.wait(8000)
+    return s
+
+
+def scenario_drift(seed):
+    """A far from zero after a long drift and crossing its modulo-8192 wrap.
+    Phase steps correct a timing error of 0.02 samples RMS and follow, one
+    symbol late, a drift left by the Farrow rate: 1 ppm up to symbol 13, then
+    20 ppm, as if the rate word were not used (mode 1)."""
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    acc = round(8191.6 * 4096)
+    offset = round(-3.25 * 4096)
+    error = 0.0
+    for n in range(28):
+        s.add_pass(n, 1, acc=acc, offset=offset, error=error)
+        s.wait(5000 - s.count)
+        drift = 2560 * (1e-6 if n < 13 else 20e-6)
+        step = round((drift + s.rng.normal(0, 0.02)) * 4096) if n > 0 else 0
+        acc += step
+        error += step / 4096 - drift
+    s.wait(4000)
+    return s
+
+
+def scenario_csi(seed):
+    """CSI_SCALE commits, symbols of the old generation in flight, saturation,
+    and the timing discontinuity held over the pilot-store span."""
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 220)
+    for n in range(6):
+        s.add_pass(n, 1, disc=DISC_TIMING if n == 3 else 0)
+        s.wait(5000 - s.count)
+    s.commit_scale(64)
+    s.add_pass(6, 1, generation=0)
+    s.wait(5000 - s.count)
+    periodic(s, 2, 5000, first=7)
+    s.commit_scale(0x1234)
+    periodic(s, 2, 5000, first=9)
+    s.commit_scale(1)
+    periodic(s, 2, 5000, first=11)
+    s.commit_scale(0xFFFF)
+    periodic(s, 1, 5000, first=13)
+    s.wait(4000)
+    return s
+
+
+def scenario_grid_skip(seed):
+    """Grid transfer held by the FFT side across two passes."""
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    periodic(s, 6, 5000)
+    s.add_pass(6, 1)
+    s.wait(300)
+    s.grid_hold(True)
+    s.wait(5000 - s.count - 300)
+    periodic(s, 2, 5000, first=7)
+    s.grid_hold(False)
+    s.wait(3000)
+    periodic(s, 3, 5000, first=9)
+    s.wait(4000)
+    return s
+
+
+def scenario_loss(seed):
+    """Branch B lost mid-window, out for two windows, enabled again."""
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    periodic(s, 6, 8000, present=3)
+    s.add_pass(6, 3, disc=DISC_BRANCH, beats_from=1)
+    s.wait(8000 - s.count)
+    periodic(s, 2, 8000, present=1, first=7, disc={7: DISC_BRANCH})
+    periodic(s, 7, 8000, present=3, first=9, disc={9: DISC_BRANCH})
+    s.wait(6000)
+    return s
+
+
 SCENARIOS = {
     "eq_static": (scenario_static, 11),
     "eq_mrc": (scenario_mrc, 12),
@@ -240,6 +372,11 @@ SCENARIOS = {
     "eq_mode3": (scenario_mode3, 16),
     "eq_mode2": (scenario_mode2, 17),
     "eq_pitch15": (scenario_pitch15, 18),
+    "eq_rotate": (scenario_rotate, 19),
+    "eq_drift": (scenario_drift, 20),
+    "eq_csi": (scenario_csi, 21),
+    "eq_grid_skip": (scenario_grid_skip, 22),
+    "eq_loss": (scenario_loss, 23),
 }
 
 
@@ -283,6 +420,11 @@ def packets_of(log):
     return packets
 
 
+def mer_db(received, ideal):
+    error = np.sum(np.abs(received - ideal) ** 2)
+    return 10 * np.log10(np.sum(np.abs(ideal) ** 2) / max(error, 1e-30))
+
+
 # -----------------------------------------------------------------------------
 # Expected behaviour
 # -----------------------------------------------------------------------------
@@ -307,10 +449,12 @@ class Checker:
         s = self.s
         period = eq_ref.pattern_period(s.spacing, s.shift)
         stores = [eq_ref.Store() for _ in range(s.branches)]
+        self.plain = [eq_ref.Store() for _ in range(s.branches)]
         warm = [0] * s.branches
         grid_known = False
         pending = True
         last_use = 0
+        timing_left = 0
         owner = None            # pass writing or holding the buffer
         expected_packets = []
         expected_grid = []
@@ -342,6 +486,7 @@ class Checker:
                 grid_known = False
                 pending = True
                 last_use = 0
+                timing_left = 0
                 continue
 
             rec["start"] = cycle
@@ -376,7 +521,12 @@ class Checker:
             else:
                 fate = "write"
             rec["fate"] = fate
-            rec["disc_expected"] = int(pending or rec["disc"] != 0 or ready != last_use)
+            rec["disc_expected"] = int(pending or rec["disc"] != 0 or ready != last_use
+                                       or timing_left != 0)
+            if rec["disc"] & DISC_TIMING:
+                timing_left = period - 1
+            elif timing_left:
+                timing_left -= 1
             rec["use"] = [b for b in range(s.branches) if ready >> b & 1]
             if fate == "write":
                 pending = False
@@ -396,13 +546,16 @@ class Checker:
                 continue
 
             for b, carriers in rec["carriers"].items():
-                stores[b].update(carriers, s.shift)
+                stores[b].update(carriers, s.shift, rec["reference"])
+                self.plain[b].update(carriers, s.shift)
             if fate == "write":
                 rec["expected"] = self.expected_values(rec, stores)
+                rec["plain"] = self.expected_values(rec, self.plain)[3]
             if send_grid:
                 last_grid = (s.count - 1) // s.shift
                 reference = rec["carriers"][primary]["exponent"]
-                expected_grid.append((rec, stores[primary].grid_words(last_grid, reference)))
+                expected_grid.append((rec, stores[primary].grid_words(last_grid, reference,
+                                                                      s.mode, s.shift)))
 
         counts["out"] = len(self.packets)
         self.check_packets(expected_packets)
@@ -431,8 +584,8 @@ class Checker:
 
     def expected_values(self, rec, stores):
         used = [b for b in rec["use"] if b in rec["carriers"]]
-        estimates = {b: stores[b].estimate(self.s.count, self.s.shift) for b in used}
-        return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost)
+        estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode) for b in used}
+        return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"])
 
     # -------------------------------------------------------------------------
     def check_packets(self, expected):
@@ -446,6 +599,13 @@ class Checker:
             self.check_packet(packet, rec)
             worst = max(worst, rec.get("worst", 0.0))
         print(f"packets: {len(expected)}, worst error / bound: {worst:.3f}")
+        mer = [(rec["symbol"], rec["mer"], rec["mer_ref"], rec["mer_plain"])
+               for rec in expected if "mer" in rec]
+        if mer:
+            print("MER in dB (symbol: design, reference, reference without store rotation):")
+            print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f} {c:.1f}" for n, a, b, c in mer))
+            low = min(m[1] for m in mer)
+            print(f"lowest MER of the design: {low:.2f} dB")
 
     def check_packet(self, packet, rec):
         count = self.s.count
@@ -477,6 +637,13 @@ class Checker:
         out_q = np.array([signed16((d >> 16) & 0xFFFF) for d in tdata], dtype=float)
         csi = np.array([(d >> 32) & 0xFFF for d in tdata], dtype=float)
         z_i, z_q, csi_ref, z, precision = rec["expected"]
+        ideal = rec["sent"] * eq_ref.OUT_ONE
+        data = rec["data"]
+        rec["mer"] = mer_db(out_i[data] + 1j * out_q[data], ideal[data])
+        rec["mer_ref"] = mer_db(z[data], ideal[data])
+        rec["mer_plain"] = mer_db(rec["plain"][data], ideal[data])
+        if rec["mer"] < rec["mer_ref"] - 0.2:
+            self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
         bound = eq_ref.tolerance(np.abs(z), precision)
         bound_csi = eq_ref.tolerance(csi_ref, precision)
         ratio = np.maximum.reduce([np.abs(out_i - z_i) / bound, np.abs(out_q - z_q) / bound,
@@ -519,12 +686,23 @@ class Checker:
             before = [c for c in starts if c < transfer[0][0]]
             owner.setdefault(before[-1] if before else None, []).append(transfer)
         matched = 0
-        for rec, words in usable:
+        skipped = 0
+        busy_until = -1
+        for rec, (words, bound) in usable:
             candidates = owner.get(rec["start"], [])
+            # A pass that starts while the previous transfer runs sends none
+            if busy_until >= rec["start"] - 2:
+                if abs(busy_until - rec["start"]) < self.MARGIN:
+                    self.error(f"symbol {rec['symbol']}: grid transfer ends too close to the pass")
+                if candidates:
+                    self.error(f"symbol {rec['symbol']}: grid transfer during the previous one")
+                skipped += 1
+                continue
             if len(candidates) != 1:
                 self.error(f"symbol {rec['symbol']}: {len(candidates)} grid transfers")
                 continue
             transfer = candidates[0]
+            busy_until = transfer[-1][0]
             got = np.array([[b[2], b[3]] for b in transfer], dtype=np.int64)
             index = np.array([b[1] for b in transfer])
             exponent = {b[4] for b in transfer}
@@ -533,16 +711,30 @@ class Checker:
                 self.error(f"symbol {rec['symbol']}: grid indices out of order")
             if exponent != {reference}:
                 self.error(f"symbol {rec['symbol']}: grid exponent {exponent}, {reference} expected")
-            bad = np.nonzero(np.any(got != words, axis=1))[0]
+            # Words read after the next pass has started come from a store that
+            # pass has already changed, so they are not compared
+            later = [c for c in starts if c > rec["start"]]
+            cycles = np.array([b[0] for b in transfer])
+            read = cycles < (later[0] if later else cycles[-1] + 1)
+            if not np.all(read):
+                print(f"symbol {rec['symbol']}: {np.count_nonzero(~read)} grid words read "
+                      f"after the next pass started, not compared")
+            bad = np.nonzero(read & np.any(np.abs(got - words) > bound[:, None], axis=1))[0]
             if len(bad):
                 g = bad[0]
                 self.error(f"symbol {rec['symbol']}: {len(bad)} grid words differ, first {g}: "
-                           f"{got[g].tolist()} expected {words[g].tolist()}")
+                           f"{got[g].tolist()} expected {words[g].tolist()} within {bound[g]:.1f}")
+            turned = bound > 0
+            if np.any(turned):
+                ratio = np.max(np.abs(got - words)[turned] / bound[turned, None])
+                self.grid_worst = max(getattr(self, "grid_worst", 0.0), float(ratio))
             matched += 1
         extra = len(complete) - matched
         if extra > sum(1 for rec, _ in expected) - len(usable):
             self.error(f"{len(complete)} complete grid transfers, {len(usable)} expected")
-        print(f"grid transfers checked: {matched}")
+        print(f"grid transfers checked: {matched}, skipped while busy: {skipped}, "
+              f"worst turned word error / bound: {getattr(self, 'grid_worst', 0.0):.3f}")
+        self.grid_skipped = skipped
 
 
 # -----------------------------------------------------------------------------

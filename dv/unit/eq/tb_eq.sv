@@ -86,8 +86,10 @@ module tb_eq;
     end
   end
 
+  int grid_hold = 0;
+
   always_ff @(posedge clk) begin
-    grid_if.ready <= ($urandom_range(3) != 0);
+    grid_if.ready <= (grid_hold == 0) && ($urandom_range(3) != 0);
     if (rst_n && grid_if.valid && grid_if.ready) begin
       $fdisplay(fd_out, "G %0d %0d %0d %0d %0d %0d", cycle, grid_if.index, grid_if.i, grid_if.q,
                 grid_if.exponent, grid_if.last);
@@ -134,7 +136,8 @@ module tb_eq;
     rst_n <= 1'b1;
   endtask
 
-  // P symbol mode shift bank branches disc beats cut, then one line per beat
+  // P symbol mode shift bank branches disc beats cut acc r generation, then
+  // one line per beat
   task automatic drive_pass();
     int    symbol;
     int    mode;
@@ -152,17 +155,35 @@ module tb_eq;
     int    sp;
     int    sign;
     int    cp;
+    int    acc;
+    int    offset;
+    int    generation;
     desc_t desc;
     void'($fscanf(
-        fd_in, "%d %d %d %d %d %d %d %d", symbol, mode, shift, bank, branches, disc, beats, cut
+        fd_in,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        symbol,
+        mode,
+        shift,
+        bank,
+        branches,
+        disc,
+        beats,
+        cut,
+        acc,
+        offset,
+        generation
     ));
-    desc          = '0;
-    desc.symbol   = SYM_W'(symbol);
-    desc.mode     = mode_e'(mode);
-    desc.shift    = SHIFT_W'(shift);
-    desc.bank     = BANK_W'(bank);
-    desc.branches = MAX_BRANCHES'(branches);
-    desc.disc     = disc_t'(disc);
+    desc            = '0;
+    desc.symbol     = SYM_W'(symbol);
+    desc.mode       = mode_e'(mode);
+    desc.shift      = SHIFT_W'(shift);
+    desc.bank       = BANK_W'(bank);
+    desc.branches   = MAX_BRANCHES'(branches);
+    desc.disc       = disc_t'(disc);
+    desc.acc        = ACC_W'(acc);
+    desc.generation = GEN_W'(generation);
+    rot_if.r <= TERR_W'(offset);
     $fdisplay(fd_out, "PS %0d %0d", cycle, symbol);
     for (int n = 0; n < beats; n++) begin
       void'($fscanf(
@@ -204,28 +225,30 @@ module tb_eq;
     int value_c;
     int value_d;
     pilot_cfg_t bank_cfg;
-    tready_mode        = 2;
-    tready_prob        = 255;
-    rst_n              = 1'b0;
-    cfg_if.cfg         = '0;
-    cfg_if.pilot       = '0;
-    cfg_if.land        = 1'b0;
-    cfg_if.restart     = 1'b0;
-    ctl_if.state       = ST_SEARCH;
-    ctl_if.nco_corr    = '0;
-    ctl_if.rate        = '0;
-    ctl_if.cmd_valid   = 1'b0;
-    ctl_if.shift       = '0;
-    ctl_if.step        = '0;
-    ctl_if.r           = '0;
-    ctl_if.sp_phase    = '0;
-    ctl_if.sp_phase_ok = 1'b0;
-    rot_if.branch      = '0;
-    rot_if.index       = '0;
-    rot_if.i           = '0;
-    rot_if.q           = '0;
-    rot_if.exponent    = '0;
-    rot_if.desc        = '0;
+    tready_mode          = 2;
+    tready_prob          = 255;
+    rst_n                = 1'b0;
+    cfg_if.cfg           = '0;
+    cfg_if.pilot         = '0;
+    cfg_if.land          = 1'b0;
+    cfg_if.restart       = 1'b0;
+    ctl_if.state         = ST_SEARCH;
+    ctl_if.nco_corr      = '0;
+    ctl_if.rate          = '0;
+    ctl_if.cmd_valid     = 1'b0;
+    ctl_if.shift         = '0;
+    ctl_if.step          = '0;
+    ctl_if.r             = '0;
+    ctl_if.sp_phase      = '0;
+    ctl_if.sp_phase_ok   = 1'b0;
+    rot_if.branch        = '0;
+    rot_if.index         = '0;
+    rot_if.i             = '0;
+    rot_if.q             = '0;
+    rot_if.exponent      = '0;
+    rot_if.desc          = '0;
+    rot_if.r             = '0;
+    cfg_if.cfg.csi_scale = 16'h0100;
     idle_rot();
     if (!$value$plusargs("stim=%s", path)) begin
       $fatal(1, "no +stim");
@@ -282,6 +305,15 @@ module tb_eq;
           void'($fscanf(fd_in, "%d", value_a));
           while (packet_beats < value_a) @(posedge clk);
           hard_reset();
+        end
+        "K": begin
+          void'($fscanf(fd_in, "%d %d", value_a, value_b));
+          cfg_if.cfg.csi_scale  <= 16'(value_a);
+          cfg_if.cfg.generation <= GEN_W'(value_b);
+        end
+        "H": begin
+          void'($fscanf(fd_in, "%d", value_a));
+          grid_hold = value_a;
         end
         "E": break;
         default: $fatal(1, "unknown command %s", command);
