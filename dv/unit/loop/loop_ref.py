@@ -233,6 +233,8 @@ class LoopRef:
                     self.state = TRACK
                     self.skip_pending = int(e["ioff"] != 0)
                     self.track_init()
+                    if e["terr_ok"]:
+                        self.error(e)
                 else:
                     self.state = PHASE
             return
@@ -976,7 +978,8 @@ def scenario_exits(b, fails):
 def scenario_timeline(b, fails):
     """Pattern phase from the integer-offset symbol and the full first correction."""
     r = b.ref
-    for ioff, x0, want in ((3, 150.0, 6), (0, -150.0, 5), (0, 1.0, 4), (-2, 60.0, 6)):
+    for ioff, x0, want, terr_ok in ((3, 150.0, 6, 0), (0, -150.0, 5, 0), (0, 1.0, 4, 0),
+                                    (-2, 60.0, 6, 0), (3, 150.0, 5, 1), (0, -150.0, 4, 1)):
         b.ref.reset()
         b.reset()
         spacing = 1 << (18 - 2)
@@ -984,7 +987,7 @@ def scenario_timeline(b, fails):
         b.drift = ppm_word(-20)
         b.confirm(2, 1, 700, x0)
         states = []
-        b.symbol_step(ioff=ioff, ioff_ok=1, phase=1, phase_ok=1)
+        b.symbol_step(ioff=ioff, ioff_ok=1, phase=1, phase_ok=1, terr_ok=terr_ok)
         states.append(r.state)
         # The carrier error across the integer correction is not valid
         b.symbol_step(cerr_ok=0)
@@ -996,7 +999,8 @@ def scenario_timeline(b, fails):
             if r.state == LOCKED and locked_at is None:
                 locked_at = k + 1
         text = "".join(STATE_NAMES[v][0] for v in states)
-        print("  ioff %+d, first window %+.0f samples: %s" % (ioff, x0, text))
+        print("  ioff %+d, first window %+.0f samples, timing %s on the offset symbol: %s" %
+              (ioff, x0, "taken" if terr_ok else "not taken", text))
         check(states[0] == TRACK and r.sp_phase == 1,
               "ioff %+d: phase from the offset symbol enters TRACK" % ioff, fails)
         check(locked_at is not None and locked_at <= want,
