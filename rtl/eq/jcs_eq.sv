@@ -111,7 +111,7 @@ module jcs_eq
     in_bank       <= rot.desc.bank;
     in_branches   <= rot.desc.branches;
     in_disc       <= rot.desc.disc;
-    in_reference  <= rot.desc.acc + ACC_W'(rot.r);
+    in_reference  <= rot.desc.acc;
     in_generation <= rot.desc.generation;
     in_sp         <= rot.sp;
     in_sp_sign    <= rot.sp_sign;

@@ -267,6 +267,5 @@ module jcs_fft
   assign car.sp      = 1'b0;
   assign car.sp_sign = 1'b0;
   assign car.cp      = 1'b0;
-  assign car.r       = '0;
 
 endmodule

@@ -16,7 +16,6 @@ interface jcs_car_if;
   logic                        sp;        // scattered pilot
   logic                        sp_sign;   // pilot BPSK sign, 1 for negative
   logic                        cp;        // continual pilot
-  logic signed [TERR_W-1:0]    r;         // guard-centering offset the rotator removed, held
 
   modport src (
     output valid,
@@ -30,8 +29,7 @@ interface jcs_car_if;
     output desc,
     output sp,
     output sp_sign,
-    output cp,
-    output r
+    output cp
   );
 
   modport dst (
@@ -46,7 +44,6 @@ interface jcs_car_if;
     input desc,
     input sp,
     input sp_sign,
-    input cp,
-    input r
+    input cp
   );
 endinterface

@@ -294,7 +294,7 @@ def scenario_drift(seed):
     s = Scenario(1, seed)
     s.state(ST_LOCKED)
     s.tready(0, 200)
-    acc = round(8191.6 * 4096)
+    acc = round(8195.0 * 4096)
     offset = round(-3.25 * 4096)
     error = 0.0
     for n in range(28):

@@ -137,7 +137,7 @@ module tb_eq;
   endtask
 
   // P symbol mode shift bank branches disc beats cut acc r generation, then
-  // one line per beat
+  // one line per beat. jcs_pilot passes A + r in desc.acc.
   task automatic drive_pass();
     int    symbol;
     int    mode;
@@ -181,9 +181,8 @@ module tb_eq;
     desc.bank       = BANK_W'(bank);
     desc.branches   = MAX_BRANCHES'(branches);
     desc.disc       = disc_t'(disc);
-    desc.acc        = ACC_W'(acc);
+    desc.acc        = ACC_W'(acc + offset);
     desc.generation = GEN_W'(generation);
-    rot_if.r <= TERR_W'(offset);
     $fdisplay(fd_out, "PS %0d %0d", cycle, symbol);
     for (int n = 0; n < beats; n++) begin
       void'($fscanf(
@@ -247,7 +246,6 @@ module tb_eq;
     rot_if.q             = '0;
     rot_if.exponent      = '0;
     rot_if.desc          = '0;
-    rot_if.r             = '0;
     cfg_if.cfg.csi_scale = 16'h0100;
     idle_rot();
     if (!$value$plusargs("stim=%s", path)) begin
