@@ -29,6 +29,12 @@ module jcs_pilot_chk
 
   localparam int MIN_GAP = 512;
 
+  // A unit test that drives a profile into a running sweep on purpose sets
+  // +pilot_profile_overlap, which turns the overlap check off
+  logic overlap_allowed;
+
+  initial overlap_allowed = $test$plusargs("pilot_profile_overlap");
+
   // ---------------------------------------------------------------------------
   // Input symbol tracking
   // ---------------------------------------------------------------------------
@@ -125,7 +131,7 @@ module jcs_pilot_chk
   else $error("jcs_pilot: continual-pilot prefetch empty while a carrier needs it");
 
   a_profile_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (!rst_n || restart || overlap_allowed)
     prof_valid && prof_ready |-> !scan_busy)
   else $error("jcs_pilot: delay profile arrives while the previous one is scanned");
 

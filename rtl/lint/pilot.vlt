@@ -7,6 +7,7 @@
 // and each uses only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_*.sv" -match "*'sym'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_*.sv" -match "*'in_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_search.sv" -match "*'a_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_cpdiff.sv" -match "*'early_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_cpdiff.sv" -match "*'late_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot.sv" -match "*'rot_rec'*"

@@ -18,7 +18,7 @@ module jcs_pilot
 );
 
   localparam int NUM_W = 50;
-  localparam int SPQ_W = 37;
+  localparam int SPQ_W = 38;
   localparam int SUM_W = ANG_W + ORD_W + 2;
   localparam int CNT_W = ORD_W + 2;
   localparam int FRONT_W = 2 + BRANCH_W + CAR_W + 2 * FFT_W + EXP_W;
@@ -51,6 +51,7 @@ module jcs_pilot
   logic        [         1:0] c1_sp_phase;
   logic                       c1_sp_phase_ok;
   logic signed [  TERR_W-1:0] c1_r;
+  logic        [         7:0] c1_coh_threshold;
   pilot_cfg_t                 c1_pilot;
 
   // Carriers before the first start of symbol after a reset are dropped
@@ -69,18 +70,19 @@ module jcs_pilot
   end
 
   always_ff @(posedge clk) begin
-    c1_sos         <= car.sos;
-    c1_eos         <= car.eos;
-    c1_branch      <= (BRANCHES > 1) ? car.branch : '0;
-    c1_index       <= car.index;
-    c1_i           <= car.i;
-    c1_q           <= car.q;
-    c1_exponent    <= car.exponent;
-    c1_desc        <= car.desc;
-    c1_state       <= ctl.state;
-    c1_sp_phase    <= ctl.sp_phase;
-    c1_sp_phase_ok <= ctl.sp_phase_ok;
-    c1_r           <= ctl.r;
+    c1_sos           <= car.sos;
+    c1_eos           <= car.eos;
+    c1_branch        <= (BRANCHES > 1) ? car.branch : '0;
+    c1_index         <= car.index;
+    c1_i             <= car.i;
+    c1_q             <= car.q;
+    c1_exponent      <= car.exponent;
+    c1_desc          <= car.desc;
+    c1_state         <= ctl.state;
+    c1_sp_phase      <= ctl.sp_phase;
+    c1_sp_phase_ok   <= ctl.sp_phase_ok;
+    c1_r             <= ctl.r;
+    c1_coh_threshold <= cfg.cfg.coh_threshold;
   end
 
   assign c1_pilot = cfg.pilot[bank_select(c1_desc.bank)];
@@ -98,16 +100,17 @@ module jcs_pilot
   assign sym_start = c1_valid && c1_sos;
 
   jcs_pilot_setup u_setup (
-      .clk        (clk),
-      .rst_n      (unit_rst_n),
-      .start      (sym_start),
-      .desc       (c1_desc),
-      .pilot      (c1_pilot),
-      .state      (c1_state),
-      .sp_phase   (c1_sp_phase),
-      .sp_phase_ok(c1_sp_phase_ok),
-      .r          (c1_r),
-      .sym        (sym)
+      .clk          (clk),
+      .rst_n        (unit_rst_n),
+      .start        (sym_start),
+      .desc         (c1_desc),
+      .pilot        (c1_pilot),
+      .state        (c1_state),
+      .sp_phase     (c1_sp_phase),
+      .sp_phase_ok  (c1_sp_phase_ok),
+      .r            (c1_r),
+      .coh_threshold(c1_coh_threshold),
+      .sym          (sym)
   );
 
   jcs_pilot_cptab u_cptab (
@@ -160,25 +163,27 @@ module jcs_pilot
   logic               c7_valid;
   car_rec_t           c7_rec;
   logic     [Z_W-1:0] c7_theta;
+  logic     [Z_W-1:0] c7_cp_theta;
 
   jcs_pilot_pos u_pos (
-      .clk        (clk),
-      .rst_n      (unit_rst_n),
-      .sym        (sym),
-      .in_valid   (c6_valid),
-      .in_sos     (c6_sos),
-      .in_eos     (c6_eos),
-      .in_branch  (c6_branch),
-      .in_index   (c6_index),
-      .in_i       (c6_i),
-      .in_q       (c6_q),
-      .in_exponent(c6_exponent),
-      .head_valid (head_valid),
-      .head       (head),
-      .pop        (head_pop),
-      .out_valid  (c7_valid),
-      .out_rec    (c7_rec),
-      .out_theta  (c7_theta)
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .sym         (sym),
+      .in_valid    (c6_valid),
+      .in_sos      (c6_sos),
+      .in_eos      (c6_eos),
+      .in_branch   (c6_branch),
+      .in_index    (c6_index),
+      .in_i        (c6_i),
+      .in_q        (c6_q),
+      .in_exponent (c6_exponent),
+      .head_valid  (head_valid),
+      .head        (head),
+      .pop         (head_pop),
+      .out_valid   (c7_valid),
+      .out_rec     (c7_rec),
+      .out_theta   (c7_theta),
+      .out_cp_theta(c7_cp_theta)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,7 +204,7 @@ module jcs_pilot
       .in_valid (c7_valid),
       .in_i     (c7_rec.i),
       .in_q     (c7_rec.q),
-      .in_tag   ({c7_rec, c7_theta}),
+      .in_tag   ({c7_rec, c7_cp_theta}),
       .out_valid(late_valid),
       .out_angle(late_angle),
       .out_mag  (late_mag),
@@ -242,42 +247,53 @@ module jcs_pilot
   assign rot.i        = rot_i;
   assign rot.q        = rot_q;
   assign rot.exponent = rot_rec.exponent;
-  assign rot.desc     = sym.desc;
-  assign rot.sp       = rot_rec.sp;
-  assign rot.sp_sign  = rot_rec.sp_sign;
-  assign rot.cp       = rot_rec.cp;
+  // rot.desc.acc carries A(n) + r, the offset the rotated carriers are
+  // referred to, so jcs_eq turns stored pilots by its change between symbols
+  always_comb begin
+    rot.desc     = sym.desc;
+    rot.desc.acc = sym.rot_acc;
+  end
+  assign rot.sp      = rot_rec.sp;
+  assign rot.sp_sign = rot_rec.sp_sign;
+  assign rot.cp      = rot_rec.cp;
 
   // ---------------------------------------------------------------------------
   // Measurements
   // ---------------------------------------------------------------------------
-  logic              slope_done;
-  logic [ NUM_W-1:0] num_mag;
-  logic              num_neg;
-  logic [DIFF_W-1:0] diff_count;
-  logic [       1:0] branch_count;
-  logic [ SPQ_W-1:0] spq;
+  logic                    slope_done;
+  logic [       NUM_W-1:0] num_mag;
+  logic                    num_neg;
+  logic [      DIFF_W-1:0] diff_count;
+  logic [       SPQ_W-1:0] spq;
+  logic [MAX_BRANCHES-1:0] coherent;
+  logic [MAX_BRANCHES-1:0] use_branch;
+  logic [    BRANCH_W-1:0] best_branch;
+  logic [      WEXP_W-1:0] other_shift;
 
   jcs_pilot_slope #(
       .BRANCHES(BRANCHES)
   ) u_slope (
-      .clk         (clk),
-      .rst_n       (unit_rst_n),
-      .sym         (sym),
-      .in_valid    (late_valid),
-      .in_rec      (late_rec),
-      .in_angle    (late_angle),
-      .done        (slope_done),
-      .num_mag     (num_mag),
-      .num_neg     (num_neg),
-      .diff_count  (diff_count),
-      .branch_count(branch_count),
-      .spq         (spq)
+      .clk        (clk),
+      .rst_n      (unit_rst_n),
+      .sym        (sym),
+      .in_valid   (late_valid),
+      .in_rec     (late_rec),
+      .in_angle   (late_angle),
+      .done       (slope_done),
+      .num_mag    (num_mag),
+      .num_neg    (num_neg),
+      .diff_count (diff_count),
+      .spq        (spq),
+      .coherent   (coherent),
+      .use_branch (use_branch),
+      .best_branch(best_branch),
+      .other_shift(other_shift)
   );
 
   logic                    cp_done;
   logic                    cp_ok;
-  logic signed [SUM_W-1:0] cp_sum;
-  logic        [CNT_W-1:0] cp_count;
+  logic signed [SUM_W-1:0] cp_sum  [MAX_BRANCHES];
+  logic        [CNT_W-1:0] cp_count[MAX_BRANCHES];
 
   jcs_pilot_cpdiff #(
       .BRANCHES(BRANCHES),
@@ -300,7 +316,9 @@ module jcs_pilot
 
   logic                       search_done;
   logic signed [  IOFF_W-1:0] ioff;
+  logic                       ioff_sure;
   logic        [         1:0] phase;
+  logic                       phase_sure;
   logic        [ENERGY_W-1:0] energy_sp;
   logic        [ COUNT_W-1:0] count_sp;
   logic        [ENERGY_W-1:0] energy_other;
@@ -315,7 +333,9 @@ module jcs_pilot
       .in_mag      (late_mag),
       .done        (search_done),
       .ioff        (ioff),
+      .ioff_sure   (ioff_sure),
       .phase       (phase),
+      .phase_sure  (phase_sure),
       .energy_sp   (energy_sp),
       .count_sp    (count_sp),
       .energy_other(energy_other),
@@ -325,17 +345,31 @@ module jcs_pilot
   // ---------------------------------------------------------------------------
   // Delay profile
   // ---------------------------------------------------------------------------
-  logic                      prof_new;
-  logic                      prof_taken;
-  logic signed [SHIFT_W-1:0] prof_first;
-  logic signed [SHIFT_W-1:0] prof_last;
-  logic                      prof_ready;
+  logic                       prof_new;
+  logic                       prof_taken;
+  logic signed [ SHIFT_W-1:0] prof_first;
+  logic signed [ SHIFT_W-1:0] prof_last;
+  logic                       prof_ready;
+  mode_e                      read_mode;
+  logic        [PSHIFT_W-1:0] read_shift;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       prof_ready <= 1'b0;
     end else begin
       prof_ready <= 1'b1;
+    end
+  end
+
+  // Mode and pilot shift of the last symbol read completely, whose grid
+  // channel the next profile comes from
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      read_mode  <= MODE_1;
+      read_shift <= PSHIFT_W'(3);
+    end else if (late_valid && late_rec.eos) begin
+      read_mode  <= sym.desc.mode;
+      read_shift <= sym.shift;
     end
   end
 
@@ -350,8 +384,8 @@ module jcs_pilot
       .in_i      (prof.i),
       .in_q      (prof.q),
       .threshold (cfg.cfg.gc_threshold),
-      .mode      (sym.desc.mode),
-      .shift     (sym.shift),
+      .mode      (read_mode),
+      .shift     (read_shift),
       .taken     (prof_taken),
       .result_new(prof_new),
       .first     (prof_first),
@@ -374,15 +408,20 @@ module jcs_pilot
       .num_mag       (num_mag),
       .num_neg       (num_neg),
       .diff_count    (diff_count),
-      .branch_count  (branch_count),
       .spq           (spq),
+      .coherent      (coherent),
+      .use_branch    (use_branch),
+      .best_branch   (best_branch),
+      .other_shift   (other_shift),
       .cp_done       (cp_done),
       .cp_ok         (cp_ok),
       .cp_sum        (cp_sum),
       .cp_count      (cp_count),
       .search_done   (search_done),
       .ioff          (ioff),
+      .ioff_sure     (ioff_sure),
       .phase         (phase),
+      .phase_sure    (phase_sure),
       .energy_sp     (energy_sp),
       .count_sp      (count_sp),
       .energy_other  (energy_other),
@@ -404,7 +443,8 @@ module jcs_pilot
       .err_phase_ok  (err.phase_ok),
       .err_prof_ok   (err.prof_ok),
       .err_prof_first(err.prof_first),
-      .err_prof_last (err.prof_last)
+      .err_prof_last (err.prof_last),
+      .err_coherent  (err.coherent)
   );
 
 endmodule

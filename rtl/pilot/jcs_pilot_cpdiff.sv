@@ -21,8 +21,8 @@ module jcs_pilot_cpdiff
     input  logic        [  Z_W-1:0] late_theta,
     output logic                    done,
     output logic                    ok,
-    output logic signed [SUM_W-1:0] sum,
-    output logic        [CNT_W-1:0] count
+    output logic signed [SUM_W-1:0] sum        [MAX_BRANCHES],
+    output logic        [CNT_W-1:0] count      [MAX_BRANCHES]
 );
 
   localparam int WORD_W = 2 * ANG_W;
@@ -179,13 +179,16 @@ module jcs_pilot_cpdiff
   // ---------------------------------------------------------------------------
   // Differences and sums
   // ---------------------------------------------------------------------------
-  logic                    diff_valid;
-  logic signed [ANG_W-1:0] diff;
-  logic        [      2:0] eos_pipe;
+  logic                       diff_valid;
+  logic signed [   ANG_W-1:0] diff;
+  logic        [BRANCH_W-1:0] diff_branch;
+  logic        [         2:0] eos_pipe;
 
   always_ff @(posedge clk) begin
+    diff_branch <= late_branch;
     diff <= $signed(
-        late_rotated - ((late_branch == '0) ? read_word[ANG_W-1:0] : read_word[WORD_W-1:ANG_W]));
+        late_rotated - ((late_branch == '0) ? read_word[ANG_W-1:0] : read_word[WORD_W-1:ANG_W])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -196,9 +199,11 @@ module jcs_pilot_cpdiff
       final_write <= 1'b0;
       seen        <= '0;
       prev_seen   <= '0;
-      sum         <= '0;
-      count       <= '0;
       ok          <= 1'b0;
+      for (int b = 0; b < MAX_BRANCHES; b++) begin
+        sum[b]   <= '0;
+        count[b] <= '0;
+      end
     end else begin
       diff_valid  <= late_valid && late_rec.cp && continuous;
       eos_pipe    <= {eos_pipe[1:0], late_valid && late_rec.eos};
@@ -211,14 +216,16 @@ module jcs_pilot_cpdiff
         prev_seen <= seen;
       end
       if (late_valid && late_rec.sos) begin
-        sum   <= '0;
-        count <= '0;
+        for (int b = 0; b < MAX_BRANCHES; b++) begin
+          sum[b]   <= '0;
+          count[b] <= '0;
+        end
       end else if (diff_valid) begin
-        sum   <= sum + SUM_W'(diff);
-        count <= count + 1'b1;
+        sum[diff_branch]   <= sum[diff_branch] + SUM_W'(diff);
+        count[diff_branch] <= count[diff_branch] + 1'b1;
       end
       if (eos_pipe[1]) begin
-        ok <= continuous && (count != '0) && (seen == prev_seen);
+        ok <= continuous && ((count[0] != '0) || (count[1] != '0)) && (seen == prev_seen);
       end
     end
   end

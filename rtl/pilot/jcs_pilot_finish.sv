@@ -6,7 +6,7 @@ module jcs_pilot_finish
   import jcs_pilot_pkg::*;
 #(
     parameter int NUM_W = 50,
-    parameter int SPQ_W = 37,
+    parameter int SPQ_W = 38,
     parameter int SUM_W = 28,
     parameter int CNT_W = 10
 ) (
@@ -14,21 +14,26 @@ module jcs_pilot_finish
     input logic rst_n,
     input sym_t sym,
 
-    input logic              slope_done,
-    input logic [ NUM_W-1:0] num_mag,
-    input logic              num_neg,
-    input logic [       1:0] branch_count,
-    input logic [DIFF_W-1:0] diff_count,
-    input logic [ SPQ_W-1:0] spq,
+    input logic                    slope_done,
+    input logic [       NUM_W-1:0] num_mag,
+    input logic                    num_neg,
+    input logic [      DIFF_W-1:0] diff_count,
+    input logic [       SPQ_W-1:0] spq,
+    input logic [MAX_BRANCHES-1:0] coherent,
+    input logic [MAX_BRANCHES-1:0] use_branch,
+    input logic [    BRANCH_W-1:0] best_branch,
+    input logic [      WEXP_W-1:0] other_shift,
 
     input logic                    cp_done,
     input logic                    cp_ok,
-    input logic signed [SUM_W-1:0] cp_sum,
-    input logic        [CNT_W-1:0] cp_count,
+    input logic signed [SUM_W-1:0] cp_sum  [MAX_BRANCHES],
+    input logic        [CNT_W-1:0] cp_count[MAX_BRANCHES],
 
     input logic                       search_done,
     input logic signed [  IOFF_W-1:0] ioff,
+    input logic                       ioff_sure,
     input logic        [         1:0] phase,
+    input logic                       phase_sure,
     input logic        [ENERGY_W-1:0] energy_sp,
     input logic        [ COUNT_W-1:0] count_sp,
     input logic        [ENERGY_W-1:0] energy_other,
@@ -39,20 +44,21 @@ module jcs_pilot_finish
     input  logic signed [SHIFT_W-1:0] prof_last,
     output logic                      prof_taken,
 
-    output logic                       err_valid,
-    output logic        [   SYM_W-1:0] err_symbol,
-    output logic signed [  TERR_W-1:0] err_terr,
-    output logic                       err_terr_ok,
-    output logic signed [   ANG_W-1:0] err_cerr,
-    output logic                       err_cerr_ok,
-    output logic        [METRIC_W-1:0] err_energy,
-    output logic signed [  IOFF_W-1:0] err_ioff,
-    output logic                       err_ioff_ok,
-    output logic        [         1:0] err_phase,
-    output logic                       err_phase_ok,
-    output logic                       err_prof_ok,
-    output logic signed [ SHIFT_W-1:0] err_prof_first,
-    output logic signed [ SHIFT_W-1:0] err_prof_last
+    output logic                           err_valid,
+    output logic        [       SYM_W-1:0] err_symbol,
+    output logic signed [      TERR_W-1:0] err_terr,
+    output logic                           err_terr_ok,
+    output logic signed [       ANG_W-1:0] err_cerr,
+    output logic                           err_cerr_ok,
+    output logic        [    METRIC_W-1:0] err_energy,
+    output logic signed [      IOFF_W-1:0] err_ioff,
+    output logic                           err_ioff_ok,
+    output logic        [             1:0] err_phase,
+    output logic                           err_phase_ok,
+    output logic                           err_prof_ok,
+    output logic signed [     SHIFT_W-1:0] err_prof_first,
+    output logic signed [     SHIFT_W-1:0] err_prof_last,
+    output logic        [MAX_BRANCHES-1:0] err_coherent
 );
 
   localparam int DW = 58;
@@ -60,6 +66,9 @@ module jcs_pilot_finish
   localparam int QW = 28;
   localparam int MEAN_W = POW_W;
   localparam int RATIO_SH = 12;  // Q4.12
+  localparam int WIDE = 1 << WEXP_W;
+  localparam int CPN_W = SUM_W + WIDE;
+  localparam int CPD_W = CNT_W + WIDE;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -82,12 +91,34 @@ module jcs_pilot_finish
   logic [    QW-1:0] div_quotient;
   logic              div_overflow;
   logic [      QW:0] rounded;
-  logic [ SUM_W-1:0] cp_mag;
   logic [MEAN_W-1:0] mean_sp;
   logic [MEAN_W-1:0] mean_other;
 
   assign rounded = ((QW + 1)'(div_quotient) + 1'b1) >> 1;
-  assign cp_mag  = cp_sum[SUM_W-1] ? SUM_W'(-cp_sum) : SUM_W'(cp_sum);
+
+  // ---------------------------------------------------------------------------
+  // Continual-pilot sums with the branch weights of the slope
+  // ---------------------------------------------------------------------------
+  // The best_branch branch is scaled up by 2^other_shift instead of the other_branch one
+  // down, so the counts stay exact.
+  logic        [BRANCH_W-1:0] other_branch;
+  logic                       use_other;
+  logic signed [   CPN_W-1:0] cp_num;
+  logic        [   CPD_W-1:0] cp_den;
+  logic        [   CPN_W-1:0] cp_mag;
+  logic                       cp_neg;
+
+  assign other_branch = BRANCH_W'(!best_branch);
+  assign use_other    = (use_branch == '1);
+
+  always_ff @(posedge clk) begin
+    cp_num <= (use_branch[best_branch] ? (CPN_W'(cp_sum[best_branch]) <<< other_shift) : '0) +
+              (use_other ? CPN_W'(cp_sum[other_branch]) : '0);
+    cp_den <= (use_branch[best_branch] ? (CPD_W'(cp_count[best_branch]) << other_shift) : '0) +
+              (use_other ? CPD_W'(cp_count[other_branch]) : '0);
+    cp_neg <= cp_num[CPN_W-1];
+    cp_mag <= cp_num[CPN_W-1] ? CPN_W'(-cp_num) : CPN_W'(cp_num);
+  end
 
   jcs_pilot_div #(
       .DW(DW),
@@ -160,11 +191,11 @@ module jcs_pilot_finish
     case (state)
       FIN_IDLE: begin
         div_dividend <= DW'(num_mag) << (6 + int'(sym.desc.mode));
-        div_divisor  <= VW'(spq) << ((branch_count == 2'd2) ? 1 : 0);
+        div_divisor  <= VW'(spq);
       end
       FIN_TERR: begin
         div_dividend <= DW'(cp_mag) << 1;
-        div_divisor  <= VW'(cp_count);
+        div_divisor  <= VW'(cp_den);
       end
       FIN_CERR: begin
         div_dividend <= DW'(energy_sp);
@@ -200,11 +231,11 @@ module jcs_pilot_finish
           end
         end
         FIN_CERR: begin
-          err_cerr_ok <= cp_ok && !div_overflow;
-          if (!cp_ok || div_overflow) begin
+          err_cerr_ok <= cp_ok && (cp_den != '0) && !div_overflow;
+          if (!cp_ok || (cp_den == '0) || div_overflow) begin
             err_cerr <= '0;
           end else begin
-            err_cerr <= cp_sum[SUM_W-1] ? -ANG_W'(rounded) : ANG_W'(rounded);
+            err_cerr <= cp_neg ? -ANG_W'(rounded) : ANG_W'(rounded);
           end
         end
         FIN_MEAN_SP: begin
@@ -232,9 +263,10 @@ module jcs_pilot_finish
     if (state == FIN_RATIO && div_done) begin
       err_symbol     <= sym.desc.symbol;
       err_ioff       <= ioff;
-      err_ioff_ok    <= (sym.state == ST_FREQ);
+      err_ioff_ok    <= (sym.state == ST_FREQ) && ioff_sure;
       err_phase      <= phase;
-      err_phase_ok   <= (sym.state == ST_PHASE);
+      err_phase_ok   <= (sym.state == ST_PHASE) && phase_sure;
+      err_coherent   <= coherent;
       err_prof_ok    <= prof_new;
       err_prof_first <= prof_first;
       err_prof_last  <= prof_last;

@@ -21,7 +21,8 @@ module jcs_pilot_pos
     output logic                       pop,
     output logic                       out_valid,
     output car_rec_t                   out_rec,
-    output logic        [     Z_W-1:0] out_theta
+    output logic        [     Z_W-1:0] out_theta,
+    output logic        [     Z_W-1:0] out_cp_theta
 );
 
   logic [   CAR_W-1:0] prev_index;
@@ -39,12 +40,14 @@ module jcs_pilot_pos
   logic [   LFSR_W-1:0] lfsr;
   logic [    ORD_W-1:0] cp_count;
   logic [   RAMP_W-1:0] phase;
+  logic [   RAMP_W-1:0] cp_phase;
 
   logic [SPACING_W-1:0] residue_next;
   logic [    CAR_W-1:0] seg_pos_next;
   logic [          3:0] segment_next;
   logic [   LFSR_W-1:0] lfsr_next;
   logic [   RAMP_W-1:0] phase_next;
+  logic [   RAMP_W-1:0] cp_phase_next;
 
   always_comb begin
     if (in_sos) begin
@@ -53,9 +56,11 @@ module jcs_pilot_pos
       segment_next = '0;
       lfsr_next    = sym.seeds[0];
       phase_next   = sym.ramp_start;
+      cp_phase_next = sym.cp_start;
     end else begin
       residue_next = (residue == sym.spacing - 1'b1) ? '0 : residue + 1'b1;
-      phase_next   = phase + sym.ramp_step;
+      phase_next = phase + sym.ramp_step;
+      cp_phase_next = cp_phase + sym.cp_step;
       if ((seg_pos == sym.seg_len - 1'b1) && (segment != 4'(NUM_SEGMENTS - 1))) begin
         seg_pos_next = '0;
         segment_next = segment + 1'b1;
@@ -116,6 +121,7 @@ module jcs_pilot_pos
       segment         <= segment_next;
       lfsr            <= lfsr_next;
       phase           <= phase_next;
+      cp_phase        <= cp_phase_next;
       cp_count        <= (in_sos ? '0 : cp_count) + ORD_W'(is_cp);
       out_rec.first   <= 1'b1;
       out_rec.sp      <= (residue_next == sym.sp_residue);
@@ -124,6 +130,7 @@ module jcs_pilot_pos
       out_rec.cp_ord  <= in_sos ? '0 : cp_count;
       out_rec.pattern <= pattern_next;
       out_theta       <= Z_W'((phase_next + RAMP_W'(2)) >> 2);
+      out_cp_theta    <= Z_W'((cp_phase_next + RAMP_W'(2)) >> 2);
     end else begin
       out_rec.first <= 1'b0;
     end

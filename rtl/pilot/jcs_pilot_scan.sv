@@ -82,27 +82,29 @@ module jcs_pilot_scan
     SCAN_CONVERT
   } scan_e;
 
-  scan_e              state;
-  logic  [    PW-1:0] peak;
-  logic  [GRID_W-1:0] peak_index;
-  logic  [ THR_W-1:0] peak_threshold;
+  scan_e                state;
+  logic  [      PW-1:0] peak;
+  mode_e                held_mode;
+  logic  [PSHIFT_W-1:0] held_shift;
+  logic  [  GRID_W-1:0] peak_index;
+  logic  [   THR_W-1:0] peak_threshold;
 
   // ---------------------------------------------------------------------------
   // Pass 2: one sweep in delay order around the strongest bin
   // ---------------------------------------------------------------------------
-  logic  [  GRID_W:0] sweep;
-  logic               sweep_read;
-  logic  [       1:0] read_pipe;
-  logic  [GRID_W-1:0] read_offset    [2];
-  logic  [    PW-1:0] ram_rdata;
-  logic  [    PW-1:0] read_power;
-  logic               found;
-  logic  [GRID_W-1:0] first_offset;
-  logic  [GRID_W-1:0] last_offset;
-  logic               significant;
-  logic               ram_en;
-  logic               ram_we;
-  logic  [GRID_W-1:0] ram_addr;
+  logic  [    GRID_W:0] sweep;
+  logic                 sweep_read;
+  logic  [         1:0] read_pipe;
+  logic  [  GRID_W-1:0] read_offset    [2];
+  logic  [      PW-1:0] ram_rdata;
+  logic  [      PW-1:0] read_power;
+  logic                 found;
+  logic  [  GRID_W-1:0] first_offset;
+  logic  [  GRID_W-1:0] last_offset;
+  logic                 significant;
+  logic                 ram_en;
+  logic                 ram_we;
+  logic  [  GRID_W-1:0] ram_addr;
 
   assign sweep_read  = (state == SCAN_SWEEP) && !sweep[GRID_W];
   assign significant = ({read_power, 8'd0} >= peak_threshold);
@@ -148,7 +150,7 @@ module jcs_pilot_scan
                                     (first_bins[GRID_W] ? -first_bins : first_bins);
   assign conv_round = ((QW + 1)'(conv_quotient) + 1'b1) >> 1;
 
-  assign conv_dividend = DW'(conv_mag) << (int'(mode) + 1);
+  assign conv_dividend = DW'(conv_mag) << (int'(held_mode) + 1);
 
   jcs_pilot_div #(
       .DW(DW),
@@ -159,7 +161,7 @@ module jcs_pilot_scan
       .rst_n   (rst_n),
       .start   (conv_start),
       .dividend(conv_dividend),
-      .divisor (shift),
+      .divisor (held_shift),
       .done    (conv_done),
       .quotient(conv_quotient),
       .overflow(conv_overflow)
@@ -219,6 +221,14 @@ module jcs_pilot_scan
           end
         endcase
       end
+    end
+  end
+
+  // The conversion uses the symbol parameters of the profile's first point
+  always_ff @(posedge clk) begin
+    if (p3_valid && (state != SCAN_COLLECT)) begin
+      held_mode  <= mode;
+      held_shift <= shift;
     end
   end
 

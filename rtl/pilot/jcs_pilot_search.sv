@@ -13,7 +13,9 @@ module jcs_pilot_search
     input  logic        [   MAG_W-1:0] in_mag,
     output logic                       done,
     output logic signed [  IOFF_W-1:0] ioff,
+    output logic                       ioff_sure,
     output logic        [         1:0] phase,
+    output logic                       phase_sure,
     output logic        [ENERGY_W-1:0] energy_sp,
     output logic        [ COUNT_W-1:0] count_sp,
     output logic        [ENERGY_W-1:0] energy_other,
@@ -22,6 +24,45 @@ module jcs_pilot_search
 
   localparam int CAND_W = $clog2(CANDIDATES + 1);
   localparam int POW_IN = POW_W / 2;
+
+  // ---------------------------------------------------------------------------
+  // Magnitude aligned to the block exponent of the lead branch
+  // ---------------------------------------------------------------------------
+  // A branch with a higher exponent is shifted left by at most ALIGN_UP and
+  // saturates beyond, a branch with a lower one is shifted right.
+  logic                     a_valid;
+  car_rec_t                 a_rec;
+  logic        [AMAG_W-1:0] a_mag;
+  logic        [ EXP_W-1:0] lead_exponent;
+  logic signed [   EXP_W:0] exp_gap;
+
+  assign exp_gap = $signed(
+      {1'b0, in_rec.exponent}
+  ) - $signed(
+      {1'b0, in_rec.sos ? in_rec.exponent : lead_exponent}
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+    end else begin
+      a_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      lead_exponent <= in_rec.exponent;
+    end
+    a_rec <= in_rec;
+    if (exp_gap > $signed((EXP_W + 1)'(ALIGN_UP))) begin
+      a_mag <= '1;
+    end else if (exp_gap >= 0) begin
+      a_mag <= AMAG_W'(in_mag) << exp_gap;
+    end else begin
+      a_mag <= AMAG_W'(in_mag) >> (-exp_gap);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Magnitude per carrier index, summed over the branches
@@ -41,12 +82,12 @@ module jcs_pilot_search
   // An index is complete when the next one starts, or one cycle after the
   // end of the symbol, whatever branches the symbol carries.
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      if (in_rec.first) begin
-        partial    <= HIST_W'(in_mag);
-        partial_cp <= in_rec.cp;
+    if (a_valid) begin
+      if (a_rec.first) begin
+        partial    <= HIST_W'(a_mag);
+        partial_cp <= a_rec.cp;
       end else begin
-        partial <= partial + HIST_W'(in_mag);
+        partial <= partial + HIST_W'(a_mag);
       end
     end
     if (flushing && !final_push) begin
@@ -76,9 +117,9 @@ module jcs_pilot_search
       flushing    <= 1'b0;
       flush_count <= '0;
     end else begin
-      push       <= in_valid && in_rec.first && !in_rec.sos;
+      push       <= a_valid && a_rec.first && !a_rec.sos;
       pushed     <= push;
-      final_push <= in_valid && in_rec.eos;
+      final_push <= a_valid && a_rec.eos;
       if (final_push) begin
         push        <= 1'b1;
         flushing    <= 1'b1;
@@ -92,7 +133,7 @@ module jcs_pilot_search
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_rec.sos) begin
+    if (a_valid && a_rec.sos) begin
       for (int c = 0; c < CANDIDATES; c++) begin
         history[c] <= '0;
       end
@@ -107,7 +148,7 @@ module jcs_pilot_search
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_rec.sos) begin
+    if (a_valid && a_rec.sos) begin
       for (int c = 0; c < CANDIDATES; c++) begin
         score[c] <= '0;
       end
@@ -129,25 +170,25 @@ module jcs_pilot_search
   logic [ENERGY_W-1:0] pattern_energy[4];
   logic [  POW_IN-1:0] mag_short;
 
-  assign mag_short = POW_IN'(in_mag >> (MAG_W - POW_IN));
+  assign mag_short = POW_IN'(a_mag >> (MAG_W - POW_IN));
 
   always_ff @(posedge clk) begin
     power         <= mag_short * mag_short;
-    power_sp      <= in_rec.sp;
-    power_other   <= !in_rec.sp && !in_rec.cp;
-    power_pattern <= in_rec.pattern;
+    power_sp      <= a_rec.sp;
+    power_other   <= !a_rec.sp && !a_rec.cp;
+    power_pattern <= a_rec.pattern;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       power_valid <= 1'b0;
     end else begin
-      power_valid <= in_valid;
+      power_valid <= a_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_rec.sos) begin
+    if (a_valid && a_rec.sos) begin
       energy_sp    <= '0;
       energy_other <= '0;
       count_sp     <= '0;
@@ -183,8 +224,10 @@ module jcs_pilot_search
   logic  [  CAND_W-1:0] pick_index;
   logic  [  CAND_W-1:0] best_index;
   logic  [ SCORE_W-1:0] best_score;
+  logic  [ SCORE_W-1:0] second_score;
   logic  [         1:0] best_pattern;
   logic  [ENERGY_W-1:0] best_energy;
+  logic  [ENERGY_W-1:0] second_energy;
   logic  [         2:0] phase_diff;
   logic  [         2:0] settle;
 
@@ -222,20 +265,29 @@ module jcs_pilot_search
       PICK_WAIT: begin
         pick_index   <= CAND_W'(1);
         best_index   <= '0;
-        best_score   <= score[0];
-        best_pattern <= '0;
-        best_energy  <= pattern_energy[0];
+        best_score    <= score[0];
+        second_score  <= '0;
+        best_pattern  <= '0;
+        best_energy   <= pattern_energy[0];
+        second_energy <= '0;
       end
       PICK_SCAN: begin
         pick_index <= pick_index + 1'b1;
         if (score[pick_index] > best_score) begin
-          best_score <= score[pick_index];
-          best_index <= pick_index;
+          best_score   <= score[pick_index];
+          best_index   <= pick_index;
+          second_score <= best_score;
+        end else if (score[pick_index] > second_score) begin
+          second_score <= score[pick_index];
         end
-        if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4)) &&
-            (pattern_energy[pick_index[1:0]] > best_energy)) begin
-          best_energy  <= pattern_energy[pick_index[1:0]];
-          best_pattern <= pick_index[1:0];
+        if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4))) begin
+          if (pattern_energy[pick_index[1:0]] > best_energy) begin
+            best_energy   <= pattern_energy[pick_index[1:0]];
+            best_pattern  <= pick_index[1:0];
+            second_energy <= best_energy;
+          end else if (pattern_energy[pick_index[1:0]] > second_energy) begin
+            second_energy <= pattern_energy[pick_index[1:0]];
+          end
         end
       end
       default: begin
@@ -243,8 +295,22 @@ module jcs_pilot_search
     endcase
   end
 
-  assign phase_diff = {1'b0, best_pattern} - {1'b0, sym.symbol_mod};
+  assign phase_diff = {1'b0, best_pattern} - {1'b0, sym.pattern};
   assign ioff       = IOFF_W'(best_index) - IOFF_W'(SPAN);
   assign phase      = phase_diff[2] ? 2'(phase_diff + sym.period) : phase_diff[1:0];
+
+  // ---------------------------------------------------------------------------
+  // Margins against the runner-up
+  // ---------------------------------------------------------------------------
+  // The offset needs best >= 9/8 of the second score and the pattern best >=
+  // 5/4 of the second energy. A single candidate has no runner-up.
+  always_ff @(posedge clk) begin
+    ioff_sure  <= (best_score > second_score) &&
+                  ((SCORE_W + 4)'(best_score) << 3 >=
+                   ((SCORE_W + 4)'(second_score) << 3) + (SCORE_W + 4)'(second_score));
+    phase_sure <= (best_energy > second_energy) &&
+                  ((ENERGY_W + 3)'(best_energy) << 2 >=
+                   ((ENERGY_W + 3)'(second_energy) << 2) + (ENERGY_W + 3)'(second_energy));
+  end
 
 endmodule

@@ -14,33 +14,23 @@ module jcs_pilot_setup
     input  logic        [       1:0] sp_phase,
     input  logic                     sp_phase_ok,
     input  logic signed [TERR_W-1:0] r,
+    input  logic        [       7:0] coh_threshold,
     output sym_t                     sym
 );
 
   localparam int REF_W = TERR_W + 2;  // (Ng/2 + r) in 1/4096 sample
   localparam int PROD_W = REF_W + SPACING_W + 1;
 
-  function automatic logic [1:0] mod_period(logic [SYM_W:0] value, logic [2:0] period);
-    logic [SYM_W+1:0] wide;
-    logic [      4:0] digits;
-    logic [      3:0] fold;
-    logic [      2:0] reduced;
-    wide = (SYM_W + 2)'(value);
-    case (period)
-      3'd1:    return 2'd0;
-      3'd2:    return {1'b0, value[0]};
-      3'd3: begin
-        // 4 = 1 mod 3, so base-4 digits add up to the same residue
-        digits = '0;
-        for (int pair = 0; pair < (SYM_W + 2) / 2; pair++) begin
-          digits = digits + 5'(wide[2*pair+:2]);
-        end
-        fold  = 4'(digits[4:2]) + 4'(digits[1:0]);
-        reduced = 3'(fold[3:2]) + 3'(fold[1:0]);
-        return (reduced >= 3'd3) ? 2'(reduced - 3'd3) : reduced[1:0];
-      end
-      default: return value[1:0];
-    endcase
+  function automatic logic [1:0] mod_period(logic [2:0] value, logic [2:0] period);
+    logic [2:0] reduced;
+    reduced = value;
+    if (reduced >= period) begin
+      reduced = reduced - period;
+    end
+    if (reduced >= period) begin
+      reduced = reduced - period;
+    end
+    return reduced[1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -52,6 +42,7 @@ module jcs_pilot_setup
   logic        [       1:0] held_phase;
   logic                     held_phase_ok;
   logic signed [TERR_W-1:0] held_r;
+  logic        [       7:0] held_coh;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,6 +60,7 @@ module jcs_pilot_setup
       held_pilot <= pilot;
       held_phase <= sp_phase;
       held_r     <= r;
+      held_coh   <= coh_threshold;
     end
   end
 
@@ -77,9 +69,11 @@ module jcs_pilot_setup
   // ---------------------------------------------------------------------------
   logic        [         2:0] period;
   logic        [         1:0] pattern_mod;
-  logic        [         1:0] symbol_mod;
+  logic        [         1:0] window_mod;
   logic signed [   REF_W-1:0] reference;
   logic        [  RAMP_W-1:0] ramp_step;
+  logic        [  RAMP_W-1:0] cp_step;
+  logic        [   ACC_W-1:0] rot_acc;
   logic        [  RAMP_W-1:0] guard_term;
   logic        [PSHIFT_W+1:0] shift_x2;
   logic        [PSHIFT_W+1:0] shift_x3;
@@ -101,14 +95,17 @@ module jcs_pilot_setup
     end
   end
 
+  // The rotator removes the intended offset Ng/2 + r. The continual-pilot
+  // angles take Ng/2 - A(n) instead, so the change between two symbols has the
+  // window movement between them removed.
   always_ff @(posedge clk) begin
-    period <= period_next;
-    pattern_mod <= mod_period(
-        (SYM_W + 1)'(held_desc.symbol) + (SYM_W + 1)'(held_phase), period_next
-    );
-    symbol_mod <= mod_period((SYM_W + 1)'(held_desc.symbol), period_next);
-    reference <= REF_W'(guard_term) + REF_W'(held_r);
-    ramp_step <= (guard_term - held_desc.acc) << (2 - int'(held_desc.mode));
+    period      <= period_next;
+    pattern_mod <= mod_period(3'(held_desc.pattern) + 3'(held_phase), period_next);
+    window_mod  <= mod_period(3'(held_desc.pattern), period_next);
+    reference   <= REF_W'(guard_term) + REF_W'(held_r);
+    ramp_step   <= (guard_term + RAMP_W'(held_r)) << (2 - int'(held_desc.mode));
+    cp_step     <= (guard_term - held_desc.acc) << (2 - int'(held_desc.mode));
+    rot_acc     <= held_desc.acc + ACC_W'(held_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -118,12 +115,16 @@ module jcs_pilot_setup
   logic signed [   PROD_W-1:0] reference_prod;
   logic        [   RAMP_W-1:0] ramp_part_a;
   logic        [   RAMP_W-1:0] ramp_part_b;
+  logic        [   RAMP_W-1:0] cp_part_a;
+  logic        [   RAMP_W-1:0] cp_part_b;
 
   always_ff @(posedge clk) begin
     sp_residue     <= SPACING_W'(held_pilot.shift) * SPACING_W'(pattern_mod);
     reference_prod <= PROD_W'(reference) * $signed({1'b0, held_pilot.spacing});
     ramp_part_a    <= (ramp_step << 1) - (ramp_step << 6);
     ramp_part_b    <= (ramp_step << 7) + (ramp_step << 9);
+    cp_part_a      <= (cp_step << 1) - (cp_step << 6);
+    cp_part_b      <= (cp_step << 7) + (cp_step << 9);
   end
 
   // ---------------------------------------------------------------------------
@@ -132,6 +133,7 @@ module jcs_pilot_setup
   // The ramp starts at carrier 0, which sits -702 * 2^mode carriers from DC.
   logic        [ ANG_W-1:0] theta_r;
   logic        [RAMP_W-1:0] ramp_start;
+  logic        [RAMP_W-1:0] cp_start;
   logic signed [PROD_W-1:0] reference_round;
 
   assign reference_round = reference_prod + (PROD_W'(1) <<< (4 + int'(held_desc.mode)));
@@ -139,27 +141,32 @@ module jcs_pilot_setup
   always_ff @(posedge clk) begin
     theta_r    <= ANG_W'(reference_round >>> (5 + int'(held_desc.mode)));
     ramp_start <= (ramp_part_a - ramp_part_b) << held_desc.mode;
+    cp_start   <= (cp_part_a - cp_part_b) << held_desc.mode;
   end
 
   // ---------------------------------------------------------------------------
   // Parameter record
   // ---------------------------------------------------------------------------
   always_comb begin
-    sym             = '0;
-    sym.desc        = held_desc;
-    sym.state       = held_state;
-    sym.sp_phase_ok = held_phase_ok;
-    sym.spacing     = held_pilot.spacing;
-    sym.shift       = held_pilot.shift;
-    sym.period      = period;
-    sym.sp_residue  = sp_residue;
-    sym.symbol_mod  = symbol_mod;
-    sym.poly        = held_pilot.poly;
-    sym.seeds       = held_pilot.seeds[held_desc.mode];
-    sym.seg_len     = CAR_W'(108) << held_desc.mode;
-    sym.theta_r     = theta_r;
-    sym.ramp_step   = ramp_step;
-    sym.ramp_start  = ramp_start;
+    sym               = '0;
+    sym.desc          = held_desc;
+    sym.state         = held_state;
+    sym.sp_phase_ok   = held_phase_ok;
+    sym.spacing       = held_pilot.spacing;
+    sym.shift         = held_pilot.shift;
+    sym.period        = period;
+    sym.sp_residue    = sp_residue;
+    sym.pattern       = window_mod;
+    sym.poly          = held_pilot.poly;
+    sym.seeds         = held_pilot.seeds[held_desc.mode];
+    sym.seg_len       = CAR_W'(108) << held_desc.mode;
+    sym.theta_r       = theta_r;
+    sym.ramp_step     = ramp_step;
+    sym.ramp_start    = ramp_start;
+    sym.cp_step       = cp_step;
+    sym.cp_start      = cp_start;
+    sym.rot_acc       = rot_acc;
+    sym.coh_threshold = held_coh;
   end
 
 endmodule

@@ -1,26 +1,29 @@
 // =============================================================================
-// jcs_pilot_slope.sv : least-squares phase slope of the scattered pilots
+// jcs_pilot_slope.sv : least-squares phase slope and branch coherence
 // =============================================================================
 module jcs_pilot_slope
   import jcs_pkg::*;
   import jcs_pilot_pkg::*;
 #(
     parameter int BRANCHES = 1,
-    localparam int NUM_W = 50,  // sum of 2 * (i - M/2) * C_i over the branches
-    localparam int SPQ_W = 37  // spacing * M (M+1) (M+2) / 6
+    localparam int NUM_W = 50,  // sum of 2 * (i - M/2) * C_i, weighted over the branches
+    localparam int SPQ_W = 38  // spacing * M (M+1) (M+2) / 6, weighted over the branches
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  sym_t                  sym,
-    input  logic                  in_valid,
-    input  car_rec_t              in_rec,
-    input  logic     [ ANG_W-1:0] in_angle,
-    output logic                  done,
-    output logic     [ NUM_W-1:0] num_mag,
-    output logic                  num_neg,
-    output logic     [       1:0] branch_count,
-    output logic     [DIFF_W-1:0] diff_count,
-    output logic     [ SPQ_W-1:0] spq
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  sym_t                        sym,
+    input  logic                        in_valid,
+    input  car_rec_t                    in_rec,
+    input  logic     [       ANG_W-1:0] in_angle,
+    output logic                        done,
+    output logic     [       NUM_W-1:0] num_mag,
+    output logic                        num_neg,
+    output logic     [      DIFF_W-1:0] diff_count,
+    output logic     [       SPQ_W-1:0] spq,
+    output logic     [MAX_BRANCHES-1:0] coherent,
+    output logic     [MAX_BRANCHES-1:0] use_branch,
+    output logic     [    BRANCH_W-1:0] best_branch,
+    output logic     [      WEXP_W-1:0] other_shift
 );
 
   localparam int C_W = 30;
@@ -29,7 +32,15 @@ module jcs_pilot_slope
   localparam int HI_W = NUM_W - LO_W;
   localparam int SPI_W = 17;
   localparam int SPT_W = 28;
+  localparam int LEAD_SPQ_W = 37;
   localparam int DRAIN = 8;
+  localparam int FULL_W = DIFF_W + 7;  // 64 M
+  localparam int SQ_W = 2 * COH_W;
+  localparam int VAR_W = SQ_W + 2;
+  localparam int MSB_W = $clog2(VAR_W);
+  localparam int TAIL = 10;
+  localparam int PSQ_W = 14;  // |phasor|^2
+  localparam int PSUM_W = PSQ_W + DIFF_W;
 
   // ---------------------------------------------------------------------------
   // Stage 1: wrapped differences
@@ -86,18 +97,33 @@ module jcs_pilot_slope
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: index times difference
+  // Stage 2: index times difference, coherence phasor
   // ---------------------------------------------------------------------------
-  logic                       s2_valid;
-  logic        [BRANCH_W-1:0] s2_branch;
-  logic signed [   ANG_W-1:0] s2_diff;
-  logic signed [     C_W-1:0] s2_prod;
+  logic                          s2_valid;
+  logic        [   BRANCH_W-1:0] s2_branch;
+  logic signed [      ANG_W-1:0] s2_diff;
+  logic signed [        C_W-1:0] s2_prod;
+  logic        [PHASOR_BITS-1:0] s1_step;
+  logic signed [            7:0] s2_cos;
+  logic signed [            7:0] s2_sin;
+  logic signed [            7:0] s1_cos;
+  logic signed [            7:0] s1_sin;
+  logic        [      PSQ_W-1:0] s2_power;
+
+  assign s1_step = PHASOR_BITS'((s1_diff + ANG_W'(1 << (ANG_W - PHASOR_BITS - 1))) >>
+                                (ANG_W - PHASOR_BITS));
 
   always_ff @(posedge clk) begin
     s2_branch <= s1_branch;
     s2_diff   <= s1_diff;
     s2_prod   <= $signed({1'b0, s1_index}) * s1_diff;
+    s2_cos    <= s1_cos;
+    s2_sin    <= s1_sin;
+    s2_power  <= PSQ_W'(s1_cos * s1_cos) + PSQ_W'(s1_sin * s1_sin);
   end
+
+  assign s1_cos = phasor_cos(s1_step);
+  assign s1_sin = phasor_cos(s1_step - PHASOR_BITS'(32));
 
   // ---------------------------------------------------------------------------
   // Stages 3 to 5: C, G and T recursions
@@ -107,6 +133,9 @@ module jcs_pilot_slope
   logic signed [     C_W-1:0] acc_c     [BRANCHES];
   logic signed [     G_W-1:0] acc_g     [BRANCHES];
   logic signed [     G_W-1:0] acc_t     [BRANCHES];
+  logic signed [   COH_W-1:0] sum_cos   [BRANCHES];
+  logic signed [   COH_W-1:0] sum_sin   [BRANCHES];
+  logic        [  PSUM_W-1:0] sum_power [BRANCHES];
 
   logic                       s3_valid;
   logic        [BRANCH_W-1:0] s3_branch;
@@ -115,11 +144,15 @@ module jcs_pilot_slope
   logic        [BRANCH_W-1:0] s4_branch;
   logic signed [     G_W-1:0] s4_g;
   logic                       s5_valid;
+  logic        [BRANCH_W-1:0] s5_branch;
   logic signed [       G_W:0] s5_delta;
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       acc_c[s2_branch] <= acc_c[s2_branch] + C_W'(s2_diff);
+      sum_cos[s2_branch] <= sum_cos[s2_branch] + COH_W'(s2_cos);
+      sum_sin[s2_branch] <= sum_sin[s2_branch] + COH_W'(s2_sin);
+      sum_power[s2_branch] <= sum_power[s2_branch] + PSUM_W'(s2_power);
     end
     s3_sum    <= (C_W + 1)'(acc_c[s2_branch]) + (C_W + 1)'(s2_prod);
     s3_branch <= s2_branch;
@@ -133,61 +166,62 @@ module jcs_pilot_slope
     if (s4_valid) begin
       acc_t[s4_branch] <= acc_t[s4_branch] + G_W'(acc_c[s4_branch]);
     end
-    s5_delta <= (G_W + 1)'(s4_g) - (G_W + 1)'(acc_t[s4_branch]);
+    s5_delta  <= (G_W + 1)'(s4_g) - (G_W + 1)'(acc_t[s4_branch]);
+    s5_branch <= s4_branch;
 
     if (in_valid && in_rec.sos) begin
       for (int b = 0; b < BRANCHES; b++) begin
         acc_c[b] <= '0;
         acc_g[b] <= '0;
         acc_t[b] <= '0;
+        sum_cos[b] <= '0;
+        sum_sin[b] <= '0;
+        sum_power[b] <= '0;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 6 and 7: N in two halves
+  // Stages 6 and 7: N per branch in two halves
   // ---------------------------------------------------------------------------
-  logic [LO_W-1:0] num_lo;
-  logic [HI_W-1:0] num_hi;
-  logic            s6_valid;
-  logic            s6_carry;
-  logic [HI_W-1:0] s6_delta_hi;
-  logic [  LO_W:0] lo_sum;
+  logic [    LO_W-1:0] num_lo      [BRANCHES];
+  logic [    HI_W-1:0] num_hi      [BRANCHES];
+  logic                s6_valid;
+  logic                s6_carry;
+  logic [BRANCH_W-1:0] s6_branch;
+  logic [    HI_W-1:0] s6_delta_hi;
+  logic [      LO_W:0] lo_sum;
 
-  assign lo_sum = (LO_W + 1)'(num_lo) + (LO_W + 1)'(s5_delta[LO_W-1:0]);
+  assign lo_sum = (LO_W + 1)'(num_lo[s5_branch]) + (LO_W + 1)'(s5_delta[LO_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (in_valid && in_rec.sos) begin
-      num_lo <= '0;
-      num_hi <= '0;
+      for (int b = 0; b < BRANCHES; b++) begin
+        num_lo[b] <= '0;
+        num_hi[b] <= '0;
+      end
     end else begin
       if (s5_valid) begin
-        num_lo <= lo_sum[LO_W-1:0];
+        num_lo[s5_branch] <= lo_sum[LO_W-1:0];
       end
       if (s6_valid) begin
-        num_hi <= num_hi + s6_delta_hi + HI_W'(s6_carry);
+        num_hi[s6_branch] <= num_hi[s6_branch] + s6_delta_hi + HI_W'(s6_carry);
       end
     end
     s6_carry    <= lo_sum[LO_W];
+    s6_branch   <= s5_branch;
     s6_delta_hi <= HI_W'(s5_delta >>> LO_W);
   end
 
   // ---------------------------------------------------------------------------
   // Normalization sums of the lead branch
   // ---------------------------------------------------------------------------
-  logic [   SPI_W-1:0] sp_i;
-  logic [   SPT_W-1:0] sp_t;
-  logic                lead2;
-  logic                lead3;
-  logic [BRANCH_W-1:0] lead_branch;
-  logic [         1:0] active_branches;
-
-  always_comb begin
-    active_branches = '0;
-    for (int b = 0; b < BRANCHES; b++) begin
-      active_branches = active_branches + 2'(count[b] != '0);
-    end
-  end
+  logic [     SPI_W-1:0] sp_i;
+  logic [     SPT_W-1:0] sp_t;
+  logic [LEAD_SPQ_W-1:0] sp_q;
+  logic                  lead2;
+  logic                  lead3;
+  logic [  BRANCH_W-1:0] lead_branch;
 
   always_ff @(posedge clk) begin
     if (in_valid && in_rec.sos) begin
@@ -199,7 +233,7 @@ module jcs_pilot_slope
     if (in_valid && in_rec.sos) begin
       sp_i <= '0;
       sp_t <= '0;
-      spq  <= '0;
+      sp_q <= '0;
     end else begin
       if (s1_valid && s1_lead) begin
         sp_i <= sp_i + SPI_W'(sym.spacing);
@@ -208,7 +242,7 @@ module jcs_pilot_slope
         sp_t <= sp_t + SPT_W'(sp_i);
       end
       if (lead3) begin
-        spq <= spq + SPQ_W'(sp_t);
+        sp_q <= sp_q + LEAD_SPQ_W'(sp_t);
       end
     end
   end
@@ -217,32 +251,172 @@ module jcs_pilot_slope
   // Valid pipeline and end of symbol
   // ---------------------------------------------------------------------------
   logic [DRAIN-1:0] eos_pipe;
-  logic [      1:0] sign_step;
+  logic [ TAIL-1:0] tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid  <= 1'b0;
-      s3_valid  <= 1'b0;
-      s4_valid  <= 1'b0;
-      s5_valid  <= 1'b0;
-      s6_valid  <= 1'b0;
-      lead2     <= 1'b0;
-      lead3     <= 1'b0;
-      eos_pipe  <= '0;
-      sign_step <= '0;
-      done      <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+      s6_valid <= 1'b0;
+      lead2    <= 1'b0;
+      lead3    <= 1'b0;
+      eos_pipe <= '0;
+      tail     <= '0;
+      done     <= 1'b0;
     end else begin
-      s2_valid  <= s1_valid;
-      s3_valid  <= s2_valid;
-      s4_valid  <= s3_valid;
-      s5_valid  <= s4_valid;
-      s6_valid  <= s5_valid;
-      lead2     <= s1_valid && s1_lead;
-      lead3     <= lead2;
-      eos_pipe  <= {eos_pipe[DRAIN-2:0], in_valid && in_rec.eos};
-      sign_step <= {sign_step[0], eos_pipe[DRAIN-1]};
-      done      <= sign_step[1];
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
+      s6_valid <= s5_valid;
+      lead2    <= s1_valid && s1_lead;
+      lead3    <= lead2;
+      eos_pipe <= {eos_pipe[DRAIN-2:0], in_valid && in_rec.eos};
+      tail     <= {tail[TAIL-2:0], eos_pipe[DRAIN-1]};
+      done     <= tail[TAIL-1];
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch coherence
+  // ---------------------------------------------------------------------------
+  // Coherence is |sum of unit phasors of the wrapped differences| / M. A branch
+  // is coherent when it reaches coh_threshold / 256. The phase variance of a
+  // branch is measured as M sum|p|^2 - |sum p|^2, which never goes negative
+  // although the table amplitudes ripple by 1%, plus a floor of (64 M)^2 / 4096
+  // for the 7-bit phasor angle.
+  logic signed [       COH_W-1:0] end_cos  [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] end_sin  [MAX_BRANCHES];
+  logic        [      DIFF_W-1:0] end_count[MAX_BRANCHES];
+  logic signed [       NUM_W-1:0] end_num  [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] cos_sq   [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] sin_sq   [MAX_BRANCHES];
+  logic        [    DIFF_W+8-1:0] thr_count[MAX_BRANCHES];
+  logic        [      FULL_W-1:0] full     [MAX_BRANCHES];
+  logic        [      PSUM_W-1:0] end_power[MAX_BRANCHES];
+  logic        [       VAR_W-1:0] spread   [MAX_BRANCHES];
+  logic        [          SQ_W:0] mag_sq   [MAX_BRANCHES];
+  logic        [          SQ_W:0] limit_sq [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] full_sq  [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] variance [MAX_BRANCHES];
+  logic        [         MSB_W:0] var_log  [MAX_BRANCHES];
+  logic        [MAX_BRANCHES-1:0] present;
+  logic        [MAX_BRANCHES-1:0] above;
+
+  // Base-2 logarithm in half steps: twice the leading-one position plus the
+  // bit below it
+  function automatic logic [MSB_W:0] half_log(logic [VAR_W-1:0] value);
+    logic [MSB_W:0] result;
+    result = '0;
+    for (int bit_index = 1; bit_index < VAR_W; bit_index++) begin
+      if (value[bit_index]) begin
+        result = {MSB_W'(bit_index), value[bit_index-1]};
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (eos_pipe[DRAIN-1]) begin
+      for (int b = 0; b < MAX_BRANCHES; b++) begin
+        end_cos[b]   <= '0;
+        end_sin[b]   <= '0;
+        end_count[b] <= '0;
+        end_num[b]   <= '0;
+        end_power[b] <= '0;
+      end
+      for (int b = 0; b < BRANCHES; b++) begin
+        end_power[b] <= sum_power[b];
+        end_cos[b]   <= sum_cos[b];
+        end_sin[b]   <= sum_sin[b];
+        end_count[b] <= count[b];
+        end_num[b]   <= {num_hi[b], num_lo[b]};
+      end
+      diff_count <= count[lead_branch];
+    end
+    for (int b = 0; b < MAX_BRANCHES; b++) begin
+      // tail[0]
+      cos_sq[b]    <= SQ_W'(end_cos[b] * end_cos[b]);
+      sin_sq[b]    <= SQ_W'(end_sin[b] * end_sin[b]);
+      thr_count[b] <= (DIFF_W + 8)'(end_count[b]) * (DIFF_W + 8)'(sym.coh_threshold);
+      full[b]      <= FULL_W'(end_count[b]) << 6;
+      present[b]   <= (end_count[b] != '0);
+      // tail[1]
+      mag_sq[b]    <= (SQ_W + 1)'(cos_sq[b]) + (SQ_W + 1)'(sin_sq[b]);
+      limit_sq[b]  <= (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]) * (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]);
+      full_sq[b]   <= VAR_W'(full[b] * full[b]) >> 12;
+      spread[b]    <= VAR_W'(end_count[b]) * VAR_W'(end_power[b]);
+      // tail[2]
+      above[b]     <= (mag_sq[b] >= limit_sq[b]);
+      variance[b]  <= spread[b] - VAR_W'(mag_sq[b]) + full_sq[b];
+      // tail[3]
+      var_log[b]   <= half_log(variance[b]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch weights
+  // ---------------------------------------------------------------------------
+  // The branch with the smaller phase variance gets weight 1 and the other
+  // 2^-other_shift, from the ratio of the variances rounded down to a power of
+  // two in half steps of the logarithm.
+  // Branches below the threshold get no weight, unless no branch reaches it.
+  logic [MAX_BRANCHES-1:0] coherent_now;
+  logic [MAX_BRANCHES-1:0] selected;
+  logic [    BRANCH_W-1:0] other_branch;
+  logic                    use_other;
+  logic [       MSB_W-1:0] log_gap;
+
+  assign coherent_now = above & present;
+  assign selected = (coherent_now != '0) ? coherent_now : present;
+  assign other_branch = BRANCH_W'(!best_branch);
+  assign use_other = (BRANCHES > 1) && (use_branch == '1);
+  assign log_gap = MSB_W'(((var_log[1] < var_log[0]) ? (var_log[0] - var_log[1]) :
+                                                        (var_log[1] - var_log[0])) >> 1);
+
+  always_ff @(posedge clk) begin
+    if (tail[4]) begin
+      coherent    <= coherent_now;
+      use_branch  <= selected;
+      other_shift <= '0;
+      best_branch <= '0;
+      if (BRANCHES > 1) begin
+        if (selected == 2'b10) begin
+          best_branch <= 1'b1;
+        end else if (selected == 2'b11) begin
+          best_branch <= BRANCH_W'(var_log[1] < var_log[0]);
+          other_shift <= (log_gap > MSB_W'((1 << WEXP_W) - 1)) ? '1 : WEXP_W'(log_gap);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weighted numerator and denominator
+  // ---------------------------------------------------------------------------
+  logic signed [NUM_W-1:0] base;
+  logic signed [NUM_W-1:0] shifted;
+  logic        [ LO_W-1:0] comb_lo;
+  logic        [ HI_W-1:0] comb_hi;
+  logic                    comb_carry;
+  logic        [   LO_W:0] comb_lo_sum;
+
+  assign comb_lo_sum = (LO_W + 1)'(base[LO_W-1:0]) + (LO_W + 1)'(shifted[LO_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    // tail[5]
+    if (tail[5]) begin
+      base    <= (use_branch[best_branch]) ? end_num[best_branch] : '0;
+      shifted <= use_other ? (end_num[other_branch] >>> other_shift) : '0;
+      spq     <= SPQ_W'(sp_q) + (use_other ? SPQ_W'(sp_q >> other_shift) : '0);
+    end
+    // tail[6]
+    comb_lo    <= comb_lo_sum[LO_W-1:0];
+    comb_carry <= comb_lo_sum[LO_W];
+    // tail[7]
+    comb_hi    <= base[NUM_W-1:LO_W] + shifted[NUM_W-1:LO_W] + HI_W'(comb_carry);
   end
 
   // ---------------------------------------------------------------------------
@@ -251,18 +425,16 @@ module jcs_pilot_slope
   logic [LO_W:0] neg_lo;
   logic          neg_carry;
 
-  assign neg_lo = {1'b0, ~num_lo} + 1'b1;
+  assign neg_lo = {1'b0, ~comb_lo} + 1'b1;
 
   always_ff @(posedge clk) begin
-    if (eos_pipe[DRAIN-1]) begin
-      num_neg           <= num_hi[HI_W-1];
-      diff_count        <= count[lead_branch];
-      branch_count      <= active_branches;
-      num_mag[LO_W-1:0] <= num_hi[HI_W-1] ? neg_lo[LO_W-1:0] : num_lo;
+    if (tail[8]) begin
+      num_neg           <= comb_hi[HI_W-1];
+      num_mag[LO_W-1:0] <= comb_hi[HI_W-1] ? neg_lo[LO_W-1:0] : comb_lo;
       neg_carry         <= neg_lo[LO_W];
     end
-    if (sign_step[0]) begin
-      num_mag[NUM_W-1:LO_W] <= num_neg ? (~num_hi + HI_W'(neg_carry)) : num_hi;
+    if (tail[9]) begin
+      num_mag[NUM_W-1:LO_W] <= num_neg ? (~comb_hi + HI_W'(neg_carry)) : comb_hi;
     end
   end
 

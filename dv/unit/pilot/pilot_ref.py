@@ -31,6 +31,22 @@ def atan_table(count=20, bits=23):
     return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
 
 
+def phasor_table(amplitude=64):
+    """Quarter-wave coherence phasor table, amplitude * cos(j pi / 64), j = 0 .. 32."""
+    return [round(amplitude * math.cos(j * math.pi / 64)) for j in range(33)]
+
+
+def phasor(angle18):
+    """Quantized unit phasor of an 18-bit angle, as the slope stage forms it."""
+    step = ((angle18 + (1 << 10)) >> 11) & 127
+    table = phasor_table()
+
+    def cos(a):
+        fold = (-a) & 127 if a & 64 else a
+        return table[fold] if fold <= 32 else -table[64 - fold]
+    return cos(step), cos((step - 32) & 127)
+
+
 # -----------------------------------------------------------------------------
 # Mode and guard
 # -----------------------------------------------------------------------------
@@ -64,7 +80,11 @@ class PilotSet:
         self.shift = shift
         self.period = spacing // shift
         self.poly = 0x2C3
-        self.seeds = [int(x) for x in rng.integers(1, 1 << 11, NUM_SEGMENTS)]
+        # one invented set per mode, different from the other modes' in every segment
+        self.seeds = [[int(x) for x in rng.integers(1, 1 << 11, NUM_SEGMENTS)] for _ in range(3)]
+        for segment in range(NUM_SEGMENTS):
+            while len({self.seeds[m][segment] for m in range(3)}) < 3:
+                self.seeds[2][segment] = int(rng.integers(1, 1 << 11))
         self.boost = 1365
         self.cp_len = list(cp_lengths)
         self.bits = {}
@@ -74,12 +94,13 @@ class PilotSet:
             picks = rng.choice(np.arange(1, k - 1), cp_lengths[mode] - 2, replace=False)
             self.tables.append(np.array(sorted(set([0, k - 1]) | set(int(p) for p in picks))))
 
-    def lfsr_bits(self, mode):
-        if mode not in self.bits:
-            self.bits[mode] = self._lfsr_bits(mode)
-        return self.bits[mode]
+    def lfsr_bits(self, mode, seed_mode=None):
+        seed_mode = mode if seed_mode is None else seed_mode
+        if (mode, seed_mode) not in self.bits:
+            self.bits[(mode, seed_mode)] = self._lfsr_bits(mode, self.seeds[seed_mode])
+        return self.bits[(mode, seed_mode)]
 
-    def _lfsr_bits(self, mode):
+    def _lfsr_bits(self, mode, seeds):
         k_total = num_carriers(mode)
         s_len = seg_len(mode)
         bits = np.zeros(k_total, dtype=int)
@@ -87,15 +108,16 @@ class PilotSet:
         for k in range(k_total):
             segment = k // s_len
             if k % s_len == 0 and segment < NUM_SEGMENTS:
-                state = self.seeds[segment]
+                state = seeds[segment]
             bits[k] = state & 1
             feedback = bin(state & self.poly).count("1") & 1
             state = (feedback << 10) | (state >> 1)
         return bits
 
-    def sp_mask(self, mode, symbol, phase):
+    def sp_mask(self, mode, count, phase):
+        """Scattered pilots of a symbol whose window count is `count` (mod P)."""
         k = np.arange(num_carriers(mode))
-        residue = self.shift * ((symbol + phase) % self.period)
+        residue = self.shift * ((count + phase) % self.period)
         return (k % self.spacing) == residue
 
     def cp_mask(self, mode):
@@ -191,33 +213,90 @@ def ls_mean(d):
     return float(np.sum(w * d) / np.sum(w))
 
 
-def terr_ref(branches, pilots, mode, guard, symbol, phase, r_samples):
-    """Timing error in samples, mean of the branch estimates."""
-    slopes = [ls_mean(slope_terms(yc, pilots, mode, guard, symbol, phase, r_samples))
-              for yc in branches]
-    return float(np.mean(slopes)) * fft_size(mode) / (2 * math.pi * pilots.spacing)
+def half_log(value):
+    """Twice the leading-one position plus the bit below it."""
+    value = int(value)
+    if value < 2:
+        return 0
+    top = value.bit_length() - 1
+    return 2 * top + ((value >> (top - 1)) & 1)
 
 
-def ramp(mode, guard, acc):
-    """Rotator angle theta_k in radians."""
+def branch_weights(term_sets, threshold=0x40):
+    """Coherence flags and weights of the branches from their wrapped differences.
+
+    The phasor sums are formed from the differences rounded to 2^18 per turn,
+    as the unit forms them. A branch is coherent when |sum| >= threshold / 256
+    of 64 M; the weights are 1 for the branch with the smaller phase variance
+    M sum|p|^2 - |sum p|^2 + (64 M)^2 / 4096 and 2^-k for the other,
+    k = floor(half-log gap / 2)."""
+    count = len(term_sets)
+    present, coherent, variance = [], [], []
+    for d in term_sets:
+        m = len(d)
+        codes = np.round(np.asarray(d) / (2 * math.pi) * ANG_TURN).astype(int) % ANG_TURN
+        signed = np.where(codes >= ANG_TURN // 2, codes - ANG_TURN, codes)
+        c = s_ = power = 0
+        for code in signed:
+            pc, ps = phasor(int(code))
+            c += pc
+            s_ += ps
+            power += pc * pc + ps * ps
+        mag = c * c + s_ * s_
+        limit = ((m * threshold) >> 2) ** 2
+        present.append(m > 0)
+        coherent.append(m > 0 and mag >= limit)
+        variance.append(m * power - mag + (((64 * m) ** 2) >> 12))
+    selected = [c for c in coherent] if any(coherent) else list(present)
+    weights = [0.0] * count
+    used = [b for b in range(count) if selected[b]]
+    if len(used) == 1:
+        weights[used[0]] = 1.0
+    elif len(used) == 2:
+        logs = [half_log(variance[b]) for b in range(2)]
+        best = 1 if logs[1] < logs[0] else 0
+        k = min(abs(logs[0] - logs[1]) >> 1, 15)
+        weights[best] = 1.0
+        weights[1 - best] = 2.0 ** -k
+    return coherent, weights
+
+
+def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False):
+    """Timing error in samples, coherence-weighted mean of the branch estimates."""
+    terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
+    coherent, weights = branch_weights(terms, threshold)
+    slopes = [ls_mean(d) for d in terms]
+    scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
+    value = sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
+    if detail:
+        return value, coherent, weights, [s * scale for s in slopes]
+    return value
+
+
+def ramp(mode, guard, offset):
+    """Rotator angle theta_k in radians for the offset Ng/2 + offset samples."""
     n = fft_size(mode)
-    return 2 * math.pi * centre(mode) * (guard_len(mode, guard) / 2 - acc / 4096) / n
+    return 2 * math.pi * centre(mode) * (guard_len(mode, guard) / 2 + offset) / n
 
 
-def rotate_ref(yi, yq, mode, guard, acc):
-    y = (yi + 1j * yq) * np.exp(1j * ramp(mode, guard, acc)) * ROT_GAIN
+def rotate_ref(yi, yq, mode, guard, r_samples):
+    y = (yi + 1j * yq) * np.exp(1j * ramp(mode, guard, r_samples)) * ROT_GAIN
     return y.real, y.imag
 
 
-def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
-    """Mean continual-pilot phase change after the rotator, in ANG LSB."""
+def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard, weights=None):
+    """Mean continual-pilot phase change in ANG LSB, with the window movement
+    between the two symbols, A(n) - A(n-1), removed."""
     cp = pilots.tables[mode]
-    diffs = []
-    for yp, yc in zip(prev_branches, branches):
-        a0 = np.angle(yp[cp]) + ramp(mode, guard, prev_acc)[cp]
-        a1 = np.angle(yc[cp]) + ramp(mode, guard, acc)[cp]
-        diffs.append(wrap(a1 - a0))
-    return float(np.mean(np.concatenate(diffs))) * ANG_TURN / (2 * math.pi)
+    weights = [1.0] * len(branches) if weights is None else weights
+    total = norm = 0.0
+    for yp, yc, w in zip(prev_branches, branches, weights):
+        a0 = np.angle(yp[cp]) + ramp(mode, guard, -prev_acc / 4096)[cp]
+        a1 = np.angle(yc[cp]) + ramp(mode, guard, -acc / 4096)[cp]
+        d = wrap(a1 - a0)
+        total += w * d.sum()
+        norm += w * len(d)
+    return total / norm * ANG_TURN / (2 * math.pi)
 
 
 def energy_ref(branches, pilots, mode, symbol, phase):
@@ -228,7 +307,19 @@ def energy_ref(branches, pilots, mode, symbol, phase):
     return p_sp / p_other
 
 
-def ioff_ref(branches, pilots, mode, span=16):
+def runner_up_ratio(values):
+    ordered = sorted(values, reverse=True)
+    if len(ordered) < 2 or ordered[1] <= 0:
+        return math.inf if ordered[0] > 0 else 0.0
+    return ordered[0] / ordered[1]
+
+
+IOFF_MARGIN = 9 / 8
+PHASE_MARGIN = 5 / 4
+
+
+def ioff_ref(branches, pilots, mode, span=16, detail=False):
+    """Integer offset; with detail also the best-to-second score ratio."""
     mag = sum(np.abs(y) for y in branches)
     k_total = num_carriers(mode)
     scores = []
@@ -236,15 +327,17 @@ def ioff_ref(branches, pilots, mode, span=16):
         idx = pilots.tables[mode] + d
         idx = idx[(idx >= 0) & (idx < k_total)]
         scores.append(mag[idx].sum())
-    return int(np.argmax(scores)) - span
+    best = int(np.argmax(scores)) - span
+    return (best, runner_up_ratio(scores)) if detail else best
 
 
-def phase_ref(branches, pilots, mode, symbol):
+def phase_ref(branches, pilots, mode, count, detail=False):
+    """Pattern phase relative to the window count; with detail also the ratio."""
     power = sum(np.abs(y) ** 2 for y in branches)
     k = np.arange(num_carriers(mode))
     energy = [power[(k % pilots.spacing) == j * pilots.shift].sum() for j in range(pilots.period)]
-    best = int(np.argmax(energy))
-    return (best - symbol) % pilots.period
+    best = (int(np.argmax(energy)) - count) % pilots.period
+    return (best, runner_up_ratio(energy)) if detail else best
 
 
 # -----------------------------------------------------------------------------
@@ -272,35 +365,44 @@ def scan_ref(pi, pq, threshold, mode, shift):
 # Stimulus file
 # -----------------------------------------------------------------------------
 class Stimulus:
-    def __init__(self, path, pilots, threshold=26, gap_prob=0.0, seed=1):
+    def __init__(self, path, pilots, threshold=26, gap_prob=0.0, seed=1, coherence=0x40):
         """pilots is one PilotSet for every bank, or a list of three."""
         self.file = open(path, "w")
         banks = pilots if isinstance(pilots, list) else [pilots] * 3
+        self.banks = banks
         self.rng = np.random.default_rng(seed)
         self.gap_prob = gap_prob
         for bank in range(3):
             p = banks[bank]
             self.file.write(f"P {bank} {p.spacing} {p.shift} {p.poly} {p.boost} "
                             f"{p.cp_len[0]} {p.cp_len[1]} {p.cp_len[2]} "
-                            + " ".join(str(s) for s in p.seeds) + "\n")
+                            + " ".join(str(s) for m in range(3) for s in p.seeds[m]) + "\n")
             for mode in range(3):
                 for j, k in enumerate(p.tables[mode]):
                     self.file.write(f"T {bank} {CP_BASE[mode] + j} {k}\n")
         self.file.write(f"G {threshold}\n")
+        self.file.write(f"K {coherence}\n")
 
     def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
                state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None,
-               reset_at=None):
+               reset_at=None, pattern=None, exponents=None):
         """One symbol; branches is a list of (branch number, yi, yq).
 
         With restart_at (reset_at), a soft restart (rst_n) is pulsed after that
-        carrier index and no error record is awaited. mask overrides the descriptor branch set."""
+        carrier index and no error record is awaited. mask overrides the descriptor
+        branch set. pattern is the window count mod P, by default the symbol
+        number mod P. exponents gives each branch's block exponent (default 3)."""
         if mask is None:
             mask = 0
             for b, _, _ in branches:
                 mask |= 1 << b
-        self.file.write(f"Y {symbol} {mode} {guard} {acc} {bank} {mask} {disc} {shift} "
-                        f"{state} {phase} {phase_ok} {r_q12} {branches[-1][0]}\n")
+        if pattern is None:
+            pattern = symbol % self.banks[bank].period
+        if exponents is None:
+            exponents = [3] * len(branches)
+        self.file.write(f"Y {symbol} {mode} {guard} {acc % (1 << 25)} {bank} {mask} {disc} "
+                        f"{shift} {state} {phase} {phase_ok} {r_q12} {branches[-1][0]} "
+                        f"{pattern}\n")
         k_total = num_carriers(mode)
         count = len(branches)
         gaps = (self.rng.random(k_total * count) < self.gap_prob) * \
@@ -308,7 +410,7 @@ class Stimulus:
         lines = []
         for k in range(k_total):
             for j, (b, yi, yq) in enumerate(branches):
-                lines.append(f"C {b} {k} {yi[k]} {yq[k]} 3 {gaps[k * count + j]}\n")
+                lines.append(f"C {b} {k} {yi[k]} {yq[k]} {exponents[j]} {gaps[k * count + j]}\n")
             if k == restart_at:
                 lines.append("R\n")
             if k == reset_at:
@@ -316,8 +418,9 @@ class Stimulus:
         self.file.writelines(lines)
         self.file.write("W\n" if restart_at is None and reset_at is None else "X\n")
 
-    def profile(self, pi, pq):
-        self.file.write("F\n")
+    def profile(self, pi, pq, idle=2248):
+        """A 2048-point profile followed by `idle` cycles."""
+        self.file.write(f"F {idle}\n")
         self.file.writelines(f"Q {j} {pi[j]} {pq[j]}\n" for j in range(len(pi)))
 
     def restart(self):
@@ -345,7 +448,7 @@ def read_results(path):
 
 
 ERR_FIELDS = ("symbol", "terr", "terr_ok", "cerr", "cerr_ok", "energy", "ioff", "ioff_ok",
-              "phase", "phase_ok", "prof_ok", "prof_first", "prof_last")
+              "phase", "phase_ok", "prof_ok", "prof_first", "prof_last", "coherent")
 
 
 def err_dict(row):
@@ -355,4 +458,7 @@ def err_dict(row):
 if __name__ == "__main__":
     if len(sys.argv) > 1 and sys.argv[1] == "atan":
         for i, v in enumerate(atan_table()):
+            print(i, v)
+    if len(sys.argv) > 1 and sys.argv[1] == "phasor":
+        for i, v in enumerate(phasor_table()):
             print(i, v)

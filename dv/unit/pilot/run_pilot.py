@@ -34,11 +34,11 @@ class Check:
         return 0
 
 
-def simulate(binary, work, name, seed):
+def simulate(binary, work, name, seed, plusargs=()):
     stim = os.path.join(work, f"{name}.stim")
     out = os.path.join(work, f"{name}.out")
     cmd = [binary, f"+stim={stim}", f"+out={out}", "+verilator+rand+reset+2",
-           f"+verilator+seed+{seed}"]
+           f"+verilator+seed+{seed}", *plusargs]
     run = subprocess.run(cmd, capture_output=True, text=True)
     latency = {}
     for line in run.stdout.splitlines():
@@ -192,6 +192,13 @@ def test_echo(args):
 # -----------------------------------------------------------------------------
 # Integer carrier-offset search at 5 dB SNR
 # -----------------------------------------------------------------------------
+def margin_expect(ratio, margin):
+    """Expected ok flag from the reference ratio, or None within 1% of the margin."""
+    if abs(ratio - margin) <= 0.01 * margin:
+        return None
+    return int(ratio >= margin)
+
+
 def test_ioff(args):
     pilots = ref.PilotSet()
     stim = ref.Stimulus(os.path.join(args.work, "ioff.stim"), pilots, gap_prob=0.02)
@@ -201,31 +208,44 @@ def test_ioff(args):
     symbol = 1
     for mode in range(3):
         guard = (mode + 1) % 4
-        for d in offsets:
+        # the last symbol of each mode carries noise only
+        for d in offsets + [None]:
             phase = int(rng.integers(0, pilots.period))
             start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
             parts = []
             for _ in range(args.branches):
                 x = ref.transmit(pilots, mode, symbol, phase, rng)
-                y = ref.receive(x, mode, start, offset=d, snr_db=5, common=rng.uniform(0, 6.3),
-                                rng=rng)
+                if d is None:
+                    x = np.zeros_like(x)
+                y = ref.receive(x, mode, start, offset=d or 0, snr_db=5,
+                                common=rng.uniform(0, 6.3), rng=rng)
                 parts.append(ref.quantize(y))
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
                         phase_ok=0, state=ref.ST_FREQ)
-            expected.append((mode, d, ref.ioff_ref(complex_of(parts), pilots, mode)))
+            want, ratio = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
+            expected.append((mode, d, want, ratio))
             symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff", args.seed)
-    check = Check("integer carrier-offset search at 5 dB SNR")
+    check = Check("integer carrier-offset search at 5 dB SNR, margin 9/8")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    for row, (mode, d, want) in zip(err, expected):
+    held = 0
+    for row, (mode, d, want, ratio) in zip(err, expected):
         e = ref.err_dict(row)
-        print(f"mode {mode + 1} offset {d:+3d}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} "
-              f"reference {want:+3d} terr_ok {e['terr_ok']}")
-        check.expect(want == d, f"reference search missed {d} (found {want})")
-        check.expect(e["ioff"] == d and e["ioff_ok"] == 1 and e["phase_ok"] == 0,
-                     f"offset {d}: {e}")
+        sure = margin_expect(ratio, ref.IOFF_MARGIN)
+        label = "noise" if d is None else f"{d:+3d}"
+        print(f"mode {mode + 1} offset {label}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} "
+              f"reference {want:+3d} margin {ratio:.3f} terr_ok {e['terr_ok']}")
+        if d is None:
+            check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
+        else:
+            check.expect(want == d, f"reference search missed {d} (found {want})")
+            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
+            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {d}: {e}")
+            held += e["ioff_ok"]
+        check.expect(e["phase_ok"] == 0, "phase_ok outside PHASE")
         check.expect(e["terr_ok"] == 0, "terr_ok without the pattern phase")
+    print(f"offset accepted in {held} of {len(offsets) * 3} symbols with a signal")
     return check.finish()
 
 
@@ -238,15 +258,18 @@ def test_phase(args):
     rng = np.random.default_rng(15)
     expected = []
     symbol = 65530
-    for trial in range(12):
+    for trial in range(14):
         mode = trial % 3
         guard = trial % 4
         true_phase = int(rng.integers(0, pilots.period))
         tracking = trial % 2 == 1
+        silent = trial >= 12
         snr = 5 if not tracking else 20
         parts = []
         for _ in range(args.branches):
             x = ref.transmit(pilots, mode, symbol, true_phase, rng)
+            if silent:
+                x = np.zeros_like(x)
             y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + rng.uniform(-3, 3),
                             snr_db=snr, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
@@ -255,25 +278,32 @@ def test_phase(args):
                     state=ref.ST_TRACK if tracking else ref.ST_PHASE, phase=ctl_phase,
                     phase_ok=int(tracking))
         energy = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
-        expected.append((symbol, mode, true_phase, tracking, energy,
-                         ref.phase_ref(complex_of(parts), pilots, mode, symbol)))
+        want, ratio = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
+                                    detail=True)
+        expected.append((symbol, mode, true_phase, tracking, silent, energy, want, ratio))
         symbol = (symbol + 1) % 65536
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "phase", args.seed)
-    check = Check("scattered-pilot pattern phase and energy ratio")
+    check = Check("scattered-pilot pattern phase with margin 5/4, energy ratio")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    for row, (symbol, mode, true_phase, tracking, energy, want) in zip(err, expected):
+    for row, (symbol, mode, true_phase, tracking, silent, energy, want, ratio) in \
+            zip(err, expected):
         e = ref.err_dict(row)
         got = e["energy"] / Q12
         print(f"symbol {symbol:5d} mode {mode + 1} phase {true_phase}: found {e['phase']} "
-              f"ok {e['phase_ok']} reference {want}, energy {got:.4f} reference {energy:.4f}")
+              f"ok {e['phase_ok']} reference {want} margin {ratio:.3f}, energy {got:.4f} "
+              f"reference {energy:.4f}{' (noise only)' if silent else ''}")
         check.expect(abs(got - energy) <= 0.02 * energy + 2 / Q12, f"energy {got} vs {energy}")
         check.expect(e["symbol"] == symbol, f"symbol {e['symbol']} for {symbol}")
         if tracking:
             check.expect(e["phase_ok"] == 0, "phase_ok outside PHASE")
+        elif silent:
+            check.expect(e["phase_ok"] == 0, f"phase_ok on a noise-only symbol: {e}")
         else:
+            sure = margin_expect(ratio, ref.PHASE_MARGIN)
             check.expect(want == true_phase, f"reference phase {want} for {true_phase}")
-            check.expect(e["phase"] == true_phase and e["phase_ok"] == 1, f"phase {e}")
+            check.expect(sure is None or e["phase_ok"] == sure, f"phase ok against {sure}")
+            check.expect(e["phase_ok"] == 0 or e["phase"] == true_phase, f"phase {e}")
     return check.finish()
 
 
@@ -305,16 +335,17 @@ def test_rotator(args):
                 y = ref.receive(x, mode, start, paths=((0.0, 1.0 - 0.3 * b),), snr_db=30,
                                 common=common + 0.7 * b, rng=rng)
                 parts.append(ref.quantize(y))
-            # r must not change the rotation
+            r_q12 = int(rng.integers(-64 * 4096, 64 * 4096))
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, acc=acc,
-                        bank=bank, disc=disc, phase=phase,
-                        r_q12=int(rng.integers(-64 * 4096, 64 * 4096)))
+                        bank=bank, disc=disc, phase=phase, r_q12=r_q12)
             cerr = None
             continuous = prev is not None and disc == 0 and prev[3] == bank
             if continuous:
+                _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
+                                                phase, r_q12 / 4096, detail=True)
                 cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
-                                    prev[1], acc, guard)
-            plan.append((symbol, mode, guard, acc, phase, parts, cerr))
+                                    prev[1], acc, guard, weights)
+            plan.append((symbol, mode, guard, acc, phase, parts, cerr, r_q12))
             prev = (parts, acc, symbol, bank)
             symbol += 1
             move = int(rng.integers(-40, 40)) * 4096 + int(rng.integers(-4096, 4096))
@@ -340,7 +371,7 @@ def test_rotator(args):
             if number == 2:
                 cerr = ref.cerr_ref(complex_of(prev), complex_of(parts), pilots, mode, acc, acc,
                                     guard)
-            plan.append((symbol, mode, guard, acc, 0, parts, cerr))
+            plan.append((symbol, mode, guard, acc, 0, parts, cerr, 0))
             prev = parts
             symbol += 1
             common += step * 2 * math.pi
@@ -361,7 +392,7 @@ def test_rotator(args):
         if number % 2 == 0:
             cut_symbols.append(symbol)
         else:
-            plan.append((symbol, mode, guard, 0, 0, parts, None))
+            plan.append((symbol, mode, guard, 0, 0, parts, None, 0))
         symbol += 1
     cut_rows = (cut + 1) * args.branches
     stim.close()
@@ -371,7 +402,7 @@ def test_rotator(args):
     position = 0
     worst = 0.0
     total = 0
-    for number, (symbol, mode, guard, acc, phase, parts, cerr) in enumerate(plan):
+    for number, (symbol, mode, guard, acc, phase, parts, cerr, r_q12) in enumerate(plan):
         if symbol - 1 in cut_symbols:
             # carriers accepted before the restart may leave the pipeline or not
             left = [row for row in rot[position:] if row[10] == symbol - 1]
@@ -389,7 +420,7 @@ def test_rotator(args):
             continue
         for b, (yi, yq) in enumerate(parts):
             mine = rows[rows[:, 0] == b]
-            want_i, want_q = ref.rotate_ref(yi, yq, mode, guard, acc)
+            want_i, want_q = ref.rotate_ref(yi, yq, mode, guard, r_q12 / 4096)
             want_i = np.clip(want_i, -ref.FFT_MAX - 1, ref.FFT_MAX)
             want_q = np.clip(want_q, -ref.FFT_MAX - 1, ref.FFT_MAX)
             error = np.maximum(np.abs(mine[:, 2] - want_i), np.abs(mine[:, 3] - want_q))
@@ -402,6 +433,8 @@ def test_rotator(args):
             check.expect(mine[0, 7] == int(b == 0) and mine[-1, 8] == int(b == len(parts) - 1),
                          "sos and eos")
             check.expect(np.all(mine[:, 10] == symbol), "descriptor symbol")
+            check.expect(np.all(mine[:, 11] == (acc + r_q12) % (1 << 25)),
+                         f"symbol {symbol}: rot.desc.acc {mine[0, 11]} for A(n) + r")
         e = ref.err_dict(err[number]) if number < len(err) else {}
         if cerr is None:
             print(f"symbol {symbol} mode {mode + 1}: cerr_ok {e.get('cerr_ok')} (no reference)")
@@ -420,6 +453,16 @@ def test_rotator(args):
 # -----------------------------------------------------------------------------
 # Delay-profile scanner
 # -----------------------------------------------------------------------------
+def profile_points(rng, paths):
+    pi = rng.normal(0, 30, 2048)
+    pq = rng.normal(0, 30, 2048)
+    for bin_index, amplitude in paths:
+        angle = rng.uniform(0, 6.3)
+        pi[bin_index] += amplitude * 100000 * math.cos(angle)
+        pq[bin_index] += amplitude * 100000 * math.sin(angle)
+    return np.round(pi).astype(int), np.round(pq).astype(int)
+
+
 def test_profile(args):
     pilots = ref.PilotSet()
     rng = np.random.default_rng(17)
@@ -438,14 +481,7 @@ def test_profile(args):
     for number, (threshold, paths) in enumerate(cases):
         stim = ref.Stimulus(os.path.join(args.work, f"profile{number}.stim"), pilots,
                             threshold=threshold)
-        pi = rng.normal(0, 30, 2048)
-        pq = rng.normal(0, 30, 2048)
-        for bin_index, amplitude in paths:
-            angle = rng.uniform(0, 6.3)
-            pi[bin_index] += amplitude * 100000 * math.cos(angle)
-            pq[bin_index] += amplitude * 100000 * math.sin(angle)
-        pi = np.round(pi).astype(int)
-        pq = np.round(pq).astype(int)
+        pi, pq = profile_points(rng, paths)
         for s in range(3):
             x = ref.transmit(pilots, mode, symbol + s, 0, rng)
             y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
@@ -455,15 +491,49 @@ def test_profile(args):
         stim.close()
         files.append(f"profile{number}")
         expected.append(ref.scan_ref(pi, pq, threshold, mode, pilots.shift))
+    # A symbol of another mode and pilot shift starts while the profile is
+    # swept, and the conversion must keep the mode and shift of the symbol
+    # before the profile.
+    banks = [pilots, ref.PilotSet(spacing=12, shift=4, seed=25), pilots]
+    stim = ref.Stimulus(os.path.join(args.work, "profile_own.stim"), banks, threshold=26)
+    pi, pq = profile_points(rng, [(10, 1.0), (300, 0.5), (1900, 0.4)])
+    for s, (mode_s, bank) in enumerate([(0, 0), (2, 1), (2, 1)]):
+        x = ref.transmit(banks[bank], mode_s, symbol + s, 0, rng)
+        y = ref.receive(x, mode_s, -ref.guard_len(mode_s, 1) / 2, snr_db=30, rng=rng)
+        stim.symbol([(0, *ref.quantize(y))], symbol + s, mode_s, 1, bank=bank)
+        if s == 0:
+            stim.profile(pi, pq, idle=100)
+    stim.close()
+    files.append("profile_own")
+    cases.append((26, "mode 1 shift 3 profile, mode 3 shift 4 symbol during the sweep"))
+    expected.append(ref.scan_ref(pi, pq, 26, 0, 3))
+    # A second profile arrives 600 cycles into the sweep of the first, which
+    # is abandoned
+    stim = ref.Stimulus(os.path.join(args.work, "profile_overlap.stim"), pilots, threshold=40)
+    first_pi, first_pq = profile_points(rng, [(100, 1.0), (700, 0.9)])
+    pi, pq = profile_points(rng, [(1500, 1.0), (1200, 0.6), (1700, 0.3)])
+    for s in range(3):
+        x = ref.transmit(pilots, mode, symbol + s, 0, rng)
+        y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
+        stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
+        if s == 0:
+            stim.profile(first_pi, first_pq, idle=600)
+            stim.profile(pi, pq)
+    stim.close()
+    files.append("profile_overlap")
+    cases.append((40, "second profile 600 cycles into the sweep of the first"))
+    expected.append(ref.scan_ref(pi, pq, 40, mode, pilots.shift))
+
     check = Check("delay-profile scanner")
     for number, name in enumerate(files):
-        _, err, _ = simulate(args.binary, args.work, name, args.seed)
+        plusargs = ("+pilot_profile_overlap",) if name == "profile_overlap" else ()
+        _, err, _ = simulate(args.binary, args.work, name, args.seed, plusargs)
         peak, first, last = expected[number]
         check.expect(len(err) == 3, f"{len(err)} records")
         if len(err) != 3:
             continue
         e = [ref.err_dict(row) for row in err]
-        print(f"case {number}: threshold {cases[number][0]:3d} strongest bin {peak:4d}: "
+        print(f"case {number} ({name}): threshold {cases[number][0]:3d} strongest bin {peak:4d}: "
               f"first {e[1]['prof_first']:+5d} last {e[1]['prof_last']:+5d} "
               f"(reference {first:+5d} {last:+5d}) prof_ok {[x['prof_ok'] for x in e]}")
         check.expect(e[0]["prof_ok"] == 0 and e[1]["prof_ok"] == 1 and e[2]["prof_ok"] == 0,
@@ -576,6 +646,274 @@ def test_patterns(args, first=1000):
     return check.finish()
 
 
+# -----------------------------------------------------------------------------
+# Branch coherence and weights in D
+# -----------------------------------------------------------------------------
+# Bounds against branch A alone when B is 20 dB below A (A at 25 dB, B at 5 dB,
+# mode 3). B's own timing estimate has a standard deviation of about 0.011
+# samples (least-squares slope over 468 differences, pilot phase noise 0.3 rad)
+# and its carrier error about 1140 LSB (240 continual pilots). A variance ratio
+# near 100 gives B the weight 2^-6; with the weight 1/16 allowed and four
+# standard deviations the bounds are 0.0028 samples and 285 LSB.
+COH_TERR_BOUND = 0.0028
+COH_CERR_BOUND = 285
+
+
+def test_coherence(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "coherence.stim"), pilots, gap_prob=0.01)
+    rng = np.random.default_rng(31)
+    mode, guard = 2, 1
+    n = ref.fft_size(mode)
+    plan = []
+    symbol = 900
+    step = 0.0017
+    cases = [("noise", 0.0), ("faded", 0.1)] if args.branches == 2 else [("noise", 0.0)]
+    for name, level in cases:
+        base = int(rng.integers(0, n * 4096))
+        acc = base
+        common = rng.uniform(0, 6.3)
+        prev = None
+        true = rng.uniform(-3, 3)
+        for number in range(4):
+            moved = ((acc - base + n * 2048) % (n * 4096) - n * 2048) / 4096
+            start = -ref.guard_len(mode, guard) / 2 + true + moved
+            x = ref.transmit(pilots, mode, symbol, 0, rng)
+            y_a = ref.receive(x, mode, start, snr_db=25, common=common, rng=rng)
+            # B: the same symbol through its own path, 20 dB down or absent,
+            # with the noise level of A
+            y_b = ref.receive(x * level, mode, start, snr_db=25, common=common + 1.1, rng=rng)
+            parts_a = [ref.quantize(y_a)]
+            exps = [3]
+            if args.branches == 2:
+                parts_b = ref.quantize(y_b)
+                parts = parts_a + [parts_b]
+                exps = [3, 0]
+            else:
+                parts = [ref.quantize(y_b)]
+            stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc,
+                        exponents=exps)
+            comp = complex_of(parts)
+            combined, coherent, weights, alone = ref.terr_ref(comp, pilots, mode, guard, symbol,
+                                                              0, 0.0, detail=True)
+            cerr = cerr_a = None
+            if prev is not None:
+                cerr = ref.cerr_ref(prev[0], comp, pilots, mode, prev[1], acc, guard, weights)
+                cerr_a = ref.cerr_ref(prev[0][:1], comp[:1], pilots, mode, prev[1], acc, guard)
+            plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a))
+            prev = (comp, acc)
+            symbol += 1
+            acc = (acc + int(rng.integers(-3, 4)) * 4096 + int(rng.integers(-900, 900))) % \
+                (n * 4096)
+            common += step * 2 * math.pi
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "coherence", args.seed)
+    check = Check("branch coherence and weights")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    for row, (name, symbol, combined, coherent, weights, alone, cerr, cerr_a) in zip(err, plan):
+        e = ref.err_dict(row)
+        got = e["terr"] / Q12
+        want_flags = sum(int(c) << b for b, c in enumerate(coherent))
+        line = (f"{name:5s} symbol {symbol}: coherent {e['coherent']:02b} (reference "
+                f"{want_flags:02b}, weights {weights}), terr {got:+.4f} reference "
+                f"{combined:+.4f}, branch estimates " + " ".join(f"{a:+.4f}" for a in alone))
+        if cerr is not None:
+            line += f", cerr {e['cerr']} reference {cerr:.1f} A alone {cerr_a:.1f}"
+        print(line)
+        check.expect(e["coherent"] == want_flags, f"symbol {symbol}: coherent flags")
+        check.expect(abs(got - combined) <= 0.002, f"symbol {symbol}: terr {got} vs {combined}")
+        if args.branches == 1:
+            check.expect(want_flags == 0, "a noise-only branch read as coherent")
+            continue
+        if name == "noise":
+            check.expect(abs(got - alone[0]) <= 0.002, f"symbol {symbol}: terr off A alone")
+        else:
+            check.expect(abs(got - alone[0]) <= COH_TERR_BOUND,
+                         f"symbol {symbol}: terr {got} vs A alone {alone[0]}")
+        if cerr is not None:
+            check.expect(e["cerr_ok"] == 1 and abs(e["cerr"] - cerr) <= 4,
+                         f"symbol {symbol}: cerr {e['cerr']} vs {cerr}")
+            bound = 4 if name == "noise" else COH_CERR_BOUND
+            check.expect(abs(e["cerr"] - cerr_a) <= bound,
+                         f"symbol {symbol}: cerr {e['cerr']} vs A alone {cerr_a}")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Per-mode seed sets
+# -----------------------------------------------------------------------------
+def test_seeds(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "seeds.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(32)
+    plan = []
+    symbol = 4000
+    check = Check("pilot signs with a different seed set per mode")
+    for mode in range(3):
+        bits = pilots.lfsr_bits(mode)
+        s_len = ref.seg_len(mode)
+        for other in range(3):
+            if other == mode:
+                continue
+            wrong = pilots.lfsr_bits(mode, seed_mode=other)
+            for segment in range(ref.NUM_SEGMENTS):
+                part = slice(segment * s_len, (segment + 1) * s_len)
+                check.expect(np.any(bits[part] != wrong[part]),
+                             f"mode {mode + 1} seeds of mode {other + 1} agree in segment {segment}")
+        guard = mode
+        true = rng.uniform(-20, 20)
+        phase = int(rng.integers(0, pilots.period))
+        parts = []
+        for _ in range(args.branches):
+            x = ref.transmit(pilots, mode, symbol, phase, rng)
+            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + true, snr_db=25,
+                            common=rng.uniform(0, 6.3), rng=rng)
+            parts.append(ref.quantize(y))
+        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
+        plan.append((symbol, mode, phase, true, ref.terr_ref(complex_of(parts), pilots, mode,
+                                                             guard, symbol, phase, 0.0)))
+        symbol += 1
+    stim.close()
+    rot, err, _ = simulate(args.binary, args.work, "seeds", args.seed)
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    position = 0
+    for row, (symbol, mode, phase, true, want) in zip(err, plan):
+        e = ref.err_dict(row)
+        count = ref.num_carriers(mode) * args.branches
+        rows = np.array(rot[position:position + count])
+        position += count
+        got = e["terr"] / Q12
+        bits = pilots.lfsr_bits(mode)
+        for b in range(args.branches):
+            mine = rows[rows[:, 0] == b]
+            bad = np.nonzero(mine[:, 5] != bits)[0]
+            segments = sorted(set(int(k) // ref.seg_len(mode) for k in bad))
+            check.expect(len(bad) == 0, f"mode {mode + 1} branch {b}: signs wrong in segments "
+                         f"{segments}")
+        print(f"mode {mode + 1}: signs checked in all 13 segments, terr {got:+.4f} "
+              f"reference {want:+.4f} true {true:+.3f}")
+        check.expect(abs(got - want) <= 0.002 and abs(got - true) <= 0.05, f"terr {e}")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Pattern count across the symbol-number wrap, P = 3
+# -----------------------------------------------------------------------------
+def test_wrap(args):
+    pilots = ref.PilotSet(spacing=9, shift=3, seed=24)
+    stim = ref.Stimulus(os.path.join(args.work, "wrap.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(33)
+    plan = []
+    symbol = 65532
+    window = 7
+    mode, guard = 0, 2
+    true_phase = 2
+    for number in range(8):
+        count = window % pilots.period
+        searching = number % 4 == 3
+        true = rng.uniform(-10, 10)
+        parts = []
+        for _ in range(args.branches):
+            x = ref.transmit(pilots, mode, count, true_phase, rng)
+            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + true,
+                            snr_db=10 if searching else 30, common=rng.uniform(0, 6.3), rng=rng)
+            parts.append(ref.quantize(y))
+        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, pattern=count,
+                    state=ref.ST_PHASE if searching else ref.ST_TRACK,
+                    phase=0 if searching else true_phase)
+        want = ref.terr_ref(complex_of(parts), pilots, mode, guard, count, true_phase, 0.0)
+        plan.append((symbol, count, searching, true, want))
+        symbol = (symbol + 1) % 65536
+        window += 1
+    stim.close()
+    rot, err, _ = simulate(args.binary, args.work, "wrap", args.seed)
+    check = Check("scattered pilots from the window count across the symbol-number wrap, P = 3")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    position = 0
+    for row, (symbol, count, searching, true, want) in zip(err, plan):
+        e = ref.err_dict(row)
+        k_count = ref.num_carriers(mode) * args.branches
+        rows = np.array(rot[position:position + k_count])
+        position += k_count
+        mine = rows[rows[:, 0] == 0]
+        sp = pilots.sp_mask(mode, count, true_phase).astype(int)
+        got = e["terr"] / Q12
+        print(f"symbol {symbol:5d} (symbol mod 3 = {symbol % 3}) window count mod 3 = {count}: "
+              f"terr {got:+.4f} reference {want:+.4f}, phase {e['phase']} ok {e['phase_ok']}")
+        if searching:
+            check.expect(e["phase_ok"] == 1 and e["phase"] == true_phase, f"phase {e}")
+        else:
+            check.expect(np.array_equal(mine[:, 4], sp), f"sp flags symbol {symbol}")
+            check.expect(abs(got - want) <= 0.002 and abs(got - true) <= 0.05, f"terr {e}")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Block exponents of two branches
+# -----------------------------------------------------------------------------
+def test_exponent(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "exponent.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(34)
+    plan = []
+    symbol = 2000
+    # B carries noise only at a quarter of A's level, delivered as full-scale
+    # mantissas with an exponent two below A's
+    layouts = [(5, 3), (2, 4), (6, 3)]
+    for number in range(9):
+        mode = number % 3
+        guard = 1
+        exp_a, exp_b = layouts[number % 3][0], layouts[number % 3][0] - 2
+        state = [ref.ST_FREQ, ref.ST_PHASE, ref.ST_TRACK][number // 3]
+        true_phase = int(rng.integers(0, pilots.period))
+        d = int(rng.integers(-16, 17)) if state == ref.ST_FREQ else 0
+        x = ref.transmit(pilots, mode, symbol, true_phase, rng)
+        y_a = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, offset=d, snr_db=15,
+                          common=rng.uniform(0, 6.3), rng=rng)
+        y_b = ref.receive(np.zeros_like(x), mode, 0.0, snr_db=0, rng=rng)
+        part_a = ref.quantize(y_a)
+        part_b = ref.quantize(y_b)
+        # true levels: A's mantissas times 2^exp_a; B is a quarter of A's RMS
+        true_a = complex_of([part_a])[0] * 2.0 ** exp_a
+        true_b = complex_of([part_b])[0] * 2.0 ** exp_b
+        parts = [part_a, part_b][:args.branches]
+        values = [true_a, true_b][:args.branches]
+        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, state=state,
+                    phase=true_phase if state == ref.ST_TRACK else 0,
+                    phase_ok=int(state == ref.ST_TRACK),
+                    exponents=[exp_a, exp_b][:args.branches])
+        ctl_phase = true_phase if state == ref.ST_TRACK else 0
+        energy = ref.energy_ref(values, pilots, mode, symbol, ctl_phase)
+        mantissa = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
+        plan.append((symbol, mode, state, d, true_phase, energy, mantissa,
+                     ref.ioff_ref(values, pilots, mode, detail=True),
+                     ref.phase_ref(values, pilots, mode, symbol % pilots.period, detail=True)))
+        symbol += 1
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "exponent", args.seed)
+    check = Check("measurements over two branches with different block exponents")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    for row, (symbol, mode, state, d, true_phase, energy, mantissa, io, ph) in zip(err, plan):
+        e = ref.err_dict(row)
+        got = e["energy"] / Q12
+        print(f"symbol {symbol} mode {mode + 1} state {state}: energy {got:.4f} reference "
+              f"{energy:.4f} (mantissas alone would give {mantissa:.4f}), ioff {e['ioff']:+d} "
+              f"ok {e['ioff_ok']} true {d:+d}, phase {e['phase']} ok {e['phase_ok']} "
+              f"true {true_phase}")
+        check.expect(abs(got - energy) <= 0.02 * energy + 2 / Q12, f"energy {got} vs {energy}")
+        if state == ref.ST_FREQ:
+            sure = margin_expect(io[1], ref.IOFF_MARGIN)
+            check.expect(io[0] == d, f"reference offset {io[0]} for {d}")
+            check.expect(sure is None or e["ioff_ok"] == sure, f"ioff_ok against {sure}")
+            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"ioff {e}")
+        if state == ref.ST_PHASE:
+            sure = margin_expect(ph[1], ref.PHASE_MARGIN)
+            check.expect(ph[0] == true_phase, f"reference phase {ph[0]} for {true_phase}")
+            check.expect(sure is None or e["phase_ok"] == sure, f"phase_ok against {sure}")
+            check.expect(e["phase_ok"] == 0 or e["phase"] == true_phase, f"phase {e}")
+    return check.finish()
+
+
 TESTS = {
     "setpoint": test_setpoint,
     "pullin": test_pullin,
@@ -586,6 +924,10 @@ TESTS = {
     "profile": test_profile,
     "cordic": test_cordic,
     "patterns": test_patterns,
+    "coherence": test_coherence,
+    "seeds": test_seeds,
+    "wrap": test_wrap,
+    "exponent": test_exponent,
     # P = 3 with symbol numbers crossing 2^14, where (symbol + phase) mod 3
     # needs every bit of the symbol number
     "patterns_high": lambda args: test_patterns(args, first=16381),

@@ -91,16 +91,16 @@ module tb_pilot
       end
     end
     if (rst_n && rot_if.valid) begin
-      $fdisplay(out_fd, "ROT %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", rot_if.branch,
+      $fdisplay(out_fd, "ROT %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", rot_if.branch,
                 rot_if.index, rot_if.i, rot_if.q, rot_if.sp, rot_if.sp_sign, rot_if.cp, rot_if.sos,
-                rot_if.eos, rot_if.exponent, rot_if.desc.symbol);
+                rot_if.eos, rot_if.exponent, rot_if.desc.symbol, rot_if.desc.acc);
     end
     if (rst_n && err_if.valid) begin
       err_count++;
-      $fdisplay(out_fd, "ERR %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", err_if.symbol,
-                err_if.terr, err_if.terr_ok, err_if.cerr, err_if.cerr_ok, err_if.energy,
-                err_if.ioff, err_if.ioff_ok, err_if.phase, err_if.phase_ok, err_if.prof_ok,
-                err_if.prof_first, err_if.prof_last);
+      $fdisplay(out_fd, "ERR %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                err_if.symbol, err_if.terr, err_if.terr_ok, err_if.cerr, err_if.cerr_ok,
+                err_if.energy, err_if.ioff, err_if.ioff_ok, err_if.phase, err_if.phase_ok,
+                err_if.prof_ok, err_if.prof_first, err_if.prof_last, err_if.coherent);
     end
   end
 
@@ -216,9 +216,11 @@ module tb_pilot
           for (int m = 0; m < 3; m++) begin
             cfg_if.pilot[bank].cp_len[m] = CP_LEN_W'(value[4+m]);
           end
-          for (int s = 0; s < NUM_SEGMENTS; s++) begin
-            code = $fscanf(fd, "%d", value[0]);
-            cfg_if.pilot[bank].seeds[s] = LFSR_W'(value[0]);
+          for (int m = 0; m < 3; m++) begin
+            for (int s = 0; s < NUM_SEGMENTS; s++) begin
+              code = $fscanf(fd, "%d", value[0]);
+              cfg_if.pilot[bank].seeds[m][s] = LFSR_W'(value[0]);
+            end
           end
         end
         "T": begin
@@ -229,10 +231,14 @@ module tb_pilot
           code = $fscanf(fd, "%d", value[0]);
           cfg_if.cfg.gc_threshold = 8'(value[0]);
         end
+        "K": begin
+          code = $fscanf(fd, "%d", value[0]);
+          cfg_if.cfg.coh_threshold = 8'(value[0]);
+        end
         "Y": begin
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
@@ -245,7 +251,8 @@ module tb_pilot
               value[9],
               value[10],
               value[11],
-              value[12]
+              value[12],
+              value[13]
           );
           car_if.desc.symbol = SYM_W'(value[0]);
           car_if.desc.mode = mode_e'(value[1]);
@@ -255,6 +262,7 @@ module tb_pilot
           car_if.desc.branches = MAX_BRANCHES'(value[5]);
           car_if.desc.disc = disc_t'(value[6]);
           car_if.desc.shift = SHIFT_W'(value[7]);
+          car_if.desc.pattern = 2'(value[13]);
           ctl_if.state = sync_state_e'(value[8]);
           ctl_if.sp_phase = 2'(value[9]);
           ctl_if.sp_phase_ok = value[10][0];
@@ -294,6 +302,7 @@ module tb_pilot
           idle(GAP);
         end
         "F": begin
+          code = $fscanf(fd, "%d", value[3]);
           for (int j = 0; j < GRID_N; j++) begin
             code          = $fscanf(fd, "%s %d %d %d", tag, value[0], value[1], value[2]);
             prof_if.valid = 1'b1;
@@ -305,7 +314,7 @@ module tb_pilot
           end
           prof_if.valid = 1'b0;
           prof_if.last  = 1'b0;
-          idle(GRID_N + 200);
+          idle(value[3]);
         end
         "H": begin
           car_if.valid = 1'b0;
