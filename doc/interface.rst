@@ -52,14 +52,20 @@ Transfer                                             Wait states
 ==================================================== ============================
 register read or write, PSLVERR transfers            0
 table write (CP_TABLE), tables idle                  0
-table read, tables idle                              1
+table read, tables idle                              2
+table access after a table write                     until the write has reached
+                                                     the RAM (up to 3)
 table access in a landing cycle                      until the refresh ends
 table access during the clear after reset            until the clear ends
 table access during a refresh                        until the refresh ends
+each pilot read that takes the table RAM port        1 more
 ==================================================== ============================
 
 The clear after reset lasts 448 cycles from the first cycle after reset. The
-refresh lasts the 450 cycles after a landing. A table access whose setup phase
+refresh lasts 1344 cycles after a landing, plus one cycle for each pilot read
+in that time (registers.rst, section "Pilot banks and tables"). A table write
+is posted. It completes at once, and the read-modify-write of the packed table
+word follows in the next three cycles. A table access whose setup phase
 falls in either waits with PREADY low and is performed in the first cycle after
 it, so its effect and its read data follow the refresh. penable is not needed
 to decode a transfer, and the requester must keep paddr, pwrite, pwdata and
@@ -179,6 +185,11 @@ table access during a refresh               PREADY stays low until the refresh e
                                             then goes into the new shadow bank after the copy,
                                             so it lands with the next commit.
 table access in the landing cycle           As during a refresh.
+table write or read meeting a pilot read    The pilot read takes the RAM port and returns its
+(cfg.tbl) on one cycle or one word          word two cycles later as always. The table access
+                                            is delayed by one cycle. The order is free, because
+                                            a table access changes only the shadow lane and a
+                                            pilot read never reads it.
 commit request during a refresh             Pending until the refresh ends, then decided.
 soft restart with a commit pending          The commit is neither cancelled nor forced. It
                                             lands at the next boundary or, once jcs_acq stops

@@ -110,6 +110,5 @@ Weaknesses
 - Continual-pilot tables longer than 240 entries, the offset search with a
   spacing other than 12, the profile scanner in variant D and pilot shifts
   other than 3, 4 and 15 in jcs_eq are not tested.
-- Each continual-pilot bank of 448 x 13 bits fills a whole 2048 x 39 macro.
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.

@@ -21,8 +21,8 @@ the interrupt.
               |            |                  |
               |            v                  v
               |       jcs_csr_seq        jcs_csr_tables  <--> cfg.tbl (jcs_pilot)
-              |   (checks, landing,     (3 banks x 448 words,
-              |    bank rotation)        clear and refresh)
+              |   (checks, landing,     (3 banks packed in 448 words,
+              |    bank rotation)        clear, refresh, table writes)
               v
         jcs_csr_events (counters, IRQ_RAW, irq) <-- stat events
 
@@ -34,8 +34,9 @@ Module           Contents
 jcs_csr          APB transfer, address decode, shadow and active registers,
                  pilot configuration banks, read multiplexer
 jcs_csr_seq      shadow checks, landing decision, drain interval, bank rotation
-jcs_csr_tables   three jcs_ram_sp banks of 448 x 13 bits, clear after reset,
-                 refresh after a landing, pilot read port
+jcs_csr_tables   one jcs_ram_sp of 448 x 39 bits holding the three banks,
+                 read-modify-write engine for the clear, the refresh and
+                 table writes, pilot read port
 jcs_csr_events   event counters, interrupt status and enable, irq
 ================ =============================================================
 
@@ -347,35 +348,57 @@ retiring, and the retiring bank becomes the new shadow. The pilot registers of
 the new shadow take the values of the new active bank in the landing cycle, so
 reads return the same configuration as before the landing.
 
-Each table bank is one jcs_ram_sp of 448 words of 13 bits, with the tables of
-mode 1, 2 and 3 at word 0, 64 and 192. After a landing the new shadow table is
-refreshed with a copy of the new active one. The copy reads one word per cycle
-from the active bank and writes it two cycles later into the shadow bank, and it
-occupies the 450 cycles after the landing. After reset every bank is cleared to
-zero in 448 cycles. CFG_STATUS.TABLE_BUSY is high during both, and in that
-time an APB table access waits and a commit is not decided.
+The three table banks share one jcs_ram_sp of 448 words of 39 bits, which maps
+to a single fakeram7_2048x39 macro. Bank b occupies bits 13 b + 12 to 13 b of
+every word, and the tables of mode 1, 2 and 3 start at word 0, 64 and 192. The
+macro has no write mask, so every write that changes one bank is a
+read-modify-write of the packed word. It is carried out by a small engine that
+takes one job at a time and spends three cycles on each word (read, capture,
+write). The table lists the jobs of the engine.
+
+=================== ========================================================
+Job                 Work
+=================== ========================================================
+clear after reset   every word written to zero, 448 cycles from the first
+                    cycle after reset
+refresh             after a landing, the active lane of each word copied into
+                    the shadow lane, 1344 cycles from the cycle after the
+                    landing plus one for each pilot read that takes the port
+table write         the shadow lane of one word replaced, 3 cycles plus one
+                    for each pilot read that takes the port
+table read          the shadow lane of one word read for the APB, 2 cycles
+                    plus the same
+=================== ========================================================
+
+CFG_STATUS.TABLE_BUSY is high while the engine is clearing or holds a job. In
+that time a new APB table access waits and a commit is not decided, so a table
+write has always reached the RAM before the shadow it belongs to can land.
 
 jcs_pilot reads a table through cfg.tbl. A request (tbl_rd, tbl_bank,
 tbl_addr) in cycle t returns the word on tbl_data in cycle t + 2. tbl_data holds
-its value until the next read returns. The pilot unit reads only the bank of its
-symbol (desc.bank), which is the active or the retiring bank, never the shadow.
+its value until the next read returns. Pilot reads are never delayed. They take
+the RAM port in the cycle they are requested, and the engine holds its read or
+write phase for that cycle. The pilot unit reads only the bank of its symbol
+(desc.bank), which is the active or the retiring bank, never the shadow, and it
+must not read during the clear after reset.
 
-The refresh never meets a pilot read of the same bank, for these reasons:
+A pilot read and the engine can therefore meet on one word in any order. The
+outcome does not depend on the order, because the engine changes only the
+shadow lane and writes the other two lanes back exactly as it read them, and no
+other write reaches the RAM between the read and the write of one word. A
+refresh can also run while jcs_pilot is still reading the retiring or the new
+active bank.
 
-- The refresh writes the new shadow bank. It was the retiring bank, named only
-  by windows that started before the previous landing. With landings at
-  boundaries, those symbols were read before the boundary of the landing that
-  starts this refresh, because the work for symbol n ends before window n + 1
-  ends. A landing without a boundary waits out the drain interval of the
-  previous section for the same reason.
-- The refresh reads the new active bank. The first window that names it starts
-  after the landing and must be collected whole (N samples, at least 2048
-  strobes 24 to 72 cycles apart, about 98,000 cycles) before jcs_pilot reads
-  the table for it. The refresh ends 450 cycles after the landing.
-- A second landing waits until the refresh has ended.
+The refresh writes the shadow lane, which was the retiring bank before the
+landing. That bank is named only by windows that started before the previous
+landing. With landings at boundaries, those symbols were read before the
+boundary of the landing that starts this refresh, because the work for symbol n
+ends before window n + 1 ends. A landing without a boundary waits out the drain
+interval of the previous section for the same reason. A second landing waits
+until the refresh has ended.
 
-The bound checker asserts that no pilot read addresses the shadow bank, the
-active bank during a refresh, or any bank during the clear.
+The bound checker asserts that no pilot read addresses the shadow bank or any
+bank during the clear.
 
 Verification
 ============
@@ -393,8 +416,9 @@ Test           Checks
 ============== ===============================================================
 csr_regs       reset value and access type of every register, the 16 PSTRB
                patterns on every RW register, PSLVERR and zero data on 31
-               unmapped or misaligned addresses and 64 random ones, writes to
-               every RO register, random writes read back
+               unmapped or misaligned addresses, 64 random ones and 64 random
+               addresses among the seeds, writes to every RO register, random
+               writes read back
 csr_commit     shadow readback, landing at a boundary, landing without a
                boundary after the drain interval (to the cycle), at once and
                after a soft restart, merged requests, nine refused
@@ -409,20 +433,24 @@ csr_events     all counters under random event traffic, a counter read in its
 csr_tables     clear after reset, write and readback of all 448 words, partial
                PSTRB, the refresh wait, the copy in the new shadow, the active
                and retiring banks through the pilot port, a table write in the
-               landing cycle, three rotations
+               landing cycle, three rotations, 240 table reads and writes
+               among pilot reads every 2 to 5 cycles, a table write and read
+               during a burst of 448 pilot reads
 csr_reset      soft restart alone (registers and counters kept, one pulse),
                a soft restart with a commit pending, restart and commit in one
                write, reset in mid-access with the transfer held and abandoned,
-               a commit and accesses in the first cycle after reset
-csr_random     4000 random register writes, commits, soft restarts and reads
+               a commit and accesses in the first cycle after reset, a
+               transfer completing in the cycle reset is asserted, SYNC_STATUS
+               read right after a soft restart with the units' latencies
+csr_random     8000 random register writes, commits, soft restarts and reads
                against random collection periods and boundaries, with a cycle
                model of the decision rules checking every decision cycle, every
                landed configuration and pilot bank, and finally the shadow,
-               the counters and CNT_COMMITS and CNT_REFUSED (26 landings and
-               17 refusals with the fixed seed)
+               the counters and CNT_COMMITS and CNT_REFUSED (24 landings and
+               7 refusals with the fixed seed)
 ============== ===============================================================
 
-The checker asserts PREADY low in every reset cycle, PSLVERR only with
+The checker asserts PREADY low in every cycle after a reset edge, PSLVERR only with
 PREADY, PREADY only in an access phase, landings only at a boundary or without
 collection and never during a refresh, one-cycle cfg.land and cfg.restart
 pulses, a generation step of one per landing, an active configuration and

@@ -22,7 +22,6 @@ module jcs_csr_chk
   input logic                       land,
   input logic                       table_busy,
   input logic                       clearing,
-  input logic                       copying,
   input logic       [   BANK_W-1:0] bank_shadow,
   input logic       [   BANK_W-1:0] bank_retiring,
   input jcs_cfg_t                   active,
@@ -140,11 +139,6 @@ module jcs_csr_chk
     tbl_rd |-> (tbl_bank != bank_shadow) && (tbl_bank < BANK_W'(NUM_BANKS)))
   else $error("jcs_csr: table read of the shadow bank");
 
-  a_tbl_no_copy_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tbl_rd && copying |-> tbl_bank != active.bank)
-  else $error("jcs_csr: table read of the active bank during its refresh");
-
   a_tbl_no_clear_collision :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd |-> !clearing)
   else $error("jcs_csr: table read during the clear after reset");
@@ -179,7 +173,6 @@ bind jcs_csr jcs_csr_chk u_csr_chk (
   .land         (land),
   .table_busy   (table_busy),
   .clearing     (u_tables.clear_run),
-  .copying      (u_tables.busy && !u_tables.clear_run),
   .bank_shadow  (bank_shadow),
   .bank_retiring(bank_retiring),
   .active       (active),

@@ -168,6 +168,7 @@ module jcs_csr
   logic       [   BANK_W-1:0]              bank_retiring;
 
   logic                                    table_busy;
+  logic                                    access_done;
   logic                                    access_req;
   logic                                    access_grant;
   logic       [    CAR_W-1:0]              access_rdata;
@@ -486,6 +487,7 @@ module jcs_csr
       .access_addr (paddr[CP_ADDR_W+1:2] - A_TABLE_BASE[CP_ADDR_W+1:2]),
       .access_wdata(pwdata[CAR_W-1:0]),
       .access_grant(access_grant),
+      .access_done (access_done),
       .access_rdata(access_rdata),
       .tbl_rd      (cfg.tbl_rd),
       .tbl_bank    (cfg.tbl_bank),
@@ -512,8 +514,8 @@ module jcs_csr
   // APB transfer
   // ---------------------------------------------------------------------------
   // Every transfer is decoded, written and read in its first cycle, so PREADY
-  // is high in the first access cycle. Table reads add one wait state, and a
-  // table access waits while a bank is cleared or refreshed.
+  // is high in the first access cycle. Table reads add two wait states, and a
+  // table access waits while the table RAM is cleared, refreshed or written.
   always_comb begin
     apb_next     = apb_state;
     prdata_next  = prdata;
@@ -542,8 +544,10 @@ module jcs_csr
         end
       end
       APB_TABLE_READ: begin
-        apb_next    = APB_DONE;
-        prdata_next = PDATA_W'(access_rdata);
+        if (access_done) begin
+          apb_next    = APB_DONE;
+          prdata_next = PDATA_W'(access_rdata);
+        end
       end
       default: apb_next = APB_IDLE;
     endcase

@@ -18,6 +18,7 @@ module jcs_csr_tables
     input  logic [CP_ADDR_W-1:0] access_addr,
     input  logic [    CAR_W-1:0] access_wdata,
     output logic                 access_grant,
+    output logic                 access_done,
     output logic [    CAR_W-1:0] access_rdata,
 
     // Pilot unit read port
@@ -27,44 +28,56 @@ module jcs_csr_tables
     output logic [    CAR_W-1:0] tbl_data
 );
 
+  // ---------------------------------------------------------------------------
+  // Packed word: bank b in bits 13 b + 12 .. 13 b
+  // ---------------------------------------------------------------------------
+  localparam int WORD_W = NUM_BANKS * CAR_W;
   localparam logic [CP_ADDR_W-1:0] LAST_WORD = CP_ADDR_W'(CP_BANK_WORDS - 1);
 
-  logic [NUM_BANKS-1:0]                ram_en;
-  logic [NUM_BANKS-1:0]                ram_we;
-  logic [NUM_BANKS-1:0][CP_ADDR_W-1:0] ram_addr;
-  logic [NUM_BANKS-1:0][    CAR_W-1:0] ram_wdata;
-  logic [NUM_BANKS-1:0][    CAR_W-1:0] ram_rdata;
+  typedef enum logic [1:0] {
+    OP_IDLE,
+    OP_READ,
+    OP_CAPTURE,
+    OP_WRITE
+  } op_phase_e;
 
-  logic                                clear_run;
-  logic [CP_ADDR_W-1:0]                clear_addr;
-  logic                                copy_run;
-  logic [CP_ADDR_W-1:0]                copy_addr;
-  logic                                copy_read_q;
-  logic [CP_ADDR_W-1:0]                copy_read_addr_q;
-  logic                                copy_write_q;
-  logic [CP_ADDR_W-1:0]                copy_write_addr_q;
-  logic [    CAR_W-1:0]                copy_data_q;
-
-  logic [   BANK_W-1:0]                access_bank_q;
-  logic [   BANK_W-1:0]                pilot_bank_q;
-  logic                                pilot_read_q;
-
-  function automatic logic [CAR_W-1:0] bank_word(logic [NUM_BANKS-1:0][CAR_W-1:0] words,
-                                                 logic [BANK_W-1:0] bank);
-    logic [CAR_W-1:0] word;
-    word = '0;
+  function automatic logic [CAR_W-1:0] lane(logic [WORD_W-1:0] word, logic [BANK_W-1:0] bank);
+    logic [CAR_W-1:0] value;
+    value = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (bank == BANK_W'(b)) begin
-        word = words[b];
+        value = word[b*CAR_W+:CAR_W];
       end
     end
-    return word;
+    return value;
   endfunction
 
+  logic                 ram_en;
+  logic                 ram_we;
+  logic [CP_ADDR_W-1:0] ram_addr;
+  logic [   WORD_W-1:0] ram_wdata;
+  logic [   WORD_W-1:0] ram_rdata;
+
+  logic                 clear_run;
+  logic [CP_ADDR_W-1:0] clear_addr;
+
+  op_phase_e            phase;
+  logic                 op_copy;
+  logic                 op_write;
+  logic [CP_ADDR_W-1:0] op_addr;
+  logic [    CAR_W-1:0] op_wdata;
+  logic [   WORD_W-1:0] word_q;
+  logic [   WORD_W-1:0] merged;
+  logic [    CAR_W-1:0] lane_new;
+  logic                 port_free;
+
+  logic [   BANK_W-1:0] pilot_bank_q;
+  logic                 pilot_read_q;
+
   // ---------------------------------------------------------------------------
-  // Clear after reset, copy after a landing
+  // Clear after reset
   // ---------------------------------------------------------------------------
-  // RAM contents survive reset, so every bank is zeroed before the first
+  // RAM contents survive reset, so every word is zeroed before the first
   // access to keep reads defined.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,104 +89,140 @@ module jcs_csr_tables
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_run     <= 1'b0;
-      copy_addr    <= '0;
-      copy_read_q  <= 1'b0;
-      copy_write_q <= 1'b0;
-    end else begin
-      if (land) begin
-        copy_run  <= 1'b1;
-        copy_addr <= '0;
-      end else if (copy_run) begin
-        copy_run  <= (copy_addr != LAST_WORD);
-        copy_addr <= copy_addr + 1'b1;
-      end
-      copy_read_q  <= copy_run;
-      copy_write_q <= copy_read_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    copy_read_addr_q  <= copy_addr;
-    copy_write_addr_q <= copy_read_addr_q;
-    copy_data_q       <= bank_word(ram_rdata, bank_active);
-  end
-
-  assign busy         = clear_run || copy_run || copy_read_q || copy_write_q;
+  // ---------------------------------------------------------------------------
+  // Read-modify-write engine
+  // ---------------------------------------------------------------------------
+  // The macro has no write mask, so a refresh word or an APB write reads the
+  // packed word, replaces the shadow lane and writes it back. Pilot reads take
+  // the port whenever they come and the engine holds its phase meanwhile. No
+  // other writer runs between the read and the write of one word.
+  assign port_free    = !tbl_rd;
+  assign busy         = clear_run || (phase != OP_IDLE);
   assign access_grant = access_req && !busy && !land;
 
-  // ---------------------------------------------------------------------------
-  // Bank ports
-  // ---------------------------------------------------------------------------
-  // Pilot reads come last: they never address the shadow bank, nor the active
-  // bank while it is being copied (asserted in the checker).
+  assign lane_new = op_copy ? lane(word_q, bank_active) : op_wdata;
+
   always_comb begin
+    merged = word_q;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      ram_en[b]    = 1'b0;
-      ram_we[b]    = 1'b0;
-      ram_addr[b]  = tbl_addr;
-      ram_wdata[b] = '0;
-      if (clear_run) begin
-        ram_en[b]   = 1'b1;
-        ram_we[b]   = 1'b1;
-        ram_addr[b] = clear_addr;
-      end else if (copy_write_q && (bank_shadow == BANK_W'(b))) begin
-        ram_en[b]    = 1'b1;
-        ram_we[b]    = 1'b1;
-        ram_addr[b]  = copy_write_addr_q;
-        ram_wdata[b] = copy_data_q;
-      end else if (copy_run && (bank_active == BANK_W'(b))) begin
-        ram_en[b]   = 1'b1;
-        ram_addr[b] = copy_addr;
-      end else if (access_grant && (bank_shadow == BANK_W'(b))) begin
-        ram_en[b]    = !access_write || access_full;
-        ram_we[b]    = access_write;
-        ram_addr[b]  = access_addr;
-        ram_wdata[b] = access_wdata;
-      end else if (tbl_rd && (tbl_bank == BANK_W'(b))) begin
-        ram_en[b] = 1'b1;
+      if (bank_shadow == BANK_W'(b)) begin
+        merged[b*CAR_W+:CAR_W] = lane_new;
       end
     end
   end
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    jcs_ram_sp #(
-        .DEPTH(CP_BANK_WORDS),
-        .WIDTH(CAR_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_en[b]),
-        .we   (ram_we[b]),
-        .addr (ram_addr[b]),
-        .wdata(ram_wdata[b]),
-        .rdata(ram_rdata[b])
-    );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase    <= OP_IDLE;
+      op_copy  <= 1'b0;
+      op_write <= 1'b0;
+      op_addr  <= '0;
+    end else begin
+      unique case (phase)
+        OP_IDLE: begin
+          if (land) begin
+            phase    <= OP_READ;
+            op_copy  <= 1'b1;
+            op_write <= 1'b1;
+            op_addr  <= '0;
+          end else if (access_grant && (!access_write || access_full)) begin
+            phase    <= OP_READ;
+            op_copy  <= 1'b0;
+            op_write <= access_write;
+            op_addr  <= access_addr;
+          end
+        end
+        OP_READ: begin
+          if (port_free) begin
+            phase <= OP_CAPTURE;
+          end
+        end
+        OP_CAPTURE: begin
+          phase <= op_write ? OP_WRITE : OP_IDLE;
+        end
+        default: begin
+          if (port_free) begin
+            if (op_copy && (op_addr != LAST_WORD)) begin
+              phase   <= OP_READ;
+              op_addr <= op_addr + 1'b1;
+            end else begin
+              phase   <= OP_IDLE;
+              op_copy <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
   end
 
+  always_ff @(posedge clk) begin
+    if (access_grant) begin
+      op_wdata <= access_wdata;
+    end
+    if (phase == OP_CAPTURE) begin
+      word_q <= ram_rdata;
+    end
+  end
+
+  // A table write is posted: it completes in its grant cycle, and busy holds
+  // the next access and every commit decision until it has reached the RAM.
+  assign access_done  = (access_grant && access_write) || ((phase == OP_CAPTURE) && !op_write);
+  assign access_rdata = lane(ram_rdata, bank_shadow);
+
   // ---------------------------------------------------------------------------
-  // Read data
+  // RAM port
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = tbl_addr;
+    ram_wdata = merged;
+    if (clear_run) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = clear_addr;
+      ram_wdata = '0;
+    end else if (tbl_rd) begin
+      ram_en = 1'b1;
+    end else if (phase == OP_READ) begin
+      ram_en   = 1'b1;
+      ram_addr = op_addr;
+    end else if (phase == OP_WRITE) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = op_addr;
+    end
+  end
+
+  jcs_ram_sp #(
+      .DEPTH(CP_BANK_WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pilot read data
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pilot_read_q <= 1'b0;
       tbl_data     <= '0;
     end else begin
-      pilot_read_q <= tbl_rd;
+      pilot_read_q <= tbl_rd && !clear_run;
       if (pilot_read_q) begin
-        tbl_data <= bank_word(ram_rdata, pilot_bank_q);
+        tbl_data <= lane(ram_rdata, pilot_bank_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     pilot_bank_q <= tbl_bank;
-    if (access_grant) begin
-      access_bank_q <= bank_shadow;
-    end
   end
-
-  assign access_rdata = bank_word(ram_rdata, access_bank_q);
 
 endmodule

@@ -49,7 +49,7 @@ module tb_csr;
   localparam int CNT_REFUSED = 7;
   localparam int TABLE_WORDS = 448;
   localparam int CLEAR_CYCLES = 448;
-  localparam int REFRESH_CYCLES = 450;
+  localparam int REFRESH_CYCLES = 3 * 448;
   localparam int DRAIN_CYCLES = 491_520;
   localparam int WATCHDOG = 4_000_000;
 
@@ -360,6 +360,7 @@ module tb_csr;
   logic [31:0] model         [logic         [11:0]];
   logic [12:0] table_shadow  [TABLE_WORDS];
   logic [12:0] table_active  [TABLE_WORDS];
+  logic [12:0] table_retiring[TABLE_WORDS];
   int          generation;
   int          bank_active;
   int          bank_shadow;
@@ -374,8 +375,9 @@ module tb_csr;
       end
     end
     foreach (table_shadow[i]) begin
-      table_shadow[i] = '0;
-      table_active[i] = '0;
+      table_shadow[i]   = '0;
+      table_active[i]   = '0;
+      table_retiring[i] = '0;
     end
     generation    = 0;
     bank_active   = 0;
@@ -483,6 +485,7 @@ module tb_csr;
     bank_active   = bank_shadow;
     bank_shadow   = bank_retiring;
     bank_retiring = old_active;
+    table_retiring = table_active;
     table_active  = table_shadow;
     commits++;
   endfunction
@@ -1265,6 +1268,65 @@ module tb_csr;
       table_check_port(bank_active, table_active, $sformatf("rotation %0d", k));
     end
     sync.collecting = 1'b0;
+
+    // Pilot reads of the active bank meet table writes and reads of the
+    // shadow bank at every phase of the read-modify-write
+    for (int stride = 2; stride <= 5; stride++) begin
+      fork
+        pilot_sweep(bank_active, stride, table_active, $sformatf("pilot reads, stride %0d", stride));
+        begin
+          for (int k = 0; k < 60; k++) begin
+            int          i = $urandom % TABLE_WORDS;
+            logic [12:0] word = 13'($urandom);
+            if (($urandom % 3) == 0) begin
+              rd_check(TABLE + 12'(4 * i), 32'(table_shadow[i]), "table read among pilot reads");
+            end else begin
+              wr(TABLE + 12'(4 * i), {19'($urandom), word});
+              table_shadow[i] = word;
+            end
+          end
+        end
+      join
+    end
+
+    // A table write starting in the cycle of a pilot read completes at once,
+    // and a table read waits until a burst of pilot reads has ended
+    wait_tables_idle();
+    fork
+      table_check_port(bank_active, table_active, "burst of pilot reads");
+      begin
+        wr(TABLE + 12'h44, 32'h1357);
+        table_shadow[17] = 13'h1357;
+        apb(1'b0, TABLE + 12'h44, '0, '0, rdata, err, waits);
+        check32("table read after a burst of pilot reads", rdata, 32'h1357);
+        if (waits < TABLE_WORDS - 10) begin
+          fail($sformatf("table read in a burst of pilot reads waited only %0d cycles", waits));
+        end
+      end
+    join
+    table_check_shadow("shadow after the pilot reads");
+    table_check_port(bank_active, table_active, "active bank after the pilot reads");
+    table_check_port(bank_retiring, table_retiring, "retiring bank after the pilot reads");
+  endtask
+
+  // One pilot read every stride cycles (2 or more), each word checked when
+  // it arrives two cycles after its request
+  task automatic pilot_sweep(int bank, int stride, logic [12:0] exp[TABLE_WORDS], string what);
+    for (int i = 0; i < TABLE_WORDS; i++) begin
+      cfg.tbl_rd   = 1'b1;
+      cfg.tbl_bank = BANK_W'(bank);
+      cfg.tbl_addr = CP_ADDR_W'(i);
+      tick();
+      cfg.tbl_rd = 1'b0;
+      tick();
+      if (cfg.tbl_data !== exp[i]) begin
+        fail($sformatf(
+             "%s: bank %0d word %0d got 0x%04h expected 0x%04h", what, bank, i, cfg.tbl_data, exp[i]));
+      end
+      if (stride > 2) begin
+        tick(stride - 2);
+      end
+    end
   endtask
 
   task automatic pulse_boundary_after_request();
@@ -1540,7 +1602,7 @@ module tb_csr;
 
       // Sequencer state
       m_pending = request || (m_pending && !decide);
-      m_busy = (decide && valid) ? 450 : ((m_busy > 0) ? m_busy - 1 : 0);
+      m_busy = (decide && valid) ? REFRESH_CYCLES : ((m_busy > 0) ? m_busy - 1 : 0);
       m_drain   = cfg.restart ? 0 : (sync.boundary ? DRAIN_CYCLES - 1 :
                                      ((m_drain > 0) ? m_drain - 1 : 0));
 
@@ -1622,7 +1684,7 @@ module tb_csr;
     fork
       random_sync();
       begin
-        repeat (4000) begin
+        repeat (8000) begin
           random_op();
         end
         traffic_on = 1'b0;
