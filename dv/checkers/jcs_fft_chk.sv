@@ -9,36 +9,39 @@ module jcs_fft_chk
     localparam int NUM_BUF = 2 * BRANCHES + 1,
     localparam int BUF_W = $clog2(NUM_BUF)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          restart,
-    input logic  [     NUM_BUF-1:0][1:0] owner,
-    input logic                          col_en,
-    input logic  [       BUF_W-1:0]      col_buf,
-    input logic  [             1:0]      col_bank,
-    input logic  [       BANKS-1:0]      rd_en,
-    input logic  [       BUF_W-1:0]      rd_buf,
-    input logic  [       BANKS-1:0]      wr_en,
-    input logic  [       BUF_W-1:0]      wr_buf,
-    input logic                          op_valid,
-    input logic  [             1:0]      op_kind,
-    input logic  [      ADDR_W-1:0]      op_a,
-    input logic  [      ADDR_W-1:0]      op_b,
-    input logic                          win_valid,
-    input logic                          win_first,
-    input logic                          win_last,
-    input logic  [    BRANCH_W-1:0]      win_branch,
-    input logic  [MAX_BRANCHES-1:0]      win_abort,
-    input logic                          grid_valid,
-    input logic                          grid_ready,
-    input logic                          grid_last,
-    input logic  [       EXP_W-1:0]      grid_exponent,
-    input logic                          prof_valid,
-    input logic                          prof_ready,
-    input logic                          car_valid,
-    input logic                          car_sos,
-    input logic                          car_eos,
-    input desc_t                         car_desc
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                restart,
+    input logic        [     NUM_BUF-1:0][1:0] owner,
+    input logic                                col_en,
+    input logic        [       BUF_W-1:0]      col_buf,
+    input logic        [             1:0]      col_bank,
+    input logic        [       BANKS-1:0]      rd_en,
+    input logic        [       BUF_W-1:0]      rd_buf,
+    input logic        [       BANKS-1:0]      wr_en,
+    input logic        [       BUF_W-1:0]      wr_buf,
+    input logic                                op_valid,
+    input logic        [             1:0]      op_kind,
+    input logic        [      ADDR_W-1:0]      op_a,
+    input logic        [      ADDR_W-1:0]      op_b,
+    input logic                                win_valid,
+    input logic                                win_first,
+    input logic                                win_last,
+    input logic        [    BRANCH_W-1:0]      win_branch,
+    input logic        [MAX_BRANCHES-1:0]      win_abort,
+    input logic                                grid_valid,
+    input logic                                grid_ready,
+    input logic                                grid_last,
+    input logic        [       EXP_W-1:0]      grid_exponent,
+    input logic                                prof_valid,
+    input logic                                prof_ready,
+    input logic        [       BIN_W-1:0]      prof_index,
+    input logic                                prof_last,
+    input logic signed [       FFT_W-1:0]      prof_i,
+    input logic                                car_valid,
+    input logic                                car_sos,
+    input logic                                car_eos,
+    input desc_t                               car_desc
 );
 
   default clocking @(posedge clk);
@@ -150,9 +153,30 @@ module jcs_fft_chk
   assert property (grid_valid && grid_ready && grid_inside |-> grid_exponent == grid_exp_first)
   else $error("jcs_fft: grid exponent changed inside a transfer");
 
-  a_prof_ready :
-  assert property (prof_valid |-> prof_ready)
-  else $error("jcs_fft: profile consumer not ready");
+  a_prof_hold :
+  assert property (prof_valid && !prof_ready |=> prof_valid && $stable(
+      prof_index
+  ) && $stable(
+      prof_last
+  ) && $stable(
+      prof_i
+  ))
+  else $error("jcs_fft: profile point changed before its handshake");
+
+  // Points leave in index order, so none is lost while the consumer stalls
+  logic [BIN_W-1:0] prof_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      prof_next <= '0;
+    end else if (prof_valid && prof_ready) begin
+      prof_next <= prof_last ? '0 : prof_index + 1'b1;
+    end
+  end
+
+  a_prof_order :
+  assert property (prof_valid |-> prof_index == prof_next)
+  else $error("jcs_fft: profile point %0d, %0d expected", prof_index, prof_next);
 
   // ---------------------------------------------------------------------------
   // Carrier framing
@@ -260,6 +284,9 @@ bind jcs_fft jcs_fft_chk #(
     .grid_exponent(grid.exponent),
     .prof_valid   (prof.valid),
     .prof_ready   (prof.ready),
+    .prof_index   (prof.index),
+    .prof_last    (prof.last),
+    .prof_i       (prof.i),
     .car_valid    (car.valid),
     .car_sos      (car.sos),
     .car_eos      (car.eos),

@@ -97,6 +97,7 @@ module jcs_fft
   desc_t                           sym_desc;
   logic  [BRANCHES-1:0][EXP_W-1:0] sym_exp;
   logic  [   EXP_W-1:0]            prof_exp;
+  logic                            prof_room;
 
   jcs_fft_ctrl #(
       .BRANCHES(BRANCHES)
@@ -137,7 +138,8 @@ module jcs_fft
       .ld_data     (ld_data),
       .sym_desc    (sym_desc),
       .sym_exp     (sym_exp),
-      .prof_exp    (prof_exp)
+      .prof_exp    (prof_exp),
+      .prof_room   (prof_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -230,18 +232,14 @@ module jcs_fft
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      car.valid  <= 1'b0;
-      car.sos    <= 1'b0;
-      car.eos    <= 1'b0;
-      car.desc   <= '0;
-      prof.valid <= 1'b0;
-      prof.last  <= 1'b0;
+      car.valid <= 1'b0;
+      car.sos   <= 1'b0;
+      car.eos   <= 1'b0;
+      car.desc  <= '0;
     end else begin
-      car.valid  <= out_valid && (out_kind == OP_CAR);
-      car.sos    <= out_valid && (out_kind == OP_CAR) && out_first;
-      car.eos    <= out_valid && (out_kind == OP_CAR) && out_last;
-      prof.valid <= out_valid && (out_kind == OP_PROF);
-      prof.last  <= out_valid && (out_kind == OP_PROF) && out_last;
+      car.valid <= out_valid && (out_kind == OP_CAR);
+      car.sos   <= out_valid && (out_kind == OP_CAR) && out_first;
+      car.eos   <= out_valid && (out_kind == OP_CAR) && out_last;
       if (out_valid && out_kind == OP_CAR && out_first) begin
         car.desc <= sym_desc;
       end
@@ -256,11 +254,89 @@ module jcs_fft
       car.q        <= out_q;
       car.exponent <= sym_exp[out_branch];
     end
-    if (out_valid && out_kind == OP_PROF) begin
-      prof.index    <= BIN_W'(out_index);
-      prof.i        <= out_i;
-      prof.q        <= out_q;
-      prof.exponent <= prof_exp;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Profile FIFO and output register
+  // ---------------------------------------------------------------------------
+  // Points are issued only against free FIFO places, so a consumer that
+  // lowers prof.ready stalls the read-out instead of losing points.
+  localparam int PROF_DEPTH = 16;
+  localparam int PROF_COUNT_W = $clog2(PROF_DEPTH + 1);
+
+  typedef struct packed {
+    logic                    last;
+    logic [BIN_W-1:0]        index;
+    logic signed [FFT_W-1:0] i;
+    logic signed [FFT_W-1:0] q;
+    logic [EXP_W-1:0]        exponent;
+  } prof_point_t;
+
+  prof_point_t                    prof_push;
+  prof_point_t                    prof_head;
+  logic                           prof_write;
+  logic                           prof_pop;
+  logic                           prof_empty;
+  logic                           prof_full;
+  logic        [PROF_COUNT_W-1:0] prof_count;
+  logic        [PROF_COUNT_W-1:0] prof_flight;
+  logic                           prof_issue;
+  logic                           prof_valid_q;
+
+  assign prof_issue = op_valid && (op_kind == OP_PROF);
+  assign prof_write = out_valid && (out_kind == OP_PROF);
+  assign prof_room  = (prof_count + prof_flight + PROF_COUNT_W'(prof_issue))
+                    < PROF_COUNT_W'(PROF_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      prof_flight <= '0;
+    end else begin
+      prof_flight <= prof_flight + PROF_COUNT_W'(prof_issue) - PROF_COUNT_W'(prof_write);
+    end
+  end
+
+  assign prof_push.last     = out_last;
+  assign prof_push.index    = BIN_W'(out_index);
+  assign prof_push.i        = out_i;
+  assign prof_push.q        = out_q;
+  assign prof_push.exponent = prof_exp;
+
+  jcs_fifo #(
+      .WIDTH($bits(prof_point_t)),
+      .DEPTH(PROF_DEPTH)
+  ) u_prof_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (restart),
+      .push     (prof_write),
+      .push_data(prof_push),
+      .full     (prof_full),
+      .pop      (prof_pop),
+      .pop_data (prof_head),
+      .empty    (prof_empty),
+      .count    (prof_count)
+  );
+
+  assign prof_pop = !prof_empty && (!prof_valid_q || prof.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      prof_valid_q <= 1'b0;
+    end else if (!prof_valid_q || prof.ready) begin
+      prof_valid_q <= !prof_empty;
+    end
+  end
+
+  assign prof.valid = prof_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (prof_pop) begin
+      prof.last     <= prof_head.last;
+      prof.index    <= prof_head.index;
+      prof.i        <= prof_head.i;
+      prof.q        <= prof_head.q;
+      prof.exponent <= prof_head.exponent;
     end
   end
 

@@ -57,7 +57,8 @@ module jcs_fft_ctrl
     // Results
     output desc_t                           sym_desc,
     output logic  [BRANCHES-1:0][EXP_W-1:0] sym_exp,
-    output logic  [   EXP_W-1:0]            prof_exp
+    output logic  [   EXP_W-1:0]            prof_exp,
+    input  logic                            prof_room
 );
 
   typedef enum logic [3:0] {
@@ -340,16 +341,19 @@ module jcs_fft_ctrl
           end
         end
 
+        // One point per cycle while the profile FIFO has room
         ST_PROF: begin
-          op_valid  <= 1'b1;
-          op_kind   <= OP_PROF;
-          op_a      <= bit_reverse(ADDR_W'(count), MODE_1);
-          op_rd_buf <= res_buf[branch];
-          op_index  <= CAR_W'(count);
-          op_last   <= (count == (ADDR_W - 1)'(GRID_N - 1));
-          count     <= count + 1'b1;
-          if (count == (ADDR_W - 1)'(GRID_N - 1)) begin
-            state <= ST_PROF_END;
+          if (prof_room) begin
+            op_valid  <= 1'b1;
+            op_kind   <= OP_PROF;
+            op_a      <= bit_reverse(ADDR_W'(count), MODE_1);
+            op_rd_buf <= res_buf[branch];
+            op_index  <= CAR_W'(count);
+            op_last   <= (count == (ADDR_W - 1)'(GRID_N - 1));
+            count     <= count + 1'b1;
+            if (count == (ADDR_W - 1)'(GRID_N - 1)) begin
+              state <= ST_PROF_END;
+            end
           end
         end
 

@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/jcs_fft_collect.sv" -match "*'fifo_c
 
 // The bank takes the outer address bits and the row the inner ones.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/jcs_fft_pkg.sv" -match "*'addr'*"
+
+// Profile points are issued against free places, so the FIFO never fills
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/jcs_fft.sv" -match "*'prof_full'*"

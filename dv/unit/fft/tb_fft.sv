@@ -267,12 +267,26 @@ module tb_fft;
     grid.last  = 1'b0;
   endtask
 
+  // Profile consumer, ready at random with stretches held low in test stall
+  bit     prof_stall;
+  int     prof_low;
+  longint prof_wait;
+
+  always @(negedge clk) begin
+    if (!prof_stall) begin
+      prof.ready = 1'b1;
+    end else if (prof_low > 0) begin
+      prof_low--;
+      prof.ready = 1'b0;
+    end else begin
+      if ($urandom_range(0, 255) == 0) prof_low = $urandom_range(50, 400);
+      prof.ready = ($urandom_range(0, 1) == 1);
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n && prof.valid) begin
-      if (!prof.ready) begin
-        $display("ERROR: profile valid while ready low");
-        errors++;
-      end
+    if (rst_n && prof.valid && !prof.ready) prof_wait++;
+    if (rst_n && prof.valid && prof.ready) begin
       $fdisplay(log_fd, "P %0d %0d %0d %0d %0d", prof.index, prof.i, prof.q, prof.exponent,
                 prof.last);
       if (prof.last) begin
@@ -502,6 +516,11 @@ module tb_fft;
       "b2b":      test_back_to_back(24, 6);
       "reset":    test_reset();
       "drops":    test_drops();
+      "stall": begin
+        prof_stall = 1'b1;
+        test_sizes();
+        $display("tb_fft stall: profile held %0d cycles by the consumer", prof_wait);
+      end
       default: begin
         $display("ERROR: unknown test %s", test_name);
         errors++;

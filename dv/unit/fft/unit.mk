@@ -12,7 +12,7 @@ $(BUILD)/fft/s/Vtb_fft: $(FFT_SRC)
 $(BUILD)/fft/d/Vtb_fft: $(FFT_SRC)
 	$(call vbuild,$(BUILD)/fft/d,tb_fft,$(FFT_SRC) +define+TB_BRANCHES=2)
 
-FFT_TESTS := sizes exponent b2b reset drops
+FFT_TESTS := sizes exponent b2b reset drops stall
 TESTS += $(foreach t,$(FFT_TESTS),fft_s_$(t) fft_d_$(t))
 
 run-fft_s_%: $(BUILD)/fft/s/Vtb_fft
