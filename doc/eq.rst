@@ -39,23 +39,18 @@ Port            Direction      Use
 =============== ============== =====================================================
 clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
-cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart
+cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
+                               cfg.csi_scale, cfg.generation
 ctl             jcs_ctl_if     state
-rot             jcs_car_if     carriers, exponent, desc, sp, sp_sign (cp unused)
+rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r),
+                               sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
 stat            jcs_stat_if    ev_symbol_out, ev_drop_unlocked, ev_drop_busy,
                                ev_drop_flush (one-cycle pulses, registered)
 m_axis_*        stream         equalized carriers (stream.rst)
 =============== ============== =====================================================
 
-The table lists the parameters.
-
-=========== ======= ============================================================
-Parameter   Default Use
-=========== ======= ============================================================
-BRANCHES    1       1 for variant S, 2 for variant D
-CSI_SHIFT   28      scale of the CSI field, section "Equalizer and combining"
-=========== ======= ============================================================
+The parameter BRANCHES is 1 for variant S and 2 for variant D.
 
 Input passes
 ============
@@ -76,7 +71,7 @@ items marked (a):
 - rot.desc is constant over a pass, and desc.bank is below 3 (a).
 - rot.sp is set only on carriers k with k mod shift = 0 (a).
 - A pass begins only after the previous pass has ended (a) and has left the
-  estimator and combiner, which takes at most 100 cycles after its last beat
+  estimator and combiner, which takes at most 150 cycles after its last beat
   (a). At the symbol rate of ISDB-T the gap is tens of thousands of cycles.
 
 The pass parameters are taken when the first beat is accepted, from the
@@ -116,6 +111,37 @@ hold O(G - 1). The two observations are aligned to the larger of their
 exponents by an arithmetic right shift of the other, and c / s is computed as
 c * round(2^16 / s) / 2^16, with the product floored.
 
+Store rotation
+--------------
+
+jcs_pilot removes the ramp of Ng/2 + r from every symbol and passes the sum
+T = A + r of the window's accumulated correction A and guard-centering offset
+r in desc.acc, in 1/4096 sample modulo 2^25. A stored observation is referred
+to the window of its own symbol. Before the current pass uses it, it is
+turned to the current window::
+
+    O'(g) = O(g) * exp(j 2 pi f(g) D / (4096 N)),   f(g) = g s - (K - 1) / 2
+
+where N is the FFT size and D is the difference T of the current pass minus T
+of the symbol the observation came from, taken modulo 2^25 as a signed
+number. A window that moved later by D / 4096 samples relative to the signal
+sees every carrier turned by that ramp, so a window step (DR-13) leaves no
+ramp between stored and current pilots. The turn cannot tell a step that
+corrects the timing from one that follows a drift the Farrow rate has not
+removed. In the second case the store is turned by the drift over its age
+although the channel did not move (section "Verification").
+
+Each pass turns every stored observation it reads by D = T minus T of the
+branch's previous pass and writes it back, so the store always describes the
+channel as seen from the last window of its branch. A branch missing from a
+pass keeps its T, and its next pass turns by the whole movement since. The
+turn of grid carrier g is kept as a 32-bit fraction of a cycle, starting at
+-702 D 2^9 and stepping by s D 2^(9 - mode) per grid carrier, so it is exact.
+Its upper 20 bits steer a 16-iteration CORDIC with its gain removed by one
+multiply. A rotated part that exceeds 16 bits is halved and its exponent
+raised by one. An entry whose turn is zero passes unchanged. Each turn adds at
+most 3 mantissa LSB of error per part.
+
 A branch is combined only when its store is valid. The unit counts, per
 branch, the passes that start in TRACK or LOCKED with the branch in
 desc.branches and with the pilot shift and mode of the previous pass. A pass
@@ -141,10 +167,12 @@ units (word times 2^exponent). The output fields are::
 
     I = sat16(floor(4096 * Re(Z) + 0.5)),  Q = sat16(floor(4096 * Im(Z) + 0.5))
 
-    CSI = min(4095, floor(P / 2^CSI_SHIFT))
+    CSI = min(4095, floor(P * S / 2^36))
 
-so CSI is the combined power of the received pilots, in squared carrier
-units, divided by 2^28 with the default parameter. With P = 0 the carrier is
+where S is the register CSI_SCALE of the symbol's configuration generation
+(desc.generation). The unit keeps the scale of the active generation and of
+the one before it, and a symbol of any older generation takes the latter.
+The reset value S = 256 gives P / 2^28. With P = 0 the carrier is
 output as I = Q = CSI = 0. In variant S, U holds the one branch.
 
 The reciprocal of P is taken from a normalized 16-bit mantissa m of P: a seed
@@ -194,8 +222,9 @@ Grid channel
 
 After the last beat of a pass that started in TRACK or LOCKED, if the primary
 branch (the branch of the pass's first beat) has a valid store including this
-pass and no grid transfer is in progress, the unit sends the store of the
-primary branch on grid as 2048 beats, index 0 to 2047, last on index 2047.
+pass and no grid transfer was in progress when the pass started, the unit
+sends the store of the primary branch on grid as 2048 beats, index 0 to 2047,
+last on index 2047. The store is then referred to the window of this pass.
 Beat g carries::
 
     word = sat18(mantissa(g) * 2^(exponent(g) - e_ref))
@@ -203,9 +232,21 @@ Beat g carries::
 for each part, with an arithmetic right shift (floor) when the exponent
 difference is negative, and zero for g > G - 1. Every beat carries
 grid.exponent = e_ref, the block exponent of the primary branch in this pass.
-The transfer starts about 8 cycles after the last beat of the pass and uses
-store cycles the pass does not use. A soft restart or reset ends a transfer at
-once, without a last beat.
+The transfer starts once the last rotated entry of the pass has been written
+back, about 40 cycles after the last beat, and uses store cycles the pass
+does not use. A soft restart or reset ends a transfer at once, without a last
+beat.
+
+A pass that starts while a transfer is still in progress sends none, so its
+symbol has no delay profile. jcs_pilot then reports prof_ok low for that
+symbol and jcs_loop holds r. At the specification's schedule this cannot
+occur: jcs_fft takes the grid when its job queue is empty, which it is after
+the read-out of the symbol, and accepts one point per cycle, so a transfer
+ends about 2,100 cycles after the last beat while the next pass starts one
+symbol period later (101,376 cycles at the shortest symbol). It occurs only
+when jcs_fft holds grid.ready low, which a restart of jcs_fft alone or an
+overrun backlog can cause. The words of such a transfer that are read after
+the next pass has started come from the store as that pass has changed it.
 
 Implementation
 ==============
@@ -216,7 +257,9 @@ The table lists the sub-modules.
 Module                Contents
 ===================== =========================================================
 jcs_eq                input register, pass rules, warm-up counts, events
-jcs_eq_est            grid counters, pilot store, lookahead FIFO, interpolation
+jcs_eq_est            grid counters, pilot store, store rotation and write-back,
+                      lookahead FIFO, interpolation
+jcs_eq_rotate         CORDIC rotation of store entries
 jcs_eq_comb           products, branch alignment and sum, normalization,
                       reciprocal, output and CSI scaling
 jcs_eq_recip_rom      seed table, generated
@@ -234,13 +277,15 @@ Output buffer    5617 x 44              six (three rows of two)
 ================ ====================== ==========================================
 
 Each branch's pilot store takes one access per grid carrier of its pass, a
-write for a pilot and a read otherwise, and the grid transfer uses the
-remaining cycles. The output buffer is written only while it is filling and
+write for a pilot and a read otherwise, and one write-back for every entry it
+turned. A write-back waits in a four-entry queue for a cycle the pass leaves
+free, which comes within two cycles because the pilot shift is at least 3
+(the bound checker asserts it). The grid transfer uses the remaining cycles. The output buffer is written only while it is filling and
 read only while its packet is sent, so one port serves both. The lookahead
-FIFO holds 16 * BRANCHES + 8 beats, which covers a pilot shift of 15, and its
-front beat waits in a register of its own so that the release decision starts
-from a flop. The interpolation takes 6 stages after that register and the
-combiner 15 stages.
+FIFO holds 16 * BRANCHES + 21 beats, which covers a pilot shift of 15 and the
+13 cycles of the rotation, and its front beat waits in a register of its own
+so that the release decision starts from a flop. The interpolation takes 6
+stages after that register and the combiner 15 stages.
 
 Verification
 ============
@@ -253,7 +298,13 @@ a static two-path channel per branch, 30 dB SNR, QPSK to 64QAM, block exponents
 drawn per symbol and branch from 3 to 5), runs the simulation and checks the
 log against eq_ref.py and the rules above: packet order and symbol numbers,
 carrier indices, TLAST, window shift, discontinuity flag, I, Q and CSI within
-E, event counts and every grid word exactly. The bound checker is active in
+E, event counts, and every grid word, exactly for entries never turned and
+within 3 n 2^d + 1 per part otherwise (n turns since the entry was written, d
+its exponent minus the grid exponent). eq_ref.py turns each stored pilot
+directly by the T difference to its own symbol, not pass by pass as the
+design does. Every test also computes the MER of the data carriers against the
+transmitted symbols and fails when the design's MER is more than 0.2 dB below
+the reference's. The bound checker is active in
 every test. The table lists the tests, each run with make run-<test>, and the
 largest ratio of error to E that each measured.
 
@@ -281,10 +332,46 @@ eq_mode2        0.33  variant D, mode 2 (K = 2809), pilot bank 1 with boost
                       1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
 eq_pitch15      0.24  variant D, spacing 30 and shift 15 (P = 2), the largest
                       shift, with carriers held above the last grid carrier
+eq_rotate       0.41  mode 2, window 153.6 samples late for six symbols, pulled
+                      in at one boundary with desc.disc.timing, then r moved by
+                      20.5 samples with the window following, then a step of
+                      0.3 samples
+eq_drift        0.40  mode 1, T starting 8191.7 samples and crossing its wrap,
+                      phase steps that correct 0.02 samples RMS of error and
+                      follow a drift of 1 ppm, then 20 ppm, one symbol late
+eq_csi          0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+                      commit, a symbol of the old generation after a commit,
+                      desc.disc.timing held over P = 4 packets
+eq_grid_skip    0.39  grid.ready held low over two passes, which send no
+                      transfer, and the held transfer completed afterwards
+eq_loss         0.40  variant D, branch B missing from a pass listed in its
+                      descriptor (output from A with the flag), out of the
+                      branch set for two windows, then back and combined
+                      after P = 4 windows
 =============== ===== ==========================================================
 
-The eight tests, with both Verilator builds, take about 70 s of CPU time.
+The largest error of a turned grid word was 0.48 of its bound (eq_rotate).
+The table gives the MER of the design on the data carriers, at 30 dB SNR on a
+two-path channel, and that of the reference without the store rotation.
+
+================================= =============== ==========================
+Case                              MER (design)    MER (no store rotation)
+================================= =============== ==========================
+eq_rotate, symbols 6 to 8          26.3 to 26.4    -3.5 to -0.6
+eq_rotate, symbols 12 to 14        26.2 to 26.5    9.9 to 15.4
+eq_drift, 1 ppm, symbols 4 to 13   26.1 to 26.5    23.7 to 26.5
+eq_drift, 20 ppm, symbols 16 to 27 17.7 to 18.2    22.7 to 26.2
+================================= =============== ==========================
+
+The store rotation removes the ramp of a window step, and its MER does not fall
+as T grows. When phase steps follow a drift that the Farrow rate has not
+removed, the rotation turns the store by the drift over its age although the
+channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
+against no rotation. The loss grows with the residual drift per symbol, so the
+rate word of jcs_loop must keep it small.
+
+The thirteen tests, with both Verilator builds, take about 100 s of CPU time.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
-without that branch is driven), and timing at 390.1 MHz, which no make target
-of this unit measures.
+without that branch is driven), a rotated part beyond 16 bits (the exponent
+raise), and timing at 390.1 MHz, which no make target of this unit measures.

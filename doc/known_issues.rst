@@ -81,9 +81,8 @@ Weaknesses
   waits up to 491,520 cycles after the last boundary so that the retiring
   pilot bank is not overwritten while a symbol is still read. After reset and
   soft restart it lands at once.
-- jcs_fft ignores prof.ready and never stalls the profile. A branch that stops
-  without an abort releases its symbol only when the next window starts, and
-  that recovery path is not simulated.
+- A branch that stops without an abort makes jcs_fft release its symbol only
+  when the next window starts, and that recovery path is not simulated.
 - jcs_pilot sums both branches' magnitudes and powers without aligning their
   block exponents (offset search, pattern phase and energy), and takes the
   profile conversion from the most recent symbol's mode and shift.
@@ -101,10 +100,21 @@ Weaknesses
   not tested.
 - A branch whose strobes stopped lags the other branch by the samples it
   missed until a soft restart.
-- CSI is scaled by a parameter, not a register, so its level follows the input
-  level.
-- jcs_eq skips a grid transfer while the previous one is still in progress, so
-  that symbol has no delay profile.
+- jcs_eq turns stored pilots by the movement of A + r since their symbol. When
+  phase steps follow a drift that the Farrow rate has not removed, the store
+  is turned although the channel did not move: at 20 ppm in mode 1 the MER
+  is 17.7 to 18.2 dB, against 22.7 to 26.2 dB without the rotation
+  (eq_drift). The loss depends
+  on the residual drift per symbol that jcs_loop leaves to the steps.
+- A symbol two or more configuration generations old takes the CSI scale of
+  the generation before the active one.
+- A grid transfer held by jcs_fft past the start of the next pass reads
+  entries that pass has already rewritten, so its profile mixes two symbols.
+  It cannot occur at the specification's schedule (eq.rst, section "Grid
+  channel"), and the skipped transfer of the next pass is tested
+  (eq_grid_skip), but the mixed profile is not marked.
+- The rotation of a stored part beyond 16 bits (exponent raised by one) is
+  not reached by any test.
 - Saturation paths of the decimators, the Farrow stage and the loop are not
   reached by any test.
 - Continual-pilot tables longer than 240 entries, the offset search with a

@@ -31,7 +31,7 @@ Field          Bits     Content
 ============== ======== =========================================================
 I              [15:0]   in-phase part of the equalized carrier, Q3.12
 Q              [31:16]  quadrature part of the equalized carrier, Q3.12
-CSI            [43:32]  combined channel power, min(4095, floor(P / 2^28))
+CSI            [43:32]  combined channel power, min(4095, floor(P * S / 2^36))
 (zero)         [63:44]  always zero
 Symbol         [15:0]   TUSER, symbol number of the window (desc.symbol)
 Carrier        [28:16]  TUSER, carrier index 0 to K - 1
@@ -40,6 +40,14 @@ Window shift   [40:29]  TUSER, signed window shift applied at this window
 Discontinuity  [41]     TUSER, set on every beat of a packet that follows a
                         discontinuity
 ============== ======== =========================================================
+
+P is the channel power summed over the branches combined, in squared carrier
+units (FFT word times 2^exponent), and S is the register CSI_SCALE (csi_scale)
+of the symbol's configuration generation. The reset value S = 256 gives
+floor(P / 2^28). Firmware raises S by the factor by which the input level
+falls, so that the CSI of a given channel quality keeps its level. A symbol
+whose generation is neither the active one nor the one before it takes the
+scale of the one before it.
 
 The symbol number, window shift and discontinuity flag are the same on every
 beat of a packet. Symbol numbers count windows since acquisition, so a dropped
@@ -69,14 +77,24 @@ holds:
 
 - any bit of the symbol's desc.disc is set (first symbol after lock, a symbol
   dropped upstream, a restart or reacquisition, a commit, a change of the
-  branch set);
+  branch set, a jump of the window or of the channel);
+- one of the P - 1 windows before it carried desc.disc.timing, where P is the
+  pattern period of the pilot bank (spacing / shift, 1 to 4);
 - a symbol has been dropped by the equalizer, for any of the three causes,
   since the previous packet;
 - a soft restart or a reset has occurred since the previous packet;
 - the set of branches combined differs from that of the previous packet (in
   variant D, a branch joining after its warm-up or leaving).
 
-The first packet after a reset always has the flag set.
+The flag is the OR of these reasons. The timing reason is held over P windows
+because the channel estimate of a symbol uses pilots from up to P - 1 earlier
+windows. The stored pilots are turned by the window movement since their own
+symbol (eq.rst, section "Channel estimate"), which removes a jump of the
+window, but a jump of the channel itself (an echo that appears, or the step of
+use case 4) leaves the store mixed until every grid carrier has been observed
+again. Windows count here whether or not their symbols are output. A reset or
+soft restart ends the hold. The first packet after a reset always has the
+flag set.
 
 Reset and soft restart
 ----------------------
