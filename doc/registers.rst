@@ -209,7 +209,7 @@ GAIN_TRK_C     15:0    RW    512     gain_trk.c_kp         0.03125
 GAIN_TRK_C     31:16   RW    3072    gain_trk.c_ki         0.1875
 GAIN_TRK_R     15:0    RW    1024    gain_trk.r_k          0.0625
 DELAY          2p+1:2p RW    2       delay[p]              model delay in symbols of pair
-                                                           p = 4 mode + guard
+                                                           p = 4 mode + guard, 1 to 3
 LOCK_ERR       15:0    RW    8192    lock.terr_thr         timing threshold, Q4.12 samples (2)
 LOCK_ERR       31:16   RW    8192    lock.cerr_thr         carrier threshold, 2^-18 turn (1/32)
 LOCK_PATTERN   15:0    RW    5120    lock.energy_thr       pattern energy ratio, Q4.12 (1.25)
@@ -264,6 +264,7 @@ COMMIT_ERROR   1       shift below 3
 COMMIT_ERROR   2       CP_LEN_M1 above 64
 COMMIT_ERROR   3       CP_LEN_M2 above 128
 COMMIT_ERROR   4       CP_LEN_M3 above 256
+COMMIT_ERROR   5       a model delay in DELAY is zero
 ============== ======= ========================================================
 
 COMMIT_ERROR holds the reasons of the most recent refusal and is cleared when a
@@ -318,7 +319,8 @@ decision merges with the first.
 
 In the decision cycle the sequencer checks the shadow pilot configuration. The
 spacing must equal P times the shift with P from 1 to 4, the shift must be at
-least 3, and each continual-pilot count must fit its table (64, 128 and 256).
+least 3, each continual-pilot count must fit its table (64, 128 and 256), and
+every model delay of DELAY must lie from 1 to 3 symbols.
 When the checks pass, the commit lands at the end of the decision cycle:
 
 - the active copy takes the shadow copy, and the generation increments by one
@@ -422,8 +424,10 @@ csr_regs       reset value and access type of every register, the 16 PSTRB
 csr_commit     shadow readback, landing at a boundary, landing without a
                boundary after the drain interval (to the cycle), at once and
                after a soft restart, merged requests, nine refused
-               configurations (shift 1 and 2, spacings that are not P times
-               the shift, each table too long) with COMMIT_ERROR,
+               configurations and three with a zero model delay (shift 1 and
+               2, spacings that are not P times the shift, each table too
+               long, delay of pair 0, of pair 11 and of every pair) with
+               COMMIT_ERROR,
                CNT_REFUSED, IRQ_RAW and irq, a write and a request in the
                landing cycle
 csr_events     all counters under random event traffic, a counter read in its
@@ -455,5 +459,6 @@ PREADY, PREADY only in an access phase, landings only at a boundary or without
 collection and never during a refresh, one-cycle cfg.land and cfg.restart
 pulses, a generation step of one per landing, an active configuration and
 active pilot bank that change only with cfg.land, a valid pilot configuration in
-every landed bank, distinct bank roles, the table-port rules of the previous
+every landed bank, no zero model delay in a landed configuration, distinct
+bank roles, the table-port rules of the previous
 section and the registered irq.

@@ -58,6 +58,15 @@ module jcs_csr_chk
            (p.cp_len[0] <= 9'd64) && (p.cp_len[1] <= 9'd128) && (p.cp_len[2] <= 9'd256);
   endfunction
 
+  function automatic logic delay_valid(logic [11:0][1:0] delay);
+    logic valid;
+    valid = 1'b1;
+    for (int p = 0; p < 12; p++) begin
+      valid &= (delay[p] != 2'd0);
+    end
+    return valid;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
@@ -119,6 +128,10 @@ module jcs_csr_chk
   a_landed_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_land |-> pilot_valid(landed))
   else $error("jcs_csr: an invalid pilot configuration landed");
+
+  a_landed_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_land |-> delay_valid(active.delay))
+  else $error("jcs_csr: a zero model delay landed");
 
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_restart |=> !cfg_restart)

@@ -63,7 +63,7 @@ module jcs_csr
   localparam int COUNTERS = 8;
   localparam int COUNT_W = 32;
   localparam int IRQ_W = 8;
-  localparam int ERROR_W = 5;
+  localparam int ERROR_W = 6;
   localparam int STRB_W = PDATA_W / 8;
 
   // ---------------------------------------------------------------------------
@@ -463,6 +463,7 @@ module jcs_csr
       .spacing_shadow(pilot_shadow.spacing),
       .shift_shadow  (pilot_shadow.shift),
       .cp_len_shadow (pilot_shadow.cp_len),
+      .delay_shadow  (shadow.delay),
       .bank_active   (active.bank),
       .land          (land),
       .refuse        (refuse),

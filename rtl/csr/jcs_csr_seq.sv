@@ -4,7 +4,7 @@
 module jcs_csr_seq
   import jcs_pkg::*;
 #(
-    localparam int ERROR_W = 5
+    localparam int ERROR_W = 6
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -16,6 +16,7 @@ module jcs_csr_seq
     input  logic [SPACING_W-1:0]               spacing_shadow,
     input  logic [ PSHIFT_W-1:0]               shift_shadow,
     input  logic [          2:0][CP_LEN_W-1:0] cp_len_shadow,
+    input  logic [         11:0][         1:0] delay_shadow,
     input  logic [   BANK_W-1:0]               bank_active,
     output logic                               land,
     output logic                               refuse,
@@ -36,6 +37,7 @@ module jcs_csr_seq
   localparam int E_SPACING = 0;
   localparam int E_SHIFT = 1;
   localparam int E_CP_LEN = 2;
+  localparam int E_DELAY = 5;
 
   logic [ MULT_W-1:0] spacing;
   logic [ MULT_W-1:0] shift;
@@ -53,6 +55,9 @@ module jcs_csr_seq
     fault[E_SHIFT] = (shift_shadow < PSHIFT_W'(MIN_SHIFT));
     for (int m = 0; m < 3; m++) begin
       fault[E_CP_LEN+m] = (cp_len_shadow[m] > CP_CAPACITY[m]);
+    end
+    for (int p = 0; p < 12; p++) begin
+      fault[E_DELAY] |= (delay_shadow[p] == 2'd0);
     end
   end
 

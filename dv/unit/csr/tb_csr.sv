@@ -465,7 +465,7 @@ module tb_csr;
   // Expected active configuration, updated when the model lands a commit
   logic [31:0] landed[logic [11:0]];
 
-  function automatic bit model_valid(logic [31:0] m[logic [11:0]], output logic [4:0] reasons);
+  function automatic bit model_valid(logic [31:0] m[logic [11:0]], output logic [5:0] reasons);
     int spacing = int'(m[PILOT][4:0]);
     int shift = int'(m[PILOT][11:8]);
     reasons = '0;
@@ -475,7 +475,19 @@ module tb_csr;
     reasons[2] = m[CP_LEN_M1][8:0] > 64;
     reasons[3] = m[CP_LEN_M2][8:0] > 128;
     reasons[4] = m[CP_LEN_M3][8:0] > 256;
+    for (int p = 0; p < 12; p++) begin
+      reasons[5] |= m[DELAY][2*p+:2] == 2'd0;
+    end
     return reasons == '0;
+  endfunction
+
+  // Every model delay from 1 to 3 symbols
+  function automatic logic [31:0] random_delay();
+    logic [31:0] value = '0;
+    for (int p = 0; p < 12; p++) begin
+      value[2*p+:2] = 2'(1 + $urandom % 3);
+    end
+    return value;
   endfunction
 
   function automatic void model_land();
@@ -556,7 +568,7 @@ module tb_csr;
     mwr(IF_WORD, $urandom);
     mwr(GAIN_ACQ_T, $urandom);
     mwr(GAIN_TRK_C, $urandom);
-    mwr(DELAY, $urandom);
+    mwr(DELAY, random_delay());
     mwr(LOCK_PATTERN, $urandom);
     mwr(ACQ, $urandom);
     mwr(CTRL, $urandom & 32'h0000_0031 | 32'h0000_0100 * ($urandom % 3));
@@ -808,15 +820,18 @@ module tb_csr;
     check_counter(CNT_COMMITS, commits, "merged commits");
 
     // Refused configurations
-    refuse_case("shift 2", PILOT, 32'h0555_0208, 5'b000010);
-    refuse_case("spacing 10 shift 3", PILOT, 32'h0555_030A, 5'b000001);
-    refuse_case("spacing 16 shift 3", PILOT, 32'h0555_0310, 5'b000001);
-    refuse_case("spacing 15 shift 3 (P = 5)", PILOT, 32'h0555_030F, 5'b000001);
-    refuse_case("shift 2 spacing 12", PILOT, 32'h0555_020C, 5'b000011);
-    refuse_case("mode 1 table 65", CP_LEN_M1, 32'd65, 5'b000100);
-    refuse_case("mode 2 table 129", CP_LEN_M2, 32'd129, 5'b001000);
-    refuse_case("mode 3 table 257", CP_LEN_M3, 32'd257, 5'b010000);
-    refuse_case("shift 1 spacing 2", PILOT, 32'h0555_0102, 5'b000010);
+    refuse_case("shift 2", PILOT, 32'h0555_0208, 6'b000010);
+    refuse_case("spacing 10 shift 3", PILOT, 32'h0555_030A, 6'b000001);
+    refuse_case("spacing 16 shift 3", PILOT, 32'h0555_0310, 6'b000001);
+    refuse_case("spacing 15 shift 3 (P = 5)", PILOT, 32'h0555_030F, 6'b000001);
+    refuse_case("shift 2 spacing 12", PILOT, 32'h0555_020C, 6'b000011);
+    refuse_case("mode 1 table 65", CP_LEN_M1, 32'd65, 6'b000100);
+    refuse_case("mode 2 table 129", CP_LEN_M2, 32'd129, 6'b001000);
+    refuse_case("mode 3 table 257", CP_LEN_M3, 32'd257, 6'b010000);
+    refuse_case("shift 1 spacing 2", PILOT, 32'h0555_0102, 6'b000010);
+    refuse_case("delay of pair 0 zero", DELAY, 32'h00AA_AAA8, 6'b100000);
+    refuse_case("delay of pair 11 zero", DELAY, 32'h002A_AAAA, 6'b100000);
+    refuse_case("delay of every pair zero", DELAY, 32'h0000_0000, 6'b100000);
 
     // A valid commit after a refusal clears the error status
     mwr(PILOT, 32'h0555_0309);
@@ -888,7 +903,7 @@ module tb_csr;
     sync.collecting = 1'b0;
   endtask
 
-  task automatic refuse_case(string what, logic [11:0] addr, logic [31:0] value, logic [4:0] exp);
+  task automatic refuse_case(string what, logic [11:0] addr, logic [31:0] value, logic [5:0] exp);
     logic [31:0] saved;
     logic [ 5:0] reasons;
     saved = model[addr];
@@ -1552,7 +1567,7 @@ module tb_csr;
 
   always @(posedge clk) begin
     logic [31:0] start   [logic [11:0]];
-    logic [ 4:0] reasons;
+    logic [ 5:0] reasons;
     bit          decode;
     bit          request;
     bit          decide;
@@ -1664,6 +1679,9 @@ module tb_csr;
       end while (regs[i].kind != K_RW || regs[i].addr == IRQ_ENABLE || regs[i].addr == PILOT || regs
                  [i].addr == CP_LEN_M1 || regs[i].addr == CP_LEN_M2 || regs[i].addr == CP_LEN_M3);
       data = $urandom;
+      if (regs[i].addr == DELAY && ($urandom % 20) != 0) begin
+        data = random_delay();
+      end
       if (regs[i].addr == CTRL) begin
         data[9:8] = 2'($urandom % 3);
       end
