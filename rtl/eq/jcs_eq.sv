@@ -26,7 +26,6 @@ module jcs_eq
   localparam int PITCH_RECIP_W = 17;
   localparam int COUNT_W = 3;
   localparam int TURN_W = 32;
-  localparam int HALF_BAND = 702;  // (K - 1) / 2 over 2^mode
 
   // round(2^16 / pitch), the interpolation step per carrier
   function automatic logic [PITCH_RECIP_W-1:0] pitch_reciprocal(logic [PSHIFT_W-1:0] pitch);
@@ -271,18 +270,26 @@ module jcs_eq
   // ---------------------------------------------------------------------------
   logic  [BRANCHES-1:0][ ACC_W-1:0] last_reference;
   logic  [BRANCHES-1:0][ ACC_W-1:0] movement;
+  logic  [BRANCHES-1:0][ ACC_W-1:0] retreat;
+  logic  [BRANCHES-1:0][TURN_W-1:0] start_high;
+  logic  [BRANCHES-1:0][TURN_W-1:0] start_low;
+  logic  [BRANCHES-1:0][TURN_W-1:0] step_high;
+  logic  [BRANCHES-1:0][TURN_W-1:0] step_low;
   logic  [BRANCHES-1:0][TURN_W-1:0] turn_start;
   logic  [BRANCHES-1:0][TURN_W-1:0] turn_step;
   logic  [   ACC_W-1:0]             pass_reference;
   logic                             turn_load;
+  logic                             turn_sum;
   mode_e                            pass_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
       last_reference <= '0;
       turn_load      <= 1'b0;
+      turn_sum       <= 1'b0;
     end else begin
       turn_load <= accept;
+      turn_sum  <= turn_load;
       if (beat && in_eos && !accept) begin
         for (int b = 0; b < BRANCHES; b++) begin
           if (seen_now[b]) begin
@@ -299,19 +306,30 @@ module jcs_eq
       pass_mode      <= in_mode;
       for (int b = 0; b < BRANCHES; b++) begin
         movement[b] <= in_reference - last_reference[b];
+        retreat[b]  <= last_reference[b] - in_reference;
       end
     end
   end
 
-  // Turns of carrier k = g * s, f(k) * D / N with f(0) = -702 * 2^mode and
-  // D in 1/4096 sample, in 2^-32 turn
+  // Turn of carrier k = g * s is f(k) * D / N in 2^-32 turn, D in 1/4096
+  // sample, f(0) = -702 * 2^mode. movement holds D and retreat -D, and the
+  // products are split over two stages. The first grid entry of the pass is turned three
+  // cycles after accept, when turn_start is ready.
   always_ff @(posedge clk) begin
-    if (turn_load) begin
-      for (int b = 0; b < BRANCHES; b++) begin
-        turn_start[b] <= (TURN_W'($signed(movement[b])) * TURN_W'(-HALF_BAND)) << 9;
-        turn_step[b] <= (TURN_W'($signed(
-            movement[b]
-        )) * TURN_W'(pass_pitch)) << (4'd9 - 4'(pass_mode));
+    for (int b = 0; b < BRANCHES; b++) begin
+      logic [TURN_W-1:0] minus_d;
+      logic [TURN_W-1:0] plus_d;
+      minus_d = TURN_W'($signed(retreat[b]));
+      plus_d  = TURN_W'($signed(movement[b]));
+      if (turn_load) begin
+        start_high[b] <= (minus_d << 18) + (minus_d << 16);
+        start_low[b]  <= (minus_d << 15) - (minus_d << 10);
+        step_high[b]  <= (pass_pitch[3] ? plus_d << 3 : '0) + (pass_pitch[2] ? plus_d << 2 : '0);
+        step_low[b]   <= (pass_pitch[1] ? plus_d << 1 : '0) + (pass_pitch[0] ? plus_d : '0);
+      end
+      if (turn_sum) begin
+        turn_start[b] <= start_high[b] + start_low[b];
+        turn_step[b]  <= (step_high[b] + step_low[b]) << (4'd9 - 4'(pass_mode));
       end
     end
   end
