@@ -348,9 +348,12 @@ eq_loss         0.40  variant D, branch B missing from a pass listed in its
                       descriptor (output from A with the flag), out of the
                       branch set for two windows, then back and combined
                       after P = 4 windows
+eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
+                      samples, 91 rotated entries taking one more exponent bit
+                      (counted by the testbench, at least one required)
 =============== ===== ==========================================================
 
-The largest error of a turned grid word was 0.48 of its bound (eq_rotate).
+The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
 The table gives the MER of the design on the data carriers, at 30 dB SNR on a
 two-path channel, and that of the reference without the store rotation.
 
@@ -370,8 +373,7 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-The thirteen tests, with both Verilator builds, take about 100 s of CPU time.
+The fourteen tests, with both Verilator builds, take about 100 s of CPU time.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
-without that branch is driven), a rotated part beyond 16 bits (the exponent
-raise), and timing at 390.1 MHz, which no make target of this unit measures.
+without that branch is driven), and timing at 390.1 MHz, which no make target of this unit measures.

@@ -113,8 +113,6 @@ Weaknesses
   It cannot occur at the specification's schedule (eq.rst, section "Grid
   channel"), and the skipped transfer of the next pass is tested
   (eq_grid_skip), but the mixed profile is not marked.
-- The rotation of a stored part beyond 16 bits (exponent raised by one) is
-  not reached by any test.
 - Saturation paths of the decimators, the Farrow stage and the loop are not
   reached by any test.
 - Continual-pilot tables longer than 240 entries, the offset search with a

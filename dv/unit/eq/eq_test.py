@@ -31,7 +31,7 @@ SNR_DB = 30.0
 # Stimulus
 # -----------------------------------------------------------------------------
 class Scenario:
-    def __init__(self, branches, seed, mode=0, shift=3, bank=0, spacing=SPACING):
+    def __init__(self, branches, seed, mode=0, shift=3, bank=0, spacing=SPACING, level=LEVEL):
         self.branches = branches
         self.spacing = spacing
         self.bank = bank
@@ -39,6 +39,7 @@ class Scenario:
         self.mode = mode
         self.shift = shift
         self.rng = np.random.default_rng(seed)
+        self.level = level
         self.commands = []
         self.passes = []
         self.count = eq_ref.num_carriers(mode)
@@ -109,7 +110,7 @@ class Scenario:
             exponent = int(self.rng.integers(3, 6))
             noise = noise_rms * (self.rng.standard_normal(self.count)
                                  + 1j * self.rng.standard_normal(self.count))
-            y = (self.channel[b] * ramp * x + noise) * LEVEL / 2.0 ** exponent
+            y = (self.channel[b] * ramp * x + noise) * self.level / 2.0 ** exponent
             carriers[b] = {
                 "y_i": np.clip(np.round(y.real), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
                 "y_q": np.clip(np.round(y.imag), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
@@ -363,6 +364,24 @@ def scenario_loss(seed):
     return s
 
 
+def scenario_turn_peak(seed):
+    """Pilots near full scale turned by window moves of +-37.3 samples, so
+    that rotated parts exceed 16 bits and take one more exponent bit."""
+    s = Scenario(1, seed, level=2.0 ** 19.3)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    s.minimum_raises = 1
+    acc, error = 0, 0.0
+    for n in range(12):
+        move = round((37.3 if n % 2 else -37.3) * 4096) if n else 0
+        acc += move
+        error += move / 4096
+        s.add_pass(n, 1, acc=acc, error=error, disc=DISC_TIMING if n else 0)
+        s.wait(5000 - s.count)
+    s.wait(4000)
+    return s
+
+
 SCENARIOS = {
     "eq_static": (scenario_static, 11),
     "eq_mrc": (scenario_mrc, 12),
@@ -377,6 +396,7 @@ SCENARIOS = {
     "eq_csi": (scenario_csi, 21),
     "eq_grid_skip": (scenario_grid_skip, 22),
     "eq_loss": (scenario_loss, 23),
+    "eq_turn_peak": (scenario_turn_peak, 24),
 }
 
 
@@ -771,6 +791,14 @@ def main():
         return 1
     checker = Checker(scenario, log)
     checker.run()
+    raises = [int(line.split()[-1]) for line in run.stdout.splitlines()
+              if line.startswith("rotator exponent raises")]
+    if not raises:
+        checker.error("no count of rotator exponent raises in the simulation output")
+    elif raises[0] < getattr(scenario, "minimum_raises", 0):
+        checker.error(f"{raises[0]} rotator exponent raises, the test needs some")
+    else:
+        print(f"rotator exponent raises: {raises[0]}")
     if checker.errors:
         print(f"ERROR: {len(checker.errors)} errors")
         return 1

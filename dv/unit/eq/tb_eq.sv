@@ -105,6 +105,16 @@ module tb_eq;
     end
   end
 
+  // Rotated store entries that needed one more exponent bit
+  int raises = 0;
+
+  always_ff @(posedge clk) begin
+    if (u_dut.u_est.u_rotate.stage_valid[u_dut.u_est.u_rotate.STAGES-1]
+        && u_dut.u_est.u_rotate.overflow) begin
+      raises <= raises + 1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Command interpreter
   // ---------------------------------------------------------------------------
@@ -324,6 +334,7 @@ module tb_eq;
       $display("ERROR: %0d testbench errors", errors);
       $fatal(1, "testbench errors");
     end
+    $display("rotator exponent raises: %0d", raises);
     $display("simulation done at cycle %0d", cycle);
     $finish;
   end
