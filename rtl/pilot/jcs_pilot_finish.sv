@@ -261,15 +261,16 @@ module jcs_pilot_finish
 
   always_ff @(posedge clk) begin
     if (state == FIN_RATIO && div_done) begin
-      err_symbol     <= sym.desc.symbol;
-      err_ioff       <= ioff;
-      err_ioff_ok    <= (sym.state == ST_FREQ) && ioff_sure;
-      err_phase      <= phase;
-      err_phase_ok   <= (sym.state == ST_PHASE) && phase_sure;
-      err_coherent   <= coherent;
-      err_prof_ok    <= prof_new;
+      err_symbol <= sym.desc.symbol;
+      err_ioff <= ioff;
+      err_ioff_ok <= (sym.state == ST_FREQ) && ioff_sure;
+      err_phase <= phase;
+      err_phase_ok   <= ((sym.state == ST_PHASE) || ((sym.state == ST_FREQ) && ioff_sure)) &&
+                        phase_sure;
+      err_coherent <= coherent;
+      err_prof_ok <= prof_new;
       err_prof_first <= prof_first;
-      err_prof_last  <= prof_last;
+      err_prof_last <= prof_last;
     end
   end
 

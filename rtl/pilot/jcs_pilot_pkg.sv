@@ -47,6 +47,7 @@ package jcs_pilot_pkg;
     logic                    cp;
     logic [ORD_W-1:0]        cp_ord;
     logic [2:0]              pattern;   // candidate pattern of the carrier, bit 2 = none
+    logic [SPACING_W-1:0]    residue;   // index mod spacing
   } car_rec_t;
 
   // ---------------------------------------------------------------------------

@@ -129,6 +129,7 @@ module jcs_pilot_pos
       out_rec.cp      <= is_cp;
       out_rec.cp_ord  <= in_sos ? '0 : cp_count;
       out_rec.pattern <= pattern_next;
+      out_rec.residue <= residue_next;
       out_theta       <= Z_W'((phase_next + RAMP_W'(2)) >> 2);
       out_cp_theta    <= Z_W'((cp_phase_next + RAMP_W'(2)) >> 2);
     end else begin

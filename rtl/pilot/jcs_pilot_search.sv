@@ -23,6 +23,7 @@ module jcs_pilot_search
 );
 
   localparam int CAND_W = $clog2(CANDIDATES + 1);
+  localparam int RESIDUES = 1 << SPACING_W;
   localparam int POW_IN = POW_W / 2;
 
   // ---------------------------------------------------------------------------
@@ -162,13 +163,15 @@ module jcs_pilot_search
   // ---------------------------------------------------------------------------
   // Carrier power and pattern energies
   // ---------------------------------------------------------------------------
-  logic [   POW_W-1:0] power;
-  logic                power_valid;
-  logic                power_sp;
-  logic                power_other;
-  logic [         2:0] power_pattern;
-  logic [ENERGY_W-1:0] pattern_energy[4];
-  logic [  POW_IN-1:0] mag_short;
+  logic [    POW_W-1:0] power;
+  logic                 power_valid;
+  logic                 power_sp;
+  logic                 power_other;
+  logic [          2:0] power_pattern;
+  logic [SPACING_W-1:0] power_residue;
+  logic [ ENERGY_W-1:0] residue_energy[RESIDUES];
+  logic [ ENERGY_W-1:0] pattern_energy[       4];
+  logic [   POW_IN-1:0] mag_short;
 
   assign mag_short = POW_IN'(a_mag >> (MAG_W - POW_IN));
 
@@ -177,6 +180,7 @@ module jcs_pilot_search
     power_sp      <= a_rec.sp;
     power_other   <= !a_rec.sp && !a_rec.cp;
     power_pattern <= a_rec.pattern;
+    power_residue <= a_rec.residue;
   end
 
   always_ff @(posedge clk) begin
@@ -196,7 +200,11 @@ module jcs_pilot_search
       for (int p = 0; p < 4; p++) begin
         pattern_energy[p] <= '0;
       end
+      for (int residue = 0; residue < RESIDUES; residue++) begin
+        residue_energy[residue] <= '0;
+      end
     end else if (power_valid) begin
+      residue_energy[power_residue] <= residue_energy[power_residue] + ENERGY_W'(power);
       if (power_sp) begin
         energy_sp <= energy_sp + ENERGY_W'(power);
         count_sp  <= count_sp + 1'b1;
@@ -214,22 +222,34 @@ module jcs_pilot_search
   // ---------------------------------------------------------------------------
   // Selection after the flush
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  // In FREQ the pattern is chosen again from the energy per residue modulo
+  // the spacing, shifted by the offset just found, so that the phase applies
+  // to the carriers after the integer correction.
+  typedef enum logic [2:0] {
     PICK_IDLE,
     PICK_WAIT,
-    PICK_SCAN
+    PICK_SCAN,
+    PICK_LOAD,
+    PICK_MOD,
+    PICK_PATTERN
   } pick_e;
 
-  pick_e                pick_state;
-  logic  [  CAND_W-1:0] pick_index;
-  logic  [  CAND_W-1:0] best_index;
-  logic  [ SCORE_W-1:0] best_score;
-  logic  [ SCORE_W-1:0] second_score;
-  logic  [         1:0] best_pattern;
-  logic  [ENERGY_W-1:0] best_energy;
-  logic  [ENERGY_W-1:0] second_energy;
-  logic  [         2:0] phase_diff;
-  logic  [         2:0] settle;
+  pick_e                       pick_state;
+  logic        [   CAND_W-1:0] pick_index;
+  logic        [   CAND_W-1:0] best_index;
+  logic        [  SCORE_W-1:0] best_score;
+  logic        [  SCORE_W-1:0] second_score;
+  logic        [          1:0] best_pattern;
+  logic        [ ENERGY_W-1:0] best_energy;
+  logic        [ ENERGY_W-1:0] second_energy;
+  logic        [          2:0] phase_diff;
+  logic        [          2:0] settle;
+  logic signed [SPACING_W+1:0] offset_mod;
+  logic        [SPACING_W-1:0] pattern_residue;
+  logic        [          1:0] pattern_index;
+  logic        [  SPACING_W:0] residue_step;
+
+  assign residue_step = (SPACING_W + 1)'(pattern_residue) + (SPACING_W + 1)'(sym.shift);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,8 +269,26 @@ module jcs_pilot_search
         PICK_WAIT: begin
           pick_state <= PICK_SCAN;
         end
-        default: begin
+        PICK_SCAN: begin
           if (pick_index == CAND_W'(CANDIDATES - 1)) begin
+            if (run_freq) begin
+              pick_state <= PICK_LOAD;
+            end else begin
+              pick_state <= PICK_IDLE;
+              done       <= 1'b1;
+            end
+          end
+        end
+        PICK_LOAD: begin
+          pick_state <= PICK_MOD;
+        end
+        PICK_MOD: begin
+          if ((offset_mod >= 0) && (offset_mod < (SPACING_W + 2)'(sym.spacing))) begin
+            pick_state <= PICK_PATTERN;
+          end
+        end
+        default: begin
+          if ((3'(pattern_index) == sym.period - 1'b1) || (pattern_index == 2'd3)) begin
             pick_state <= PICK_IDLE;
             done       <= 1'b1;
           end
@@ -263,8 +301,8 @@ module jcs_pilot_search
   always_ff @(posedge clk) begin
     case (pick_state)
       PICK_WAIT: begin
-        pick_index   <= CAND_W'(1);
-        best_index   <= '0;
+        pick_index    <= CAND_W'(1);
+        best_index    <= '0;
         best_score    <= score[0];
         second_score  <= '0;
         best_pattern  <= '0;
@@ -288,6 +326,33 @@ module jcs_pilot_search
           end else if (pattern_energy[pick_index[1:0]] > second_energy) begin
             second_energy <= pattern_energy[pick_index[1:0]];
           end
+        end
+      end
+      PICK_LOAD: begin
+        offset_mod <= (SPACING_W + 2)'(ioff);
+      end
+      PICK_MOD: begin
+        if (offset_mod < 0) begin
+          offset_mod <= offset_mod + (SPACING_W + 2)'(sym.spacing);
+        end else if (offset_mod >= (SPACING_W + 2)'(sym.spacing)) begin
+          offset_mod <= offset_mod - (SPACING_W + 2)'(sym.spacing);
+        end
+        pattern_residue <= SPACING_W'(offset_mod);
+        pattern_index   <= '0;
+        best_pattern    <= '0;
+        best_energy     <= '0;
+        second_energy   <= '0;
+      end
+      PICK_PATTERN: begin
+        pattern_index <= pattern_index + 1'b1;
+        pattern_residue <= (residue_step >= (SPACING_W + 1)'(sym.spacing)) ?
+            SPACING_W'(residue_step - (SPACING_W + 1)'(sym.spacing)) : SPACING_W'(residue_step);
+        if (residue_energy[pattern_residue] > best_energy) begin
+          best_energy   <= residue_energy[pattern_residue];
+          best_pattern  <= pattern_index;
+          second_energy <= best_energy;
+        end else if (residue_energy[pattern_residue] > second_energy) begin
+          second_energy <= residue_energy[pattern_residue];
         end
       end
       default: begin

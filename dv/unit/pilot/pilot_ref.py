@@ -331,11 +331,13 @@ def ioff_ref(branches, pilots, mode, span=16, detail=False):
     return (best, runner_up_ratio(scores)) if detail else best
 
 
-def phase_ref(branches, pilots, mode, count, detail=False):
-    """Pattern phase relative to the window count; with detail also the ratio."""
+def phase_ref(branches, pilots, mode, count, detail=False, offset=0):
+    """Pattern phase relative to the window count, for carriers that appear
+    `offset` indices above their nominal positions; with detail also the ratio."""
     power = sum(np.abs(y) ** 2 for y in branches)
     k = np.arange(num_carriers(mode))
-    energy = [power[(k % pilots.spacing) == j * pilots.shift].sum() for j in range(pilots.period)]
+    energy = [power[(k % pilots.spacing) == (j * pilots.shift + offset) % pilots.spacing].sum()
+              for j in range(pilots.period)]
     best = (int(np.argmax(energy)) - count) % pilots.period
     return (best, runner_up_ratio(energy)) if detail else best
 

@@ -223,19 +223,22 @@ def test_ioff(args):
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
                         phase_ok=0, state=ref.ST_FREQ)
             want, ratio = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
-            expected.append((mode, d, want, ratio))
+            pattern = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
+                                    detail=True, offset=want)
+            expected.append((mode, d, want, ratio, phase, pattern))
             symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff", args.seed)
     check = Check("integer carrier-offset search at 5 dB SNR, margin 9/8")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    held = 0
-    for row, (mode, d, want, ratio) in zip(err, expected):
+    held = both = 0
+    for row, (mode, d, want, ratio, phase, pattern) in zip(err, expected):
         e = ref.err_dict(row)
         sure = margin_expect(ratio, ref.IOFF_MARGIN)
         label = "noise" if d is None else f"{d:+3d}"
         print(f"mode {mode + 1} offset {label}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} "
-              f"reference {want:+3d} margin {ratio:.3f} terr_ok {e['terr_ok']}")
+              f"reference {want:+3d} margin {ratio:.3f}, phase {e['phase']} ok {e['phase_ok']} "
+              f"true {phase} reference {pattern[0]} margin {pattern[1]:.3f}")
         if d is None:
             check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
         else:
@@ -243,9 +246,19 @@ def test_ioff(args):
             check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
             check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {d}: {e}")
             held += e["ioff_ok"]
-        check.expect(e["phase_ok"] == 0, "phase_ok outside PHASE")
+        # the pattern phase comes with a confident offset only
+        if e["ioff_ok"] == 1:
+            phase_sure = margin_expect(pattern[1], ref.PHASE_MARGIN)
+            check.expect(phase_sure is None or e["phase_ok"] == phase_sure,
+                         f"offset {label}: phase_ok against {phase_sure}")
+            check.expect(e["phase_ok"] == 0 or e["phase"] == phase, f"phase {e}")
+            check.expect(pattern[0] == phase, f"reference phase {pattern[0]} for {phase}")
+            both += e["phase_ok"]
+        else:
+            check.expect(e["phase_ok"] == 0, "phase_ok without a confident offset")
         check.expect(e["terr_ok"] == 0, "terr_ok without the pattern phase")
-    print(f"offset accepted in {held} of {len(offsets) * 3} symbols with a signal")
+    print(f"offset accepted in {held} of {len(offsets) * 3} symbols with a signal, "
+          f"pattern phase with it in {both}")
     return check.finish()
 
 
