@@ -373,7 +373,8 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-The fourteen tests, with both Verilator builds, take about 100 s of CPU time.
+The fourteen tests, with both Verilator builds, took 40 s of CPU time in one
+measured run.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), and timing at 390.1 MHz, which no make target of this unit measures.
