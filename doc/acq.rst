@@ -53,7 +53,8 @@ rst_n       in             synchronous reset, active low
 fs[b]       jcs_fs_if      valid, i, q, active, lost of each branch (registered on entry)
 cfg         jcs_cfg_if     enable, branch_en, acq, generation, bank, land, restart
 ctl         jcs_ctl_if     cmd_valid, shift, step
-acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric; reacquire in
+acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric,
+                           pulse_valid, pulse_lead, pulse_trail; reacquire in
 sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
                            shift_applied, step_applied, acc
 win         jcs_win_if     window samples of every branch in use, desc, abort
@@ -206,12 +207,14 @@ is the largest P_k over all twelve pairs at the start of the sample. The
 threshold follows the signal, so noise peaks of short-guard pairs fall below
 it once a real correlation exists.
 
-Each pair keeps a streak. A valid peak within Ng/4 samples of the previous
-peak's projection plus L extends it, and its deviation from the projection is
-added to the averaging sums while the streak holds fewer than A = 2^min(average, 3)
-peaks (cfg.acq.average). Any other valid peak starts a new streak, and an
-invalid peak clears it. The projection follows the first peak of the streak in
-steps of L.
+Each pair keeps a streak. A valid peak whose pulse center lies within Ng/4
+samples of the previous peak's projection plus L extends it. Any other valid
+peak starts a new streak, and an invalid peak clears it. The projection
+follows the pulse center of the first peak of the streak in steps of L. The
+streak also keeps two averaging sums. The position of the candidate (the
+highest metric sample) of each of the first 8 peaks is added to the placement
+sum as its deviation from the projection, and the angle of each of the first
+A = 2^min(average, 3) peaks (cfg.acq.average) to the angle sum.
 
 A pair qualifies when its streak holds at least Q = max(cfg.acq.confirm, A, 2)
 peaks and no other pair whose streak holds two or more peaks (at the start of
@@ -222,16 +225,31 @@ period, so they never build a streak.
 Averaging and fractional offset
 -------------------------------
 
-For a qualifying pair the averaged pulse center and angle are
+For a qualifying pair whose streak holds K peaks, the averaged peak position
+and angle are
 
 .. math::
 
-   c = c_{proj} + \left\lfloor \frac{1}{A} \sum_{i=1}^{A-1} d_i \right\rfloor, \qquad
+   c = c_{proj} + \left\lfloor \frac{R_M}{2^{16}} \sum_{i=0}^{M-1} (m_i - p_i) \right\rfloor,
+   \qquad
    \bar\theta = \theta_0 + \left\lfloor \frac{1}{A} \sum_{i=1}^{A-1}
    \mathrm{wrap}(\theta_i - \theta_0) \right\rfloor
 
-where c_proj is the projection at the latest peak, d_i are the deviations and
-theta_i the angles at the candidates of the first A peaks of the streak. A
+where M = min(K, 8), m_i is the candidate position of peak i of the streak,
+p_i its projection (p_0 is the pulse center of peak 0), c_proj the projection
+at the latest peak, R_M = round(2^16 / M) and theta_i the angle at the
+candidate of peak i. With the values at reset (confirm 3, average 1) the
+positions of all three peaks that confirm the pair are averaged, so the
+placement costs no extra symbol.
+
+The placement takes the candidate and not the pulse center. The metric is a
+triangle of half-width Ng whose apex is sharp at the position of each path,
+while its noise changes by one product term per sample. The apex therefore
+moves by a few samples at 5 dB SNR, whereas the crossings of the threshold
+at half height move by tens of samples in the long guards. With multipath the
+highest apex is that of the strongest path, which is the reference of the
+timing loop's set-point. The pulse center still drives the streak, because it
+stays put when two paths of nearly equal power take turns at the top. A
 carrier offset of epsilon carrier spacings turns gamma by 2 pi epsilon, so the
 fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB) is
 
@@ -242,6 +260,30 @@ fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB) is
 an arithmetic shift of the 18-bit angle, sign-extended to 32 bits, within
 ±0.5 carrier spacing. A positive word raises the NCO frequency and moves a
 positive residual offset to DC.
+
+Pulse extent
+------------
+
+While the windows run, every valid peak of the running pair pulses
+acq.pulse_valid with acq.pulse_lead and acq.pulse_trail, the number of
+samples of the peak's run before and after its candidate, each clipped to Ng.
+The run is the stretch around the candidate where the metric stays at or above
+f times the pair's previous peak (half the peak at reset). A path later than
+the strongest one adds a weaker triangle after the apex and lengthens the
+trailing side. An earlier path lengthens the leading side. The table gives
+the values of the unit test in mode 3 with guard 1/4, where the delay profile
+cannot tell these two channels apart.
+
+=============================================== ============ =============
+Channel (second path at -6 dB)                  pulse_lead   pulse_trail
+=============================================== ============ =============
+single path, no noise (expected)                1024         1024
+path 1600 samples after the strongest           914 to 1023  1312 to 1504
+path 1131 samples before the strongest          1342 to 1414 780 to 942
+=============================================== ============ =============
+
+jcs_loop takes the side of an ambiguous profile path from the sign of
+pulse_trail minus pulse_lead. Both values hold until the next report.
 
 State machine
 -------------
@@ -263,8 +305,11 @@ Placement
 ---------
 
 The first window starts at sample c + L + Ng/2 + 1, which is Ng/2 samples into
-the guard of the symbol after the next pulse, so the window sits in the middle
-of the ISI-free part. Window n holds N consecutive samples, and the gap to
+the guard of the strongest path's symbol after the next pulse. That is the
+set-point of the timing loop with a guard-centering offset r of 0, so the loop
+starts with a small error. With an echo later than Ng/2 the window starts
+inside the echo's guard, and guard centering moves it into the ISI-free part
+before LOCKED. Window n holds N consecutive samples, and the gap to
 window n+1 is Ng + s_n samples, where s_n is the shift applied at boundary n.
 
 Shifts and A(n)
@@ -419,6 +464,11 @@ acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
 acq_reset           rst_n in mid-window, sample in the first cycle after it
 acq_restart         cfg.restart in mid-window, sample in the next cycle
 acq_spacing_assert  samples 20 cycles apart must trip a_sample_spacing
+acq_pulse_side      mode 3 guard 1/4 at 15 dB, -6 dB path 1600 samples after
+                    or 1131 before the strongest one, pulse extents against
+                    the reference within 8 samples, the side from trail minus
+                    lead beyond Ng/8, first window within 4 samples of Ng/2
+                    after the strongest path
 acq_pattern         mode 1 guard 1/32, symbol counter preset to 65,530 after
                     the first window by the testbench, P = 3 across the wrap,
                     then P = 4 after a commit that switches the bank
@@ -436,6 +486,12 @@ confirmation time, mean (make acq-sweep)         4.00 symbols                4.5
 confirmation time, maximum (make acq-sweep)      4.48 symbols                4.5 symbols
 new guard confirmed after a change               4.50 symbols                16 symbols
 (acq_guard_change)
+first window from Ng/2 into the guard, mean      -0.3 samples                none
+(make acq-sweep)
+first window from Ng/2 into the guard, RMS       1.2 samples                 none
+(make acq-sweep)
+first window from Ng/2 into the guard, worst     +7 samples                  none
+(make acq-sweep)
 ================================================ =========================== ===================
 
 The sweep runs with ``make acq-sweep``. The time of the full acquisition

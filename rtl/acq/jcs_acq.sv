@@ -128,6 +128,10 @@ module jcs_acq
   logic        [  TIME_W-1:0] ev_start;
   logic signed [   ANG_W-1:0] ev_angle;
   logic        [METRIC_W-1:0] ev_metric;
+  logic                       pk_valid;
+  logic        [         3:0] pk_pair;
+  logic        [   BIN_W-1:0] pk_lead;
+  logic        [   BIN_W-1:0] pk_trail;
 
   assign corr_sample = tick && primary_valid;
 
@@ -187,7 +191,11 @@ module jcs_acq
       .ev_pair  (ev_pair),
       .ev_start (ev_start),
       .ev_angle (ev_angle),
-      .ev_metric(ev_metric)
+      .ev_metric(ev_metric),
+      .pk_valid (pk_valid),
+      .pk_pair  (pk_pair),
+      .pk_lead  (pk_lead),
+      .pk_trail (pk_trail)
   );
 
   // ---------------------------------------------------------------------------
@@ -225,6 +233,21 @@ module jcs_acq
     end
   end
 
+  // Pulse extent of the running pair
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      acq.pulse_valid <= 1'b0;
+      acq.pulse_lead  <= '0;
+      acq.pulse_trail <= '0;
+    end else begin
+      acq.pulse_valid <= pk_valid && (state == ACQ_RUN) && (pk_pair == run_pair) && !acq.reacquire;
+      if (pk_valid && (pk_pair == run_pair)) begin
+        acq.pulse_lead  <= pk_lead;
+        acq.pulse_trail <= pk_trail;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       acq.confirmed <= 1'b0;
@@ -248,10 +271,10 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Window generator
   // ---------------------------------------------------------------------------
-  logic       [  ACC_W-1:0] window_offset;
-  logic       [SPACING_W:0] pilot_spacing;
-  logic       [SPACING_W:0] pilot_step;
-  logic       [        2:0] pattern_period;
+  logic [  ACC_W-1:0] window_offset;
+  logic [SPACING_W:0] pilot_spacing;
+  logic [SPACING_W:0] pilot_step;
+  logic [        2:0] pattern_period;
 
   // Pattern period P = spacing / shift of the bank the next window takes
   assign pilot_spacing = (SPACING_W + 1)'(cfg.pilot[cfg.cfg.bank].spacing);

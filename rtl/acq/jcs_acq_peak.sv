@@ -23,7 +23,13 @@ module jcs_acq_peak
     output logic        [         3:0] ev_pair,
     output logic        [  TIME_W-1:0] ev_start,  // first sample of the next window
     output logic signed [   ANG_W-1:0] ev_angle,  // averaged correlation angle
-    output logic        [METRIC_W-1:0] ev_metric
+    output logic        [METRIC_W-1:0] ev_metric,
+
+    // Pulse extent around every valid emitted peak
+    output logic             pk_valid,
+    output logic [      3:0] pk_pair,
+    output logic [BIN_W-1:0] pk_lead,
+    output logic [BIN_W-1:0] pk_trail
 );
 
   // ---------------------------------------------------------------------------
@@ -31,9 +37,26 @@ module jcs_acq_peak
   // ---------------------------------------------------------------------------
   localparam int NUM_PAIRS = 12;
   localparam int COUNT_W = 4;
-  localparam int SUM_D_W = 14;
+  localparam int SUM_P_W = 17;
   localparam int SUM_A_W = ANG_W + 3;
   localparam int MAX_AVG = 3;
+  localparam int MAX_PLACE = 8;
+  localparam int RECIP_W = 17;
+  localparam int PRODUCT_W = SUM_P_W + RECIP_W + 1;
+
+  // round(2^16 / k), the placement average of k peak positions
+  function automatic logic [RECIP_W-1:0] place_recip(logic [COUNT_W-1:0] count);
+    case (count)
+      4'd1:    return RECIP_W'(65536);
+      4'd2:    return RECIP_W'(32768);
+      4'd3:    return RECIP_W'(21845);
+      4'd4:    return RECIP_W'(16384);
+      4'd5:    return RECIP_W'(13107);
+      4'd6:    return RECIP_W'(10923);
+      4'd7:    return RECIP_W'(9362);
+      default: return RECIP_W'(8192);
+    endcase
+  endfunction
 
   typedef logic [TIME_W-1:0] time_t;
 
@@ -87,7 +110,7 @@ module jcs_acq_peak
 
   logic        [ COUNT_W-1:0] cs_count     [NUM_PAIRS];
   time_t                      cs_proj      [NUM_PAIRS];
-  logic signed [ SUM_D_W-1:0] cs_sum_d     [NUM_PAIRS];
+  logic signed [ SUM_P_W-1:0] cs_sum_p     [NUM_PAIRS];
   logic signed [   ANG_W-1:0] cs_angle0    [NUM_PAIRS];
   logic signed [ SUM_A_W-1:0] cs_sum_angle [NUM_PAIRS];
 
@@ -360,6 +383,9 @@ module jcs_acq_peak
   logic                       hf_good;
   time_t                      hf_start;
   time_t                      hf_width;
+  time_t                      hf_cand_time;
+  logic        [   BIN_W-1:0] hf_lead;
+  logic        [   BIN_W-1:0] hf_trail;
   logic signed [   ANG_W-1:0] hf_angle;
 
   always_ff @(posedge clk) begin
@@ -371,12 +397,29 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    hf_pair  <= ck_pair;
-    hf_peak  <= ck_peak;
-    hf_good  <= ck_good;
-    hf_start <= ck_cand_time - ck_before;
-    hf_width <= ck_before + ck_after;
-    hf_angle <= ck_angle;
+    hf_pair      <= ck_pair;
+    hf_peak      <= ck_peak;
+    hf_good      <= ck_good;
+    hf_start     <= ck_cand_time - ck_before;
+    hf_width     <= ck_before + ck_after;
+    hf_cand_time <= ck_cand_time;
+    hf_lead      <= BIN_W'(ck_before);
+    hf_trail     <= BIN_W'(ck_after);
+    hf_angle     <= ck_angle;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pk_valid <= 1'b0;
+    end else begin
+      pk_valid <= hf_valid && hf_good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pk_pair  <= hf_pair;
+    pk_lead  <= hf_lead;
+    pk_trail <= hf_trail;
   end
 
   // Pulse center
@@ -385,6 +428,7 @@ module jcs_acq_peak
   logic        [METRIC_W-1:0] s3_peak;
   logic                       s3_good;
   time_t                      s3_center;
+  time_t                      s3_cand_time;
   logic signed [   ANG_W-1:0] s3_angle;
 
   always_ff @(posedge clk) begin
@@ -396,11 +440,12 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    s3_pair   <= hf_pair;
-    s3_peak   <= hf_peak;
-    s3_good   <= hf_good;
-    s3_center <= hf_start + (hf_width >> 1);
-    s3_angle  <= hf_angle;
+    s3_pair      <= hf_pair;
+    s3_peak      <= hf_peak;
+    s3_good      <= hf_good;
+    s3_center    <= hf_start + (hf_width >> 1);
+    s3_cand_time <= hf_cand_time;
+    s3_angle     <= hf_angle;
   end
 
   // ---------------------------------------------------------------------------
@@ -411,11 +456,12 @@ module jcs_acq_peak
   logic        [METRIC_W-1:0] s4_peak;
   logic                       s4_good;
   time_t                      s4_center;
+  time_t                      s4_cand_time;
   logic signed [   ANG_W-1:0] s4_angle;
   time_t                      s4_expected;
   time_t                      s4_proj;
   logic        [ COUNT_W-1:0] s4_count;
-  logic signed [ SUM_D_W-1:0] s4_sum_d;
+  logic signed [ SUM_P_W-1:0] s4_sum_p;
   logic signed [   ANG_W-1:0] s4_angle0;
   logic signed [ SUM_A_W-1:0] s4_sum_angle;
   time_t                      s4_tol;
@@ -433,11 +479,12 @@ module jcs_acq_peak
     s4_peak      <= s3_peak;
     s4_good      <= s3_good;
     s4_center    <= s3_center;
+    s4_cand_time <= s3_cand_time;
     s4_angle     <= s3_angle;
     s4_expected  <= cs_proj[s3_pair] + pair_period(s3_pair);
     s4_proj      <= cs_proj[s3_pair];
     s4_count     <= cs_count[s3_pair];
-    s4_sum_d     <= cs_sum_d[s3_pair];
+    s4_sum_p     <= cs_sum_p[s3_pair];
     s4_angle0    <= cs_angle0[s3_pair];
     s4_sum_angle <= cs_sum_angle[s3_pair];
     s4_tol       <= pair_guard(s3_pair) >> 2;
@@ -454,13 +501,14 @@ module jcs_acq_peak
   logic                       s5_good;
   logic                       s5_better;
   logic                       s5_consistent;
-  logic signed [ SUM_D_W-1:0] s5_deviation;
+  logic signed [ SUM_P_W-1:0] s5_place_expected;
+  logic signed [ SUM_P_W-1:0] s5_place_center;
   time_t                      s5_center;
   logic signed [   ANG_W-1:0] s5_angle;
   time_t                      s5_expected;
   time_t                      s5_proj;
   logic        [ COUNT_W-1:0] s5_count;
-  logic signed [ SUM_D_W-1:0] s5_sum_d;
+  logic signed [ SUM_P_W-1:0] s5_sum_p;
   logic signed [   ANG_W-1:0] s5_angle0;
   logic signed [ SUM_A_W-1:0] s5_sum_angle;
 
@@ -489,13 +537,14 @@ module jcs_acq_peak
     s5_better <= better;
     s5_consistent <= (s4_count != '0) && (deviation <= signed'(s4_tol))
                    && (deviation >= -signed'(s4_tol));
-    s5_deviation <= SUM_D_W'(deviation);
+    s5_place_expected <= SUM_P_W'(signed'(s4_cand_time - s4_expected));
+    s5_place_center <= SUM_P_W'(signed'(s4_cand_time - s4_center));
     s5_center <= s4_center;
     s5_angle <= s4_angle;
     s5_expected <= s4_expected;
     s5_proj <= s4_proj;
     s5_count <= s4_count;
-    s5_sum_d <= s4_sum_d;
+    s5_sum_p <= s4_sum_p;
     s5_angle0 <= s4_angle0;
     s5_sum_angle <= s4_sum_angle;
   end
@@ -505,7 +554,7 @@ module jcs_acq_peak
   // ---------------------------------------------------------------------------
   logic        [COUNT_W-1:0] count_next;
   time_t                     proj_next;
-  logic signed [SUM_D_W-1:0] sum_d_next;
+  logic signed [SUM_P_W-1:0] sum_p_next;
   logic signed [  ANG_W-1:0] angle0_next;
   logic signed [SUM_A_W-1:0] sum_angle_next;
   logic signed [  ANG_W-1:0] angle_step;
@@ -514,7 +563,7 @@ module jcs_acq_peak
     angle_step     = s5_angle - s5_angle0;
     count_next     = s5_count;
     proj_next      = s5_proj;
-    sum_d_next     = s5_sum_d;
+    sum_p_next     = s5_sum_p;
     angle0_next    = s5_angle0;
     sum_angle_next = s5_sum_angle;
     if (!s5_good) begin
@@ -522,14 +571,16 @@ module jcs_acq_peak
     end else if (s5_consistent) begin
       count_next = (s5_count == '1) ? s5_count : s5_count + 1'b1;
       proj_next  = s5_expected;
+      if (s5_count < COUNT_W'(MAX_PLACE)) begin
+        sum_p_next = s5_sum_p + s5_place_expected;
+      end
       if (s5_count < avg_count) begin
-        sum_d_next     = s5_sum_d + s5_deviation;
         sum_angle_next = s5_sum_angle + SUM_A_W'(angle_step);
       end
     end else begin
       count_next     = COUNT_W'(1);
       proj_next      = s5_center;
-      sum_d_next     = '0;
+      sum_p_next     = s5_place_center;
       angle0_next    = s5_angle;
       sum_angle_next = '0;
     end
@@ -540,34 +591,36 @@ module jcs_acq_peak
       for (int p = 0; p < NUM_PAIRS; p++) begin
         cs_count[p]     <= '0;
         cs_proj[p]      <= '0;
-        cs_sum_d[p]     <= '0;
+        cs_sum_p[p]     <= '0;
         cs_angle0[p]    <= '0;
         cs_sum_angle[p] <= '0;
       end
     end else if (s5_valid) begin
       cs_count[s5_pair]     <= count_next;
       cs_proj[s5_pair]      <= proj_next;
-      cs_sum_d[s5_pair]     <= sum_d_next;
+      cs_sum_p[s5_pair]     <= sum_p_next;
       cs_angle0[s5_pair]    <= angle0_next;
       cs_sum_angle[s5_pair] <= sum_angle_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: qualified pair, averaged center and angle
+  // Stage 6: qualified pair, placement sum and angle
   // ---------------------------------------------------------------------------
-  logic                       s6_valid;
-  logic        [         3:0] s6_pair;
-  logic        [METRIC_W-1:0] s6_peak;
-  time_t                      s6_proj;
-  logic signed [   ANG_W-1:0] s6_angle0;
-  logic signed [ SUM_D_W-1:0] s6_avg_deviation;
-  logic signed [ SUM_A_W-1:0] s6_avg_step;
-  logic                       s7_valid;
-  logic        [         3:0] s7_pair;
-  logic        [METRIC_W-1:0] s7_peak;
-  time_t                      s7_center;
-  logic signed [   ANG_W-1:0] s7_angle;
+  logic                        s6_valid;
+  logic        [          3:0] s6_pair;
+  logic        [ METRIC_W-1:0] s6_peak;
+  time_t                       s6_proj;
+  logic signed [  SUM_P_W-1:0] s6_sum_p;
+  logic        [  RECIP_W-1:0] s6_recip;
+  logic signed [    ANG_W-1:0] s6_angle0;
+  logic signed [  SUM_A_W-1:0] s6_avg_step;
+  logic                        s7_valid;
+  logic        [          3:0] s7_pair;
+  logic        [ METRIC_W-1:0] s7_peak;
+  time_t                       s7_base;
+  logic signed [PRODUCT_W-1:0] s7_place;
+  logic signed [    ANG_W-1:0] s7_angle;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -580,16 +633,24 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    s6_pair          <= s5_pair;
-    s6_peak          <= s5_peak;
-    s6_proj          <= proj_next;
-    s6_angle0        <= angle0_next;
-    s6_avg_deviation <= sum_d_next >>> avg_log2;
-    s6_avg_step      <= sum_angle_next >>> avg_log2;
-    s7_pair          <= s6_pair;
-    s7_peak          <= s6_peak;
-    s7_center        <= s6_proj + time_t'(s6_avg_deviation);
-    s7_angle         <= s6_angle0 + ANG_W'(s6_avg_step);
+    s6_pair <= s5_pair;
+    s6_peak <= s5_peak;
+    s6_proj <= proj_next;
+    s6_sum_p <= sum_p_next;
+    s6_recip <= place_recip((count_next > COUNT_W'(MAX_PLACE)) ? COUNT_W'(MAX_PLACE) : count_next);
+    s6_angle0 <= angle0_next;
+    s6_avg_step <= sum_angle_next >>> avg_log2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: placement average, window base, averaged angle
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    s7_pair  <= s6_pair;
+    s7_peak  <= s6_peak;
+    s7_base  <= s6_proj + pair_period(s6_pair) + (pair_guard(s6_pair) >> 1) + time_t'(1);
+    s7_place <= PRODUCT_W'(s6_sum_p) * signed'(PRODUCT_W'(s6_recip));
+    s7_angle <= s6_angle0 + ANG_W'(s6_avg_step);
   end
 
   // ---------------------------------------------------------------------------
@@ -605,7 +666,7 @@ module jcs_acq_peak
 
   always_ff @(posedge clk) begin
     ev_pair   <= s7_pair;
-    ev_start  <= s7_center + pair_period(s7_pair) + (pair_guard(s7_pair) >> 1) + time_t'(1);
+    ev_start  <= s7_base + time_t'(s7_place >>> 16);
     ev_angle  <= s7_angle;
     ev_metric <= s7_peak;
   end

@@ -60,10 +60,11 @@ module jcs_acq_win
   // Window count modulo 12 reduced to the pattern period
   function automatic logic [1:0] pattern_of(logic [CYCLE_W-1:0] windows, logic [2:0] length);
     case (length)
-      3'd2:    return {1'b0, windows[0]};
-      3'd3:    return 2'(windows - ((windows >= 4'd9) ? 4'd9 : (windows >= 4'd6) ? 4'd6 :
+      3'd2: return {1'b0, windows[0]};
+      3'd3:
+      return 2'(windows - ((windows >= 4'd9) ? 4'd9 : (windows >= 4'd6) ? 4'd6 :
                                     (windows >= 4'd3) ? 4'd3 : 4'd0));
-      3'd4:    return windows[1:0];
+      3'd4: return windows[1:0];
       default: return 2'd0;
     endcase
   endfunction

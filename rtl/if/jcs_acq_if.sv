@@ -11,6 +11,9 @@ interface jcs_acq_if;
   logic signed [NCO_W-1:0]     frac_word;  // fractional carrier offset as an NCO word
   logic [METRIC_W-1:0]         metric;     // normalized peak, Q0.16
   logic                        reacquire;  // pulse from jcs_loop, stop windows and search
+  logic                        pulse_valid;  // pulse, extent of a pulse of the running pair
+  logic [BIN_W-1:0]            pulse_lead;   // samples above threshold before the pulse peak
+  logic [BIN_W-1:0]            pulse_trail;  // samples above threshold after the pulse peak
 
   modport acq (
     output confirmed,
@@ -19,6 +22,9 @@ interface jcs_acq_if;
     output guard,
     output frac_word,
     output metric,
+    output pulse_valid,
+    output pulse_lead,
+    output pulse_trail,
     input  reacquire
   );
 
@@ -29,6 +35,9 @@ interface jcs_acq_if;
     input  guard,
     input  frac_word,
     input  metric,
+    input  pulse_valid,
+    input  pulse_lead,
+    input  pulse_trail,
     output reacquire
   );
 endinterface

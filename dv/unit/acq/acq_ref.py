@@ -9,6 +9,7 @@ CORR_SHIFT = 4     # samples reduced to 12 bits
 MIN_TERM_SHIFT = 6  # energy below 64 per term reads as no signal
 PROD_SHIFT = 4     # products and powers reduced before the running sums
 ANG_TURN = 1 << 18
+MAX_PLACE = 8      # peak positions averaged for the window placement
 
 
 def pair_params(pair):
@@ -74,7 +75,7 @@ class Tracker:
         self.last_peak = 0.0
         self.count = 0
         self.proj = 0
-        self.sum_d = 0
+        self.sum_p = 0
         self.theta0 = 0.0
         self.sum_theta = 0.0
 
@@ -88,7 +89,7 @@ class Reference:
         self.confirm = confirm
         self.average = min(average, 3)
 
-    def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True):
+    def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True, pulses=False):
         trackers = [Tracker(p) for p in range(NUM_PAIRS)]
         events = []
         avg_count = 1 << self.average
@@ -130,7 +131,7 @@ class Reference:
                     end = min(tr.cand_end, tr.cand_t + tr.ng)
                     center = start + ((end - start) >> 1)
                 else:
-                    center = tr.cand_t
+                    start = end = center = tr.cand_t
                 peak = tr.cand_rho
                 thr_valid = np.floor(self.factor * g * 65536) / 65536
                 valid = peak > 0 and peak >= thr_valid
@@ -140,18 +141,22 @@ class Reference:
                     if tr.count > 0 and abs(center - expected) <= tr.tol:
                         index = tr.count
                         tr.proj = expected
+                        if index < MAX_PLACE:
+                            tr.sum_p += tr.cand_t - expected
                         if index < avg_count:
-                            tr.sum_d += center - expected
                             tr.sum_theta += wrap_turn(tr.cand_theta - tr.theta0)
                         tr.count = min(tr.count + 1, MAX_COUNT)
                     else:
                         tr.count = 1
                         tr.proj = center
                         tr.theta0 = tr.cand_theta
-                        tr.sum_d = 0
+                        tr.sum_p = tr.cand_t - center
                         tr.sum_theta = 0.0
                 else:
                     tr.count = 0
+                if pulses and valid and not searching and tr.pair == current:
+                    events.append(dict(kind="pulse", t=t, pair=tr.pair, lead=tr.cand_t - start,
+                                       trail=end - tr.cand_t))
                 tr.cand_rho = 0.0
                 tr.cand_t = t
                 tr.cand_start = t
@@ -163,7 +168,9 @@ class Reference:
                              for q in range(NUM_PAIRS) if q != tr.pair)
                 if better:
                     continue
-                center_avg = tr.proj + (tr.sum_d >> self.average)
+                count = min(tr.count, MAX_PLACE)
+                recip = int(round(65536 / count))
+                center_avg = tr.proj + ((tr.sum_p * recip) >> 16)
                 theta_avg = wrap_turn(tr.theta0 + tr.sum_theta / avg_count)
                 event = dict(t=t, pair=tr.pair, mode=tr.mode, guard=tr.guard,
                              center=center_avg, theta=theta_avg, metric=peak,

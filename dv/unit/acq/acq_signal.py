@@ -90,11 +90,12 @@ def resample(x, ratio, over=8):
 
 
 def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_seed=None,
-                ppm=0.0, echo=None):
+                ppm=0.0, echo=None, paths=None):
     """segments: list of (mode, guard, symbols). Returns the 16-bit samples and
     the index of every symbol start (guard start) after the start offset. A
     sampling offset of ppm makes receiver sample n fall at transmitter time
-    n (1 + ppm 1e-6). An echo (delay, gain) adds a second path."""
+    n (1 + ppm 1e-6). An echo (delay, gain) adds a second path, and paths, a
+    list of (delay, gain), replaces the direct path by all of them."""
     rng = np.random.default_rng(seed)
     noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
     pieces = []
@@ -111,6 +112,9 @@ def make_signal(segments, seed, snr_db, cfo, start_offset, rms=3000.0, noise_see
     if echo is not None:
         delay, gain = echo
         x = x + gain * np.concatenate([np.zeros(delay, dtype=complex), x[:len(x) - delay]])
+    if paths is not None:
+        x = sum(gain * np.concatenate([np.zeros(delay, dtype=complex), x[:len(x) - delay]])
+                for delay, gain in paths)
     mode0 = segments[0][0]
     t = np.arange(len(x))
     x = x * np.exp(2j * np.pi * cfo * t / fft_size(mode0))

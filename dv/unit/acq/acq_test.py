@@ -25,6 +25,9 @@ CONFIRM_LATENCY = 52       # cycles from the emitting strobe to acq.confirmed, p
 BEAT_LATENCY = 3           # cycles from a strobe to the first window beat
 EMIT_TOL = 3               # samples between the design's and the reference's emission
 JUMP_SHIFT = 8             # applied shifts beyond this flag the next window as a timing jump
+PULSE_SNR_DB = 15.0        # SNR of the pulse-extent test
+PULSE_TOL = 8              # samples between the design's and the reference's pulse extent
+PLACE_TOL = 4              # samples of the first window from Ng/2 of the strongest path
 
 
 # -----------------------------------------------------------------------------
@@ -238,6 +241,56 @@ def test_echo(binary, work, jobs):
         tag, errs, detected = trial_detect((binary, os.path.join(work, f"p{pair}"), pair, seed,
                                             {}, 0.0, (ng // 2, 0.7)))
         errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
+    return errors
+
+
+def test_pulse_side(binary, work, jobs):
+    """DR-15: mode 3 guard 1/4, a -6 dB path 1600 samples after the strongest
+    one, and one 1131 samples before it. The pulse extent must show the side
+    of the weaker path, and the first window must sit Ng/2 after the guard
+    start of the strongest path."""
+    mode, guard = 2, 0
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    errors = []
+    for name, paths, strongest, side in (("late", [(0, 1.0), (1600, 0.5)], 0, 1),
+                                         ("early", [(0, 0.5), (1131, 1.0)], 1131, -1)):
+        sub = os.path.join(work, name)
+        os.makedirs(sub, exist_ok=True)
+        i, q, starts = make_signal([(mode, guard, 13)], 151 + side, PULSE_SNR_DB, 0.27, 3000,
+                                   paths=paths)
+        path = os.path.join(sub, "b0.hex")
+        write_samples(path, i, q)
+        rc, text, events = simulate(binary, sub, [path], {})
+        tag = f"{name} path"
+        if not sim_ok(rc, text):
+            errors.append(f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        rho, theta = metrics(i, q)
+        refs = Reference().run(rho, theta, pulses=True, reacquire_on_change=False)
+        ref_pulses = [(e["t"], e["lead"], e["trail"]) for e in refs if e["kind"] == "pulse"]
+        pulses = of_kind(events, "PULSE")
+        wins = of_kind(events, "WIN")
+        print(f"{tag}: design pulses {[(p[1], p[2]) for p in pulses]}")
+        print(f"{tag}: reference pulses {[(p[1], p[2]) for p in ref_pulses]}")
+        if len(pulses) < 4:
+            errors.append(f"{tag}: {len(pulses)} pulse reports")
+        if len(pulses) != len(ref_pulses):
+            errors.append(f"{tag}: {len(pulses)} pulse reports, reference {len(ref_pulses)}")
+        for got, ref in zip(pulses, ref_pulses):
+            if abs(got[1] - ref[1]) > PULSE_TOL or abs(got[2] - ref[2]) > PULSE_TOL:
+                errors.append(f"{tag}: lead {got[1]} trail {got[2]}, reference {ref[1]} {ref[2]}")
+            if side * (got[2] - got[1]) <= ng // 8:
+                errors.append(f"{tag}: lead {got[1]} trail {got[2]} do not show the side")
+        if not wins:
+            errors.append(f"{tag}: no window")
+        else:
+            offset = window_error(wins[0], mode, guard,
+                                  [(p + strongest, m, g) for p, m, g in starts])
+            print(f"{tag}: first window {offset} samples from Ng/2 of the strongest path")
+            if abs(offset) > PLACE_TOL:
+                errors.append(f"{tag}: first window {offset} samples from Ng/2 of the "
+                              "strongest path")
     return errors
 
 
@@ -535,6 +588,7 @@ TESTS = {
     "restart": test_restart,
     "spacing_assert": test_spacing_assert,
     "pattern": test_pattern,
+    "pulse_side": test_pulse_side,
 }
 
 

@@ -383,6 +383,10 @@ module tb_acq #(
         $fdisplay(log_fd, "CHANGE %0d %0d %0d %0d %0d%s", fed - base, int'(acq.mode),
                   int'(acq.guard), int'(acq.frac_word), int'(acq.metric), latencies());
       end
+      if (acq.pulse_valid) begin
+        $fdisplay(log_fd, "PULSE %0d %0d %0d", fed - base, int'(acq.pulse_lead),
+                  int'(acq.pulse_trail));
+      end
       if (win.abort != '0) begin
         $fdisplay(log_fd, "ABORT %0d %0d", fed - base, win.abort);
         for (int b = 0; b < BRANCHES; b++) begin
