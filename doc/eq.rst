@@ -345,7 +345,8 @@ eq_csi          0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
 eq_grid_skip    0.39  grid.ready held low over two passes, which send no
                       transfer, and the held transfer completed afterwards
 eq_loss         0.40  variant D, branch B missing from a pass listed in its
-                      descriptor (output from A with the flag), out of the
+                      descriptor, with no discontinuity from upstream (output
+                      from A, flag set by the unit), out of the
                       branch set for two windows, then back and combined
                       after P = 4 windows
 eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3

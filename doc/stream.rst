@@ -84,7 +84,10 @@ holds:
   since the previous packet;
 - a soft restart or a reset has occurred since the previous packet;
 - the set of branches combined differs from that of the previous packet (in
-  variant D, a branch joining after its warm-up or leaving).
+  variant D, a branch joining after its warm-up or leaving);
+- a branch in use brought no carriers in the symbol's pass, which happens when
+  it is lost in the middle of the window and the symbol is output from the
+  other branch.
 
 The flag is the OR of these reasons. The timing reason is held over P windows
 because the channel estimate of a symbol uses pilots from up to P - 1 earlier

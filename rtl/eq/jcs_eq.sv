@@ -136,6 +136,8 @@ module jcs_eq
   logic  [    BRANCHES-1:0]              seen;
   logic  [    BRANCHES-1:0]              seen_now;
   logic  [     COUNT_W-1:0]              timing_left;
+  logic                                  pass_write;
+  logic                                  branch_missing;
   logic                                  buffer_empty;
   logic                                  write_pass;
   logic                                  disc;
@@ -190,9 +192,11 @@ module jcs_eq
       pending_disc <= 1'b1;
       last_use     <= '0;
       timing_left  <= '0;
+      pass_write   <= 1'b0;
     end else begin
       seen <= seen_now;
       if (accept) begin
+        pass_write <= write_pass;
         in_pass    <= !in_eos;
         warm       <= warm_next;
         grid_known <= tracking;
@@ -264,6 +268,11 @@ module jcs_eq
       pass_grid <= tracking && (warm_next[in_branch] >= period) && !grid_busy;
     end
   end
+
+  // A branch in use that brought no beats flags the packet, which has not
+  // started yet because it leaves only once the pass is written
+  assign branch_missing = pass_write && beat && in_eos && !accept
+                       && ((pass_use & ~MAX_BRANCHES'(seen_now)) != '0);
 
   // ---------------------------------------------------------------------------
   // Store rotation by the window movement since each branch's last pass
@@ -508,6 +517,7 @@ module jcs_eq
       .fill_symbol      (in_symbol),
       .fill_shift       (in_shift),
       .fill_disc        (disc),
+      .fill_disc_late   (branch_missing),
       .fill_last_carrier(num_carriers(in_mode) - 1'b1),
       .empty            (buffer_empty),
       .in_valid         (eq_valid),

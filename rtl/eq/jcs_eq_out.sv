@@ -13,6 +13,7 @@ module jcs_eq_out
     input  logic        [  SYM_W-1:0] fill_symbol,
     input  logic signed [SHIFT_W-1:0] fill_shift,
     input  logic                      fill_disc,
+    input  logic                      fill_disc_late,
     input  logic        [  CAR_W-1:0] fill_last_carrier,
     output logic                      empty,
 
@@ -123,6 +124,8 @@ module jcs_eq_out
       shift        <= fill_shift;
       disc         <= fill_disc;
       last_carrier <= fill_last_carrier;
+    end else if (state == BUF_FILL && fill_disc_late) begin
+      disc <= 1'b1;
     end
   end
 

@@ -351,12 +351,13 @@ def scenario_grid_skip(seed):
 
 
 def scenario_loss(seed):
-    """Branch B lost mid-window, out for two windows, enabled again."""
+    """Branch B lost mid-window, out for two windows, enabled again. The pass
+    without B carries no discontinuity from upstream."""
     s = Scenario(2, seed)
     s.state(ST_LOCKED)
     s.tready(0, 200)
     periodic(s, 6, 8000, present=3)
-    s.add_pass(6, 3, disc=DISC_BRANCH, beats_from=1)
+    s.add_pass(6, 3, beats_from=1)
     s.wait(8000 - s.count)
     periodic(s, 2, 8000, present=1, first=7, disc={7: DISC_BRANCH})
     periodic(s, 7, 8000, present=3, first=9, disc={9: DISC_BRANCH})
@@ -553,6 +554,9 @@ class Checker:
                 last_use = ready
                 owner = rec
                 expected_packets.append(rec)
+                # A branch in use that brings no beats flags the packet
+                if any(b not in rec["carriers"] for b in rec["use"]) and rec["cut"] < 0:
+                    rec["disc_expected"] = 1
             else:
                 pending = True
                 counts[fate] += 1
