@@ -233,8 +233,9 @@ for each part, with an arithmetic right shift (floor) when the exponent
 difference is negative, and zero for g > G - 1. Every beat carries
 grid.exponent = e_ref, the block exponent of the primary branch in this pass.
 The transfer starts once the last rotated entry of the pass has been written
-back, about 40 cycles after the last beat, and uses store cycles the pass
-does not use. A soft restart or reset ends a transfer at once, without a last
+back. In eq_rotate the first grid beat was accepted 32 to 35 cycles after
+the last beat of the pass. The transfer uses store cycles the pass does not
+use. A soft restart or reset ends a transfer at once, without a last
 beat.
 
 A pass that starts while a transfer is still in progress sends none, so its
