@@ -321,9 +321,9 @@ module jcs_eq
   end
 
   // Turn of carrier k = g * s is f(k) * D / N in 2^-32 turn, D in 1/4096
-  // sample, f(0) = -702 * 2^mode. movement holds D and retreat -D, and the
-  // products are split over two stages. The first grid entry of the pass is turned three
-  // cycles after accept, when turn_start is ready.
+  // sample, f(0) = -702 * 2^mode. The products are split over two stages, and
+  // turn_start is ready three cycles after accept, just when the first grid
+  // entry of the pass reaches the rotator.
   always_ff @(posedge clk) begin
     for (int b = 0; b < BRANCHES; b++) begin
       logic [TURN_W-1:0] minus_d;
