@@ -69,7 +69,8 @@ Features not yet built or not tested
   lock, an echo appearing while locked, an echo-delay sweep in mode 3, a step
   of 90% of the range in mode 1, and acquisition and guard-change detection
   at +20 and -20 ppm.
-- Line and branch coverage and SymbiYosys proofs were not run.
+- Line and branch coverage were not run. The commit sequencer is the only
+  unit with a SymbiYosys proof (make formal).
 - make pnr was started on variant S and stopped in global placement. No
   layout, post-layout timing or gate-level simulation exists. The timing
   figures in implementation.rst are synthesis figures with ideal clocks.

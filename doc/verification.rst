@@ -104,10 +104,28 @@ after a reset or flush) survived the first run and are now caught by the flush
 checker jcs_acq_pipe_chk, and one (M19, the symbol number cut to 14 bits in the
 pattern phase of jcs_pilot) by the test pilot_s_patterns_high.
 
+Formal proofs
+=============
+
+make formal runs the SymbiYosys proofs of dv/formal (included from
+dv/formal/formal.mk) and fails when a proof fails or is undecided. The proof
+of the commit sequencer (csr_seq) takes jcs_csr_seq with free inputs for the
+requests, boundaries, collection, table state and every shadow field checked,
+and a drain interval shortened to 5 cycles. It shows with abc pdr, without a
+depth bound, that no commit lands inside a window except at its boundary, that
+a landing without a boundary waits for the drain interval or a restart, that
+no commit lands during a table job, that a configuration failing the shadow
+checks (written apart from the RTL) never lands and never becomes active, that
+a request is held until it is decided and a boundary decides it, that the
+error status follows each decision, and that the bank roles stay a
+permutation. Each property is also a concurrent assertion of jcs_csr_chk, run
+in every register unit test and every top-level test.
+
 Not run
 =======
 
-Line and branch coverage, SymbiYosys proofs, the reconfiguration use case
+Line and branch coverage, SymbiYosys proofs other than the commit
+sequencer's, the reconfiguration use case
 (use case 2) and gate-level simulation were not run for this release. The full
 acceptance runs of use cases 1, 3 and 4 are the make target top-acceptance,
 outside make test. Their figures and misses are in the known-issues list.

@@ -20,6 +20,11 @@ module jcs_csr_chk
   input logic                       boundary,
   input logic                       collecting,
   input logic                       land,
+  input logic                       refuse,
+  input logic                       request,
+  input logic                       pending,
+  input logic                       seq_restart,
+  input logic       [          5:0] commit_error,
   input logic                       table_busy,
   input logic                       clearing,
   input logic       [   BANK_W-1:0] bank_shadow,
@@ -101,6 +106,47 @@ module jcs_csr_chk
   a_land_point :
   assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !collecting)
   else $error("jcs_csr: commit landed inside a window");
+
+  // Cycles since the last boundary, saturating at the drain interval, written
+  // apart from the sequencer's own counter
+  localparam int DRAIN_CYCLES = (8192 + 2048) * 48;
+
+  int since;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_restart) begin
+      since <= DRAIN_CYCLES;
+    end else if (boundary) begin
+      since <= 1;
+    end else if (since < DRAIN_CYCLES) begin
+      since <= since + 1;
+    end
+  end
+
+  a_land_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) land && !boundary |-> since == DRAIN_CYCLES)
+  else $error("jcs_csr: commit landed without a boundary inside the drain interval");
+
+  a_land_or_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(land && refuse))
+  else $error("jcs_csr: commit landed and refused together");
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) request |=> pending)
+  else $error("jcs_csr: commit request not held pending");
+
+  a_boundary_decides :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending && boundary && !table_busy |-> land || refuse)
+  else $error("jcs_csr: pending commit not decided at a boundary");
+
+  a_refuse_error :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse |=> commit_error != '0)
+  else $error("jcs_csr: refusal without an error status");
+
+  a_land_error :
+  assert property (@(posedge clk) disable iff (!rst_n) land |=> commit_error == '0)
+  else $error("jcs_csr: error status kept after a landing");
 
   a_land_idle_tables :
   assert property (@(posedge clk) disable iff (!rst_n) land |-> !table_busy)
@@ -184,6 +230,11 @@ bind jcs_csr jcs_csr_chk u_csr_chk (
   .boundary     (sync.boundary),
   .collecting   (sync.collecting),
   .land         (land),
+  .refuse       (refuse),
+  .request      (commit_request),
+  .pending      (pending),
+  .seq_restart  (restart_q),
+  .commit_error (commit_error),
   .table_busy   (table_busy),
   .clearing     (u_tables.clear_run),
   .bank_shadow  (bank_shadow),

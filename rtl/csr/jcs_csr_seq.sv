@@ -4,7 +4,8 @@
 module jcs_csr_seq
   import jcs_pkg::*;
 #(
-    localparam int ERROR_W = 6
+    parameter  int DRAIN_CYCLES = (8192 + 2048) * 48,
+    localparam int ERROR_W      = 6
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -68,9 +69,9 @@ module jcs_csr_seq
   // symbol period after its boundary, reading the bank that the next landing
   // retires. A landing without a boundary therefore waits for the longest
   // symbol period (mode 3, guard 1/4) after the last boundary, unless a reset
-  // or soft restart has flushed the data path since.
-  localparam int DRAIN_CYCLES = (8192 + 2048) * 48;
-  localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
+  // or soft restart has flushed the data path since. The proof runs with a
+  // shorter interval.
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   logic [DRAIN_W-1:0] drain;
 

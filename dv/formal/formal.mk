@@ -1,0 +1,21 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs
+# =============================================================================
+# A proof passes only when sby ends with PASS. A failed, undecided or
+# crashed run fails the target.
+FORMAL_PROOFS := csr_seq
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for p in $(FORMAL_PROOFS); do \
+	  dir=$(abspath $(BUILD))/formal/$$p; \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -d $$dir $$p.sby) > $(BUILD)/formal/$$p.log 2>&1; \
+	  if [ "$$(cat $$dir/status 2>/dev/null | cut -d' ' -f1)" = PASS ]; then \
+	    echo "formal: $$p proved (abc pdr, unbounded)"; \
+	  else \
+	    echo "formal: $$p not proved, last lines of $(BUILD)/formal/$$p.log:"; \
+	    tail -15 $(BUILD)/formal/$$p.log | sed 's/^/    /'; \
+	    exit 1; \
+	  fi; \
+	done
