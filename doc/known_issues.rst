@@ -84,16 +84,27 @@ Weaknesses
   soft restart it lands at once.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot sums both branches' magnitudes and powers without aligning their
-  block exponents (offset search, pattern phase and energy), and takes the
-  profile conversion from the most recent symbol's mode and shift.
-- jcs_pilot scans its 2048-word profile store once per profile in 2048 cycles.
-  A profile that starts during a sweep abandons it, which is asserted but not
-  tested.
-- The offset search and the pattern phase carry no confidence margin, and
-  jcs_loop takes the first result.
-- The symbol number wraps at 2^16. With a pattern period of 3 the scattered
-  pilot phase jumps at the wrap.
+- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
+  the reference study does. When phase steps follow a sampling drift that the
+  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
+  the drift per symbol left to the steps, f_cp the mean carrier offset of the
+  table entries from the band centre), the same mechanism as the pilot-store
+  entry below. It is not measured.
+- jcs_pilot adds the branches in use without coherence weights in the offset
+  search, the pattern energies and the energy ratio, so a noise-only branch in
+  D lowers the energy ratio and both margins.
+- jcs_pilot's branch weights are powers of two, rounded down from the variance
+  ratio in half steps, so a branch can get up to about 2.8 times less weight
+  than inverse-variance weighting would give it. The 7-bit phasor angle sets a
+  variance floor, and branches above about 35 dB pilot SNR count as equals.
+- When no branch reaches the coherence threshold, jcs_pilot measures every
+  branch in use, so terr_ok and cerr_ok still rise on noise alone. Only
+  err.coherent shows it.
+- A branch whose block exponent is more than 3 above the lead branch's
+  saturates its aligned magnitudes in jcs_pilot.
+- At 5 dB in mode 1, 3 of 14 integer-offset searches miss the 9/8 margin
+  (pilot_s_ioff, pilot_d_ioff) and are retried on the next symbol. The margins
+  9/8 and 5/4 have not been run against use case 3.
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and averages at most 8 pulse centers.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol

@@ -9,13 +9,15 @@ Design
 
 jcs_pilot reads every symbol once, in ascending carrier order, as jcs_fft
 delivers it. It marks the scattered and continual pilots with their signs,
-vectors every carrier with a CORDIC, and turns every carrier by the known phase
-ramp of the window offset before passing it to jcs_eq. From the pilot angles it
-forms one error record per symbol for jcs_loop: the timing error, the carrier
-error, the integer carrier offset, the scattered-pilot pattern phase and the
-pattern energy ratio. A separate path scans the delay profile that jcs_fft
-computes from the equalizer's grid channel and reports the first and last
-significant paths.
+vectors every carrier with a CORDIC, and turns every carrier by the phase ramp
+of the window's intended offset, Ng/2 + r, before passing it to jcs_eq. From
+the pilot angles it forms one error record per symbol for jcs_loop: the timing
+error, the carrier error, the integer carrier offset, the scattered-pilot
+pattern phase, the pattern energy ratio and a coherence flag per branch. In
+variant D the timing and carrier errors of the two branches are combined with
+weights taken from each branch's measured pilot coherence. A separate path
+scans the delay profile that jcs_fft computes from the equalizer's grid
+channel and reports the first and last significant paths.
 
 .. code-block:: text
 
@@ -34,11 +36,11 @@ Port            Direction      Use
 =============== ============== ===============================================================
 clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
-cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, restart, continual-pilot
-                               table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
+cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, cfg.coh_threshold, restart,
+                               continual-pilot table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
 ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r
 car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not used)
-rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq
+rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r)
 prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
 err             jcs_err_if     one error record per symbol, to jcs_loop
 =============== ============== ===============================================================
@@ -56,9 +58,9 @@ jcs_pilot_cptab      continual-pilot table prefetch through cfg.tbl
 jcs_pilot_pos        pilot positions, LFSR signs, table match, rotator phase
 jcs_pilot_vector     CORDIC vectoring, angle and magnitude
 jcs_pilot_rotate     CORDIC rotation with gain correction and saturation
-jcs_pilot_slope      least-squares phase slope of the scattered pilots
+jcs_pilot_slope      least-squares phase slope, branch coherence and branch weights
 jcs_pilot_cpdiff     continual-pilot angle store and phase change between symbols
-jcs_pilot_search     integer offset search, pattern energies, energy sums
+jcs_pilot_search     exponent alignment, integer offset search, pattern energies, margins
 jcs_pilot_div        serial restoring divider, one quotient bit per cycle
 jcs_pilot_finish     per-symbol divisions and the error record
 jcs_pilot_scan       delay-profile store, strongest bin, sweep, conversion to samples
@@ -71,8 +73,9 @@ Input symbols
 A symbol is one pass of car with car.sos on its first carrier and car.eos on
 its last. Carrier indices run from 0 to K - 1. In variant D the branches of one
 carrier index follow each other, A(k) then B(k), and a symbol may carry one
-branch or both. car.desc is held for the whole symbol. The unit latches it
-together with ctl.state, ctl.sp_phase, ctl.sp_phase_ok, ctl.r and
+branch or both. The first branch of a symbol is its lead branch. car.desc is
+held for the whole symbol. The unit latches it together with ctl.state,
+ctl.sp_phase, ctl.sp_phase_ok, ctl.r, cfg.coh_threshold and
 cfg.pilot[desc.bank] at the first carrier (a bank number of 3 selects bank 0),
 and every result of the symbol uses these values.
 
@@ -99,16 +102,17 @@ symbol cut by a restart do not all reach rot, and the symbol has no record.
 Pilot positions and signs
 =========================
 
-For symbol n = desc.symbol with spacing S_p = pilot.spacing, shift s =
-pilot.shift, P = S_p / s and phase p = ctl.sp_phase, carrier k is a scattered
-pilot when
+For a symbol with window count c = desc.pattern (the window count modulo P,
+kept by jcs_acq), spacing S_p = pilot.spacing, shift s = pilot.shift, P = S_p
+/ s and phase p = ctl.sp_phase, carrier k is a scattered pilot when
 
 .. math::
 
-   k \bmod S_p = s \cdot ((n + p) \bmod P)
+   k \bmod S_p = s \cdot ((c + p) \bmod P)
 
 P is found by comparing S_p with s, 2s and 3s, and any other spacing counts as
-P = 4. The continual pilots are the entries of the table of the symbol's mode,
+P = 4. The symbol number is not used, so the pattern does not jump when
+desc.symbol wraps at 2^16. The continual pilots are the entries of the table of the symbol's mode,
 cp_len[mode] words from address 0, 64 or 192 of bank desc.bank, in ascending
 order. The table is read through cfg.tbl from the first carrier on with a
 six-entry prefetch, so a carrier can match one entry per cycle. Entries at or
@@ -116,7 +120,8 @@ above K never match.
 
 The sign bit w_k comes from the 11-bit LFSR with polynomial mask pilot.poly. At
 the first carrier of segment j (k = j * 108 * 2^m, j = 0 .. 12) the state is
-loaded with pilot.seeds[j], w_k is bit 0 of the state, and the state then
+loaded with pilot.seeds[m][j], the seed of segment j for the symbol's mode m
+(desc.mode), w_k is bit 0 of the state, and the state then
 advances as f = XOR(state AND poly), state = {f, state[10:1]}. Carrier K - 1
 continues segment 12. rot.sp_sign carries w_k for every carrier, rot.sp marks
 the scattered pilots and rot.cp the table entries. The pilot value assumed
@@ -182,18 +187,20 @@ has no multiplier per weight. For every difference it updates
    C_i = C_{i-1} + d_i, \quad G_i = G_{i-1} + C_{i-1} + i\,d_i, \quad
    N_i = N_{i-1} + G_i - T_{i-1}, \quad T_i = T_{i-1} + C_i
 
-from zero, so that N_M = 2 sum (i - M/2) C_i, the numerator above. N is summed
-over the branches in 50 bits and is added in two 25-bit halves. The
-denominator S_p Q_6 is built by additions too (S_p i, then S_p i (i+1) / 2,
-then S_p Q_6). The result, with B the number of branches that had a
-difference, is
+from zero, so that N_M = 2 sum (i - M/2) C_i, the numerator above. N is kept
+per branch in 50 bits and is added in two 25-bit halves. The denominator S_p
+Q_6 of the lead branch is built by additions too (S_p i, then S_p i (i+1) / 2,
+then S_p Q_6). With the branch weights of the next section, 1 for the best
+branch b and 2^-k for the other branch o when both are used, the result is
 
 .. math::
 
-   \mathrm{terr} = \pm\,\mathrm{round}\left(\frac{|N_{sum}| \cdot 2^{5+m}}{B \cdot S_p\, Q_6}\right)
+   \mathrm{terr} = \pm\,\mathrm{round}\left(\frac{|N_b + \lfloor N_o\, 2^{-k} \rfloor| \cdot 2^{5+m}}
+                    {S_p Q_6 + \lfloor S_p Q_6\, 2^{-k} \rfloor}\right)
 
-in Q11.12 samples, rounded half away from zero and saturated to 24 bits. It is
-computed by the serial divider in 28 cycles. A positive terr means that the
+in Q11.12 samples, rounded half away from zero and saturated to 24 bits. With
+one branch used, the terms of o are absent. It is computed by the serial
+divider in 28 cycles. A positive terr means that the
 window starts late. The set-point lies Ng/2 + r samples before the start of the
 useful part, so a positive r moves it earlier. The valid range is
 +-N / (2 S_p) samples, +-170.67 in mode 2 with spacing 12, and the reading
@@ -203,6 +210,45 @@ carrier and M is at least 1.
 The angles used here are taken before the rotator, so the loop never sees its
 own corrections in them.
 
+Branch coherence and weights
+============================
+
+Every wrapped difference d_i of a branch is also turned into a unit phasor
+p_i: d_i is rounded to 7 bits (128 steps per turn) and the phasor is read from
+a quarter-wave table of 64 cos(j pi / 64), j = 0 .. 32, rounded, which is
+generated by dv/unit/pilot/pilot_ref.py (function phasor_table). Per branch
+the unit sums S = sum p_i and E = sum \|p_i\|^2 over the M differences of the
+symbol. The branch is coherent when
+
+.. math::
+
+   |S|^2 \ge \left\lfloor \frac{M \cdot \mathrm{coh\_threshold}}{4} \right\rfloor^2
+
+that is, when the coherence \|S\| / (64 M) reaches coh_threshold / 256 (0x40,
+0.25, at reset). A branch with random pilot phases, such as a disconnected
+antenna whose ADC still strobes, reads about 1 / sqrt(M), below 0.05 in every
+mode. err.coherent has one bit per branch and is 0 for a branch without
+differences.
+
+The phase variance of a branch is measured as
+
+.. math::
+
+   V = M E - |S|^2 + \left\lfloor (64 M)^2 / 4096 \right\rfloor
+
+which is never negative and is proportional to 1 - coherence^2. The last term
+is the floor set by the 7-bit phasor angle. The weights follow the inverse of
+V, rounded down to a power of two. With L(V) = 2 floor(log2 V) plus the bit
+below the leading one, the branch with the smaller L gets weight 1 (branch 0
+on a tie) and the other 2^-k with k = min(floor(\|L_0 - L_1\| / 2), 15). Two
+branches of equal quality get equal weights, and a branch 20 dB below the
+other at 5 dB gets 2^-6 or 2^-7.
+
+Only coherent branches are used. When no branch of the symbol is coherent,
+every branch with differences is used with the same rule, so variant S always
+measures its one branch, and err.coherent tells jcs_loop that the reading is
+noise.
+
 Rotator
 =======
 
@@ -210,34 +256,59 @@ Every carrier k of the symbol is multiplied by exp(j theta_k) with
 
 .. math::
 
-   \theta_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 - A(n)/4096}{N}
+   \theta_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 + r}{N}
 
-where A(n) = desc.acc. The guard-centering offset r is not part of the ramp.
-The ramp is a 25-bit phase accumulator with 2^25 LSB per turn, started at
-carrier 0 and advanced by one step per carrier index:
+where r = ctl.r latched at the first carrier. This is the window's intended
+offset, so the carriers of a window that sits on its set-point carry no ramp.
+The accumulated correction A(n) = desc.acc does not enter the ramp. The ramp
+is a 25-bit phase accumulator with 2^25 LSB per turn, started at carrier 0 and
+advanced by one step per carrier index:
 
 .. math::
 
-   D = \left( (2^{20+m-g} - A(n)) \bmod 2^{23+m} \right) \cdot 2^{2-m}, \qquad
+   D = \left( (2^{20+m-g} + r) \bmod 2^{23+m} \right) \cdot 2^{2-m}, \qquad
    \phi_0 = -702 \cdot 2^m D, \qquad \phi_k = \phi_{k-1} + D \pmod{2^{25}}
 
-The phase is rounded to 23 bits for the rotation CORDIC. rot carries the
-rotated I and Q with the gain G_rot, the carrier's exponent and the flags of
-the previous section. rot.desc is the latched descriptor.
+with r in 1/4096 sample. The phase is rounded to 23 bits for the rotation
+CORDIC. rot carries the rotated I and Q with the gain G_rot, the carrier's
+exponent and the flags of the previous sections. rot.desc is the latched
+descriptor with one field changed:
+
+.. math::
+
+   \mathrm{rot.desc.acc} = (A(n) + r) \bmod 2^{25}
+
+in 1/4096 sample. The residual ramp of rotated symbol n is 2 pi f (A(n)/4096 +
+r + c) / N for a constant c, so jcs_eq turns a pilot stored from symbol m by
+exp(j 2 pi f (acc_n - acc_m) / (4096 N)) to refer it to symbol n, with f = k -
+(K - 1)/2.
 
 Carrier error
 =============
 
-For every continual pilot of every branch the unit stores the angle after the
-rotator, a + theta_k rounded to 18 bits, in one of two 256 x 36 stores that
-alternate between symbols. The carrier error is the mean change over the
-pilots and branches,
+For every continual pilot of every branch the unit stores its angle after a
+second ramp, a + psi_k rounded to 18 bits, in one of two 256 x 36 stores that
+alternate between symbols. The second ramp uses Ng/2 - A(n)/4096 in place of
+Ng/2 + r,
 
 .. math::
 
-   \mathrm{cerr} = \pm\,\mathrm{round}\left(\frac{\left|\sum \mathrm{wrap}_{18}(a_n(k) - a_{n-1}(k))\right|}{\mathrm{count}}\right)
+   \psi_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 - A(n)/4096}{N}
 
-in 2^18 LSB per turn. A positive value means the phase advances from symbol to
+and is built like the rotator's, with 2^{20+m-g} - A(n) in the step. The
+change between two symbols therefore has the window movement A(n) - A(n-1)
+removed, as the reference study does with the output of its timing controller
+(section 6.2.4.2, equation 6.26). The carrier error is the weighted mean change
+over the pilots and the branches used for the timing error, with the same
+weights,
+
+.. math::
+
+   \mathrm{cerr} = \pm\,\mathrm{round}\left(\frac{\left|2^k \Sigma_b + \Sigma_o\right|}
+                    {2^k n_b + n_o}\right), \qquad
+   \Sigma_x = \sum_k \mathrm{wrap}_{18}(a_n(k) - a_{n-1}(k))
+
+where n_x counts the differences of branch x, in 2^18 LSB per turn. A positive value means the phase advances from symbol to
 symbol. err.cerr_ok is set only when all of the following hold, and cerr is 0
 otherwise:
 
@@ -245,10 +316,22 @@ otherwise:
   is desc.symbol - 1;
 * both symbols have the same bank and mode, and desc.disc of this symbol is 0;
 * both symbols carried the same set of branches;
-* the table has at least one entry.
+* the branches used have at least one difference between them.
 
 Integer carrier offset
 ======================
+
+Magnitudes of different branches are added only after they are aligned to the
+block exponent of the lead branch. A carrier of a branch with exponent e is
+taken as
+
+.. math::
+
+   |Y| = \mathrm{mag} \cdot 2^{e - e_{lead}}
+
+in 22 bits, shifted left by at most 3 and saturated beyond, and shifted right
+without rounding otherwise. Both the offset search and the energies of the
+next section use this aligned magnitude.
 
 While the state latched at the first carrier is ST_FREQ, the unit scores every
 candidate offset d from -16 to +16 carrier spacings against the continual-pilot
@@ -258,30 +341,40 @@ table:
 
    M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} \sum_{b} |Y_b(c + d)|
 
-with ``|Y|`` the vectoring magnitude. The largest score wins, and a tie keeps the
-lower d. err.ioff = d means the carriers appear d indices above their nominal
-positions, which jcs_loop removes by adding d * 2^(18-m) to ctl.nco_corr.
-Magnitudes and powers of two branches are added as mantissas without exponent
-alignment, here and in the next section, so each branch is weighted by its own
-block scale. err.ioff_ok is set for every symbol that started in ST_FREQ. The search
-needs no look-ahead: an entry c is scored when index c + 16 has passed, from a
-33-entry history of the magnitudes summed over the branches, and sixteen empty
-indices are shifted in after the last carrier.
+The largest score wins, and a tie keeps the lower d. err.ioff = d means the
+carriers appear d indices above their nominal positions, which jcs_loop
+removes by adding d * 2^(18-m) to ctl.nco_corr. err.ioff_ok is set for a
+symbol that started in ST_FREQ when the best score is at least 9/8 of the
+second best and above it. Otherwise jcs_loop tries again on the next symbol.
+Noise alone gives ratios of 1.003 to 1.04 in the unit tests, and a signal at 5
+dB gives 1.08 to 1.12 in mode 1 (60 table entries) and more in modes 2 and 3.
+The search needs no look-ahead: an entry c is scored when index c + 16 has
+passed, from a 33-entry history of the magnitudes summed over the branches,
+and sixteen empty indices are shifted in after the last carrier.
 
 Pattern phase and energy ratio
 ==============================
 
-With the power p(k) = floor(mag / 32)^2 summed over the branches, the energy of
-candidate pattern j = 0 .. P - 1 is the sum of p over the carriers with
-k mod S_p = j s. The strongest candidate j* gives
+With the power p(k) = floor(\|Y\| / 64)^2 of the aligned magnitude summed over
+the branches, the energy of candidate pattern j = 0 .. P - 1 is the sum of p
+over the carriers with k mod S_p = j s. The strongest candidate j* gives
 
 .. math::
 
-   \mathrm{phase} = (j^{*} - n) \bmod P
+   \mathrm{phase} = (j^{*} - c) \bmod P
 
-so that ctl.sp_phase = phase places the scattered pilots of symbol n at
-residue s ((n + phase) mod P). A tie keeps the lower j. err.phase_ok is set for
-every symbol that started in ST_PHASE.
+so that ctl.sp_phase = phase places the scattered pilots of a symbol with
+window count c at residue s ((c + phase) mod P). A tie keeps the lower j.
+err.phase_ok is set for a symbol that started in ST_PHASE when the best energy
+is at least 5/4 of the second best and above it.
+
+In ST_FREQ the pattern is decided from the same symbol as the offset. The unit
+sums p per residue k mod S_p, and once d is chosen it takes the energy of
+candidate j at residue (j s + d) mod S_p. The phase then refers to the
+carriers after the integer correction. err.phase_ok is set in ST_FREQ when
+err.ioff_ok is set and the pattern has the 5/4 margin, so that jcs_loop can go
+from FREQ to TRACK directly. A pattern with P = 1 has no runner-up and needs a
+nonzero energy only.
 
 err.energy is the mean power of the scattered pilots of the current pattern
 (from ctl.sp_phase) over the mean power of the carriers that are neither
@@ -323,20 +416,22 @@ point:
    \mathrm{prof\_first} = \pm\,\mathrm{round}\left(\frac{|j_f - 1024| \cdot 2^m}{s}\right), \qquad
    \mathrm{prof\_last} = \pm\,\mathrm{round}\left(\frac{|j_l - 1024| \cdot 2^m}{s}\right)
 
-rounded half away from zero, with the sign of j - 1024, and with m and s of
-the most recent symbol. Paths more than half the profile span away from the
-strongest one are folded back. The result is ready 2,087 cycles after the
+rounded half away from zero, with the sign of j - 1024. m and s are those of
+the last symbol read completely when the profile's first point arrives, which
+is the symbol whose grid channel the profile comes from, and they are kept
+even if another symbol starts during the sweep. Paths more than half the
+profile span away from the strongest one are folded back. The result is ready 2,087 cycles after the
 last point and is reported with err.prof_ok set in the next error record, after
 which prof_ok is 0 again until a new profile has been scanned. A profile must
 not start while the previous sweep runs, which jcs_fft meets because profiles
 are a symbol apart, and the checker asserts it. A profile that starts anyway
-abandons the sweep.
+abandons the sweep and only the new profile is reported.
 
 Error record
 ============
 
-The error record is one err.valid pulse per symbol, 226 cycles after car.eos.
-The table lists the fields.
+The error record is one err.valid pulse per symbol, 227 cycles after car.eos
+(up to 235 in ST_FREQ). The table lists the fields.
 
 =========== ========= ============================================================
 Field       Format    Meaning
@@ -348,9 +443,10 @@ cerr        18 signed continual-pilot phase change, 2^18 LSB per turn
 cerr_ok     1         rules of section "Carrier error"
 energy      Q4.12     pattern energy ratio, unsigned
 ioff        6 signed  integer carrier offset, carrier spacings
-ioff_ok     1         symbol started in ST_FREQ
-phase       2         scattered-pilot pattern phase
-phase_ok    1         symbol started in ST_PHASE
+ioff_ok     1         ST_FREQ and the 9/8 margin
+phase       2         scattered-pilot pattern phase, relative to desc.pattern
+phase_ok    1         ST_PHASE, or ST_FREQ with ioff_ok, and the 5/4 margin
+coherent    2         per branch, coherence at or above coh_threshold / 256
 prof_ok     1         a profile was scanned since the previous record
 prof_first  12 signed first significant path, samples from the strongest, <= 0
 prof_last   12 signed last significant path, samples from the strongest, >= 0
@@ -363,7 +459,7 @@ latencies, measured by the unit tests.
 Path                               Cycles         Measured in
 ================================== ============== ================================
 car to rot, every carrier          21             make run-pilot_s_rotator
-car.eos to err.valid               226            every pilot unit test
+car.eos to err.valid               227 to 235     every pilot unit test
 prof.last to scan result           2,087          make run-pilot_s_profile
 ================================== ============== ================================
 
@@ -373,14 +469,16 @@ Verification
 The unit testbench (dv/unit/pilot) drives car, prof, ctl and the table port
 from stimulus files that the NumPy reference pilot_ref.py writes, and checks the
 rotated carriers and the error records against the same reference. The
-reference computes the estimators in floating point from the equations above
-and the pilot positions, signs and the scanner bit-exactly. Carriers are
-synthesized in the frequency domain as the FFT would deliver them,
+reference computes the estimators in floating point from the equations above,
+and the pilot positions, signs, branch weights and the scanner bit-exactly.
+Carriers are synthesized in the frequency domain as the FFT would deliver them,
 Y(k) = H(k - d) X(k - d) exp(j 2 pi (k - (K-1)/2) t_0 / N + j phi) plus noise,
 quantized to 18 bits at an RMS of 2^14, with the test pilot set (spacing 12,
-shift 3, boost 4/3, and an invented polynomial, seeds and tables of 60, 120 and
-240 entries). Random idle cycles are inserted between carriers. The table lists
-the tests, each run in S (``pilot_s_<test>``) and, where marked, in D (``pilot_d_<test>``).
+shift 3, boost 4/3, an invented polynomial, an invented set of 13 seeds for
+each mode that differs from the other modes' sets in every segment, and
+tables of 60, 120 and 240 entries). Random idle cycles are inserted between
+carriers. The table lists the tests, each run in S (``pilot_s_<test>``) and,
+where marked, in D (``pilot_d_<test>``).
 
 ================ ==== =========================================================== ================================================
 Test             D    Stimulus                                                    Pass condition
@@ -393,16 +491,42 @@ pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven 
                       steps, and +-90% in modes 1 and 3, 30 dB                    true error
 echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
                                                                                   1/16 sample
-ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR, timing +-6     ioff equals the offset, ioff_ok, terr_ok clear
-rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB, flags exact,
-                      and r, carrier error over consecutive symbols, breaks by    cerr within 4 LSB of the reference, cerr_ok rules
-                      disc, bank, mode, branch set, a soft restart and a reset
+ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's margin (either way
+                      noise-only symbol per mode, timing +-6                      within 1% of 9/8), ioff right when ioff_ok,
+                                                                                  phase_ok as the 5/4 margin and phase right
+                                                                                  when set, no flag on noise, terr_ok clear
+rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
+                      and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc = A(n) + r, flags exact,
+                      disc, bank, mode, branch set, a soft restart and a reset    cerr within 4 LSB of the reference, cerr_ok rules
                       in the middle of a symbol
-phase            yes  pattern phase in PHASE at 5 dB, energy in TRACK at 20 dB    phase equals the truth, energy within 2%
-profile          no   six profiles with thresholds 0 to 255 and wrapped paths     first and last exact, prof_ok sequence
+phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
+                      energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence
+                      a mode 3 symbol of another shift during the sweep of a
+                      mode 1 profile, a profile 600 cycles into a sweep
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
+patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
+seeds            yes  one symbol in each mode at 25 dB, all three seed sets       sp_sign exact in all 13 segments, terr within
+                      loaded                                                      0.002 of the reference and 0.05 of the truth
+wrap             yes  P = 3, symbols 65532 to 3 with the window count going on,   sp flags from the window count, terr within
+                      TRACK at 30 dB and PHASE at 10 dB                           0.002, phase equals the truth
+coherence        yes  mode 3 guard 1/8, A at 25 dB, B noise only and then B 20    coherent flags exact, terr within 0.002 and
+                      dB below A (5 dB), four consecutive symbols each, window    cerr within 4 LSB of the weighted reference,
+                      moved by up to 3 samples between symbols, in S the one      terr within 0.0028 samples and cerr within
+                      branch carries noise only                                   285 LSB of A alone (0.002 and 4 LSB with B
+                                                                                  noise only)
+exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only   energy within 2% of the reference on aligned
+                      at a quarter of A's level with full-scale mantissas and     values, ioff and phase as in ioff
+                      an exponent 2 below A's
 ================ ==== =========================================================== ================================================
+
+The bounds of the coherence test against branch A alone come from branch B's
+own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
+estimate has a standard deviation of about 0.011 samples over 468 differences
+and its carrier error about 1140 LSB over 240 continual pilots. A variance
+ratio near 100 gives B the weight 2^-6, and with four standard deviations and
+an allowed weight of 1/16 the bounds are 0.0028 samples and 285 LSB.
 
 The results of the last run are listed in the next table.
 
@@ -416,9 +540,13 @@ set-point reading, twelve pairs, against the reference  0.00012 samples max     
 pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
 largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
 same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
-integer offset at 5 dB SNR                              21 of 21 correct           make run-pilot_s_ioff
+integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct      make run-pilot_s_ioff
+same in D                                               19 of 21, all correct      make run-pilot_d_ioff
+pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
+B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
+B 20 dB below A: terr and cerr against A alone          0.0002 samples, 7.2 LSB    make run-pilot_d_coherence
+B's weight at 20 dB below A                             2^-6 and 2^-7              make run-pilot_d_coherence
 ======================================================= ========================== ==============================
 
 The tests do not cover a table longer than 240 entries, the integer offset
-search with spacings other than 12, the scanner in D, or a profile that arrives
-during a sweep.
+search with spacings other than 12, or the scanner in D.
