@@ -190,15 +190,17 @@ table write or read meeting a pilot read    The pilot read takes the RAM port an
                                             is delayed by one cycle. The order is free, because
                                             a table access changes only the shadow lane and a
                                             pilot read never reads it.
-commit request during a refresh             Pending until the refresh ends, then decided.
+commit request during a table job           Pending until the job ends, then decided.
 soft restart with a commit pending          The commit is neither cancelled nor forced. It
                                             lands at the next boundary or, once jcs_acq stops
                                             collecting, at once.
 CMD with COMMIT and RESTART set together    Both act. cfg.restart pulses, and the commit lands
                                             as for a restart with a commit pending.
 IRQ_ENABLE write                            Takes effect at once, it is not shadowed.
-pilot read of the shadow bank, or of the    Not allowed. The checker asserts that it never
-active bank during its refresh              happens (registers.rst, "Pilot banks and tables").
+pilot read of the shadow bank, or of any    Not allowed. The checker asserts that it never
+bank during the clear after reset           happens (registers.rst, "Pilot banks and tables").
+pilot read of the active bank during its    Allowed. The refresh writes the active lane back
+refresh                                     unchanged.
 =========================================== ===================================================
 
 .. include:: stream.rst

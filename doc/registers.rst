@@ -258,7 +258,7 @@ GUARD_OFFSET   31:0    guard_offset r, signed Q11.12 samples
 CFG_STATUS     7:0     configuration generation of the active copy
 CFG_STATUS     9:8     active bank (cfg.cfg.bank)
 CFG_STATUS     16      a commit request is pending
-CFG_STATUS     17      a table bank is being cleared or refreshed
+CFG_STATUS     17      the table RAM is being cleared, refreshed or written
 COMMIT_ERROR   0       spacing is not P times shift with P from 1 to 4
 COMMIT_ERROR   1       shift below 3
 COMMIT_ERROR   2       CP_LEN_M1 above 64
@@ -302,8 +302,8 @@ Commits
 =======
 
 A commit request (CMD.COMMIT) is held pending until the sequencer decides on
-it. The decision is taken in the first cycle in which a request is pending, no
-table bank is being cleared or refreshed, and one of these holds:
+it. The decision is taken in the first cycle in which a request is pending,
+CFG_STATUS.TABLE_BUSY is low, and one of these holds:
 
 - sync.boundary is high (the end of a window);
 - sync.collecting is low, and either 491,520 cycles have passed since the last
