@@ -19,6 +19,8 @@ module jcs_eq_chk
     input logic                sp_off_grid,
     input logic [PSHIFT_W-1:0] pilot_shift,
     input logic                grid_start,
+    input logic                turn_fetch,
+    input logic                turn_update,
 
     // Output buffer
     input logic             buffer_write,
@@ -136,6 +138,10 @@ module jcs_eq_chk
     accept |-> pilot_shift >= PSHIFT_W'(3))
   else $error("jcs_eq: pilot shift %0d below 3", pilot_shift);
 
+  a_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) turn_fetch |-> !turn_update)
+  else $error("jcs_eq: first store entry turned before its turn was ready");
+
   a_grid_store_settled :
   assert property (@(posedge clk) disable iff (!rst_n || restart) grid_start |-> !est_busy)
   else $error("jcs_eq: grid transfer started before the store write-back ended");
@@ -176,6 +182,8 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .sp_off_grid     (u_est.in_valid && u_est.in_sp && (u_est.beat_phase != '0)),
     .pilot_shift     (pilot_shift),
     .grid_start      (grid_start),
+    .turn_fetch      (u_est.fetch_valid && (u_est.fetch_tag.grid == '0)),
+    .turn_update     (accept || turn_load || turn_sum),
     .buffer_write    (u_out.write),
     .buffer_eop      (u_out.in_eop),
     .buffer_index    (u_out.in_index),
