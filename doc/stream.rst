@@ -44,8 +44,9 @@ Discontinuity  [41]     TUSER, set on every beat of a packet that follows a
 P is the channel power summed over the branches combined, in squared carrier
 units (FFT word times 2^exponent), and S is the register CSI_SCALE (csi_scale)
 of the symbol's configuration generation. The reset value S = 256 gives
-floor(P / 2^28). Firmware raises S by the factor by which the input level
-falls, so that the CSI of a given channel quality keeps its level. A symbol
+floor(P / 2^28). P follows the square of the input level, so firmware
+raises S by the factor by which the received power falls, and the CSI of a
+given channel quality keeps its level. A symbol
 whose generation is neither the active one nor the one before it takes the
 scale of the one before it.
 
