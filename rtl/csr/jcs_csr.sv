@@ -187,7 +187,7 @@ module jcs_csr
                          (paddr[PADDR_W-2:2] < (PADDR_W - 3)'(CP_BANK_WORDS));
   assign seed_hit      = (paddr[PADDR_W-1:8] == A_SEED_BASE[PADDR_W-1:8]) && (paddr[1:0] == 2'b00) &&
                          (paddr[7:6] != 2'd3) && (paddr[5:2] < 4'(NUM_SEGMENTS));
-  assign seed_mode  = paddr[7:6];
+  assign seed_mode = paddr[7:6];
   assign seed_index = paddr[5:2];
   assign counter_hit = (paddr[PADDR_W-1:5] == A_COUNTER_BASE[PADDR_W-1:5]) && (paddr[1:0] == 2'b00);
   assign counter_index = paddr[4:2];

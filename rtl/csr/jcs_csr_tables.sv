@@ -52,27 +52,27 @@ module jcs_csr_tables
     return value;
   endfunction
 
-  logic                 ram_en;
-  logic                 ram_we;
-  logic [CP_ADDR_W-1:0] ram_addr;
-  logic [   WORD_W-1:0] ram_wdata;
-  logic [   WORD_W-1:0] ram_rdata;
+  logic                      ram_en;
+  logic                      ram_we;
+  logic      [CP_ADDR_W-1:0] ram_addr;
+  logic      [   WORD_W-1:0] ram_wdata;
+  logic      [   WORD_W-1:0] ram_rdata;
 
-  logic                 clear_run;
-  logic [CP_ADDR_W-1:0] clear_addr;
+  logic                      clear_run;
+  logic      [CP_ADDR_W-1:0] clear_addr;
 
-  op_phase_e            phase;
-  logic                 op_copy;
-  logic                 op_write;
-  logic [CP_ADDR_W-1:0] op_addr;
-  logic [    CAR_W-1:0] op_wdata;
-  logic [   WORD_W-1:0] word_q;
-  logic [   WORD_W-1:0] merged;
-  logic [    CAR_W-1:0] lane_new;
-  logic                 port_free;
+  op_phase_e                 phase;
+  logic                      op_copy;
+  logic                      op_write;
+  logic      [CP_ADDR_W-1:0] op_addr;
+  logic      [    CAR_W-1:0] op_wdata;
+  logic      [   WORD_W-1:0] word_q;
+  logic      [   WORD_W-1:0] merged;
+  logic      [    CAR_W-1:0] lane_new;
+  logic                      port_free;
 
-  logic [   BANK_W-1:0] pilot_bank_q;
-  logic                 pilot_read_q;
+  logic      [   BANK_W-1:0] pilot_bank_q;
+  logic                      pilot_read_q;
 
   // ---------------------------------------------------------------------------
   // Clear after reset
@@ -100,7 +100,7 @@ module jcs_csr_tables
   assign busy         = clear_run || (phase != OP_IDLE);
   assign access_grant = access_req && !busy && !land;
 
-  assign lane_new = op_copy ? lane(word_q, bank_active) : op_wdata;
+  assign lane_new     = op_copy ? lane(word_q, bank_active) : op_wdata;
 
   always_comb begin
     merged = word_q;
