@@ -52,7 +52,7 @@ clk         in             48 Fs clock
 rst_n       in             synchronous reset, active low
 fs[b]       jcs_fs_if      valid, i, q, active, lost of each branch (registered on entry)
 cfg         jcs_cfg_if     enable, branch_en, acq, generation, bank, land, restart
-ctl         jcs_ctl_if     cmd_valid, shift, step
+ctl         jcs_ctl_if     cmd_valid, shift, step, timing_jump, branch_good
 acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric,
                            pulse_valid, pulse_lead, pulse_trail; reacquire in
 sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
@@ -71,7 +71,11 @@ Branches and timeline
 
 A branch is in use when its cfg.branch_en bit and fs[b].active are set and it
 has not been declared lost. The primary branch is the lowest-numbered branch in
-use, and only its samples enter the correlator. The timeline counter advances
+use whose ctl.branch_good bit is set, or the lowest-numbered branch in use when
+no branch in use is marked good. Only its samples enter the correlator.
+jcs_loop clears a branch's good bit when its pilot coherence falls below
+cfg.coh_threshold, so a faded branch whose ADC still strobes does not feed the
+correlator. The timeline counter advances
 on every strobe of a branch in use (in variant D the two strobes coincide), so
 it keeps counting on the survivor when a branch drops out. All sample times
 below are counts of this timeline, starting at 0 with the first strobe after a
@@ -372,7 +376,9 @@ restarts at 0 with the first window after confirmation and runs on when the
 bank with another P continues from the same count.
 
 A window carries disc.timing when the shift applied at the boundary before it
-is larger than 8 samples either way.
+is larger than 8 samples either way, or when the command applied there came
+with ctl.timing_jump set. jcs_loop sets that bit when the measured error
+jumped, which a channel step causes without a large shift.
 
 Status
 ======
@@ -459,8 +465,12 @@ acq_echo            two-path channel, echo of -3 dB at Ng/2, modes 2 and 3 with
                     guard 1/8, window start checked against the ISI-free part
 acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
                     -2048 (clipped), +1000 and steps, a commit in between,
-                    disc.timing after every shift beyond 8 samples
+                    disc.timing after every shift beyond 8 samples and after
+                    a command of +2 with ctl.timing_jump
 acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
+acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
+                    noise only with no branch marked, branch 0 fading to
+                    noise while running and marked bad at the fade
 acq_reset           rst_n in mid-window, sample in the first cycle after it
 acq_restart         cfg.restart in mid-window, sample in the next cycle
 acq_spacing_assert  samples 20 cycles apart must trip a_sample_spacing

@@ -77,20 +77,23 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Corrected timeline and primary branch
   // ---------------------------------------------------------------------------
-  logic                     tick;
-  logic        [TIME_W-1:0] tick_time;
-  logic                     primary_valid;
-  logic signed [ SMP_W-1:0] primary_i;
-  logic signed [ SMP_W-1:0] primary_q;
+  logic                       tick;
+  logic        [  TIME_W-1:0] tick_time;
+  logic        [BRANCHES-1:0] good_use;
+  logic                       primary_valid;
+  logic signed [   SMP_W-1:0] primary_i;
+  logic signed [   SMP_W-1:0] primary_q;
 
-  assign tick = tick_set != '0;
+  assign tick     = tick_set != '0;
+  assign good_use = in_use & ctl.branch_good[BRANCHES-1:0];
 
+  // Lowest branch in use and good, else lowest in use
   always_comb begin
     primary_valid = 1'b0;
     primary_i     = fs_i[0];
     primary_q     = fs_q[0];
     for (int b = BRANCHES - 1; b >= 0; b--) begin
-      if (in_use[b]) begin
+      if (in_use[b] && (good_use == '0 || good_use[b])) begin
         primary_valid = fs_valid[b];
         primary_i     = fs_i[b];
         primary_q     = fs_q[b];
@@ -313,7 +316,7 @@ module jcs_acq
       .cmd_valid    (ctl.cmd_valid),
       .cmd_shift    (ctl.shift),
       .cmd_step     (ctl.step),
-      .cmd_jump     (1'b0),
+      .cmd_jump     (ctl.timing_jump),
       .generation   (cfg.cfg.generation),
       .bank         (cfg.cfg.bank),
       .period       (pattern_period),

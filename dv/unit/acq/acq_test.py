@@ -362,12 +362,13 @@ def test_shift(binary, work, jobs):
     i, q, starts = make_signal([(mode, guard, 20)], 31, SNR_DB, -0.3, 700)
     path = os.path.join(work, "b0.hex")
     write_samples(path, i, q)
-    commands = {1: (5, 0), 2: (-3, 100), 3: (-300, -50), 4: (0, 4095), 6: (-256, 0),
-                7: (37, -4096), 8: (-2048, 7), 9: (1000, 0)}
+    commands = {1: (5, 0), 2: (-3, 100), 3: (-300, -50), 4: (0, 4095), 5: (2, 0),
+                6: (-256, 0), 7: (37, -4096), 8: (-2048, 7), 9: (1000, 0)}
+    jumps = {5}
     cmd_path = os.path.join(work, "cmds.txt")
     with open(cmd_path, "w") as f:
         for k, (s, p) in commands.items():
-            f.write(f"{k} {s} {p}\n")
+            f.write(f"{k} {s} {p} {int(k in jumps)}\n")
     refs = reference(i, q, stop_after_confirm=True)
     commit_sample = refs[0]["start"] + 5 * (n + ng) + 100 if refs else 0
     rc, text, events = simulate(binary, work, [path], {"cmds": cmd_path,
@@ -402,7 +403,7 @@ def test_shift(binary, work, jobs):
             errors.append(f"descriptor {k + 1}: disc.commit {b[10]}")
         if b[9] != 0 or b[11] != 0:
             errors.append(f"descriptor {k + 1}: restart {b[9]} branch_set {b[11]}")
-        if b[13] != int(abs(applied) > JUMP_SHIFT):
+        if b[13] != int(abs(applied) > JUMP_SHIFT or k in jumps):
             errors.append(f"descriptor {k + 1}: disc.timing {b[13]} after a shift of {applied}")
         if commit and b[1] > commit[0][0] and (b[6], b[7]) != (commit[0][1], 1):
             errors.append(f"descriptor {k + 1}: generation {b[6]} bank {b[7]}")
@@ -515,6 +516,62 @@ def test_pattern(binary, work, jobs):
     return errors
 
 
+def test_branch_quality(binary, work, jobs):
+    """Variant D: the primary is the lowest branch in use that ctl.branch_good
+    marks, else the lowest in use. Branch 0 carries noise only and is marked
+    bad, then no branch is marked and branch 1 carries noise only, then
+    branch 0 fades to noise while running and is marked bad at the fade."""
+    errors = []
+    mode, guard = 1, 1
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    cfo = 0.12
+    signal = make_signal([(mode, guard, 14)], 57, SNR_DB, cfo, 333, noise_seed=901)
+    noise = make_signal([(mode, guard, 14)], 58, -40.0, cfo, 333, noise_seed=902)
+    i, q, starts = signal
+    refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    fade = refs[0]["start"] + 3 * (n + ng) + n // 3
+    faded = (np.concatenate([i[:fade], noise[0][fade:]]),
+             np.concatenate([q[:fade], noise[1][fade:]]))
+    cases = (("branch 0 noise, marked bad", (noise[:2], signal[:2]), {"good_init": 2}),
+             ("branch 1 noise, none marked", (signal[:2], noise[:2]), {"good_init": 0}),
+             ("branch 0 fades, marked bad", (faded, signal[:2]),
+              {"good_init": 3, "good_at": fade, "good_after": 2}))
+    for index, (tag, branches, plusargs) in enumerate(cases):
+        sub = os.path.join(work, f"case{index}")
+        os.makedirs(sub, exist_ok=True)
+        files = []
+        for b, (bi, bq) in enumerate(branches):
+            files.append(os.path.join(sub, f"b{b}.hex"))
+            write_samples(files[-1], bi, bq)
+        rc, text, events = simulate(binary, sub, files, plusargs)
+        if not sim_ok(rc, text):
+            errors.append(f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        confirms = of_kind(events, "CONFIRM")
+        wins = of_kind(events, "WIN")
+        pulses = of_kind(events, "PULSE")
+        if not confirms or (confirms[0][1], confirms[0][2]) != (mode, guard):
+            errors.append(f"{tag}: confirmations {confirms}")
+            continue
+        if not wins:
+            errors.append(f"{tag}: no window")
+            continue
+        offset = window_error(wins[0], mode, guard, starts)
+        if abs(offset) > PLACE_TOL:
+            errors.append(f"{tag}: first window {offset} samples from Ng/2")
+        if of_kind(events, "CHANGE"):
+            errors.append(f"{tag}: change reported")
+        late = [p for p in pulses if p[0] > fade + n + ng]
+        print(f"{tag}: confirmed at {confirms[0][0]}, first window {offset} samples from Ng/2, "
+              f"{len(pulses)} pulse reports, {len(late)} more than a symbol after sample {fade}")
+        if index == 2 and len(late) < 3:
+            errors.append(f"{tag}: {len(late)} pulse reports after the fade")
+    return errors
+
+
 def reset_case(binary, work, kind):
     os.makedirs(work, exist_ok=True)
     mode, guard = 1, 3
@@ -589,6 +646,7 @@ TESTS = {
     "spacing_assert": test_spacing_assert,
     "pattern": test_pattern,
     "pulse_side": test_pulse_side,
+    "branch_quality": test_branch_quality,
 }
 
 

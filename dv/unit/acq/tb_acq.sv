@@ -51,6 +51,9 @@ module tb_acq #(
   int          lose_branch = -1;
   int          lose_at = -1;
   int          symbol_preset = -1;
+  int          good_init = 3;
+  int          good_at = -1;
+  int          good_after = 3;
   int          bank_spacing                                                  [NUM_BANKS];
   int          bank_shift                                                    [NUM_BANKS];
   longint      max_cycles = 64'd200_000_000;
@@ -65,10 +68,11 @@ module tb_acq #(
   int          fed = -1;  // index of the sample last fed
   int          base = 0;  // sample index of time 0 after a reset or restart
 
-  // Window commands: window number, shift, step
+  // Window commands: window number, shift, step, jump flag
   int          cmd_window                                                    [       $];
   int          cmd_shift                                                     [       $];
   int          cmd_step                                                      [       $];
+  int          cmd_jump                                                      [       $];
 
   task automatic load_samples(int b, string name);
     int fd;
@@ -90,16 +94,18 @@ module tb_acq #(
     int k;
     int s;
     int p;
+    int j;
     fd = $fopen(name, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open %s", name);
     end
     while ($fscanf(
-        fd, "%d %d %d", k, s, p
-    ) == 3) begin
+        fd, "%d %d %d %d", k, s, p, j
+    ) == 4) begin
       cmd_window.push_back(k);
       cmd_shift.push_back(s);
       cmd_step.push_back(p);
+      cmd_jump.push_back(j);
     end
     $fclose(fd);
   endtask
@@ -115,6 +121,8 @@ module tb_acq #(
   logic                      cmd_pulse = 1'b0;
   logic signed [SHIFT_W-1:0] cmd_shift_value = '0;
   logic signed [ STEP_W-1:0] cmd_step_value = '0;
+  logic                      cmd_jump_value = 1'b0;
+  logic [MAX_BRANCHES-1:0]   good_value = '1;
 
   assign cfg.cfg         = cfg_value;
   assign cfg.pilot       = pilot_value;
@@ -130,6 +138,8 @@ module tb_acq #(
   assign ctl.r           = '0;
   assign ctl.sp_phase    = '0;
   assign ctl.sp_phase_ok = 1'b0;
+  assign ctl.timing_jump = cmd_jump_value;
+  assign ctl.branch_good = good_value;
   assign acq.reacquire   = reacquire_pulse;
 
   // ---------------------------------------------------------------------------
@@ -186,6 +196,10 @@ module tb_acq #(
         drv_active[b] = 1'b0;
       end
     end
+    if (s == good_at) begin
+      good_value = MAX_BRANCHES'(good_after);
+      $fdisplay(log_fd, "GOOD %0d %0d", s - base, good_after);
+    end
     fed = s;
     strobe_at[s] = cycle;
     @(negedge clk);
@@ -213,6 +227,10 @@ module tb_acq #(
     void'($value$plusargs("lose_at=%d", lose_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
+    void'($value$plusargs("good_init=%d", good_init));
+    void'($value$plusargs("good_at=%d", good_at));
+    void'($value$plusargs("good_after=%d", good_after));
+    good_value = MAX_BRANCHES'(good_init);
     pilot_value = '0;
     for (int k = 0; k < NUM_BANKS; k++) begin
       bank_spacing[k] = 12;
@@ -331,14 +349,17 @@ module tb_acq #(
         if (cmd_window[k] == int'(win.desc.symbol)) begin
           automatic int shift_value = cmd_shift[k];
           automatic int step_value = cmd_step[k];
+          automatic int jump_value = cmd_jump[k];
           fork
             begin
               wait_cycles(30);
               cmd_shift_value = SHIFT_W'(shift_value);
               cmd_step_value = STEP_W'(step_value);
+              cmd_jump_value = jump_value != 0;
               cmd_pulse = 1'b1;
               @(negedge clk);
               cmd_pulse = 1'b0;
+              cmd_jump_value = 1'b0;
             end
           join_none
         end

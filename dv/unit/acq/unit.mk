@@ -15,13 +15,14 @@ $(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
 	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
 
 ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side
-TESTS += $(addprefix acq_,$(ACQ_S_TESTS)) acq_branch_loss
+ACQ_D_TESTS := branch_loss branch_quality
+TESTS += $(addprefix acq_,$(ACQ_S_TESTS) $(ACQ_D_TESTS))
 
 $(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY)
 	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
 
-run-acq_branch_loss: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
-	@scripts/run_test acq_branch_loss $(ACQ_RUN) branch_loss --bin $< --work $(BUILD)/acq/branch_loss
+$(addprefix run-acq_,$(ACQ_D_TESTS)): run-acq_%: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
+	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$*
 
 # Blind detection, six seeds for each of the twelve pairs (outside CI)
 .PHONY: acq-sweep
