@@ -24,6 +24,10 @@ class Equalizer:
         self.store[slot] = carriers[sp] / self.values[sp]
         self.seen[slot] = True
 
+    def turn(self, factor):
+        """Turn the stored pilots by a per-carrier phasor."""
+        self.store *= factor[self.grid]
+
     @property
     def ready(self):
         return bool(self.seen.all())
@@ -43,3 +47,67 @@ class Equalizer:
 def mer_db(received, ideal):
     error = np.sum(np.abs(received - ideal) ** 2)
     return 10 * np.log10(np.sum(np.abs(ideal) ** 2) / max(error, 1e-30))
+
+
+# -----------------------------------------------------------------------------
+# Variant D: one store per branch, maximal-ratio combining
+# -----------------------------------------------------------------------------
+def warm_up(cfg):
+    """Passes a branch store needs before the branch is combined."""
+    ratio, rest = divmod(cfg.spacing, cfg.shift)
+    return ratio if rest == 0 and 1 <= ratio <= 3 else 4
+
+
+class BranchEqualizer:
+    """Pilot store and warm-up count per branch, combined over the branches in use.
+
+    The branches present in a pass come from present(), a callable of the
+    owner. A branch is combined once its count of consecutive passes before
+    this one reaches the warm-up, and a pass without it clears the count.
+    """
+
+    def __init__(self, cfg, mode, branches, present):
+        self.cfg = cfg
+        self.mode = mode
+        self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
+        self.count = [0] * branches
+        self.present = present
+        self.used = []
+        self.passes = []
+
+    def update(self, carriers, symbol, phase):
+        present = self.present()
+        self.used = [b for b in present if self.count[b] >= warm_up(self.cfg)]
+        for b, store in enumerate(self.stores):
+            if b in present:
+                store.update(carriers[b], symbol, phase)
+                self.count[b] += 1
+            else:
+                self.count[b] = 0
+        self.passes.append((symbol, tuple(present), tuple(self.used)))
+
+    def turn(self, factor):
+        for store in self.stores:
+            store.turn(factor)
+
+    @property
+    def ready(self):
+        return bool(self.used)
+
+    @property
+    def primary(self):
+        present = self.present()
+        return present[0] if present else 0
+
+    @property
+    def store(self):
+        return self.stores[self.primary].store
+
+    def equalize(self, carriers):
+        numerator = np.zeros(carriers.shape[-1], dtype=complex)
+        power = np.zeros(carriers.shape[-1])
+        for b in self.used:
+            h = self.stores[b].channel()
+            numerator += np.conj(h) * carriers[b]
+            power += np.abs(h) ** 2
+        return numerator / np.maximum(power, 1e-30), power

@@ -1,0 +1,272 @@
+# =============================================================================
+# combine.py : variant D model, branch weights and combining
+# =============================================================================
+import dataclasses
+
+import numpy as np
+
+from . import ddc
+from . import ofdm
+from . import signal
+from . import sync
+from .equalizer import BranchEqualizer, Equalizer, mer_db
+
+COH_THRESHOLD = 0x40 / 256
+
+# Reconfiguration kinds, as the testbench numbers them
+CHANGE_KINDS = {"gain": 0, "if": 1, "table": 2, "branches": 3}
+
+# A change is written this far into the useful part of its symbol, away from
+# the boundaries, so the model and the design land it at the same boundary.
+CHANGE_AT = 0.3
+
+
+# -----------------------------------------------------------------------------
+# Scenario of two branches
+# -----------------------------------------------------------------------------
+@dataclasses.dataclass
+class DualScenario(signal.Scenario):
+    branches: int = 2
+    branch_snr_db: list = None      # per-branch SNR, overrides snr_db
+    noise_only: tuple = ()          # branches that carry receiver noise only
+    events: tuple = ()              # (ADC sample, branch, on), strobes stop or return
+    changes: tuple = ()             # (transmitted symbol, kind, value), committed
+    coh_threshold: float = COH_THRESHOLD
+
+
+def branch_inputs(sc, adc):
+    """Replace the branches whose SNR or content differs from branch 0."""
+    adc = list(adc)
+    snrs = sc.branch_snr_db or [sc.snr_db] * sc.branches
+    for b in range(1, sc.branches):
+        if b in sc.noise_only:
+            rng = np.random.default_rng(sc.seed + 7919 * b)
+            level = 2047 / 10 ** (sc.backoff_db / 20)
+            noise = np.round(level * rng.standard_normal(adc[b].size))
+            adc[b] = np.clip(noise, -2048, 2047).astype(np.int64)
+        elif snrs[b] != sc.snr_db:
+            again, _ = signal.generate(dataclasses.replace(sc, snr_db=snrs[b]))
+            adc[b] = again[b]
+    return adc
+
+
+def schedule(sc, truth):
+    """Committed changes as (ADC sample, kind, value), in time order."""
+    result = []
+    for symbol, kind, value in getattr(sc, "changes", ()):
+        row = truth["rows"][symbol]
+        sample = row["useful_start"] + CHANGE_AT * 8 * row["n"]
+        result.append((int(sample), kind, int(value)))
+    return sorted(result)
+
+
+def plusargs(sc, truth, out):
+    """Branch events and committed changes for the testbench."""
+    lines = []
+    for sample, branch, on in getattr(sc, "events", ()):
+        lines.append(f"+{'rejoin' if on else 'drop'}_b{branch}={int(sample)}")
+    changes = schedule(sc, truth)
+    if changes:
+        path = out / "changes.txt"
+        with open(path, "w") as f:
+            for sample, kind, value in changes:
+                f.write(f"{sample} {CHANGE_KINDS[kind]} {value & 0xFFFF_FFFF:x}\n")
+        lines.append(f"+changes={path}")
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Pilot coherence of one branch
+# -----------------------------------------------------------------------------
+def coherence(carriers, cfg, mode, guard, symbol, phase, r=0.0):
+    """Magnitude of the summed adjacent-pilot phasors over the sum of magnitudes."""
+    n = ofdm.fft_size(mode)
+    ng = ofdm.guard_len(mode, guard)
+    sp = np.flatnonzero(ofdm.sp_mask(cfg, mode, symbol, phase))
+    pilots = carriers[sp] * np.sign(ofdm.pilot_values(cfg, mode)[sp])
+    turn = np.exp(2j * np.pi * (ng / 2 + r) * cfg.spacing / n)
+    products = pilots[1:] * np.conj(pilots[:-1]) * turn
+    total = np.sum(np.abs(products))
+    return float(np.abs(np.sum(products)) / total) if total > 0 else 0.0
+
+
+def branch_weights(values, threshold):
+    return np.array([c if c >= threshold else 0.0 for c in values])
+
+
+# -----------------------------------------------------------------------------
+# Receiver with two branches on one timeline
+# -----------------------------------------------------------------------------
+class DualModel(sync.SyncModel):
+    """Shared timeline, estimates weighted by coherence, maximal-ratio combining."""
+
+    def __init__(self, adcs, sc, truth=None, cfg=None, settings=None):
+        super().__init__(list(adcs), cfg, settings)
+        self.changes = schedule(sc, truth) if truth is not None else []
+        self.generation = 0
+        self.generations = []
+        self.gain_force = 0
+        self.branch_mask = (1 << len(adcs)) - 1
+        self.window_end = 0.0
+        self.rejoin_delay = 0
+        self.count = len(adcs)
+        self.threshold = sc.coh_threshold
+        self.events = sorted(sc.events)
+        self.present = list(range(self.count))
+        self.previous_set = None
+        self.set_changed = True
+        self.weights = np.ones(self.count)
+        self.log = []
+
+    # Branch set of each window ------------------------------------------------
+    def branch_set(self, first, last):
+        """Branches in use for a window whose samples span first..last (ADC).
+
+        A branch whose strobes stop before the window ends is out of it. A
+        branch that returns is disabled and enabled again by two commits, so it
+        joins at the second window that starts afterwards.
+        """
+        state = [True] * self.count
+        for sample, branch, on in self.events:
+            if sample > last:
+                break
+            if not on:
+                state[branch] = False
+            elif sample + self.rejoin_delay < first:
+                state[branch] = True
+        return [b for b in range(self.count) if state[b]]
+
+    def window_carriers(self, start, carriers, mode):
+        n = ofdm.fft_size(mode)
+        k = ofdm.num_carriers(mode)
+        bins = ofdm.carrier_bins(mode)
+        stack = np.array([np.fft.fft(out[start:start + n])[bins] / np.sqrt(k)
+                          for out in self.outs])
+        step = 2.0 * (1 + self.rate * 2.0 ** -32)
+        first = 4 * (self.position - (self.j - start) * step)
+        self.rejoin_delay = 8 * n
+        self.window_end = first + 4 * step * n
+        present = self.branch_set(first, self.window_end)
+        self.present = [b for b in present if self.branch_mask >> b & 1]
+        self.generations.append(self.generation)
+        return stack
+
+    # Commits -------------------------------------------------------------------
+    def at_boundary(self, nco):
+        """Land every change written before this boundary, as one generation."""
+        due = [c for c in self.changes if c[0] < self.window_end]
+        if not due:
+            return nco
+        self.changes = self.changes[len(due):]
+        self.generation += 1
+        for _, kind, value in due:
+            if kind == "gain":
+                self.gain_force = value
+            elif kind == "if":
+                nco += value
+            elif kind == "branches":
+                self.branch_mask = value
+        return nco
+
+    def loop_gains(self, state):
+        if self.gain_force == 1:
+            return self.s.gain_acq
+        if self.gain_force == 2:
+            return self.s.gain_trk
+        return super().loop_gains(state)
+
+    def run(self, max_windows=None, max_runs=4):
+        windows = super().run(max_windows, max_runs)
+        for w, generation in zip(windows, self.generations):
+            w.generation = generation
+        return windows
+
+    def make_equalizer(self, cfg, mode):
+        self.eq = BranchEqualizer(cfg, mode, self.count, lambda: self.present)
+        return self.eq
+
+    # Measurements over the branches in use ---------------------------------------
+    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
+        errors = np.zeros(self.count)
+        values = np.zeros(self.count)
+        for b in self.present:
+            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
+            values[b] = coherence(carriers[b], cfg, mode, guard, symbol, phase, r)
+        self.weights = branch_weights(values, self.threshold) if self.count > 1 else np.ones(1)
+        self.set_changed = self.previous_set != tuple(self.present)
+        self.previous_set = tuple(self.present)
+        self.log.append((symbol, tuple(self.present), values.copy(), errors.copy()))
+        total = np.sum(self.weights)
+        if total == 0:
+            return float(errors[self.present[0]]) if self.present else 0.0
+        return float(np.sum(self.weights * errors) / total)
+
+    def measure_carrier(self, rotated, previous, table):
+        total = np.sum(self.weights)
+        landed = len(self.generations) > 1 and self.generations[-1] != self.generations[-2]
+        if self.set_changed or landed or total == 0:
+            return None
+        values = [sync.carrier_error(rotated[b], previous[b], table) if self.weights[b] else 0.0
+                  for b in range(self.count)]
+        return float(np.sum(self.weights * np.array(values)) / total)
+
+    def summed_magnitude(self, carriers):
+        power = np.sum(np.abs(carriers[self.present]) ** 2, axis=0)
+        return np.sqrt(power)
+
+    def measure_offset(self, carriers, cfg, mode, search):
+        magnitude = np.sum(np.abs(carriers[self.present]), axis=0)
+        return sync.integer_offset(magnitude, cfg, mode, search)
+
+    def measure_pattern(self, carriers, cfg, mode, symbol):
+        return sync.pattern_energy(self.summed_magnitude(carriers), cfg, mode, symbol)
+
+    def measure_energy(self, carriers, cfg, mode, symbol, phase):
+        return sync.energy_ratio(self.summed_magnitude(carriers), cfg, mode, symbol, phase)
+
+
+# -----------------------------------------------------------------------------
+# Perfect receiver with maximal-ratio combining
+# -----------------------------------------------------------------------------
+def perfect_receiver(adcs, truth, cfg=None):
+    """Windows at the centre of branch 0's ISI-free region, truth offsets, MRC."""
+    cfg = cfg or ofdm.default_pilot_config()
+    sc = truth["scenario"]
+    eps = truth["eps"]
+    z2s = []
+    for adc in adcs:
+        z2 = ddc.mix_decimate(adc)
+        t = truth["t0"] + 4 * np.arange(z2.size) / (8 * (1 + eps))
+        z2s.append(z2 * np.exp(-2j * np.pi * truth["residual_fs"] * t))
+
+    results = []
+    stores = None
+    for row, sym in zip(truth["rows"], truth["symbols"]):
+        mode = sym.mode
+        n = ofdm.fft_size(mode)
+        if stores is None:
+            stores = [Equalizer(cfg, mode) for _ in adcs]
+        start = 0.5 * (row["isi_lo"] + row["isi_hi"])
+        position = (start + 8 * (1 + eps) * np.arange(n)) / 4
+        if position[0] < 16 or position[-1] > z2s[0].size - 16:
+            continue
+        delta = (start - row["useful_start"]) / (8 * (1 + eps))
+        ramp = np.exp(-2j * np.pi * ofdm.carrier_offsets(mode) * delta / n)
+        numerator = 0
+        power = 0
+        for z2, store in zip(z2s, stores):
+            window = ddc.interp_sinc(z2, position)
+            carriers = np.fft.fft(window)[ofdm.carrier_bins(mode)] / np.sqrt(sym.carriers.size)
+            carriers *= ramp
+            store.update(carriers, sc.first_symbol + sym.index, 0)
+            if store.ready:
+                h = store.channel()
+                numerator = numerator + np.conj(h) * carriers
+                power = power + np.abs(h) ** 2
+        if not all(store.ready for store in stores):
+            continue
+        out = numerator / np.maximum(power, 1e-30)
+        data = sym.kind == 0
+        results.append(dict(index=sym.index, carriers=out, csi=power,
+                            mer=mer_db(out[data], sym.carriers[data])))
+    return results

@@ -1,0 +1,110 @@
+# =============================================================================
+# scenarios_d.py : variant D stimulus
+# =============================================================================
+import numpy as np
+
+from .combine import DualScenario
+from .scenarios import TWO_PATH
+from .signal import Path
+from .sync import Settings
+
+# Independent channels, second branch with its own echo and phase
+PATHS_A = [Path(0.0, 0.0), Path(20.0, -8.0, 0.4)]
+PATHS_B = [Path(0.0, -1.0, 2.0), Path(35.0, -6.0, 2.9)]
+TWO_PATH_B = [Path(0.0, -0.5, 1.7), Path(60.0, -7.0, 0.3)]
+
+
+def mrc():
+    """Both branches in use at 25 dB SNR, mode 1, guard 1/8."""
+    sc = DualScenario(mode=0, guard=1, symbols=30, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branch_paths=[PATHS_A, PATHS_B], seed=61)
+    return sc, Settings()
+
+
+def drop(branch, rejoin):
+    """Strobes of one branch stop mid-symbol, optionally return and rejoin."""
+    period = 8 * (2048 + 256)
+    stop = int(14.4 * period)
+    events = [(stop, branch, False)]
+    if rejoin:
+        events.append((int(19.6 * period), branch, True))
+    sc = DualScenario(mode=0, guard=1, symbols=36, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branch_paths=[PATHS_A, PATHS_B], events=tuple(events),
+                      seed=62 + branch)
+    return sc, Settings()
+
+
+def use_case_1(ppm, weak=None):
+    """Use case 1 with a second branch: independent, 20 dB below, or noise only."""
+    snr = [25.0, 25.0]
+    noise_only = ()
+    if weak == "low":
+        snr = [25.0, 5.0]
+    elif weak == "noise":
+        noise_only = (1,)
+    sc = DualScenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
+                      branch_paths=[TWO_PATH, TWO_PATH_B], branch_snr_db=snr,
+                      noise_only=noise_only, seed=31 if ppm > 0 else 32)
+    return sc, Settings()
+
+
+def use_case_2(branches):
+    """Gain switches, IF retunes, table reloads and branch enables while locked."""
+    rng = np.random.default_rng(90 + branches)
+    kinds = ["gain", "if", "table"] + (["branches"] if branches > 1 else [])
+    changes = []
+    force, mask = 0, 3
+    symbol = 18
+    while symbol < 42:
+        kind = kinds[rng.integers(len(kinds))]
+        if kind == "gain":
+            force = (force + 1 + int(rng.integers(2))) % 3
+            value = force
+        elif kind == "if":
+            value = int(rng.choice([-1, 1]) * rng.integers(1024, 8192))
+        elif kind == "branches":
+            mask = 1 if mask == 3 else 3
+            value = mask
+        else:
+            value = 0
+        changes.append((symbol, kind, value))
+        symbol += int(rng.integers(1, 4))
+    sc = DualScenario(mode=0, guard=1, symbols=46, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branches=branches, branch_paths=[PATHS_A, PATHS_B][:branches],
+                      changes=tuple(changes), seed=91 + branches)
+    return sc, Settings()
+
+
+def guard_change():
+    """The broadcaster changes guard 1/8 to 1/16 while the block is locked."""
+    sc = DualScenario(mode=0, guard=1, symbols=44, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branches=1, paths=PATHS_A, guard_change=(20, 2), seed=95)
+    return sc, Settings()
+
+
+def reset():
+    """Long mode 1 run with two branches for a reset and a soft restart."""
+    sc = DualScenario(mode=0, guard=3, symbols=48, snr_db=30.0, ppm=4.0, cfo=1.2,
+                      branch_paths=[PATHS_A, PATHS_B], seed=53)
+    return sc, Settings()
+
+
+NAMES = {
+    "d_reset": reset,
+    "uc2_s": lambda: use_case_2(1),
+    "uc2_d": lambda: use_case_2(2),
+    "uc2_guard": guard_change,
+    "d_mrc": mrc,
+    "d_drop_b0": lambda: drop(0, False),
+    "d_drop_b1": lambda: drop(1, False),
+    "d_rejoin_b0": lambda: drop(0, True),
+    "d_rejoin_b1": lambda: drop(1, True),
+    "d_uc1_pos": lambda: use_case_1(20.0),
+    "d_uc1_neg": lambda: use_case_1(-20.0),
+    "d_uc1_low": lambda: use_case_1(20.0, "low"),
+    "d_uc1_noise": lambda: use_case_1(20.0, "noise"),
+}
+
+
+def lookup(name):
+    return NAMES[name]()
