@@ -6,25 +6,30 @@ module jcs_pilot_chk
 #(
     parameter int BRANCHES = 1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 restart,
-    input logic                 car_valid,
-    input logic                 car_sos,
-    input logic                 car_eos,
-    input logic  [BRANCH_W-1:0] car_branch,
-    input logic  [   CAR_W-1:0] car_index,
-    input desc_t                car_desc,
-    input logic                 rot_valid,
-    input logic                 rot_sos,
-    input logic                 rot_eos,
-    input logic                 err_valid,
-    input logic                 prof_valid,
-    input logic                 prof_ready,
-    input logic                 front_valid,
-    input logic                 table_pending,
-    input logic                 head_valid,
-    input logic                 scan_busy
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           restart,
+    input logic                           car_valid,
+    input logic                           car_sos,
+    input logic                           car_eos,
+    input logic        [    BRANCH_W-1:0] car_branch,
+    input logic        [       CAR_W-1:0] car_index,
+    input desc_t                          car_desc,
+    input logic                           rot_valid,
+    input logic                           rot_sos,
+    input logic                           rot_eos,
+    input logic                           err_valid,
+    input logic        [MAX_BRANCHES-1:0] err_coherent,
+    input logic                           err_ioff_ok,
+    input logic                           err_phase_ok,
+    input sync_state_e                    sym_state,
+    input logic        [MAX_BRANCHES-1:0] sym_branches,
+    input logic                           prof_valid,
+    input logic                           prof_ready,
+    input logic                           front_valid,
+    input logic                           table_pending,
+    input logic                           head_valid,
+    input logic                           scan_busy
 );
 
   localparam int MIN_GAP = 512;
@@ -147,6 +152,21 @@ module jcs_pilot_chk
     err_valid |-> records_out < symbols_in)
   else $error("jcs_pilot: more error records than symbols");
 
+  a_coherent_in_set :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    err_valid |-> (err_coherent & ~sym_branches) == '0)
+  else $error("jcs_pilot: coherent flag %b outside the branch set %b", err_coherent, sym_branches);
+
+  a_ioff_state :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    err_valid && err_ioff_ok |-> sym_state == ST_FREQ)
+  else $error("jcs_pilot: ioff_ok outside FREQ");
+
+  a_phase_state :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    err_valid && err_phase_ok |-> (sym_state == ST_PHASE) || (sym_state == ST_FREQ && err_ioff_ok))
+  else $error("jcs_pilot: phase_ok outside PHASE or without a confident offset");
+
   a_rot_framing :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
     rot_valid && rot_sos |-> symbols_out < symbols_in)
@@ -170,6 +190,11 @@ bind jcs_pilot jcs_pilot_chk #(
     .rot_sos      (rot.sos),
     .rot_eos      (rot.eos),
     .err_valid    (err.valid),
+    .err_coherent (err.coherent),
+    .err_ioff_ok  (err.ioff_ok),
+    .err_phase_ok (err.phase_ok),
+    .sym_state    (sym.state),
+    .sym_branches (sym.desc.branches),
     .prof_valid   (prof.valid),
     .prof_ready   (prof.ready),
     .front_valid  (c6_valid),
