@@ -27,6 +27,7 @@ module jcs_loop
   localparam int ABS_W = TERR_W;
   localparam int HOLD_W = 4;
   localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
+  localparam int PATH_W = SHIFT_W + 2;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -269,6 +270,103 @@ module jcs_loop
         .loss_count(cfg.cfg.lock.loss_count),
         .locked    (locked[d])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ambiguous profile paths at guard 1/4
+  // ---------------------------------------------------------------------------
+  // The profile repeats every N/3 samples, so at guard 1/4 a path further than
+  // N/12 from the strongest one can lie on either side. The side comes from the
+  // extents of the guard-correlation pulse, with a margin of Ng/8.
+  typedef enum logic [1:0] {
+    SIDE_NONE,
+    SIDE_AFTER,
+    SIDE_BEFORE
+  } side_e;
+
+  function automatic logic signed [PATH_W-1:0] profile_period(mode_e mode);
+    case (mode)
+      MODE_1:  return PATH_W'(683);
+      MODE_2:  return PATH_W'(1365);
+      default: return PATH_W'(2731);
+    endcase
+  endfunction
+
+  function automatic logic signed [PATH_W-1:0] ambiguous_distance(mode_e mode);
+    case (mode)
+      MODE_1:  return PATH_W'(170);
+      MODE_2:  return PATH_W'(341);
+      default: return PATH_W'(682);
+    endcase
+  endfunction
+
+  function automatic logic signed [PATH_W-1:0] clip_path(logic signed [PATH_W-1:0] value);
+    if (value > PATH_W'(2047)) begin
+      return PATH_W'(2047);
+    end else if (value < -PATH_W'(2048)) begin
+      return -PATH_W'(2048);
+    end
+    return value;
+  endfunction
+
+  side_e                     side_q;
+  logic signed [ PATH_W-1:0] pulse_spread_q;
+  logic                      pulse_seen_q;
+  logic signed [ PATH_W-1:0] side_margin;
+  logic signed [ PATH_W-1:0] ambiguous_limit;
+  logic signed [ PATH_W-1:0] first_path;
+  logic signed [ PATH_W-1:0] last_path;
+  logic signed [ PATH_W-1:0] first_moved;
+  logic signed [ PATH_W-1:0] last_moved;
+  logic                      first_ambiguous;
+  logic                      last_ambiguous;
+  logic                      prof_ok_q;
+  logic signed [SHIFT_W-1:0] prof_first_q;
+  logic signed [SHIFT_W-1:0] prof_last_q;
+
+  assign side_margin     = PATH_W'(guard_len(mode_q, guard_q) >> 3);
+  assign ambiguous_limit = ambiguous_distance(mode_q);
+  assign first_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_first_q) < -ambiguous_limit);
+  assign last_ambiguous  = (guard_q == GUARD_1_4) && (PATH_W'(err_last_q) > ambiguous_limit);
+
+  always_comb begin
+    first_path  = PATH_W'(err_first_q);
+    last_path   = PATH_W'(err_last_q);
+    first_moved = clip_path(first_path + profile_period(mode_q));
+    last_moved  = clip_path(last_path - profile_period(mode_q));
+    if (first_ambiguous && side_q == SIDE_AFTER) begin
+      first_path = first_moved;
+    end
+    if (last_ambiguous && side_q == SIDE_BEFORE) begin
+      last_path = last_moved;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || enter_search) begin
+      side_q         <= SIDE_NONE;
+      pulse_spread_q <= '0;
+      pulse_seen_q   <= 1'b0;
+      prof_ok_q      <= 1'b0;
+      prof_first_q   <= '0;
+      prof_last_q    <= '0;
+    end else begin
+      pulse_seen_q <= acq.pulse_valid;
+      if (acq.pulse_valid) begin
+        pulse_spread_q <= PATH_W'(acq.pulse_trail) - PATH_W'(acq.pulse_lead);
+      end
+      if (pulse_seen_q) begin
+        side_q <= (pulse_spread_q > side_margin) ? SIDE_AFTER :
+                  (pulse_spread_q < -side_margin) ? SIDE_BEFORE : SIDE_NONE;
+      end
+
+      // Without a side, an ambiguous profile leaves r alone
+      prof_ok_q <= err_prof_ok_q && !((first_ambiguous || last_ambiguous) && side_q == SIDE_NONE);
+      prof_first_q <= SHIFT_W'((first_path < last_path) ? ((first_path < 0) ? first_path : '0)
+                                                        : ((last_path < 0) ? last_path : '0));
+      prof_last_q  <= SHIFT_W'((first_path > last_path) ? ((first_path > 0) ? first_path : '0)
+                                                        : ((last_path > 0) ? last_path : '0));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -525,9 +623,9 @@ module jcs_loop
       .symbol    (err_symbol_q),
       .terr      (err_terr_q),
       .cerr      (err_cerr_q),
-      .prof_ok   (err_prof_ok_q),
-      .prof_first(err_first_q),
-      .prof_last (err_last_q),
+      .prof_ok   (prof_ok_q),
+      .prof_first(prof_first_q),
+      .prof_last (prof_last_q),
       .r_now     (r_q),
       .rate_now  (rate_q),
       .nco_now   (nco_q),

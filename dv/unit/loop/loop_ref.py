@@ -24,6 +24,9 @@ SLOPE_MAX = 8192
 JUMP = 8 * 4096
 HOLD_WINDOWS = 8
 UNITY = 16384
+SIDE_NONE, SIDE_AFTER, SIDE_BEFORE = range(3)
+PROFILE_PERIOD = [683, 1365, 2731]   # N/3, rounded
+AMBIGUOUS = [170, 341, 682]          # N/12, truncated
 
 # 2^15 / (1 + 2^-(2+guard)) and 2^15 / count
 GUARD_RECIP = [26214, 29127, 30840, 31775]
@@ -127,6 +130,7 @@ class LoopRef:
         self.branch_good = 3
         self.hold = 0
         self.skip_pending = self.skip_armed = 0
+        self.side = SIDE_NONE
         self.a_hist = [0, 0]
         self.c_hist = [0, 0, 0]
         self.last_bsym = 0
@@ -189,6 +193,27 @@ class LoopRef:
     def change(self):
         if self.state != SEARCH:
             self.enter_search(True)
+
+    def pulse(self, lead, trail):
+        margin = guard_len(self.mode, self.guard) >> 3
+        spread = trail - lead
+        self.side = SIDE_AFTER if spread > margin else SIDE_BEFORE if spread < -margin \
+            else SIDE_NONE
+
+    def profile(self, e):
+        """Profile extents with the side of ambiguous paths resolved."""
+        m = self.mode
+        first, last, ok = e["first"], e["last"], e["prof_ok"]
+        amb_first = self.guard == 0 and first < -AMBIGUOUS[m]
+        amb_last = self.guard == 0 and last > AMBIGUOUS[m]
+        if (amb_first or amb_last) and self.side == SIDE_NONE:
+            ok = 0
+        clip = lambda v: max(-2048, min(2047, v))
+        if amb_first and self.side == SIDE_AFTER:
+            first = clip(first + PROFILE_PERIOD[m])
+        if amb_last and self.side == SIDE_BEFORE:
+            last = clip(last - PROFILE_PERIOD[m])
+        return ok, min(0, first, last), max(0, first, last)
 
     def boundary(self, shift_applied, step_applied, symbol):
         rate_old = self.rate
@@ -297,8 +322,9 @@ class LoopRef:
 
         # Guard centering
         rn = self.r
-        if e["prof_ok"] and not self.hold and not jump:
-            target = -((e["first"] + e["last"]) << 11)
+        prof_ok, first, last = self.profile(e)
+        if prof_ok and not self.hold and not jump:
+            target = -((first + last) << 11)
             goal = max(-(ng << 11), min(ng << 11, target))
             self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
             rn = self.r + mulr(target - self.r, gains["r_k"], 14)
@@ -412,6 +438,10 @@ class Bench:
         self.lines.append("H")
         self.ref.change()
         self.expect()
+
+    def pulse(self, lead, trail):
+        self.lines.append("P %d %d" % (lead, trail))
+        self.ref.pulse(lead, trail)
 
     def boundary_step(self, tag="B", disturb=0.0):
         """Boundary at the end of the current window and the plant behind it."""
@@ -1061,7 +1091,40 @@ def scenario_quality(b, fails):
     check(r.branch_good == 3, "results outside TRACK and LOCKED leave branch_good", fails)
 
 
+def scenario_ambiguous(b, fails):
+    """Guard 1/4 in mode 3: echo 1600 samples after against 1131 before."""
+    r = b.ref
+    cases = (("echo +1600, pulse wider after", 968, 1442, -800.0),
+             ("echo -1131, pulse wider before", 1363, 911, 565.5),
+             ("echo -1131, pulse without a side", 1024, 1024, 0.0))
+    for label, lead, trail, want in cases:
+        b.ref.reset()
+        b.reset()
+        b.prof = (0, 0, 0)
+        b.acquire(2, 0, 0, 0, 0.0)
+        b.pulse(lead, trail)
+        b.prof = (1, -1131, 0)
+        for _ in range(40):
+            b.pulse(lead, trail)
+            b.symbol_step()
+        got = r.r / 4096
+        check(abs(got - want) < 1.0, "%s: r %.1f samples (target %.1f)" % (label, got, want), fails)
+        check(r.state == LOCKED, "%s: %s" % (label, STATE_NAMES[r.state]), fails)
+    # Guard 1/8: the same report is not ambiguous and is taken as it is
+    b.ref.reset()
+    b.reset()
+    b.acquire(2, 1, 0, 0, 0.0)
+    b.prof = (1, -1131, 0)
+    for _ in range(40):
+        b.pulse(1024, 1024)
+        b.symbol_step()
+    check(abs(r.r / 4096 - 512.0) < 1.0,
+          "guard 1/8: path at -1131 taken as reported, r %.1f samples (clipped at Ng/2 = 512)" %
+          (r.r / 4096), fails)
+
+
 SCENARIOS = {
+    "ambiguous": scenario_ambiguous,
     "exits": scenario_exits,
     "timeline": scenario_timeline,
     "jump": scenario_jump,

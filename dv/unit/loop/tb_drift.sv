@@ -147,6 +147,7 @@ module tb_drift;
       case (wg_state)
         WG_WAIT: begin
           if (wait_left == 0) begin
+            window_position = sample_position;
             sample_i[0]         <= real'(fs_bus.i);
             sample_q[0]         <= real'(fs_bus.q);
             index               <= 1;
@@ -175,6 +176,7 @@ module tb_drift;
         end
         WG_GAP: begin
           if (gap_left == 0) begin
+            window_position = sample_position;
             sample_i[0]         <= real'(fs_bus.i);
             sample_q[0]         <= real'(fs_bus.q);
             index               <= 1;
@@ -191,6 +193,37 @@ module tb_drift;
   end
 
   // ---------------------------------------------------------------------------
+  // Latency check of the down-converter
+  // ---------------------------------------------------------------------------
+  // Every fs sample is traced back to its Farrow position P (2 Fs samples), and
+  // the specified latency puts it at ADC sample 4 P + 55. The tone phases of
+  // the first sample of each window must agree with that instant.
+  localparam real LATENCY_ADC = 55.0;
+
+  longint farrow_inputs;
+  real    trigger_position[$];
+  real    sample_position;
+  real    window_position;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      farrow_inputs = 0;
+      trigger_position.delete();
+    end else begin
+      if (u_ddc.u_farrow.trigger) begin
+        trigger_position.push_back(real'(farrow_inputs - 2) +
+                                   real'(u_ddc.u_farrow.fraction[30-:16]) / 65536.0);
+      end
+      if (u_ddc.u_farrow.in_valid) begin
+        farrow_inputs++;
+      end
+      if (u_ddc.u_farrow.out_valid && trigger_position.size() > 0) begin
+        sample_position = trigger_position.pop_front();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Timing measurement from the tone phases
   // ---------------------------------------------------------------------------
   // The phase difference of the two tones gives the window start on the
@@ -199,6 +232,7 @@ module tb_drift;
   real origin;
   bit  origin_set;
   real measured[1024];
+  real latency[1024];
 
   function automatic real wrap(real value, real period);
     real folded;
@@ -262,6 +296,9 @@ module tb_drift;
                      real'(fft_n) / (TONE_HIGH - TONE_LOW));
         if (window < 1024) begin
           measured[window] = error;
+          latency[window] = wrap(start - (tx_start + (4.0 * window_position + LATENCY_ADC) /
+                                          (8.0 * (1.0 + eps))),
+                                 real'(fft_n) / (TONE_HIGH - TONE_LOW));
         end
         deliver_error  <= error + noise * gauss();
         deliver_symbol <= window;
@@ -316,6 +353,9 @@ module tb_drift;
     acq_bus.guard               = guard_e'(guard_arg);
     acq_bus.frac_word           = '0;
     acq_bus.metric              = '0;
+    acq_bus.pulse_valid         = 1'b0;
+    acq_bus.pulse_lead          = '0;
+    acq_bus.pulse_trail         = '0;
     sync_bus.mode               = mode_e'(mode_arg);
     sync_bus.guard              = guard_e'(guard_arg);
     sync_bus.acc                = '0;
@@ -344,6 +384,7 @@ module tb_drift;
     real mean;
     real rms;
     real rate_seen;
+    real latency_worst;
     int  count;
 
     if (!$value$plusargs("mode=%d", mode_arg)) mode_arg = 0;
@@ -395,7 +436,7 @@ module tb_drift;
     repeat (4) @(posedge clk);
 
     for (int n = 0; n < symbols; n++) begin
-      $display("symbol %3d error %9.4f", n, measured[n]);
+      $display("symbol %3d error %9.4f latency residue %8.4f", n, measured[n], latency[n]);
     end
 
     sum    = 0.0;
@@ -426,6 +467,18 @@ module tb_drift;
       $display("ERROR: rate more than 2%% from the clock offset");
       failures++;
     end
+    latency_worst = 0.0;
+    for (int n = 0; n < symbols; n++) begin
+      if (latency[n] > latency_worst || -latency[n] > latency_worst) begin
+        latency_worst = (latency[n] > 0.0) ? latency[n] : -latency[n];
+      end
+    end
+    $display("down-converter latency: largest residue %0.4f sample against 4 P + 55", latency_worst);
+    if (latency_worst > 0.05) begin
+      $display("ERROR: window start differs from the specified latency by more than 0.05 sample");
+      failures++;
+    end
+
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -87,6 +87,9 @@ module tb_loop;
     acq_bus.guard          = GUARD_1_4;
     acq_bus.frac_word      = '0;
     acq_bus.metric         = '0;
+    acq_bus.pulse_valid    = 1'b0;
+    acq_bus.pulse_lead     = '0;
+    acq_bus.pulse_trail    = '0;
     sync_bus.running       = 1'b0;
     sync_bus.collecting    = 1'b0;
     sync_bus.boundary      = 1'b0;
@@ -250,6 +253,16 @@ module tb_loop;
           sync_bus.running = 1'b1;
           wait_cycles(1);
           acq_bus.confirmed = 1'b0;
+          wait_cycles(4);
+        end
+
+        "P": begin
+          code = $sscanf(text, "P %d %d", v[0], v[1]);
+          acq_bus.pulse_lead = BIN_W'(v[0]);
+          acq_bus.pulse_trail = BIN_W'(v[1]);
+          acq_bus.pulse_valid = 1'b1;
+          wait_cycles(1);
+          acq_bus.pulse_valid = 1'b0;
           wait_cycles(4);
         end
 

@@ -6,7 +6,7 @@ LOOP_SRC   := $(LOOP_RTL) dv/checkers/jcs_loop_chk.sv dv/unit/loop/tb_loop.sv
 LOOP_SIM   := $(BUILD)/loop/Vtb_loop
 LOOP_REF   := dv/unit/loop/loop_ref.py
 LOOP_TESTS := states step clip gain lock carrier guard follow settle delay late limits \
-              exits timeline jump quality
+              exits timeline jump quality ambiguous
 
 $(LOOP_SIM): $(LOOP_SRC)
 	$(call vbuild,$(BUILD)/loop,tb_loop,$(LOOP_SRC))
@@ -30,7 +30,7 @@ $(DRIFT_SIM): $(DRIFT_SRC)
 TESTS += $(addprefix drift_,$(DRIFT_TESTS))
 
 drift_args = +mode=$(if $(filter m1%,$1),0,2) +guard=1 \
-  +ppm=$(if $(filter %neg,$1),-20,20) +symbols=$(if $(filter m1%,$1),48,40) +verilator+seed+5
+  +ppm=$(if $(filter %neg,$1),-20,20) +symbols=$(if $(filter m1%,$1),48,90) +verilator+seed+5
 
 $(addprefix run-drift_,$(DRIFT_TESTS)): run-drift_%: $(DRIFT_SIM)
 	@scripts/run_test drift_$* $(DRIFT_SIM) $(call drift_args,$*)
