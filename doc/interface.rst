@@ -159,7 +159,7 @@ irq               unaffected; events of the restart (drops, loss of lock) set
                   their bits as usual
 ================= ===============================================================
 
-A soft restart ends the drain interval of the commit sequencer (registers.rst,
+A soft restart drains the retiring bank for the commit sequencer (registers.rst,
 section "Commits"), so a pending commit lands as soon as jcs_acq stops
 collecting windows.
 

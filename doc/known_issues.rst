@@ -78,10 +78,11 @@ Features not yet built or not tested
 Weaknesses
 ==========
 
-- A commit made while no window is collected, after lock loss or disabling,
-  waits up to 491,520 cycles after the last boundary so that the retiring
-  pilot bank is not overwritten while a symbol is still read. After reset and
-  soft restart it lands at once.
+- A commit made while no window is collected still waits up to 491,520 cycles
+  when another commit landed less than a symbol period before collection
+  stopped, so that the retiring pilot bank is not overwritten while a symbol
+  is still read. The wait is the longest symbol period, not that of the mode
+  in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
 - jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as

@@ -306,16 +306,21 @@ it. The decision is taken in the first cycle in which a request is pending,
 CFG_STATUS.TABLE_BUSY is low, and one of these holds:
 
 - sync.boundary is high (the end of a window);
-- sync.collecting is low, and either 491,520 cycles have passed since the last
-  boundary or a reset or soft restart has occurred since it.
+- sync.collecting is low, and the retiring bank has drained.
 
-The 491,520 cycles are the longest symbol period (mode 3, guard 1/4). Symbol n
-is read by jcs_pilot and jcs_eq until at most one symbol period after its own
-boundary, and a landing without a boundary would otherwise retire the bank that
-symbol still reads (section `Pilot banks and tables`_). After reset, while the
-block is disabled before it ever ran, and after a soft restart, a request
-therefore lands in the cycle after it is written. A second request before the
-decision merges with the first.
+The retiring bank has drained when 491,520 cycles have passed since the last
+boundary at or before the previous landing, or when a reset or soft restart
+has occurred since that boundary. The 491,520 cycles are the longest symbol
+period (mode 3, guard 1/4). A landing overwrites the retiring bank (section
+`Pilot banks and tables`_), and the last window that used it ended at that
+boundary. Its symbol is read by jcs_pilot and jcs_eq until at most one symbol
+period after the boundary. Windows that ended after the previous landing used
+the active bank, which the landing keeps as the new retiring bank, so they do
+not hold a landing back. A request made after lock is lost or the block is
+disabled therefore lands in the cycle after it is written, unless a commit
+landed less than a symbol period before collection stopped. The same holds
+after reset and after a soft restart. A second request before the decision
+merges with the first.
 
 In the decision cycle the sequencer checks the shadow pilot configuration. The
 spacing must equal P times the shift with P from 1 to 4, the shift must be at

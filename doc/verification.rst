@@ -113,7 +113,8 @@ of the commit sequencer (csr_seq) takes jcs_csr_seq with free inputs for the
 requests, boundaries, collection, table state and every shadow field checked,
 and a drain interval shortened to 5 cycles. It shows with abc pdr, without a
 depth bound, that no commit lands inside a window except at its boundary, that
-a landing without a boundary waits for the drain interval or a restart, that
+a landing without a boundary waits until the symbols of the bank it overwrites
+have drained or a restart has occurred, that
 no commit lands during a table job, that a configuration failing the shadow
 checks (written apart from the RTL) never lands and never becomes active, that
 a request is held until it is decided and a boundary decides it, that the

@@ -107,25 +107,37 @@ module jcs_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) land |-> boundary || !collecting)
   else $error("jcs_csr: commit landed inside a window");
 
-  // Cycles since the last boundary, saturating at the drain interval, written
-  // apart from the sequencer's own counter
+  // Cycles since the last boundary, and since the last boundary before the
+  // previous landing, saturating at the drain interval
   localparam int DRAIN_CYCLES = (8192 + 2048) * 48;
 
   int since;
+  int since_retired;
 
   always_ff @(posedge clk) begin
     if (!rst_n || seq_restart) begin
-      since <= DRAIN_CYCLES;
-    end else if (boundary) begin
-      since <= 1;
-    end else if (since < DRAIN_CYCLES) begin
-      since <= since + 1;
+      since         <= DRAIN_CYCLES;
+      since_retired <= DRAIN_CYCLES;
+    end else begin
+      if (boundary) begin
+        since <= 1;
+      end else if (since < DRAIN_CYCLES) begin
+        since <= since + 1;
+      end
+      if (land && boundary) begin
+        since_retired <= 1;
+      end else if (land) begin
+        since_retired <= (since < DRAIN_CYCLES) ? since + 1 : DRAIN_CYCLES;
+      end else if (since_retired < DRAIN_CYCLES) begin
+        since_retired <= since_retired + 1;
+      end
     end
   end
 
   a_land_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) land && !boundary |-> since == DRAIN_CYCLES)
-  else $error("jcs_csr: commit landed without a boundary inside the drain interval");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land && !boundary |-> since_retired == DRAIN_CYCLES)
+  else $error("jcs_csr: commit landed without a boundary before the retiring bank drained");
 
   a_land_or_refuse :
   assert property (@(posedge clk) disable iff (!rst_n) !(land && refuse))

@@ -87,29 +87,41 @@ module jcs_csr_seq_formal
   // ---------------------------------------------------------------------------
   logic               active_ok;
   logic [SINCE_W-1:0] since;
+  logic [SINCE_W-1:0] since_retired;
   logic               request_q;
   logic               land_q;
   logic               refuse_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_active <= '0;
-      active_ok   <= 1'b1;
-      since       <= SINCE_W'(DRAIN);
-      request_q   <= 1'b0;
-      land_q      <= 1'b0;
-      refuse_q    <= 1'b0;
+      bank_active   <= '0;
+      active_ok     <= 1'b1;
+      since         <= SINCE_W'(DRAIN);
+      since_retired <= SINCE_W'(DRAIN);
+      request_q     <= 1'b0;
+      land_q        <= 1'b0;
+      refuse_q      <= 1'b0;
     end else begin
       if (land) begin
         bank_active <= bank_shadow;
         active_ok   <= shadow_ok;
       end
       if (restart) begin
-        since <= SINCE_W'(DRAIN);
-      end else if (boundary) begin
-        since <= SINCE_W'(1);
-      end else if (since < SINCE_W'(DRAIN)) begin
-        since <= since + 1'b1;
+        since         <= SINCE_W'(DRAIN);
+        since_retired <= SINCE_W'(DRAIN);
+      end else begin
+        if (boundary) begin
+          since <= SINCE_W'(1);
+        end else if (since < SINCE_W'(DRAIN)) begin
+          since <= since + 1'b1;
+        end
+        if (land && boundary) begin
+          since_retired <= SINCE_W'(1);
+        end else if (land) begin
+          since_retired <= (since < SINCE_W'(DRAIN)) ? since + 1'b1 : SINCE_W'(DRAIN);
+        end else if (since_retired < SINCE_W'(DRAIN)) begin
+          since_retired <= since_retired + 1'b1;
+        end
       end
       request_q <= request;
       land_q    <= land;
@@ -125,8 +137,9 @@ module jcs_csr_seq_formal
       // No landing inside a window except at its boundary
       assert (!land || boundary || !collecting);
 
-      // Without a boundary only after the drain interval or a restart
-      assert (!land || boundary || (since == SINCE_W'(DRAIN)));
+      // Without a boundary only once the symbols of the bank it overwrites
+      // have drained, or after a restart
+      assert (!land || boundary || (since_retired == SINCE_W'(DRAIN)));
 
       // Never while a table bank is busy
       assert (!land || !table_busy);

@@ -65,33 +65,50 @@ module jcs_csr_seq
   // ---------------------------------------------------------------------------
   // Drain interval
   // ---------------------------------------------------------------------------
-  // The symbol of the last window can still be in jcs_pilot and jcs_eq for one
-  // symbol period after its boundary, reading the bank that the next landing
-  // retires. A landing without a boundary therefore waits for the longest
-  // symbol period (mode 3, guard 1/4) after the last boundary, unless a reset
-  // or soft restart has flushed the data path since. The proof runs with a
-  // shorter interval.
+  // A landing overwrites the retiring bank, whose last window ended at the
+  // last boundary before the previous landing. That symbol can still be in
+  // jcs_pilot and jcs_eq for one symbol period after its boundary. A landing
+  // without a boundary therefore waits until the longest symbol period (mode
+  // 3, guard 1/4) has passed since that boundary, unless a reset or soft
+  // restart has flushed the data path since. The proof runs with a shorter
+  // interval.
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   logic [DRAIN_W-1:0] drain;
+  logic [DRAIN_W-1:0] drain_next;
+  logic [DRAIN_W-1:0] retire_drain;
+
+  always_comb begin
+    if (boundary) begin
+      drain_next = DRAIN_W'(DRAIN_CYCLES - 1);
+    end else if (drain != '0) begin
+      drain_next = drain - 1'b1;
+    end else begin
+      drain_next = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      drain <= '0;
-    end else if (boundary) begin
-      drain <= DRAIN_W'(DRAIN_CYCLES - 1);
-    end else if (drain != '0) begin
-      drain <= drain - 1'b1;
+      drain        <= '0;
+      retire_drain <= '0;
+    end else begin
+      drain <= drain_next;
+      if (land) begin
+        retire_drain <= drain_next;
+      end else if (retire_drain != '0) begin
+        retire_drain <= retire_drain - 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Landing decision
   // ---------------------------------------------------------------------------
-  // A request waits for the table refresh, then takes the next boundary, or
-  // lands at once while no window is being collected and the data path is
-  // drained.
-  assign decide = pending && !table_busy && (boundary || (!collecting && (drain == '0)));
+  // A request waits for the table engine, then takes the next boundary, or
+  // lands at once while no window is being collected and the retiring bank
+  // is drained.
+  assign decide = pending && !table_busy && (boundary || (!collecting && (retire_drain == '0)));
   assign land   = decide && (fault == '0);
   assign refuse = decide && (fault != '0);
 

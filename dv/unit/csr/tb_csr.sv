@@ -785,6 +785,28 @@ module tb_csr;
     check_active("idle landing");
     wait_tables_idle();
 
+    // Boundaries after the last landing do not hold an idle landing back,
+    // because their windows used the bank that stays active
+    sync.collecting = 1'b1;
+    tick(10);
+    pulse_boundary();
+    tick(10);
+    pulse_boundary();
+    sync.collecting = 1'b0;
+    random_config();
+    fork
+      wr(CMD, 32'h1);
+      begin
+        wait_land(cycles, 10);
+        if (cycles != 2) begin
+          fail($sformatf("idle landing after boundaries took %0d cycles", cycles));
+        end
+      end
+    join
+    model_land();
+    check_active("idle landing after boundaries");
+    wait_tables_idle();
+
     // A soft restart ends the drain interval
     commit_at_boundary("before restart");
     wait_tables_idle();
@@ -1563,6 +1585,7 @@ module tb_csr;
   bit m_pending = 1'b0;
   int m_busy = 0;
   int m_drain = 0;
+  int m_retire = 0;
   int decisions = 0;
 
   always @(posedge clk) begin
@@ -1572,6 +1595,7 @@ module tb_csr;
     bit          request;
     bit          decide;
     bit          valid;
+    int          drain_next;
     if (monitor_on) begin
       start   = model;
       decode  = psel && !xfer_active;
@@ -1587,15 +1611,15 @@ module tb_csr;
 
       // Decision of this cycle
       decide = m_pending && (m_busy == 0) &&
-               (sync.boundary || (!sync.collecting && (m_drain == 0)));
+               (sync.boundary || (!sync.collecting && (m_retire == 0)));
       valid = model_valid(start, reasons);
       if (decide != (u_dut.land || u_dut.refuse)) begin
         fail($sformatf(
-             "decision %0d, model expected %0d (busy %0d, drain %0d)",
+             "decision %0d, model expected %0d (busy %0d, retiring bank drain %0d)",
              u_dut.land || u_dut.refuse,
              decide,
              m_busy,
-             m_drain
+             m_retire
              ));
       end
       expect_land = decide && valid;
@@ -1618,8 +1642,10 @@ module tb_csr;
       // Sequencer state
       m_pending = request || (m_pending && !decide);
       m_busy = (decide && valid) ? REFRESH_CYCLES : ((m_busy > 0) ? m_busy - 1 : 0);
-      m_drain   = cfg.restart ? 0 : (sync.boundary ? DRAIN_CYCLES - 1 :
-                                     ((m_drain > 0) ? m_drain - 1 : 0));
+      drain_next = sync.boundary ? DRAIN_CYCLES - 1 : ((m_drain > 0) ? m_drain - 1 : 0);
+      m_retire = cfg.restart ? 0 : ((decide && valid) ? drain_next :
+                                    ((m_retire > 0) ? m_retire - 1 : 0));
+      m_drain = cfg.restart ? 0 : drain_next;
 
       // Write decoded in this cycle
       if (decode && pwrite) begin
