@@ -63,11 +63,11 @@ each pilot read that takes the table RAM port        1 more
 
 The clear after reset lasts 448 cycles from the first cycle after reset. The
 refresh lasts 1344 cycles after a landing, plus one cycle for each pilot read
-in that time (registers.rst, section "Pilot banks and tables"). A table write
-is posted. It completes at once, and the read-modify-write of the packed table
-word follows in the next three cycles. A table access whose setup phase
-falls in either waits with PREADY low and is performed in the first cycle after
-it, so its effect and its read data follow the refresh. penable is not needed
+in that time (registers.rst, section "Pilot banks and tables"). A table access
+whose setup phase falls in the clear or a refresh waits with PREADY low and is
+performed in the first cycle after it, so its effect and its read data follow
+the refresh. A table write is posted. It completes at once, and the
+read-modify-write of the packed table word follows in the next three cycles. penable is not needed
 to decode a transfer, and the requester must keep paddr, pwrite, pwdata and
 pstrb stable until PREADY (asserted in the checker). A requester that drops
 psel while it waits abandons the transfer, and nothing is written.
@@ -127,8 +127,7 @@ That transfer was performed at its decode, before the reset, and the reset
 then returns its register to the reset value. From the first clock edge that
 samples rst_n low, pready is low until one cycle after the first setup phase
 that follows the reset. Any other transfer that is in progress when rst_n
-falls is not accepted. If the
-requester still presents it after rst_n rises, the slave decodes it in that
+falls is not accepted. If the requester still presents it after rst_n rises, the slave decodes it in that
 first cycle as a new transfer and completes it one cycle later with the reset
 register values as its starting point. A commit requested in the first cycles
 after reset lands when the table clear has ended, 448 cycles after reset,
