@@ -345,7 +345,10 @@ on win, branch 0 first, in consecutive cycles. A beat carries the branch, the
 sample index in the window (0 to N-1), first on index 0, last on index N-1 and
 the fs sample unchanged. sync.boundary pulses one cycle after the last beat of
 the window, and sync.collecting is high from the cycle before the first beat
-through the cycle of sync.boundary.
+through the cycle of sync.boundary. A window that is cut by acq.reacquire, a
+soft restart or cfg.enable low ends with win.abort for its open branches in
+the next cycle instead, and sync.collecting and sync.running stay high
+through that cycle.
 
 The descriptor is registered with the first sample and held until the next
 window, except at an abort. The table gives its fields.
@@ -458,9 +461,10 @@ acq_cadence         Farrow cadence of 48 cycles with repeats (24) and skips
                     (72), and samples 22 cycles apart, checker on
 acq_guard_change    mode 2, guard 1/16 to 1/4 while running, loop stand-in
                     answers acq.change with acq.reacquire
-acq_ppm             +20 ppm sampling offset, mode 3 guard 1/8, and -20 ppm
-                    with a guard change in mode 1 (1/32 to 1/8), Farrow
-                    cadence with repeats and skips
+acq_ppm             +20 ppm in mode 3 guard 1/8 and -20 ppm in mode 2 guard
+                    1/16, a guard change at -20 ppm in mode 1 (1/32 to 1/8)
+                    and at +20 ppm in mode 2 (1/8 to 1/32), Farrow cadence
+                    with repeats and skips, a_sample_spacing on
 acq_echo            two-path channel, echo of -3 dB at Ng/2, modes 2 and 3 with
                     guard 1/8, window start checked against the ISI-free part
 acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
@@ -471,6 +475,9 @@ acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade
+acq_reacquire       acq.reacquire in mid-window, abort inside the collecting
+                    span (a_abort_collecting), pair confirmed again within
+                    one symbol, first window within 4 samples of Ng/2
 acq_reset           rst_n in mid-window, sample in the first cycle after it
 acq_restart         cfg.restart in mid-window, sample in the next cycle
 acq_spacing_assert  samples 20 cycles apart must trip a_sample_spacing

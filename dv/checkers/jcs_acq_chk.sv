@@ -14,6 +14,7 @@ module jcs_acq_chk
     input logic win_valid,
     input logic win_first,
     input logic win_last,
+    input logic [MAX_BRANCHES-1:0] win_abort,
     input logic [BIN_W-1:0] win_index,
     input logic boundary,
     input logic collecting,
@@ -55,6 +56,11 @@ module jcs_acq_chk
   )}))
   else $error("jcs_acq: applied shift below -Ng");
 
+  // An abort ends a window like a boundary, inside the collecting span
+  a_abort_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n) win_abort != '0 |-> collecting && running)
+  else $error("jcs_acq: window aborted outside the collecting span");
+
   a_boundary_collecting :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> collecting)
   else $error("jcs_acq: boundary outside a window");
@@ -72,6 +78,7 @@ bind jcs_acq jcs_acq_chk u_acq_chk (
     .win_valid    (win.valid),
     .win_first    (win.first),
     .win_last     (win.last),
+    .win_abort    (win.abort),
     .win_index    (win.index),
     .boundary     (sync.boundary),
     .collecting   (sync.collecting),

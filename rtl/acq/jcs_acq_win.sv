@@ -372,10 +372,15 @@ module jcs_acq_win
     end
   end
 
+  // A stop or flush inside a window keeps both flags up for the cycle of its
+  // win.abort, as a boundary does, so the window never ends without one.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
+    if (!rst_n) begin
       sync.running    <= 1'b0;
       sync.collecting <= 1'b0;
+    end else if (flush || stop) begin
+      sync.running    <= open_set != '0;
+      sync.collecting <= open_set != '0;
     end else begin
       sync.running    <= state != WG_IDLE || start;
       sync.collecting <= state == WG_COLLECT || state == WG_END || begin_window;

@@ -342,10 +342,13 @@ def test_ppm(binary, work, jobs):
     """DR-7: sampling offsets of +-20 ppm with the Farrow cadence of repeats
     and skips, acquisition and a guard change."""
     errors = []
-    tag, errs, detected = trial_detect((binary, os.path.join(work, "plus"), 9, 3,
-                                        {"jitter": 1}, 20.0))
-    errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
-    errors += guard_change_case(binary, os.path.join(work, "minus"), 0, 3, 1, -20.0,
+    for name, pair, seed, ppm in (("plus", 9, 3, 20.0), ("minus", 6, 4, -20.0)):
+        tag, errs, detected = trial_detect((binary, os.path.join(work, name), pair, seed,
+                                            {"jitter": 1}, ppm))
+        errors += errs + ([] if detected is not None else [f"{tag}: not detected"])
+    errors += guard_change_case(binary, os.path.join(work, "minus_change"), 0, 3, 1, -20.0,
+                                {"jitter": 1})
+    errors += guard_change_case(binary, os.path.join(work, "plus_change"), 1, 1, 3, 20.0,
                                 {"jitter": 1})
     return errors
 
@@ -572,6 +575,49 @@ def test_branch_quality(binary, work, jobs):
     return errors
 
 
+def test_reacquire(binary, work, jobs):
+    """acq.reacquire in the middle of a window: the window is aborted inside
+    the collecting span, and the pair is confirmed again at its next peak."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 1, 3
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    i, q, starts = make_signal([(mode, guard, 14)], 93, SNR_DB, 0.31, 1500)
+    path = os.path.join(work, "b0.hex")
+    write_samples(path, i, q)
+    refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    at = refs[0]["start"] + 2 * (n + ng) + n // 2
+    rc, text, events = simulate(binary, work, [path], {"reacquire_at": at})
+    if not sim_ok(rc, text):
+        return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
+    errors = []
+    marker = [k for k, (kind, v) in enumerate(events) if kind == "REACQUIRE"]
+    if not marker:
+        return ["no reacquire in the log"]
+    before, after = events[:marker[0]], events[marker[0] + 1:]
+    if len(of_kind(before, "WIN")) != 3:
+        errors.append(f"{len(of_kind(before, 'WIN'))} windows before the reacquire")
+    aborts = of_kind(after, "ABORT")
+    if not aborts or aborts[0][0] != at or aborts[0][1] != 1:
+        errors.append(f"open window not aborted at the reacquire: {aborts[:1]}")
+    confirms = of_kind(after, "CONFIRM")
+    wins = of_kind(after, "WIN")
+    if not confirms or (confirms[0][1], confirms[0][2]) != (mode, guard):
+        return errors + [f"confirmations after the reacquire {confirms}"]
+    if confirms[0][0] - at > n + ng:
+        errors.append(f"confirmed {confirms[0][0] - at} samples after the reacquire")
+    if not wins or wins[0][0] != 0 or wins[0][9] != 1:
+        errors.append(f"first window after the reacquire {wins[:1]}")
+    else:
+        offset = window_error(wins[0], mode, guard, starts)
+        if abs(offset) > PLACE_TOL:
+            errors.append(f"first window after the reacquire {offset} samples from Ng/2")
+    print(f"reacquire at {at}, abort {aborts[:1]}, confirmed at {confirms[0][0]}")
+    return errors
+
+
 def reset_case(binary, work, kind):
     os.makedirs(work, exist_ok=True)
     mode, guard = 1, 3
@@ -647,6 +693,7 @@ TESTS = {
     "pattern": test_pattern,
     "pulse_side": test_pulse_side,
     "branch_quality": test_branch_quality,
+    "reacquire": test_reacquire,
 }
 
 

@@ -46,6 +46,7 @@ module tb_acq #(
   int          average = 1;
   int          reacq_change = 0;
   int          restart_at = -1;
+  int          reacquire_at = -1;
   int          reset_at = -1;
   int          commit_at = -1;
   int          lose_branch = -1;
@@ -221,6 +222,7 @@ module tb_acq #(
     void'($value$plusargs("average=%d", average));
     void'($value$plusargs("reacquire_on_change=%d", reacq_change));
     void'($value$plusargs("restart_at=%d", restart_at));
+    void'($value$plusargs("reacquire_at=%d", reacquire_at));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("commit_at=%d", commit_at));
     void'($value$plusargs("lose_branch=%d", lose_branch));
@@ -296,6 +298,12 @@ module tb_acq #(
         feed(s);
         gap = spacing - 1;
       end else begin
+        if (s == reacquire_at) begin
+          reacquire_pulse = 1'b1;
+          @(negedge clk);
+          reacquire_pulse = 1'b0;
+          $fdisplay(log_fd, "REACQUIRE %0d", s - base);
+        end
         if (s == commit_at) begin
           cfg_value.generation = cfg_value.generation + 1'b1;
           cfg_value.bank       = 2'((cfg_value.bank + 1) % NUM_BANKS);
