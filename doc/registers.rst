@@ -443,8 +443,9 @@ csr_tables     clear after reset, write and readback of all 448 words, partial
                PSTRB, the refresh wait, the copy in the new shadow, the active
                and retiring banks through the pilot port, a table write in the
                landing cycle, three rotations, 240 table reads and writes
-               among pilot reads every 2 to 5 cycles, a table write and read
-               during a burst of 448 pilot reads
+               among pilot reads every 2 to 5 cycles, pilot reads of the
+               retiring and the new active bank during a refresh, a table
+               write and read during a burst of 448 pilot reads
 csr_reset      soft restart alone (registers and counters kept, one pulse),
                a soft restart with a commit pending, restart and commit in one
                write, reset in mid-access with the transfer held and abandoned,

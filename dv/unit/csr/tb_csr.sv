@@ -1326,6 +1326,23 @@ module tb_csr;
       join
     end
 
+    // Pilot reads of the retiring and the new active bank during a refresh
+    table_write_all();
+    pulse_boundary_after_request();
+    if (!cfg.land) begin
+      fail("no landing for the refresh under pilot reads");
+    end
+    model_land();
+    pilot_sweep(bank_retiring, 2, table_retiring, "retiring bank during the refresh");
+    table_check_port(bank_active, table_active, "new active bank during the refresh");
+    rd(CFG_STATUS, rdata);
+    if (!rdata[17]) begin
+      fail("refresh ended before the pilot reads, the test needs a longer refresh");
+    end
+    wait_tables_idle();
+    table_check_shadow("refresh copy under pilot reads");
+    table_check_port(bank_retiring, table_retiring, "retiring bank after the refresh");
+
     // A table write starting in the cycle of a pilot read completes at once,
     // and a table read waits until a burst of pilot reads has ended
     wait_tables_idle();
