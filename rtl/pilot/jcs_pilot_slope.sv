@@ -38,7 +38,7 @@ module jcs_pilot_slope
   localparam int SQ_W = 2 * COH_W;
   localparam int VAR_W = SQ_W + 2;
   localparam int MSB_W = $clog2(VAR_W);
-  localparam int TAIL = 10;
+  localparam int TAIL = 11;
   localparam int PSQ_W = 14;  // |phasor|^2
   localparam int PSUM_W = PSQ_W + DIFF_W;
 
@@ -287,21 +287,22 @@ module jcs_pilot_slope
   // branch is measured as M sum|p|^2 - |sum p|^2, which never goes negative
   // although the table amplitudes ripple by 1%, plus a floor of (64 M)^2 / 4096
   // for the 7-bit phasor angle.
-  logic signed [       COH_W-1:0] end_cos  [MAX_BRANCHES];
-  logic signed [       COH_W-1:0] end_sin  [MAX_BRANCHES];
-  logic        [      DIFF_W-1:0] end_count[MAX_BRANCHES];
-  logic signed [       NUM_W-1:0] end_num  [MAX_BRANCHES];
-  logic        [        SQ_W-1:0] cos_sq   [MAX_BRANCHES];
-  logic        [        SQ_W-1:0] sin_sq   [MAX_BRANCHES];
-  logic        [    DIFF_W+8-1:0] thr_count[MAX_BRANCHES];
-  logic        [      FULL_W-1:0] full     [MAX_BRANCHES];
-  logic        [      PSUM_W-1:0] end_power[MAX_BRANCHES];
-  logic        [       VAR_W-1:0] spread   [MAX_BRANCHES];
-  logic        [          SQ_W:0] mag_sq   [MAX_BRANCHES];
-  logic        [          SQ_W:0] limit_sq [MAX_BRANCHES];
-  logic        [       VAR_W-1:0] full_sq  [MAX_BRANCHES];
-  logic        [       VAR_W-1:0] variance [MAX_BRANCHES];
-  logic        [         MSB_W:0] var_log  [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] end_cos    [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] end_sin    [MAX_BRANCHES];
+  logic        [      DIFF_W-1:0] end_count  [MAX_BRANCHES];
+  logic signed [       NUM_W-1:0] end_num    [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] cos_sq     [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] sin_sq     [MAX_BRANCHES];
+  logic        [    DIFF_W+8-1:0] thr_count  [MAX_BRANCHES];
+  logic        [      FULL_W-1:0] full       [MAX_BRANCHES];
+  logic        [      PSUM_W-1:0] end_power  [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] spread     [MAX_BRANCHES];
+  logic        [          SQ_W:0] mag_sq     [MAX_BRANCHES];
+  logic        [          SQ_W:0] limit_sq   [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] full_sq    [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] variance   [MAX_BRANCHES];
+  logic        [       VAR_W-1:0] spread_left[MAX_BRANCHES];
+  logic        [         MSB_W:0] var_log    [MAX_BRANCHES];
   logic        [MAX_BRANCHES-1:0] present;
   logic        [MAX_BRANCHES-1:0] above;
 
@@ -338,21 +339,23 @@ module jcs_pilot_slope
     end
     for (int b = 0; b < MAX_BRANCHES; b++) begin
       // tail[0]
-      cos_sq[b]    <= SQ_W'(end_cos[b] * end_cos[b]);
-      sin_sq[b]    <= SQ_W'(end_sin[b] * end_sin[b]);
+      cos_sq[b] <= SQ_W'(end_cos[b] * end_cos[b]);
+      sin_sq[b] <= SQ_W'(end_sin[b] * end_sin[b]);
       thr_count[b] <= (DIFF_W + 8)'(end_count[b]) * (DIFF_W + 8)'(sym.coh_threshold);
-      full[b]      <= FULL_W'(end_count[b]) << 6;
-      present[b]   <= (end_count[b] != '0);
+      full[b] <= FULL_W'(end_count[b]) << 6;
+      present[b] <= (end_count[b] != '0);
       // tail[1]
-      mag_sq[b]    <= (SQ_W + 1)'(cos_sq[b]) + (SQ_W + 1)'(sin_sq[b]);
-      limit_sq[b]  <= (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]) * (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]);
-      full_sq[b]   <= VAR_W'(full[b] * full[b]) >> 12;
-      spread[b]    <= VAR_W'(end_count[b]) * VAR_W'(end_power[b]);
+      mag_sq[b] <= (SQ_W + 1)'(cos_sq[b]) + (SQ_W + 1)'(sin_sq[b]);
+      limit_sq[b] <= (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]) * (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]);
+      full_sq[b] <= VAR_W'(full[b] * full[b]) >> 12;
+      spread[b] <= VAR_W'(end_count[b]) * VAR_W'(end_power[b]);
       // tail[2]
-      above[b]     <= (mag_sq[b] >= limit_sq[b]);
-      variance[b]  <= spread[b] - VAR_W'(mag_sq[b]) + full_sq[b];
+      above[b] <= (mag_sq[b] >= limit_sq[b]);
+      spread_left[b] <= spread[b] - VAR_W'(mag_sq[b]);
       // tail[3]
-      var_log[b]   <= half_log(variance[b]);
+      variance[b] <= spread_left[b] + full_sq[b];
+      // tail[4]
+      var_log[b] <= half_log(variance[b]);
     end
   end
 
@@ -377,7 +380,7 @@ module jcs_pilot_slope
                                                         (var_log[1] - var_log[0])) >> 1);
 
   always_ff @(posedge clk) begin
-    if (tail[4]) begin
+    if (tail[5]) begin
       coherent    <= coherent_now;
       use_branch  <= selected;
       other_shift <= '0;
@@ -406,16 +409,16 @@ module jcs_pilot_slope
   assign comb_lo_sum = (LO_W + 1)'(base[LO_W-1:0]) + (LO_W + 1)'(shifted[LO_W-1:0]);
 
   always_ff @(posedge clk) begin
-    // tail[5]
-    if (tail[5]) begin
+    // tail[6]
+    if (tail[6]) begin
       base    <= (use_branch[best_branch]) ? end_num[best_branch] : '0;
       shifted <= use_other ? (end_num[other_branch] >>> other_shift) : '0;
       spq     <= SPQ_W'(sp_q) + (use_other ? SPQ_W'(sp_q >> other_shift) : '0);
     end
-    // tail[6]
+    // tail[7]
     comb_lo    <= comb_lo_sum[LO_W-1:0];
     comb_carry <= comb_lo_sum[LO_W];
-    // tail[7]
+    // tail[8]
     comb_hi    <= base[NUM_W-1:LO_W] + shifted[NUM_W-1:LO_W] + HI_W'(comb_carry);
   end
 
@@ -428,12 +431,12 @@ module jcs_pilot_slope
   assign neg_lo = {1'b0, ~comb_lo} + 1'b1;
 
   always_ff @(posedge clk) begin
-    if (tail[8]) begin
+    if (tail[9]) begin
       num_neg           <= comb_hi[HI_W-1];
       num_mag[LO_W-1:0] <= comb_hi[HI_W-1] ? neg_lo[LO_W-1:0] : comb_lo;
       neg_carry         <= neg_lo[LO_W];
     end
-    if (tail[9]) begin
+    if (tail[10]) begin
       num_mag[NUM_W-1:LO_W] <= num_neg ? (~comb_hi + HI_W'(neg_carry)) : comb_hi;
     end
   end
