@@ -299,3 +299,11 @@ ddc_reset    reset and soft restart in mid-traffic with a strobe and   bit exact
 ddc_monitor  one and two missed strobes, early and late strobes,       active and lost transitions exact,
              loss, disable and enable, limit 0, strobes stopping       3 loss pulses
 ============ ========================================================= ===========================================
+
+ddc_nco lands IF retunes while ctl.nco_corr is not zero and compares every NCO
+phase, so it shows that a retune keeps the phase and adds the loop's correction
+to the new word. The Farrow rate and the phase step are also exercised in closed
+loop with jcs_loop by the drift tests of doc/loop.rst (make run-drift_m1_pos,
+run-drift_m1_neg, run-drift_m3_pos and run-drift_m3_neg), which find the rate
+equal to the sampling offset within 0.3% at +20 and -20 ppm and no difference
+between skips and repeats.

@@ -51,10 +51,11 @@ Port            Direction      Signals used
 =============== ============== ===================================================================
 clk, rst_n      in             48 Fs clock, synchronous reset, active low
 cfg             jcs_cfg_if     cfg.enable, gain_force, gain_acq, gain_trk, delay, lock; restart
-acq             jcs_acq_if     confirmed, change, mode, guard, frac_word in, reacquire out
+acq             jcs_acq_if     confirmed, change, mode, guard, frac_word, pulse_valid, pulse_lead,
+                               pulse_trail in, reacquire out
 sync            jcs_sync_if    boundary, symbol, shift_applied, step_applied
 err             jcs_err_if     every field
-ctl             jcs_ctl_if     every field (out)
+ctl             jcs_ctl_if     every field (out), timing_jump and branch_good included
 stat            jcs_stat_if    state, lock_timing, lock_carrier, lock_pattern, ev_lock, ev_unlock,
                                carrier_offset, timing_rate, guard_offset (out)
 =============== ============== ===================================================================
@@ -75,7 +76,8 @@ State    Work of the loop unit                      Exit                        
 SEARCH   nothing, loops cleared                     acq.confirmed: nco_corr = acq.frac_word at once, none
                                                     pair latched, to FREQ
 FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m) added to nco_corr   4 windows
-                                                    at the next boundary, to PHASE
+                                                    at the next boundary, to PHASE, or to TRACK
+                                                    when err.phase_ok comes in the same record
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
 TRACK    loops and guard centering with the         all three lock detectors asserted and guard      16 windows
@@ -94,31 +96,96 @@ on entry to LOCKED. acq.confirmed is taken only in SEARCH with cfg.enable set,
 and acq.change only outside SEARCH.
 
 Entering SEARCH clears ctl.nco_corr, ctl.rate, ctl.r, the command, the pattern
-phase, the correction history and the lock detectors in the same cycle. No
-window is collected then, so no symbol is disturbed. Entering TRACK clears the
-lock detectors, the slope history and the carrier integrator input.
+phase, the correction history, the guard-centering hold and the lock detectors
+in the same cycle, and sets ctl.branch_good to all ones. No window is collected
+then, so no symbol is disturbed. Entering TRACK clears the lock detectors, the
+slope history and the carrier integrator input, and marks the next timing
+update as the first.
 
-jcs_pilot reports phase_ok for every symbol it processes in PHASE. The window
-that is being collected when the integer correction lands (its number is
-sync.symbol at the first boundary in PHASE) was taken with the old NCO word, so
-its phase_ok is ignored.
+ioff_ok and phase_ok low mean that jcs_pilot found no result with enough
+margin over the runner-up. The state then waits for the record of the next
+symbol, until its time-out.
 
-The requirement of LOCKED within 12 symbols from the first sample is divided as
-the next table states, with windows numbered from the first one after the
-confirmation. The TRACK share holds with the default lock count of 2, an
-initial timing error within the timing lock threshold and settled guard
-centering.
+A FREQ record that carries phase_ok together with ioff_ok gives the pattern
+phase for the carriers after the integer correction, and the state passes
+straight to TRACK. If that record also has terr_ok, its timing error is taken
+as the first timing update in the cycle after the entry. When ioff is not zero,
+the record of the next window is ignored in TRACK (no update, no lock detector),
+because that window was collected with the old NCO word. Its number is
+sync.symbol at the first boundary after the entry.
 
-============================== ========= ==================================================
-Phase of acquisition           Symbols   Reached when
-============================== ========= ==================================================
-SEARCH (jcs_acq)               6         pair confirmed and window 0 started
-FREQ                           1         error of window 0 received
-PHASE                          2         error of window 2, the first corrected window
-TRACK                          2         lock detectors asserted on windows 3 and 4
-Error latency and margin       1         error of window 4 received
-Total                          12
-============================== ========= ==================================================
+When PHASE is used, jcs_pilot reports phase_ok for every symbol it processes
+there. The window that is being collected when the integer correction lands
+(its number is sync.symbol at the first boundary in PHASE) was taken with the
+old NCO word, so its phase_ok is ignored.
+
+Acquisition timeline
+--------------------
+
+LOCKED must be reached within 12 symbol periods T = N + Ng from the first
+sample. jcs_acq pulses acq.confirmed at most 4.5 T after the first sample and
+starts window 0 half a period later, so boundary k (the end of window k) falls
+at most (6 + k) T after the first sample. The record of window k arrives a
+fraction lambda of a period after boundary k (lambda < 1, the time taken by
+jcs_fft and jcs_pilot). A command computed from that record takes effect at
+boundary k + 1, so window k + 2 is the first one it moves. That is the transport
+delay of two symbols that the Smith predictor models.
+
+The first timing update after TRACK entry uses a proportional gain of exactly
+1.0 instead of t_kp, so the whole measured error is removed at one boundary.
+The Smith predictor then holds the command at zero while the windows already
+in flight still show the old error. Every later update uses t_kp. With the
+default lock count of 2, the timing and pattern detectors lock on the second
+corrected window. The carrier detector needs two valid carrier errors, and the
+error that compares the window before the integer correction with the one after
+it is not valid.
+
+The table gives the window whose record brings LOCKED and the time of LOCKED,
+with the error of every corrected window within the timing threshold. It holds
+for a first window that is early by up to 2047 samples or late by up to Ng
+samples. A later first window needs a shift below -Ng, which the window
+generator clips, and the rest is commanded from the next record, one symbol
+later. The first column states what the FREQ record of jcs_pilot carries.
+
+===================================== ========= ============= ============== ==============
+FREQ record of window 0               ioff      First timing  LOCKED on the  LOCKED at most
+                                                update from   record of
+===================================== ========= ============= ============== ==============
+ioff_ok, phase_ok and terr_ok         0         window 0      window 3       9 T + lambda
+ioff_ok, phase_ok and terr_ok         not 0     window 0      window 4       10 T + lambda
+ioff_ok and phase_ok                  0         window 1      window 4       10 T + lambda
+ioff_ok and phase_ok                  not 0     window 2      window 5       11 T + lambda
+ioff_ok only (phase in PHASE)         any       window 3      window 6       12 T + lambda
+===================================== ========= ============= ============== ==============
+
+The symbol-by-symbol sequence of the fourth row, the longest one that meets the
+target, is listed in the next table (times are upper bounds from the first
+sample).
+
+========== =============================================================================
+Time       Event
+========== =============================================================================
+4.5 T      acq.confirmed, fractional offset loaded into ctl.nco_corr, state FREQ
+5.0 T      window 0 starts Ng/2 into the guard
+6 T        boundary 0
+6 T + l    record of window 0: integer offset and pattern phase, state TRACK
+7 T        boundary 1: integer correction lands in the NCO
+7 T + l    record of window 1 ignored (collected with the old NCO word)
+8 T + l    record of window 2: first timing update with gain 1.0
+9 T        boundary 3: window 4 is the first window moved by the correction
+9 T + l    record of window 3: error still uncorrected, detectors not good
+10 T + l   record of window 4: first good timing error, first valid carrier error
+11 T + l   record of window 5: second good record, LOCKED
+========== =============================================================================
+
+The last row of the first table (pattern phase found in PHASE on window 2)
+misses the target by lambda. jcs_pilot sets phase_ok in a FREQ record whenever
+its pattern decision has its margin, and it sets no terr_ok there, so use case 3
+runs on the third or fourth row. A trial whose pattern decision lacks the
+margin on window 0 falls to the last row and misses. The time-outs of
+FREQ, PHASE and TRACK (4, 5 and 16 windows) are only used when the signal is
+lost or a result never becomes confident, and a guard change is handled by
+acq.change in every state.
 
 Timing controller
 =================
@@ -163,7 +230,8 @@ boundaries n and n + 1,
    u(n) = \mathrm{clip}\bigl(\mathrm{mulr}(-e_p(n), t\_kp, 14) - (r_{new} - r(n)),\ -2048 \cdot 4096,\ 2047 \cdot 4096\bigr)
 
 where r(n) is ctl.r while symbol n was measured and r_new is the guard-centering
-offset computed from the same error (`Guard centering`_). The move of the
+offset computed from the same error (`Guard centering`_). The first update after
+TRACK entry uses 16384 (1.0) in place of t_kp. The move of the
 set-point is commanded in full rather than through t_kp, so the window follows
 a moving r without lag. mulr(x, g, s) is
 floor((x g + 2^(s-1)) / 2^s), saturated to 32 bits. The command is split into
@@ -190,7 +258,8 @@ symbols that the loop's own corrections do not explain,
 It is formed only when symbol n - 1 also produced a timing update. A slope that
 differs from the current average ma by more than one sample (4096) is replaced
 by ma, so a window step does not disturb the rate, and the result is limited to
-+/-2 samples. The last 16 slopes enter a moving average that is normalized by
++/-2 samples. A slope that differs from ma by more than 8 samples (32768) is a
+jump of the error, which a channel step causes (`Jumps of the error`_). The last 16 slopes enter a moving average that is normalized by
 the number of entries while it fills,
 
 .. math::
@@ -241,6 +310,64 @@ and TRACK passes to LOCKED only while it is settled, so a locked window starts
 inside the ISI-free region. Entry to TRACK clears the condition, which means
 that a lock reached before the first profile is not held back.
 
+Guard centering is frozen while the guard-centering hold runs: a profile that
+arrives then leaves r, r_new and the settled condition unchanged. The hold is
+loaded with 8 at a jump of the error and counts down by one at every boundary.
+Eight boundaries cover the pilot store span (P at most 4) and the two symbols by
+which the profile reported with a record lags that record's window. Window
+shifts alone do not load the hold, because jcs_eq turns every stored pilot by
+the movement of A + r since its own symbol, so a store that spans a shift is
+consistent. A channel step is not compensated, and its mixed store shows false
+paths.
+
+Ambiguous paths at guard 1/4
+----------------------------
+
+The profile comes from every third carrier and repeats every N/3 samples. At
+guard 1/4 a path reported at a distance d from the strongest path with
+abs(d) > N/12 (170, 341 and 682 samples in modes 1 to 3) can also lie at
+d - sign(d) N/3 (N/3 rounded to 683, 1365 and 2731), and both positions are
+inside the guard (DR-15). At the other guards the second position is outside
+the guard, so the report is taken as it is.
+
+The side comes from the guard correlation of the confirmed pair, which jcs_acq
+reports once per symbol (acq.pulse_valid) as the extents of the correlation
+pulse before (acq.pulse_lead) and after (acq.pulse_trail) its peak. The unit
+keeps the side of the latest pulse:
+
+- after, when pulse_trail - pulse_lead > Ng/8,
+- before, when pulse_lead - pulse_trail > Ng/8,
+- none otherwise, and after reset and every return to SEARCH.
+
+With the side after, an ambiguous prof_first becomes prof_first + N/3. With the
+side before, an ambiguous prof_last becomes prof_last - N/3. With no side, a
+record with an ambiguous path is used as if prof_ok were low, so r holds. The
+first and last paths given to guard centering are the smallest and the largest
+of 0 and the two corrected distances, limited to -2048 .. 2047.
+
+Jumps of the error
+==================
+
+A jump of the error (a slope more than 8 samples from the average) has three
+effects. The command computed from that record carries ctl.timing_jump, which
+jcs_acq turns into desc.disc.timing on the window that starts after the
+boundary applying the command. The guard-centering hold is loaded. The slope
+itself is replaced by the average (the outlier rule), so the Farrow rate is
+kept. ctl.timing_jump is valid with ctl.cmd_valid and is cleared with it. The
+figure of 8 samples is the same as the shift beyond which jcs_acq flags a
+window on its own.
+
+Branch quality
+==============
+
+ctl.branch_good tells jcs_acq which branches are usable for synchronization.
+It is all ones after reset and after every return to SEARCH. A record that
+arrives in TRACK or LOCKED copies err.coherent into it. Records in FREQ and
+PHASE leave it unchanged, so the primary branch does not change while the
+pattern is still unknown. jcs_acq takes as primary the lowest-numbered branch
+that is enabled, active and good, and falls back to enabled and active when no
+branch is good.
+
 Carrier loop
 ============
 
@@ -270,7 +397,7 @@ acq.confirmed, and the clearing on entry to SEARCH.
 
 An error that arrives while the bookkeeping of a boundary is in progress (five
 cycles) waits for it. The measured longest time from err.valid to the results
-is 101 cycles (make run-loop_guard). If a boundary passes before the results are
+is 102 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.
@@ -372,9 +499,9 @@ shifts at -Ng, a sampling drift, the rate words and carrier offsets. The
 testbench drives each boundary with the shift and step of the unit's own
 command (clipped), compares every output and every pulse count with the
 reference after each event, and fails on any difference. The checker
-jcs_loop_chk holds the assertions on the state order, command timing and
-actuator updates. Each test runs as make run-loop_<name>, and all of them run in
-make test in a few seconds.
+jcs_loop_chk holds the assertions on the state order, command timing,
+actuator updates, the jump flag, the hold and the branch quality. Each test runs
+as make run-loop_<name>, and all of them run in make test in a few seconds.
 
 The table lists the tests and the figures measured on the reference
 trajectory that the RTL reproduces. Settling is counted in windows from the first window
@@ -385,6 +512,19 @@ Test       Content                                                    Result
 ========== ========================================================== ====================================================
 states     full sequence, loss, acq.change, the three time-outs,      LOCKED 4 symbols after TRACK entry with a 5-sample
            phase_ok before landing, restart, disable, reset in LOCKED initial error, every transition as specified
+exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at once after each change, after 4, 5 and 16
+           loss (no confident result, no pilots) in each, results     windows after each loss, unconfident results
+           that are not confident followed by confident ones          retried on the next symbol
+timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of windows 3 to 5 as in the
+           window -150 to +150 samples off, timing error on the       acquisition timeline table, window within 0.07
+           offset symbol taken or not, mode 3 guard 1/8, -20 ppm      sample of the set-point 12 windows after
+jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
+           +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
+quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
+           SEARCH                                                     only, all ones after SEARCH
+ambiguous  mode 3 guard 1/4, profile path at -1131 with the pulse     r = -799.9, +565.5 and 0 samples (targets -800,
+           wider after, wider before and without a side, and the      +565.5, held), r = +512 (clipped at Ng/2) at guard
+           same report at guard 1/8                                   1/8, lock kept
 step       40-sample window step in mode 3 guard 1/8, 20 ppm,         within 1 sample in 7 symbols (tracking set) and 4
            noise 0.02 sample RMS, both gain sets and both signs       (acquisition set), 0% overshoot, RMS error 0.012
                                                                       sample, rate 29 LSB from the drift
@@ -409,6 +549,50 @@ limits     r driven past +/-Ng/2, a stale error, a drift of 1.27      r held at 
            samples per symbol, errors of +/-2048 samples              kept at 0, command saturated at 2047 and -2048
 ========== ========================================================== ====================================================
 
-Tests not run at unit level are the effect of the loops on the real signal path
-(use cases 1 to 4 at the top level) and a late error combined with a
-clipped shift.
+Closed loop with the down-converter
+-----------------------------------
+
+The drift test (dv/unit/loop/tb_drift.sv) closes the timing loop through
+jcs_ddc. The testbench generates the ADC samples of two tones (FFT bins -1 and
++2) at a sampling offset, taking the IF carrier from the receiver's own sample
+count so that the offset appears as timing drift only. It collects windows of N
+Fs samples from jcs_ddc with gaps of Ng plus the applied shift, measures each
+window start on the transmitter's timeline from the phase difference of the two
+tones, and returns that error to jcs_loop half a window after the boundary with
+ioff_ok, phase_ok and terr_ok set. The expected values come from the scenario,
+not from the design. The Farrow rate must equal the sampling offset
+(ppm * 2^32 / 10^6) within 2%, the RMS window error over the last 20 symbols
+must stay under 1/16 sample, and the window start of each of those symbols must
+agree within 0.02 sample with the instant that the latency of doc/ddc.rst gives
+(ADC sample 4 P + 55 for Farrow position P). The table gives the results
+(guard 1/8, initial error 3 samples, no noise, 48 symbols in mode 1 and 90 in
+mode 3).
+
+======================= ====== ======== ============== ============== ============ ============
+Make target             Mode   Offset   Mean error     RMS error      Rate against Latency
+                                        (last 20)      (last 20)      the offset   residue
+======================= ====== ======== ============== ============== ============ ============
+run-drift_m1_pos        1      +20 ppm  -0.0002 sample 0.0010 sample  +0.00%       0.0017
+run-drift_m1_neg        1      -20 ppm  +0.0004 sample 0.0013 sample  +0.08%       0.0027
+run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0027 sample  +0.10%       0.0066
+run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0034 sample  +0.06%       0.0062
+======================= ====== ======== ============== ============== ============ ============
+
+Every run locks on the record of window 4. The errors are symmetric in sign and
+settle to zero mean, so the loop is of type 2 for the sampling drift with the
+Farrow rate absorbing the offset. In mode 3 the error after the first
+correction is 0.3 to 0.4 sample (the drift over the transport delay) and falls
+below 0.06 sample by window 11 while the rate average fills. The
+asymmetry of the earlier top-level runs (mean error -1.04 samples at -20 ppm)
+is not reproduced by jcs_loop and jcs_ddc together.
+
+The reconfiguration rules of use case 2 that concern the unit are checked as
+follows. A gain-set switch changes no actuator and keeps every integrator
+(loop_gain, five switches while locked). A soft restart and a disable clear the
+loops and return to SEARCH, and an event in the first cycle after either is
+taken (loop_states). An IF retune does not reach the unit, and jcs_ddc keeps the
+NCO phase and the loop's correction across it (ddc_nco in doc/ddc.rst).
+
+Tests not run at unit level are the effect of the loops on the real pilot
+measurements (use cases 1 to 4 at the top level) and a late error combined with
+a clipped shift.

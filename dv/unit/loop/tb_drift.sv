@@ -467,15 +467,18 @@ module tb_drift;
       $display("ERROR: rate more than 2%% from the clock offset");
       failures++;
     end
+    // Before the rate is in place the tones see the drift inside the window and
+    // read its middle, so only the settled windows are compared.
     latency_worst = 0.0;
-    for (int n = 0; n < symbols; n++) begin
+    for (int n = symbols - settle; n < symbols; n++) begin
       if (latency[n] > latency_worst || -latency[n] > latency_worst) begin
         latency_worst = (latency[n] > 0.0) ? latency[n] : -latency[n];
       end
     end
-    $display("down-converter latency: largest residue %0.4f sample against 4 P + 55", latency_worst);
-    if (latency_worst > 0.05) begin
-      $display("ERROR: window start differs from the specified latency by more than 0.05 sample");
+    $display("down-converter latency: largest residue %0.4f sample against 4 P + 55 (last %0d)",
+             latency_worst, settle);
+    if (latency_worst > 0.02) begin
+      $display("ERROR: window start differs from the specified latency by more than 0.02 sample");
       failures++;
     end
 
