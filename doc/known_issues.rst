@@ -26,7 +26,16 @@ The table lists the tests and figures that miss the requirements.
        carrier phase slope in check_top.py, which reads 0.225 samples RMS on
        the model's own windows whose true error is 0.013 samples, so the
        measurement also has to be made finer. Before the loop change the
-       figures were 2.47 and 2.45 samples.
+       figures were 2.47 and 2.45 samples. Rerun with the timing monitor and
+       the loop of "Timing loop: pattern phase accepted with the integer
+       offset" on a copy of the working tree: RMS 0.159 samples at -20 ppm
+       (mean +0.152) and 0.106 at +20 ppm (mean +0.096), MER 20.59 and 20.57
+       dB against the model's 20.41 and 20.30 dB. The error settles to a
+       constant +0.123 and +0.095 samples from symbol 20 on. The closed-loop
+       drift tests of jcs_loop with jcs_ddc (make run-drift_m3_pos,
+       run-drift_m3_neg) settle to zero mean at both signs, so the -1.04
+       sample asymmetry is gone and the remaining bias lies in the timing
+       estimate with the two-path channel, not in the loop.
    * - make top-uc3
      - Use case 3: 41 of 72 trials locked within 12 symbols against 95%, with
        mode and guard correct in every trial (measured before the loop change
@@ -34,7 +43,12 @@ The table lists the tests and figures that miss the requirements.
        unchanged). The misses lock after 12.0 to 14.1 symbols, because
        acquisition places the first window 10 to 150 samples off at 5 dB and
        TRACK needs 4 or more windows where the loop budget allows 2. Trial
-       m1g3_2 locked in time but its MER was 2.4 dB below the model's.
+       m1g3_2 locked in time but its MER was 2.4 dB below the model's. The
+       loop now takes the pattern phase from the integer-offset symbol and
+       removes the whole first error at one boundary, which gives LOCKED at
+       most 10 T to 11 T plus the record latency after the first sample
+       (acquisition timeline in loop.rst, loop_timeline). Use case 3 was not
+       rerun with it.
    * - make top-uc4
      - Use case 4, after two attempts: the error is 1.01 samples 10 symbols
        after a 40-sample step with the loop of this release (1.94 samples
@@ -43,7 +57,10 @@ The table lists the tests and figures that miss the requirements.
        shows false paths and guard centering moves r, and the window follows
        it by about 10 samples before it settles. Guard centering should hold
        while the pilot store spans a timing discontinuity. The symbols at the
-       step leave at low MER without a discontinuity flag.
+       step leave at low MER without a discontinuity flag. Guard centering
+       now holds for 8 boundaries after a jump of the error and the answering
+       command carries ctl.timing_jump (loop_jump: within 1 sample in 7
+       symbols, r unchanged), but use case 4 was not rerun with it.
    * - DR-9
      - The full acceptance runs are the make target top-acceptance, outside
        make test, because they fail and take about an hour of CPU.
@@ -111,6 +128,26 @@ Weaknesses
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
+- The Farrow rate fills its 16-slope average after TRACK entry, so in mode 3
+  at 20 ppm the window lags by 0.3 to 0.4 sample after the first correction
+  and by 0.05 sample still 7 symbols after lock (run-drift_m3_pos). The
+  Smith predictor does not include the drift expected over the transport
+  delay.
+- The first timing update after TRACK entry uses a gain of 1.0, so the noise
+  of that one record reaches the window in full.
+- jcs_loop holds guard centering after a jump of the error only, not after a
+  large window shift, because jcs_eq turns stored pilots by the window
+  movement. If that turn is not exact (the drift case of the pilot-store
+  entry below), a store across a large shift is mixed and r is not held.
+  The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
+  record by at most two symbols, which was not measured at the top level.
+- ctl.branch_good copies err.coherent of every record without hysteresis, so
+  a branch near the coherence threshold can change the primary branch from
+  one symbol to the next.
+- At guard 1/4, an ambiguous profile path with no side from the guard
+  correlation (pulse extents within Ng/8 of each other) leaves r where it is
+  and does not hold LOCKED back, so the window may stay off the ISI-free
+  centre until a side is seen.
 - A branch whose strobes stopped lags the other branch by the samples it
   missed until a soft restart.
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
