@@ -345,11 +345,13 @@ eq_csi          0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
                       desc.disc.timing held over P = 4 packets
 eq_grid_skip    0.39  grid.ready held low over two passes, which send no
                       transfer, and the held transfer completed afterwards
-eq_loss         0.40  variant D, branch B missing from a pass listed in its
+eq_loss         0.35  variant D, branch B missing from a pass listed in its
                       descriptor, with no discontinuity from upstream (output
                       from A, flag set by the unit), out of the
                       branch set for two windows, then back and combined
-                      after P = 4 windows
+                      after P = 4 windows, the window moving by up to 6
+                      samples at every boundary (MER 29.4 to 29.6 dB
+                      combined, 26.3 to 26.7 dB from A alone)
 eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
                       samples, 91 rotated entries taking one more exponent bit
                       (counted by the testbench, at least one required)

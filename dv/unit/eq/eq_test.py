@@ -351,16 +351,27 @@ def scenario_grid_skip(seed):
 
 
 def scenario_loss(seed):
-    """Branch B lost mid-window, out for two windows, enabled again. The pass
-    without B carries no discontinuity from upstream."""
+    """Branch B lost mid-window, out for two windows, enabled again, with the
+    window moving at every boundary. The pass without B carries no
+    discontinuity from upstream."""
     s = Scenario(2, seed)
     s.state(ST_LOCKED)
     s.tready(0, 200)
-    periodic(s, 6, 8000, present=3)
-    s.add_pass(6, 3, beats_from=1)
-    s.wait(8000 - s.count)
-    periodic(s, 2, 8000, present=1, first=7, disc={7: DISC_BRANCH})
-    periodic(s, 7, 8000, present=3, first=9, disc={9: DISC_BRANCH})
+    acc, error = 0, 0.0
+    for n in range(16):
+        present, beats_from, disc = 3, None, 0
+        if n == 6:
+            beats_from = 1
+        if n in (7, 8):
+            present = 1
+            disc = DISC_BRANCH if n == 7 else 0
+        if n == 9:
+            disc = DISC_BRANCH
+        move = int(s.rng.integers(-6 * 4096, 6 * 4096)) if n else 0
+        acc += move
+        error += move / 4096
+        s.add_pass(n, present, disc=disc, beats_from=beats_from, acc=acc, error=error)
+        s.wait(8000 - s.count * bin(present if beats_from is None else beats_from).count("1"))
     s.wait(6000)
     return s
 
