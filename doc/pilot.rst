@@ -297,8 +297,9 @@ Ng/2 + r,
 
 and is built like the rotator's, with 2^{20+m-g} - A(n) in the step. The
 change between two symbols therefore has the window movement A(n) - A(n-1)
-removed, as the reference study does with the output of its timing controller
-(section 6.2.4.2, equation 6.26). The carrier error is the weighted mean change
+removed, as the study "Closed-loop OFDM time and frequency synchronization for
+ISDB-T" does with the output of its timing controller (section 6.2.4.2,
+equation 6.26). The carrier error is the weighted mean change
 over the pilots and the branches used for the timing error, with the same
 weights,
 
@@ -308,8 +309,8 @@ weights,
                     {2^k n_b + n_o}\right), \qquad
    \Sigma_x = \sum_k \mathrm{wrap}_{18}(a_n(k) - a_{n-1}(k))
 
-where n_x counts the differences of branch x, in 2^18 LSB per turn. A positive value means the phase advances from symbol to
-symbol. err.cerr_ok is set only when all of the following hold, and cerr is 0
+where n_x counts the differences of branch x, in 2^18 LSB per turn. A
+positive value means the phase advances from symbol to symbol. err.cerr_ok is set only when all of the following hold, and cerr is 0
 otherwise:
 
 * the previous symbol was read since the last reset or restart, and its number
