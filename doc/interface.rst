@@ -190,6 +190,8 @@ table write or read meeting a pilot read    The pilot read takes the RAM port an
                                             a table access changes only the shadow lane and a
                                             pilot read never reads it.
 commit request during a table job           Pending until the job ends, then decided.
+commit request right after a table write    The posted write reaches the RAM first, so it lands
+                                            with the commit.
 soft restart with a commit pending          The commit is neither cancelled nor forced. It
                                             lands at the next boundary or, once jcs_acq stops
                                             collecting, at once.

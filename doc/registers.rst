@@ -443,7 +443,8 @@ csr_tables     clear after reset, write and readback of all 448 words, partial
                PSTRB, the refresh wait, the copy in the new shadow, the active
                and retiring banks through the pilot port, a table write in the
                landing cycle, three rotations, 240 table reads and writes
-               among pilot reads every 2 to 5 cycles, pilot reads of the
+               among pilot reads every 2 to 5 cycles, a commit right after a
+               table write, pilot reads of the
                retiring and the new active bank during a refresh, a table
                write and read during a burst of 448 pilot reads
 csr_reset      soft restart alone (registers and counters kept, one pulse),

@@ -1326,12 +1326,29 @@ module tb_csr;
       join
     end
 
+    // A commit requested right after a table write waits for the write, so
+    // the write lands with it
+    wait_tables_idle();
+    wr(CMD, 32'h2);
+    wr(TABLE + 12'h0C8, 32'h0F0F);
+    table_shadow[50] = 13'h0F0F;
+    wr(CMD, 32'h1);
+    wait_land(cycles, 10);
+    if (!cfg.land) begin
+      fail("commit after a table write did not land");
+    end
+    model_land();
+    wait_tables_idle();
+    table_check_port(bank_active, table_active, "table write just before a commit");
+
     // Pilot reads of the retiring and the new active bank during a refresh
     table_write_all();
+    sync.collecting = 1'b1;
     pulse_boundary_after_request();
     if (!cfg.land) begin
       fail("no landing for the refresh under pilot reads");
     end
+    sync.collecting = 1'b0;
     model_land();
     pilot_sweep(bank_retiring, 2, table_retiring, "retiring bank during the refresh");
     table_check_port(bank_active, table_active, "new active bank during the refresh");
