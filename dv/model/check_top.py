@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from jcsmodel import ofdm
+from jcsmodel import ddc, ofdm
 from jcsmodel.equalizer import mer_db
 from jcsmodel.signal import significant
 
@@ -147,6 +147,149 @@ def set_point(sym, paths):
 
 
 # -----------------------------------------------------------------------------
+# Timing from the window start instants against the truth
+# -----------------------------------------------------------------------------
+def read_timing(path):
+    """Window records of the timing monitor: (symbol, state, ADC instant, r)."""
+    result = []
+    if not path.exists():
+        return result
+    for line in path.read_text().split("\n"):
+        fields = line.split()
+        if len(fields) >= 4:
+            result.append((int(fields[0]), int(fields[1]), float(fields[2]),
+                           int(fields[3]) / 4096.0))
+    return result
+
+
+def true_timing(records, rows, eps):
+    """Errors of each window start, keyed by transmitted symbol.
+
+    The loop error is taken against the loop set-point, half a guard before the
+    useful part of the strongest path, moved by the r of the window. The centre
+    error is taken against the centre of the ISI-free region of the truth.
+    Both are in Fs samples.
+    """
+    scale = 8.0 * (1.0 + eps)
+    centres = np.array([0.5 * (r["isi_lo"] + r["isi_hi"]) for r in rows])
+    result = {}
+    for symbol, state, start, r in records:
+        tx = int(np.argmin(np.abs(centres - start)))
+        row = rows[tx]
+        set_point = row["strong_start"] - scale * (row["ng"] / 2 + r)
+        result[tx] = dict(symbol=symbol, state=state, start=start,
+                          loop=(start - set_point) / scale,
+                          centre=(start - centres[tx]) / scale)
+    return result
+
+
+def instant_offset(samples_path, adc_path):
+    """Delay in Fs samples that best aligns the Farrow output with the model.
+
+    Each Farrow sample is recorded with the ADC instant the monitor assigns to
+    it. The model's down-converter output is interpolated at those instants,
+    shifted by a trial delay, and the delay with the least error after a
+    complex gain is taken. Samples before the first carrier correction only
+    are recorded, so no frequency term is fitted.
+    """
+    data = np.loadtxt(samples_path, ndmin=2)
+    adc = np.array([int(x, 16) for x in adc_path.read_text().split()], dtype=np.int64)
+    adc = np.where(adc >= 2048, adc - 4096, adc)
+    z2 = ddc.mix_decimate(adc)
+    instants = data[64:, 0]
+    parts = np.where(data[:, 1:3] >= 32768, data[:, 1:3] - 65536, data[:, 1:3])
+    design = parts[64:, 0] + 1j * parts[64:, 1]
+
+    def misfit(delay):
+        model = ddc.interp_sinc(z2, (instants + 8.0 * delay) / 4.0)
+        gain = np.vdot(model, design) / np.vdot(model, model)
+        return float(np.sum(np.abs(design - gain * model) ** 2) / np.sum(np.abs(design) ** 2))
+
+    trials = np.arange(-1.0, 1.0001, 0.03125)
+    errors = [misfit(d) for d in trials]
+    best = int(np.argmin(errors))
+    best = min(max(best, 1), len(trials) - 2)
+    lo, mid, hi = errors[best - 1:best + 2]
+    bend = lo - 2 * mid + hi
+    step = 0.5 * (lo - hi) / bend if bend > 0 else 0.0
+    delay = float(trials[best] + step * (trials[1] - trials[0]))
+    return delay, misfit(delay)
+
+
+def read_flags(path):
+    """Discontinuity flag of every packet, by position in the stream."""
+    flags = {}
+    if not path.exists():
+        return flags
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if data.size == 0:
+        return flags
+    for position, row in enumerate(data[data[:, 1] == 0]):
+        flags[position] = bool(row[6])
+    return flags
+
+
+def jumped_symbols(monitor, rows, sc, eps, limit=8.0, span=4):
+    """Transmitted symbols whose pilot store spans a window or channel jump.
+
+    A window jumps when its start moves more than limit samples against the
+    symbol period, and the channel jumps at the delay step of the scenario.
+    """
+    jumps = []
+    if sc.delay_step is not None:
+        jumps.append(sc.delay_step[0])
+    scale = 8.0 * (1.0 + eps)
+    for tx in sorted(monitor):
+        if tx - 1 in monitor:
+            period = scale * (rows[tx]["n"] + rows[tx]["ng"])
+            move = monitor[tx]["start"] - monitor[tx - 1]["start"] - period
+            if abs(move) > limit * scale:
+                jumps.append(tx)
+    return {j + k for j in jumps for k in range(span)}
+
+
+def relock(log, model, sc, within, failures):
+    """LOCKED on the expected pair within the given symbols of the event."""
+    event = re.search(r"^tb: event (\w+) in state (\d) at ADC sample (\d+)", log, re.M)
+    mode, guard = sc.mode, sc.guard
+    if event:
+        kind, state, origin = event.group(1), int(event.group(2)), int(event.group(3))
+        if kind == "jump":
+            guard = sc.guard_change[1]
+        back = re.search(r"^tb: signal back at ADC sample (\d+)", log, re.M)
+        if kind == "loss":
+            if not back:
+                failures.append("the signal never came back")
+                return
+            origin = int(back.group(1))
+        print(f"event {kind} in state {state} at ADC sample {origin}")
+    elif sc.guard_change is not None:
+        origin = model["rows"][sc.guard_change[0]]["guard_start"]
+        guard = sc.guard_change[1]
+        print(f"guard change at ADC sample {origin:.0f}")
+    else:
+        failures.append("no stimulus event and no guard change to reacquire from")
+        return
+    period = 8 * (ofdm.fft_size(mode) + ofdm.guard_len(mode, guard))
+    locks = [(int(a), int(m), int(g)) for a, m, g in
+             re.findall(r"^top: LOCKED at ADC sample (\d+), mode (\d) guard (\d)", log, re.M)]
+    after = [lock for lock in locks if lock[0] > origin]
+    for sample, m, g in after:
+        print(f"LOCKED {(sample - origin) / period:.2f} symbols after the event, "
+              f"mode {m} guard {g}")
+    good = [lock for lock in after if (lock[1], lock[2]) == (mode, guard)]
+    if not good:
+        failures.append(f"never locked on mode {mode} guard {guard} after the event")
+    elif (good[0][0] - origin) / period > within:
+        failures.append(f"relock after {(good[0][0] - origin) / period:.2f} symbols, "
+                        f"limit {within}")
+
+
+def rms(values):
+    return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -166,6 +309,15 @@ def main():
     parser.add_argument("--lock-within", type=float, default=None)
     parser.add_argument("--step-symbol", type=int, default=None)
     parser.add_argument("--step", type=float, default=None)
+    parser.add_argument("--relock-within", type=float, default=None,
+                        help="symbols from a stimulus event or guard change to LOCKED")
+    parser.add_argument("--flag-jumps", action="store_true",
+                        help="symbols whose window or channel jumped must be flagged")
+    parser.add_argument("--mer-from", type=int, default=None,
+                        help="first transmitted symbol of the MER comparison")
+    parser.add_argument("--no-loss", action="store_true", help="lock must never be lost")
+    parser.add_argument("--instant", type=float, default=None,
+                        help="largest offset of the sample instants, Fs samples")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -200,6 +352,8 @@ def main():
     for position in measured:
         number = order[position]
         tx = mapping[position]
+        if args.mer_from is not None and tx < args.mer_from:
+            continue
         if tx >= len(symbols):
             failures.append(f"symbol {number} maps outside the stimulus")
             continue
@@ -236,29 +390,56 @@ def main():
             failures.append(f"MER {mer['design']:.2f} dB more than {args.perfect_margin} dB "
                             f"below the perfect receiver")
 
-    # Timing error of the locked windows
-    fft = read_fft(out / "fft.txt") if args.rms_timing or args.step else {}
-    windows = window_map(out / "windows.txt", model["rows"])
-    timing = timing_errors(fft, windows, symbols, paths, sc, True)
-    centred = timing_errors(fft, windows, symbols, paths, sc, False)
+    # Timing error of the locked windows, from the monitor and the truth
+    rows = model["rows"]
+    monitor = true_timing(read_timing(out / "timing.txt"), rows, model["eps"])
+    model_records = [(w.number, w.state, w.start_adc, getattr(w, "r", 0.0))
+                     for w in model["windows"] if w.output]
+    reference = true_timing(model_records, rows, model["eps"])
+    measured_tx = [mapping[p] for p in measured if p in mapping]
     if args.rms_timing is not None:
-        errors = [timing[order[p]][1] for p in measured if order[p] in timing]
+        errors = [monitor[tx]["loop"] for tx in measured_tx if tx in monitor]
         if not errors:
-            failures.append("no FFT output to measure the timing error")
+            failures.append("no window record to measure the timing error")
         else:
-            rms = float(np.sqrt(np.mean(np.square(errors))))
-            print(f"RMS timing error {rms:.4f} samples over {len(errors)} symbols, "
+            centre = [monitor[tx]["centre"] for tx in measured_tx if tx in monitor]
+            print(f"RMS timing error {rms(errors):.4f} samples over {len(errors)} symbols, "
                   f"mean {np.mean(errors):+.4f}, against the loop set-point")
-            centre = [centred[order[p]][1] for p in measured if order[p] in centred]
-            print(f"RMS distance from the ISI-free centre {np.sqrt(np.mean(np.square(centre))):.4f} "
-                  f"samples, mean {np.mean(centre):+.4f}")
-            if not rms < args.rms_timing:
-                failures.append(f"RMS timing error {rms:.4f} samples, limit {args.rms_timing}")
+            print(f"RMS distance from the ISI-free centre {rms(centre):.4f} samples, "
+                  f"mean {np.mean(centre):+.4f}")
+            floor = [reference[tx]["loop"] for tx in measured_tx if tx in reference]
+            if floor:
+                print(f"model windows of the same symbols: RMS timing error {rms(floor):.4f} "
+                      f"samples over {len(floor)} symbols")
+            if not rms(errors) < args.rms_timing:
+                failures.append(f"RMS timing error {rms(errors):.4f} samples, "
+                                f"limit {args.rms_timing}")
 
-    # Settling after a delay step
+        # Second reading from the carrier phase slope of the FFT output
+        fft = read_fft(out / "fft.txt")
+        windows = window_map(out / "windows.txt", model["rows"])
+        slope = timing_errors(fft, windows, symbols, paths, sc, True)
+        reading = [slope[order[p]][1] for p in measured if order[p] in slope]
+        if reading:
+            print(f"phase-slope reading {rms(reading):.4f} samples RMS over {len(reading)} "
+                  f"symbols (second reading, not checked)")
+
+    # Instants the monitor assigns against the model's down-converter
+    if args.instant is not None:
+        path = out / "samples.txt"
+        if not path.exists() or path.stat().st_size == 0:
+            failures.append("no Farrow samples recorded for the instant check")
+        else:
+            delay, residual = instant_offset(path, out / "adc_b0.hex")
+            print(f"Farrow samples against the model: instant offset {delay:+.4f} samples, "
+                  f"residual {10 * np.log10(residual):.1f} dB")
+            if not abs(delay) <= args.instant:
+                failures.append(f"instant offset {delay:+.4f} samples, limit {args.instant}")
+
+    # Settling after a delay step, against the ISI-free centre of the truth
     if args.step is not None:
-        after = sorted((tx - args.step_symbol, e) for tx, e in timing.values()
-                       if tx >= args.step_symbol)
+        after = sorted((tx - args.step_symbol, e["centre"]) for tx, e in monitor.items()
+                       if tx >= args.step_symbol and e["state"] >= 3)
         for k, e in after:
             print(f"step response: symbol {k:+3d} error {e:+8.3f} samples")
         late = [e for k, e in after if k >= 10]
@@ -285,6 +466,25 @@ def main():
                 failures.append(f"locked on mode {mode} guard {guard}")
             if sample / period > args.lock_within:
                 failures.append(f"lock after {sample / period:.2f} symbols")
+
+    # Lock kept
+    if args.no_loss and re.search(r"^top: lock lost", log, re.M):
+        failures.append("lock lost")
+
+    # Reacquisition after a stimulus event or a guard change
+    if args.relock_within is not None:
+        relock(log, model, sc, args.relock_within, failures)
+
+    # Discontinuity flags of the symbols whose window or channel jumped
+    if args.flag_jumps:
+        flags = read_flags(out / "stream.txt")
+        due = jumped_symbols(monitor, rows, sc, model["eps"])
+        print(f"symbols whose window or channel jumped within the store span: {sorted(due)}")
+        for position, number in enumerate(order):
+            tx = mapping[position]
+            if tx in due and not flags.get(position, False):
+                failures.append(f"symbol {number} (transmitted {tx}) leaves without the "
+                                f"discontinuity flag")
 
     for f in failures:
         print("FAIL:", f)

@@ -8,7 +8,7 @@ import pickle
 
 import numpy as np
 
-from jcsmodel import ofdm, perfect, scenarios, signal, sync
+from jcsmodel import combine, ofdm, perfect, scenarios, signal, sync
 
 
 def model_by_symbol(windows, truth):
@@ -46,16 +46,24 @@ def main():
 
     sc, settings = scenarios.lookup(args.name)
     adc, truth = signal.generate(sc)
+    if sc.branches > 1:
+        adc = combine.branch_inputs(sc, adc)
     for b, samples in enumerate(adc):
         signal.write_adc(out / f"adc_b{b}.hex", samples)
     signal.write_truth(out / "truth.txt", truth)
 
     windows, ideal, acquired = [], [], None
     if not args.no_model:
-        model = sync.SyncModel(adc[0], settings=settings)
+        if sc.branches > 1 or getattr(sc, "changes", ()):
+            model = combine.DualModel(adc, sc, truth, settings=settings)
+        else:
+            model = sync.SyncModel(adc[0], settings=settings)
         windows = model.run()
         acquired = model.acquired
-        ideal = perfect.perfect_receiver(adc[0], truth)
+        if sc.branches > 1:
+            ideal = combine.perfect_receiver(adc, truth)
+        else:
+            ideal = perfect.perfect_receiver(adc[0], truth)
     by_symbol = model_by_symbol(windows, truth)
     write_expected(out / "expected.txt", truth, by_symbol, ideal)
 
@@ -69,10 +77,15 @@ def main():
         f.write(f"+adc0={out}/adc_b0.hex\n")
         if len(adc) > 1:
             f.write(f"+adc1={out}/adc_b1.hex\n")
+        f.write("".join(line + "\n" for line in combine.plusargs(sc, truth, out)))
         f.write(f"+truth={out}/truth.txt\n+expected={out}/expected.txt\n")
         f.write(f"+stream={out}/stream.txt\n+fftdump={out}/fft.txt\n")
+        f.write(f"+timingdump={out}/timing.txt\n+sampledump={out}/samples.txt\n")
         f.write(f"+hold={int(settings.hold_window)}\n")
         f.write(f"+mode={sc.mode}\n+guard={sc.guard}\n")
+        if sc.guard_change is not None:
+            row = truth["rows"][sc.guard_change[0]]
+            f.write(f"+change_sample={max(0, int(row['guard_start']))}\n")
 
     print(f"{args.name}: {adc[0].size} ADC samples per branch, "
           f"{len(truth['rows'])} symbols, model acquired {acquired}, "

@@ -26,6 +26,9 @@ def write_run(out, windows, noise=0.0, seed=0):
         for w in windows:
             f.write(f"{w.number} {w.state} {w.start_adc:.1f} {w.shift} 0 "
                     f"{int(round(w.r * 4096))}\n")
+    with open(out / "timing.txt", "w") as f:
+        for w in windows:
+            f.write(f"{w.number} {w.state} {w.start_adc:.5f} {int(round(w.r * 4096))} 0\n")
     with open(out / "stream.txt", "w") as f:
         for w in windows:
             if not w.output:

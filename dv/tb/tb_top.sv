@@ -17,7 +17,7 @@ module tb_top
   localparam logic [PADDR_W-1:0] REG_PILOT = 12'h040;
   localparam logic [PADDR_W-1:0] REG_LFSR_POLY = 12'h044;
   localparam logic [PADDR_W-1:0] REG_CP_LEN = 12'h048;
-  localparam logic [PADDR_W-1:0] REG_SEED0 = 12'h080;
+  localparam logic [PADDR_W-1:0] REG_SEEDS = 12'h400;
   localparam logic [PADDR_W-1:0] REG_GAIN_ACQ = 12'h100;
   localparam logic [PADDR_W-1:0] REG_GAIN_TRK = 12'h110;
   localparam logic [PADDR_W-1:0] REG_DELAY = 12'h120;
@@ -31,7 +31,10 @@ module tb_top
   localparam int CTRL_BRANCH = 4;
   localparam int CMD_COMMIT = 0;
   localparam int CMD_RESTART = 1;
-  localparam int PILOT_WORDS = 468;
+  localparam int PILOT_WORDS = 494;
+  localparam int SEED_WORD = 4;
+  localparam int CP_LEN_WORD = SEED_WORD + 3 * NUM_SEGMENTS;
+  localparam int TABLE_WORD = CP_LEN_WORD + 3;
 
   // Loop settings of the loop specification, written in every test so that the
   // design and the model run the same gains whatever the reset values are.
@@ -93,12 +96,18 @@ module tb_top
     );
   end
 
+  // Signal loss replaces the samples by zero and keeps the strobes.
+  logic [BRANCHES-1:0][ADC_W-1:0] adc_line;
+  longint                         silent;
+
+  assign adc_line = (silent > 0) ? '0 : adc_data;
+
   jcs_ofdm #(
       .BRANCHES(BRANCHES)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .adc_data     (adc_data),
+      .adc_data     (adc_line),
       .adc_valid    (adc_valid),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
@@ -150,6 +159,46 @@ module tb_top
   );
 
   // ---------------------------------------------------------------------------
+  // Window timing against the Farrow position
+  // ---------------------------------------------------------------------------
+  logic [BRANCHES-1:0]       farrow_in_valid;
+  logic [BRANCHES-1:0]       farrow_out_valid;
+  logic [BRANCHES-1:0][15:0] farrow_mu;
+  logic [BRANCHES-1:0][15:0] farrow_i;
+  logic [BRANCHES-1:0][15:0] farrow_q;
+  logic [BRANCHES-1:0][31:0] adc_next;
+
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_farrow
+    assign farrow_in_valid[b]  = dut.g_branch[b].u_ddc.u_farrow.in_valid;
+    assign farrow_out_valid[b] = dut.g_branch[b].u_ddc.u_farrow.out_valid;
+    assign farrow_mu[b]        = dut.g_branch[b].u_ddc.u_farrow.mu;
+    assign farrow_i[b]         = dut.g_branch[b].u_ddc.u_farrow.out_i;
+    assign farrow_q[b]         = dut.g_branch[b].u_ddc.u_farrow.out_q;
+    assign adc_next[b]         = (b == 0) ? g_adc[0].u_adc.next : g_adc[BRANCHES-1].u_adc.next;
+  end
+
+  jcs_timing_mon #(
+      .BRANCHES(BRANCHES)
+  ) u_timing (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .restart         (dut.cfg_bus.restart),
+      .adc_valid       (adc_valid),
+      .adc_next        (adc_next),
+      .farrow_in_valid (farrow_in_valid),
+      .farrow_out_valid(farrow_out_valid),
+      .farrow_mu       (farrow_mu),
+      .farrow_i        (farrow_i),
+      .farrow_q        (farrow_q),
+      .win_valid       (dut.win_bus.valid),
+      .win_first       (dut.win_bus.first),
+      .win_branch      (dut.win_bus.branch),
+      .win_desc        (dut.win_bus.desc),
+      .state           (dut.ctl_bus.state),
+      .guard_offset    (dut.ctl_bus.r)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cycle watchdog
   // ---------------------------------------------------------------------------
   longint cycles;
@@ -178,11 +227,14 @@ module tb_top
     u_apb.write(REG_PILOT, {
                 4'd0, 12'(pilot_words[3]), 4'd0, 4'(pilot_words[1]), 3'd0, 5'(pilot_words[0])});
     u_apb.write(REG_LFSR_POLY, 32'(pilot_words[2]));
-    for (int s = 0; s < NUM_SEGMENTS; s++)
-      u_apb.write(REG_SEED0 + PADDR_W'(4 * s), 32'(pilot_words[4+s]));
-    for (int m = 0; m < 3; m++) u_apb.write(REG_CP_LEN + PADDR_W'(4 * m), 32'(pilot_words[17+m]));
+    for (int m = 0; m < 3; m++)
+      for (int s = 0; s < NUM_SEGMENTS; s++)
+        u_apb.write(REG_SEEDS + PADDR_W'(64 * m + 4 * s),
+                    32'(pilot_words[SEED_WORD+NUM_SEGMENTS*m+s]));
+    for (int m = 0; m < 3; m++)
+      u_apb.write(REG_CP_LEN + PADDR_W'(4 * m), 32'(pilot_words[CP_LEN_WORD+m]));
     for (int a = 0; a < CP_BANK_WORDS; a++)
-      u_apb.write(REG_TABLE + PADDR_W'(4 * a), 32'(pilot_words[20+a]));
+      u_apb.write(REG_TABLE + PADDR_W'(4 * a), 32'(pilot_words[TABLE_WORD+a]));
   endtask
 
   // With hold set, the timing gains (t_kp, t_kd, r_k) are zero in both sets and
@@ -294,6 +346,52 @@ module tb_top
   int unsigned branch_errors;
 
   // ---------------------------------------------------------------------------
+  // Signal loss or guard change keyed to a synchronization state
+  // ---------------------------------------------------------------------------
+  // +event=loss silences the input for +loss_samples ADC samples, and
+  // +event=jump moves the ADC file to +change_sample, where the guard changes.
+  // Either one happens in the first cycle the design is in +event_state.
+  string  event_kind;
+  int     event_state;
+  longint loss_samples;
+  longint change_sample;
+
+  always @(posedge clk) begin
+    if (silent > 0 && adc_valid[0]) silent <= silent - 1;
+  end
+
+  task automatic state_event();
+    if (!$value$plusargs("event=%s", event_kind)) return;
+    if (!$value$plusargs("event_state=%d", event_state)) $fatal(1, "tb: +event_state missing");
+    if (!$value$plusargs("loss_samples=%d", loss_samples)) loss_samples = 0;
+    if (!$value$plusargs("change_sample=%d", change_sample)) change_sample = -1;
+    wait (dut.ctl_bus.state == sync_state_e'(event_state));
+    @(negedge clk);
+    $display("tb: event %s in state %0d at ADC sample %0d", event_kind, event_state,
+             dut.u_top_chk.strobes);
+    if (event_kind == "loss") begin
+      silent <= loss_samples;
+      fork
+        begin
+          @(posedge clk);
+          wait (silent == 0);
+          $display("tb: signal back at ADC sample %0d", dut.u_top_chk.strobes);
+        end
+      join_none
+    end else if (event_kind == "jump") begin
+      if (change_sample < longint'(g_adc[0].u_adc.next))
+        $fatal(1, "tb: guard change at %0d is already behind", change_sample);
+      for (int b = 0; b < BRANCHES; b++) begin
+        if (b == 0) g_adc[0].u_adc.next <= 32'(change_sample);
+        else g_adc[BRANCHES-1].u_adc.next <= 32'(change_sample);
+      end
+    end else begin
+      $fatal(1, "tb: unknown event %s", event_kind);
+    end
+    u_score.new_run(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   string       test_name;
@@ -309,9 +407,12 @@ module tb_top
   longint      drain;
   int          failures;
 
+`include "dv/tb/jcs_tb_extra.svh"
+
   initial begin
     cycles         = 0;
     rst_n          = 1'b0;
+    silent         <= 0;
     dropped_symbol = 0;
     drop_checked   = 1'b0;
     branch_errors  = 0;
@@ -370,19 +471,25 @@ module tb_top
     join_none
     if (test_name == "top_reset") reset_sequence();
     if (test_name == "top_d_branch_drop") branch_drop_sequence();
+    fork
+      state_event();
+    join_none
+    extra_sequences();
     wait (g_adc[0].u_adc.done);
     repeat (int'(drain)) @(posedge clk);
 
     // Checks
     u_score.report(min_packets);
     dut.u_top_chk.final_check();
-    failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors + branch_errors;
+    extra_report();
+    failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors + branch_errors
+        + u_timing.errors + extra_errors;
     if (test_name == "top_d_branch_drop" && !drop_checked) begin
       $error("tb: the symbol in progress at the branch loss never left the stream");
       failures++;
     end
-    $display("tb: %0d APB, %0d scoreboard, %0d checker errors", u_apb.errors, u_score.errors,
-             dut.u_top_chk.errors);
+    $display("tb: %0d APB, %0d scoreboard, %0d checker, %0d timing monitor errors",
+             u_apb.errors, u_score.errors, dut.u_top_chk.errors, u_timing.errors);
     if (failures == 0) $display("SIM CHECKS PASSED %s", test_name);
     else $display("SIM CHECKS FAILED %s", test_name);
     $finish;

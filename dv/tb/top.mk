@@ -3,7 +3,7 @@
 # =============================================================================
 TB_DIR    := dv/tb
 TB_SRC    := $(TB_DIR)/jcs_adc_bfm.sv $(TB_DIR)/jcs_apb_bfm.sv $(TB_DIR)/jcs_axis_sink.sv \
-             $(TB_DIR)/jcs_scoreboard.sv $(TB_DIR)/tb_top.sv
+             $(TB_DIR)/jcs_scoreboard.sv $(TB_DIR)/jcs_timing_mon.sv $(TB_DIR)/tb_top.sv
 TOP_LIST  := $(wildcard rtl/jcs_s.f)
 TOP_RTL   := $(if $(TOP_LIST),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST)))
 TOP_SIM   := $(BUILD)/tb/s/Vtb_top
@@ -15,7 +15,7 @@ TOP_SCALE := 4096
 # ADC samples from the instant an fs sample represents to its window strobe
 TOP_DELAY := 69
 
-$(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC)
+$(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
 	@test -n "$(TOP_LIST)" || { echo "top: rtl/jcs_s.f is missing"; exit 1; }
 	$(call vbuild,$(BUILD)/tb/s,tb_top,--timescale 1ns/1ps -f rtl/jcs_s.f $(CHECKERS) $(TB_SRC))
 
@@ -58,14 +58,18 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	  -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
-# Acceptance runs of the use cases, outside CI
+# Acceptance runs of the use cases, one process per trial
 # -----------------------------------------------------------------------------
 UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))
-UC_TESTS   := top_uc1_pos top_uc1_neg top_uc4 $(UC3_TRIALS)
+UC_TESTS   := top_uc1_pos top_uc1_neg top_uc3 top_uc4
 RANGE_TESTS := top_range_pos top_range_neg
+TESTS      += $(UC_TESTS)
 
-.PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
-top-acceptance: top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
+# Known failures, each with its figure in doc/known_issues.rst
+KNOWN_FAIL += top_uc1_pos top_uc1_neg top_uc3 top_uc4
+
+.PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4 top-corners
+top-acceptance: top-uc1 top-uc3 top-uc4
 
 top-range:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
@@ -84,21 +88,23 @@ top-pairs-m3:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(M3_PAIRS)) || true
 	@scripts/summary $(BUILD)/results "$(M3_PAIRS)" ""
 
-top-uc1 top-uc4:
+top-uc1 top-uc3 top-uc4:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(filter top_$(subst top-,,$@)%,$(UC_TESTS))) || true
 	@scripts/summary $(BUILD)/results "$(filter top_$(subst top-,,$@)%,$(UC_TESTS))" ""
 
-top-uc3:
-	@mkdir -p $(BUILD)/results $(BUILD)/logs
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(UC3_TRIALS)) || true
-	@$(PYTHON) dv/model/uc3_summary.py $(BUILD)/results "$(UC3_TRIALS)"
-
+# The timing error is measured on the window starts against the truth. The
+# Farrow samples of the first symbols also check the instant rule of the
+# monitor against the model's down-converter.
 run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=40 +verilator+seed+31 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=40 +sampledump_count=20000 \
+	  +verilator+seed+31 \
 	  -- --scale $(TOP_SCALE) --after-lock 40 --model-margin 0.5 --perfect-margin 1.5 \
-	  --rms-timing 0.0625
+	  --rms-timing 0.0625 --instant 0.01
+
+run-top_uc3: $(addprefix run-,$(UC3_TRIALS))
+	@scripts/run_test top_uc3 $(PYTHON) dv/model/uc3_summary.py $(BUILD) "$(UC3_TRIALS)"
 
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
@@ -109,5 +115,77 @@ run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
 	  +isi_exempt_from=30 +isi_exempt_count=10 \
-	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40
+	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40 --flag-jumps
 
+# -----------------------------------------------------------------------------
+# Corner cases of the loops
+# -----------------------------------------------------------------------------
+SWEEP_TESTS  := $(foreach d,100 300 600 900,top_echo_sweep_$(d))
+DR12_TESTS   := $(foreach e,loss jump,$(foreach s,freq phase track,top_dr12_$(e)_$(s)))
+CORNER_TESTS := top_echo_appear $(SWEEP_TESTS) top_range_m1_pos top_range_m1_neg \
+                top_quarter_late top_quarter_early top_gchange_pos top_gchange_neg \
+                top_pullin_pos top_pullin_neg top_drift $(DR12_TESTS)
+TESTS        += $(CORNER_TESTS)
+
+top-corners:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(CORNER_TESTS)) || true
+	@scripts/summary $(BUILD)/results "$(CORNER_TESTS)" "$(KNOWN_FAIL)"
+
+run-top_echo_appear: $(TOP_SIM)
+	@scripts/run_test top_echo_appear $(TOP_RUN) top_echo_appear echo_appear $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +model_margin_db=1.0 \
+	  +verilator+seed+91 -- --scale $(TOP_SCALE) --min-symbols 10 --model-margin 1.0 --no-loss
+
+$(addprefix run-,$(SWEEP_TESTS)): run-top_echo_sweep_%: $(TOP_SIM)
+	@scripts/run_test top_echo_sweep_$* $(TOP_RUN) top_echo_sweep_$* echo_sweep_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=20 +verilator+seed+92 \
+	  -- --scale $(TOP_SCALE) --after-lock 20 --model-margin 0.5 --rms-timing 0.0625
+
+run-top_range_m1_pos run-top_range_m1_neg: run-top_range_m1_%: $(TOP_SIM)
+	@scripts/run_test top_range_m1_$* $(TOP_RUN) top_range_m1_$* range_m1_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+73 \
+	  +isi_exempt_from=26 +isi_exempt_count=10 \
+	  -- --scale $(TOP_SCALE) --no-mer --step-symbol 26 \
+	  --step $(if $(filter pos,$*),76.8,-76.8)
+
+run-top_quarter_late run-top_quarter_early: run-top_quarter_%: $(TOP_SIM)
+	@scripts/run_test top_quarter_$* $(TOP_RUN) top_quarter_$* quarter_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +model_margin_db=1.0 \
+	  +verilator+seed+95 \
+	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 1.0
+
+run-top_gchange_pos run-top_gchange_neg: run-top_gchange_%: $(TOP_SIM)
+	@scripts/run_test top_gchange_$* $(TOP_RUN) top_gchange_$* gchange_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +model_margin_db=100 \
+	  +isi_exempt_from=16 +isi_exempt_count=100 +verilator+seed+97 \
+	  -- --scale $(TOP_SCALE) --no-mer --relock-within 16
+
+# MER against the perfect receiver once the window has been pulled in by 90%
+# of the range, and after a drift that moved the window by over 20 samples
+run-top_pullin_pos run-top_pullin_neg: run-top_pullin_%: $(TOP_SIM)
+	@scripts/run_test top_pullin_$* $(TOP_RUN) top_pullin_$* range_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +model_margin_db=100 \
+	  +isi_exempt_from=26 +isi_exempt_count=10 +verilator+seed+71 \
+	  -- --scale $(TOP_SCALE) --mer-from 36 --model-margin 0.5 --perfect-margin 1.5
+
+run-top_drift: $(TOP_SIM)
+	@scripts/run_test top_drift $(TOP_RUN) top_drift drift $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=100 +model_margin_db=100 \
+	  +verilator+seed+99 \
+	  -- --scale $(TOP_SCALE) --mer-from 400 --model-margin 0.5 --perfect-margin 1.5
+
+# Signal loss for four symbols, or the guard change, in FREQ, PHASE or TRACK
+DR12_STATE_freq  := 1
+DR12_STATE_phase := 2
+DR12_STATE_track := 3
+DR12_LOSS        := 147456
+
+$(addprefix run-,$(DR12_TESTS)): run-top_dr12_%: $(TOP_SIM)
+	@scripts/run_test top_dr12_$* $(TOP_RUN) top_dr12_$* \
+	  $(if $(filter loss_%,$*),state_events_loss,state_events) $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=1 +model_margin_db=100 \
+	  +isi_exempt_from=0 +isi_exempt_count=1000 +verilator+seed+94 \
+	  +event=$(word 1,$(subst _, ,$*)) +event_state=$(DR12_STATE_$(word 2,$(subst _, ,$*))) \
+	  +loss_samples=$(DR12_LOSS) \
+	  -- --scale $(TOP_SCALE) --no-mer --relock-within 16

@@ -53,7 +53,7 @@ class PilotConfig:
     spacing: int
     shift: int
     poly: int
-    seeds: list
+    seeds: dict                       # mode -> 13 segment seeds
     boost_q: int                      # unsigned Q2.10
     cp: dict                          # mode -> ascending carrier indices
 
@@ -80,8 +80,12 @@ def invented_cp_table(mode, count, seed):
 
 def default_pilot_config():
     """Invented test values: spacing 12, shift 3, boost 4/3."""
-    seeds = [0x5A3, 0x1C7, 0x6E2, 0x0F9, 0x734, 0x2B8, 0x44D,
-             0x19E, 0x7C1, 0x35A, 0x60F, 0x0D6, 0x52B]
+    seeds = {0: [0x2D1, 0x6B4, 0x13F, 0x5E8, 0x0A7, 0x79C, 0x342,
+                 0x4F5, 0x18B, 0x660, 0x23E, 0x7A9, 0x0C4],
+             1: [0x615, 0x0B2, 0x3D8, 0x74F, 0x286, 0x51A, 0x1E3,
+                 0x6C7, 0x03D, 0x498, 0x7F1, 0x15C, 0x2A6],
+             2: [0x5A3, 0x1C7, 0x6E2, 0x0F9, 0x734, 0x2B8, 0x44D,
+                 0x19E, 0x7C1, 0x35A, 0x60F, 0x0D6, 0x52B]}
     cp = {0: invented_cp_table(0, 48, 11),
           1: invented_cp_table(1, 96, 12),
           2: invented_cp_table(2, 192, 13)}
@@ -96,7 +100,7 @@ def lfsr_bits(cfg, mode):
     state = 0
     for k in range(num_carriers(mode)):
         if k % size == 0 and k // size < NUM_SEGMENTS:
-            state = cfg.seeds[k // size]
+            state = cfg.seeds[mode][k // size]
         bits[k] = state & 1
         feedback = bin(state & cfg.poly).count("1") & 1
         state = (feedback << (LFSR_W - 1)) | (state >> 1)

@@ -17,6 +17,7 @@ class Path:
     gain_db: float = 0.0
     phase: float = 0.0        # radians
     doppler_hz: float = 0.0   # maximum Doppler, Rayleigh fading when non-zero
+    appears: int = None       # transmitted symbol from which the path is present
 
 
 @dataclasses.dataclass
@@ -152,7 +153,10 @@ def generate(sc, cfg=None):
             delay = np.full(count, path.delay)
             if step_time is not None:
                 delay[t >= step_time] += sc.delay_step[1]
-            y += path_gain(path, t, rng) * interp_cubic(x8, OVERSAMPLE * (t - delay))
+            part = path_gain(path, t, rng) * interp_cubic(x8, OVERSAMPLE * (t - delay))
+            if path.appears is not None:
+                part[t - delay < symbols[path.appears].tx_start] = 0
+            y += part
         y *= np.exp(2j * np.pi * sc.cfo / n0 * t)
         power = np.mean(np.abs(y) ** 2)
         real = np.real(y * np.exp(2j * np.pi * 1.5 * t))
@@ -176,9 +180,11 @@ def significant(paths, threshold):
 
 def make_truth(sc, symbols, branch_paths, t0, eps, step_time):
     """Per-symbol timing in ADC samples, counted from the first file sample."""
-    paths = significant(branch_paths[0], sc.gc_threshold)
     rows = []
     for sym in symbols:
+        present = [p for p in branch_paths[0] if p.appears is None or sym.index >= p.appears]
+        paths = significant(present, sc.gc_threshold)
+        strongest = max(present, key=lambda p: p.gain_db)
         n = ofdm.fft_size(sym.mode)
         ng = ofdm.guard_len(sym.mode, sym.guard)
         step = 0.0
@@ -193,6 +199,7 @@ def make_truth(sc, symbols, branch_paths, t0, eps, step_time):
             useful_start=to_adc(sym.tx_start + ng + first),
             isi_lo=to_adc(sym.tx_start + last),
             isi_hi=to_adc(sym.tx_start + ng + first),
+            strong_start=to_adc(sym.tx_start + ng + strongest.delay + step),
         ))
     residual = sc.cfo / ofdm.fft_size(sc.mode) - 1.5 * eps
     word = round((1.5 + sc.cfo / ofdm.fft_size(sc.mode)) / (1 + eps)
@@ -216,8 +223,9 @@ def write_truth(path, truth):
         f.write(f"# mode {sc.mode} guard {sc.guard} ppm {sc.ppm} cfo {sc.cfo} "
                 f"snr {sc.snr_db} seed {sc.seed}\n")
         f.write(f"# true_word {truth['true_word']:#010x} residual_fs {truth['residual_fs']:.9e}\n")
-        f.write("# symbol mode guard n ng guard_start useful_start isi_lo isi_hi (ADC samples)\n")
+        f.write("# symbol mode guard n ng guard_start useful_start isi_lo isi_hi "
+                "strong_start (ADC samples)\n")
         for r in truth["rows"]:
             f.write(f"{r['index']} {r['mode']} {r['guard']} {r['n']} {r['ng']} "
                     f"{r['guard_start']:.3f} {r['useful_start']:.3f} "
-                    f"{r['isi_lo']:.3f} {r['isi_hi']:.3f}\n")
+                    f"{r['isi_lo']:.3f} {r['isi_hi']:.3f} {r['strong_start']:.3f}\n")

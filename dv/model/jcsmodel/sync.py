@@ -29,7 +29,7 @@ class Gains:
 @dataclasses.dataclass
 class Settings:
     if_word: int = ofdm.IF_WORD
-    threshold: float = 4.0   # peak against the mean metric of its period
+    acq_factor: float = 0.5  # valid peak against the largest last peak of all pairs
     floor: float = 0.2       # absolute floor of the normalized peak
     confirm: int = 3
     average: int = 2         # log2 of pulse centres averaged
@@ -48,6 +48,8 @@ class Settings:
     lock_count: int = 2
     loss_count: int = 8
     timeouts: tuple = (None, 4, 5, 16, None)
+    jump_thr: float = 8.0    # samples, open-loop slope against its average
+    hold_symbols: int = 8    # guard centering held after a jump
 
 
 class LockDetector:
@@ -109,33 +111,51 @@ def pair_metric(r, n, ng):
 
 
 def acquire(r, settings):
-    """Earliest confirmed pair: (sample index, mode, guard, centre, frac)."""
-    candidates = []
+    """Earliest confirmed pair: (sample index, mode, guard, centre, frac).
+
+    A peak is valid when it reaches the threshold factor times the largest last
+    peak of all pairs, so the threshold follows the signal.
+    """
+    events = []
+    metrics = {}
     for mode, guard in PAIRS:
         n = ofdm.fft_size(mode)
         ng = ofdm.guard_len(mode, guard)
         period = n + ng
         p, metric = pair_metric(r, n, ng)
-        blocks = r.size // period
-        run = 0
-        history = []
-        for b in range(-(-(n + 2 * ng) // period), blocks):
+        metrics[(mode, guard)] = (p, metric, period)
+        for b in range(-(-(n + 2 * ng) // period), r.size // period):
             seg = metric[b * period:(b + 1) * period]
             peak = int(np.argmax(seg))
-            value = seg[peak]
-            good = value >= max(settings.floor, settings.threshold * np.mean(seg))
-            if history and good and history[-1][2]:
-                move = (peak - history[-1][0] + period // 2) % period - period // 2
-                run = run + 1 if abs(move) <= max(2, ng // 4) else 0
-            elif not good:
-                run = 0
-            history.append((peak, value, good, b))
-            if run + 1 >= settings.confirm:
-                time = (b + 1) * period
-                recent = history[-settings.confirm:]
-                score = np.mean([h[1] for h in recent])
-                candidates.append((time, -score, mode, guard, recent, p, metric, period))
-                break
+            events.append(((b + 1) * period, mode, guard, b, peak, float(seg[peak])))
+    events.sort()
+
+    last = {}
+    history = {pair: [] for pair in PAIRS}
+    run = {pair: 0 for pair in PAIRS}
+    candidates = []
+    done = set()
+    for time, mode, guard, b, peak, value in events:
+        pair = (mode, guard)
+        largest = max(last.values()) if last else 0.0
+        last[pair] = value
+        if pair in done:
+            continue
+        p, metric, period = metrics[pair]
+        ng = ofdm.guard_len(mode, guard)
+        good = value >= max(settings.floor, settings.acq_factor * largest)
+        previous = history[pair]
+        if previous and good and previous[-1][2]:
+            move = (peak - previous[-1][0] + period // 2) % period - period // 2
+            run[pair] = run[pair] + 1 if abs(move) <= max(2, ng // 4) else 0
+        elif not good:
+            run[pair] = 0
+        previous.append((peak, value, good, b))
+        if run[pair] + 1 >= settings.confirm:
+            recent = previous[-settings.confirm:]
+            score = np.mean([h[1] for h in recent])
+            candidates.append((time, -score, mode, guard, recent, p, metric, period))
+            done.add(pair)
     if not candidates:
         return None
     first = min(c[0] for c in candidates)
@@ -195,14 +215,46 @@ def pattern_energy(carriers, cfg, mode, symbol):
 
 
 def delay_profile(store, cfg, mode, threshold):
-    """First and last significant paths, samples from the strongest."""
+    """Significant paths in samples from the strongest, within half the profile span."""
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
     offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
                + size // 2) % size - size // 2
     scale = (1 << mode) / cfg.shift
-    return round(offsets.min() * scale), round(offsets.max() * scale)
+    return [round(o * scale) for o in offsets]
+
+
+def guard_coherence(samples, lo, hi, n):
+    """Normalized lag-n correlation of samples lo to hi (exclusive)."""
+    lo, hi = int(round(lo)), int(round(hi))
+    if lo < 0 or hi + n > samples.size or hi <= lo:
+        return 0.0
+    a = samples[lo:hi]
+    b = samples[lo + n:hi + n]
+    energy = 0.5 * np.sum(np.abs(a) ** 2 + np.abs(b) ** 2)
+    return float(np.abs(np.sum(a * np.conj(b))) / max(energy, 1e-30))
+
+
+def resolve_sides(offsets, samples, guard_start, n, ng, span):
+    """Place every path whose side the profile leaves open.
+
+    The profile repeats every span samples. A path at o can also be at o - span
+    or o + span when that lies within the guard. The guard correlation tells the
+    two apart: only a path after the strongest one correlates just after the
+    strongest path's guard, and only one before it just before that guard.
+    """
+    placed = []
+    for o in offsets:
+        other = o - span if o > 0 else o + span
+        if o == 0 or abs(other) > ng:
+            placed.append(o)
+            continue
+        late, early = (o, other) if o > 0 else (other, o)
+        after = guard_coherence(samples, guard_start + ng, guard_start + ng + late, n)
+        before = guard_coherence(samples, guard_start + early, guard_start, n)
+        placed.append(late if after >= before else early)
+    return min(placed), max(placed)
 
 
 def integer_offset(carriers, cfg, mode, search):
@@ -236,11 +288,22 @@ def carrier_error(rotated, previous, table):
 class SyncModel:
     """Down-converter, window generator, pilots, loops and equalizer."""
 
+    # Per-symbol measurements, replaced by combine.DualModel in variant D
+    measure_timing = staticmethod(timing_error)
+    measure_offset = staticmethod(integer_offset)
+    measure_pattern = staticmethod(pattern_energy)
+    measure_energy = staticmethod(energy_ratio)
+    measure_carrier = staticmethod(carrier_error)
+    make_equalizer = Equalizer
+
     def __init__(self, adc, cfg=None, settings=None):
         self.cfg = cfg or ofdm.default_pilot_config()
         self.s = settings or Settings()
-        self.z2 = ddc.mix_decimate(adc, self.s.if_word)
-        self.out = np.zeros(self.z2.size // 2 + 16, dtype=complex)
+        adcs = adc if isinstance(adc, (list, tuple)) else [adc]
+        self.z2s = [ddc.mix_decimate(a, self.s.if_word) for a in adcs]
+        self.outs = [np.zeros(z.size // 2 + 16, dtype=complex) for z in self.z2s]
+        self.z2 = self.z2s[0]
+        self.out = self.outs[0]
         self.nco_start = [0]
         self.nco_phase = [0.0]
         self.nco_corr = [0.0]
@@ -277,11 +340,23 @@ class SyncModel:
             return False
         lo = int(np.floor(position[0])) - 1
         hi = int(np.floor(position[-1])) + 3
-        local = self.z2[lo:hi] * self.rotation(np.arange(lo, hi))
-        self.out[self.j:end] = ddc.farrow_cubic(local, position - lo)
+        turn = self.rotation(np.arange(lo, hi))
+        for z2, out in zip(self.z2s, self.outs):
+            out[self.j:end] = ddc.farrow_cubic(z2[lo:hi] * turn, position - lo)
         self.j = end
         self.position += inc * count
         return True
+
+    def window_carriers(self, start, carriers, mode):
+        """Carriers the measurements see, one branch here."""
+        return carriers
+
+    def at_boundary(self, nco):
+        """NCO correction after the configuration landing at this boundary."""
+        return nco
+
+    def loop_gains(self, state):
+        return self.s.gain_trk if state == LOCKED else self.s.gain_acq
 
     # Main loop ---------------------------------------------------------------
     def run(self, max_windows=None, max_runs=4):
@@ -335,6 +410,8 @@ class SyncModel:
         rates = [0.0]         # rate after each boundary
         pending = None        # (shift, step, rate, nco, r) for the next boundary
         carrier_prev = None
+        moved_prev = None
+        jumps = []
         e_abs_prev = None
         slopes = []
         f_prev = 0.0
@@ -342,14 +419,14 @@ class SyncModel:
         guard_far = False
         profile = None
         detectors = [LockDetector(s) for _ in range(3)]
-        eq = Equalizer(self.cfg, mode)
+        eq = self.make_equalizer(self.cfg, mode)
         number = 0
         while max_windows is None or number < max_windows:
             if not self.advance(start + n):
                 break
             window = self.out[start:start + n]
             bins = np.fft.fft(window) / np.sqrt(ofdm.num_carriers(mode))
-            carriers = bins[ofdm.carrier_bins(mode)]
+            carriers = self.window_carriers(start, bins[ofdm.carrier_bins(mode)], mode)
             start_position = self.position - (self.j - start) * 2.0 * (1 + self.rate * 2.0 ** -32)
             record = Window(number, state, mode, guard, 4 * start_position,
                             int(round(applied[-1])) if applied else 0, acc)
@@ -363,6 +440,7 @@ class SyncModel:
                 shift, step, rate, nco, r = pending
                 shift = max(shift, -ng)
                 self.rate = rate
+            nco = self.at_boundary(nco)
             if nco != self.nco_corr[-1]:
                 self.set_nco(nco)
             self.position += 2.0 * step / 4096
@@ -374,36 +452,61 @@ class SyncModel:
             in_state += 1
 
             # Measurements of this symbol
-            gains = s.gain_trk if state == LOCKED else s.gain_acq
+            gains = self.loop_gains(state)
             if s.hold_window:
                 gains = dataclasses.replace(gains, t_kp=0.0, t_kd=0.0, r_k=0.0)
             nco = self.nco_corr[-1]
-            rotated = carriers * np.exp(2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2 - acc) / n)
+            r_window = record.r
+            offsets = ofdm.carrier_offsets(mode)
+            rotated = carriers * np.exp(2j * np.pi * offsets * (ng / 2 + r_window) / n)
+
+            # Stored pilots and the previous continual pilots follow the window
+            # movement since their symbol, less the move of the set-point, so a
+            # store that spans a window shift stays consistent.
+            moved = acc + r_window
+            if moved_prev is not None and moved != moved_prev:
+                turn = np.exp(2j * np.pi * offsets * (moved - moved_prev) / n)
+                eq.turn(turn)
+                if carrier_prev is not None:
+                    carrier_prev = carrier_prev * turn
+            moved_prev = moved
             if state == FREQ:
-                offset = integer_offset(carriers, self.cfg, mode, s.search_range)
+                offset = self.measure_offset(carriers, self.cfg, mode, s.search_range)
                 pending = (0, 0, self.rate, nco + offset * lsb, r)
                 clean_from = number + 2
                 state, in_state = PHASE, 0
             elif state == PHASE:
                 if number >= clean_from:
-                    energy = pattern_energy(carriers, self.cfg, mode, number)
+                    energy = self.measure_pattern(carriers, self.cfg, mode, number)
                     phase = int(np.argmax(energy))
                     state, in_state = TRACK, 0
                     for d in detectors:
                         d.clear()
                     slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
+                    profile = None
                     guard_far = False
             else:
-                terr = timing_error(carriers, self.cfg, mode, guard, number, phase, r)
+                terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
                 cerr = None
                 if carrier_prev is not None:
-                    cerr = carrier_error(rotated, carrier_prev, self.cfg.cp[mode])
-                ratio = energy_ratio(carriers, self.cfg, mode, number, phase)
+                    cerr = self.measure_carrier(rotated, carrier_prev, self.cfg.cp[mode])
+                ratio = self.measure_energy(carriers, self.cfg, mode, number, phase)
                 record.terr, record.cerr = terr, cerr if cerr is not None else float("nan")
+
+                # A channel step shows as a jump of the open-loop slope. Its store
+                # is mixed, and guard centering holds for the store span plus the
+                # lag of the profile.
+                e_abs = terr - r
+                if e_abs_prev is not None:
+                    jump = e_abs - e_abs_prev - corrections[-s.delay]
+                    if abs(jump - (np.mean(slopes) if slopes else 0.0)) > s.jump_thr:
+                        jumps.append(number)
+                mixed = any(number - j < s.hold_symbols for j in jumps)
+                record.disc_timing = mixed
 
                 # Guard centering from the profile of the previous symbol
                 r_new = r
-                if profile is not None:
+                if profile is not None and not mixed:
                     first, last = profile
                     goal = float(np.clip(-(first + last) / 2, -ng / 2, ng / 2))
                     guard_far = abs(goal - r) > s.terr_thr
@@ -412,11 +515,13 @@ class SyncModel:
                     self.trace.append((number, first, last, r_new))
                 eq.update(rotated, number, phase)
                 profile = None
-                if eq.ready:
-                    profile = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
+                if eq.ready and not mixed:
+                    paths = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
+                    guard_start = start + r_window - ng / 2
+                    profile = resolve_sides(paths, self.out, guard_start, n, ng,
+                                            n / self.cfg.shift)
 
                 # Timing controller with Smith predictor
-                e_abs = terr - r
                 in_flight = sum(applied[len(applied) - (s.delay - 1):]) if s.delay > 1 else 0.0
                 u = -gains.t_kp * (e_abs + r + in_flight) - (r_new - r)
                 total = int(np.clip(round(u * 4096), -2048 * 4096, 2047 * 4096))
