@@ -48,7 +48,11 @@ The table lists the tests and figures that miss the requirements.
        removes the whole first error at one boundary, which gives LOCKED at
        most 10 T to 11 T plus the record latency after the first sample
        (acquisition timeline in loop.rst, loop_timeline). Use case 3 was not
-       rerun with it.
+       rerun with it. jcs_acq now places the first window from the averaged
+       peak positions of the confirming pulses, within 7 samples of Ng/2 into
+       the guard in all 72 trials of make acq-sweep at 5 dB (RMS 1.2 samples,
+       RMS 9.5 and worst 24 samples before). Use case 3 was not rerun with
+       that either.
    * - make top-uc4
      - Use case 4, after two attempts: the error is 1.01 samples 10 symbols
        after a 40-sample step with the loop of this release (1.94 samples
@@ -85,7 +89,7 @@ Features not yet built or not tested
   sample while a commit is pending, a commit of a distant IF word followed by
   lock, an echo appearing while locked, an echo-delay sweep in mode 3, a step
   of 90% of the range in mode 1, and acquisition and guard-change detection
-  at +20 and -20 ppm.
+  at +20 and -20 ppm (tested at unit level in acq_ppm).
 - Line and branch coverage were not run. The commit sequencer is the only
   unit with a SymbiYosys proof (make formal).
 - make pnr was started on variant S and stopped in global placement. No
@@ -124,7 +128,21 @@ Weaknesses
   (pilot_s_ioff, pilot_d_ioff) and are retried on the next symbol. The margins
   9/8 and 5/4 have not been run against use case 3.
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
-  the Fs port, and averages at most 8 pulse centers.
+  the Fs port, and places the first window from the positions of at most 8
+  peaks.
+- jcs_acq places the first window from the highest apex of the guard
+  correlation. With two paths of nearly equal power the apex changes from one
+  pulse to the next, and the averaged position falls between the paths. An
+  echo later than Ng/2 leaves the first windows inside its guard until guard
+  centering has moved r. Neither case has a unit test.
+- The 24-bit sample timeline of jcs_acq wraps after 2^24 samples (2.06 s).
+  Every comparison on it is modular, but no test crosses the wrap. acq_pattern
+  reaches the 16-bit symbol wrap through a testbench preset of the symbol
+  counter, not through 65,536 windows.
+- After a change of primary branch the delay memory of jcs_acq holds the old
+  branch's samples for N + Ng samples, so the correlation of the running pair
+  mixes the two branches for about one symbol. The loss of pulse reports this
+  causes was not measured beyond acq_branch_quality.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
