@@ -319,10 +319,10 @@ module jcs_pilot
   logic                       ioff_sure;
   logic        [         1:0] phase;
   logic                       phase_sure;
-  logic        [ENERGY_W-1:0] energy_sp;
-  logic        [ COUNT_W-1:0] count_sp;
-  logic        [ENERGY_W-1:0] energy_other;
-  logic        [ COUNT_W-1:0] count_other;
+  logic        [ENERGY_W-1:0] energy_sp   [MAX_BRANCHES];
+  logic        [ COUNT_W-1:0] count_sp    [MAX_BRANCHES];
+  logic        [ENERGY_W-1:0] energy_other[MAX_BRANCHES];
+  logic        [ COUNT_W-1:0] count_other [MAX_BRANCHES];
 
   jcs_pilot_search u_search (
       .clk         (clk),

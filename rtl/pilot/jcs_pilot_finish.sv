@@ -34,10 +34,10 @@ module jcs_pilot_finish
     input logic                       ioff_sure,
     input logic        [         1:0] phase,
     input logic                       phase_sure,
-    input logic        [ENERGY_W-1:0] energy_sp,
-    input logic        [ COUNT_W-1:0] count_sp,
-    input logic        [ENERGY_W-1:0] energy_other,
-    input logic        [ COUNT_W-1:0] count_other,
+    input logic        [ENERGY_W-1:0] energy_sp   [MAX_BRANCHES],
+    input logic        [ COUNT_W-1:0] count_sp    [MAX_BRANCHES],
+    input logic        [ENERGY_W-1:0] energy_other[MAX_BRANCHES],
+    input logic        [ COUNT_W-1:0] count_other [MAX_BRANCHES],
 
     input  logic                      prof_new,
     input  logic signed [SHIFT_W-1:0] prof_first,
@@ -120,6 +120,25 @@ module jcs_pilot_finish
     cp_mag <= cp_num[CPN_W-1] ? CPN_W'(-cp_num) : CPN_W'(cp_num);
   end
 
+  // ---------------------------------------------------------------------------
+  // Pattern energies of the branches used
+  // ---------------------------------------------------------------------------
+  logic [ENERGY_W:0] used_energy_sp;
+  logic [ENERGY_W:0] used_energy_other;
+  logic [ COUNT_W:0] used_count_sp;
+  logic [ COUNT_W:0] used_count_other;
+
+  always_ff @(posedge clk) begin
+    used_energy_sp    <= (use_branch[0] ? (ENERGY_W + 1)'(energy_sp[0]) : '0) +
+                         (use_branch[1] ? (ENERGY_W + 1)'(energy_sp[1]) : '0);
+    used_energy_other <= (use_branch[0] ? (ENERGY_W + 1)'(energy_other[0]) : '0) +
+                         (use_branch[1] ? (ENERGY_W + 1)'(energy_other[1]) : '0);
+    used_count_sp     <= (use_branch[0] ? (COUNT_W + 1)'(count_sp[0]) : '0) +
+                         (use_branch[1] ? (COUNT_W + 1)'(count_sp[1]) : '0);
+    used_count_other  <= (use_branch[0] ? (COUNT_W + 1)'(count_other[0]) : '0) +
+                         (use_branch[1] ? (COUNT_W + 1)'(count_other[1]) : '0);
+  end
+
   jcs_pilot_div #(
       .DW(DW),
       .VW(VW),
@@ -198,12 +217,12 @@ module jcs_pilot_finish
         div_divisor  <= VW'(cp_den);
       end
       FIN_CERR: begin
-        div_dividend <= DW'(energy_sp);
-        div_divisor  <= VW'(count_sp);
+        div_dividend <= DW'(used_energy_sp);
+        div_divisor  <= VW'(used_count_sp);
       end
       FIN_MEAN_SP: begin
-        div_dividend <= DW'(energy_other);
-        div_divisor  <= VW'(count_other);
+        div_dividend <= DW'(used_energy_other);
+        div_divisor  <= VW'(used_count_other);
       end
       default: begin
         div_dividend <= DW'(mean_sp) << RATIO_SH;

@@ -16,10 +16,10 @@ module jcs_pilot_search
     output logic                       ioff_sure,
     output logic        [         1:0] phase,
     output logic                       phase_sure,
-    output logic        [ENERGY_W-1:0] energy_sp,
-    output logic        [ COUNT_W-1:0] count_sp,
-    output logic        [ENERGY_W-1:0] energy_other,
-    output logic        [ COUNT_W-1:0] count_other
+    output logic        [ENERGY_W-1:0] energy_sp   [MAX_BRANCHES],
+    output logic        [ COUNT_W-1:0] count_sp    [MAX_BRANCHES],
+    output logic        [ENERGY_W-1:0] energy_other[MAX_BRANCHES],
+    output logic        [ COUNT_W-1:0] count_other [MAX_BRANCHES]
 );
 
   localparam int CAND_W = $clog2(CANDIDATES + 1);
@@ -169,6 +169,7 @@ module jcs_pilot_search
   logic                 power_other;
   logic [          2:0] power_pattern;
   logic [SPACING_W-1:0] power_residue;
+  logic [ BRANCH_W-1:0] power_branch;
   logic [ ENERGY_W-1:0] residue_energy[RESIDUES];
   logic [ ENERGY_W-1:0] pattern_energy[       4];
   logic [   POW_IN-1:0] mag_short;
@@ -181,6 +182,7 @@ module jcs_pilot_search
     power_other   <= !a_rec.sp && !a_rec.cp;
     power_pattern <= a_rec.pattern;
     power_residue <= a_rec.residue;
+    power_branch  <= a_rec.branch;
   end
 
   always_ff @(posedge clk) begin
@@ -193,10 +195,12 @@ module jcs_pilot_search
 
   always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos) begin
-      energy_sp    <= '0;
-      energy_other <= '0;
-      count_sp     <= '0;
-      count_other  <= '0;
+      for (int b = 0; b < MAX_BRANCHES; b++) begin
+        energy_sp[b]    <= '0;
+        energy_other[b] <= '0;
+        count_sp[b]     <= '0;
+        count_other[b]  <= '0;
+      end
       for (int p = 0; p < 4; p++) begin
         pattern_energy[p] <= '0;
       end
@@ -206,12 +210,12 @@ module jcs_pilot_search
     end else if (power_valid) begin
       residue_energy[power_residue] <= residue_energy[power_residue] + ENERGY_W'(power);
       if (power_sp) begin
-        energy_sp <= energy_sp + ENERGY_W'(power);
-        count_sp  <= count_sp + 1'b1;
+        energy_sp[power_branch] <= energy_sp[power_branch] + ENERGY_W'(power);
+        count_sp[power_branch]  <= count_sp[power_branch] + 1'b1;
       end
       if (power_other) begin
-        energy_other <= energy_other + ENERGY_W'(power);
-        count_other  <= count_other + 1'b1;
+        energy_other[power_branch] <= energy_other[power_branch] + ENERGY_W'(power);
+        count_other[power_branch]  <= count_other[power_branch] + 1'b1;
       end
       if (!power_pattern[2]) begin
         pattern_energy[power_pattern[1:0]] <= pattern_energy[power_pattern[1:0]] + ENERGY_W'(power);

@@ -299,7 +299,10 @@ def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard, weight
     return total / norm * ANG_TURN / (2 * math.pi)
 
 
-def energy_ref(branches, pilots, mode, symbol, phase):
+def energy_ref(branches, pilots, mode, symbol, phase, weights=None):
+    """Pattern energy ratio over the branches with a nonzero timing weight."""
+    if weights is not None:
+        branches = [y for y, w in zip(branches, weights) if w > 0]
     sp = pilots.sp_mask(mode, symbol, phase)
     other = ~sp & ~pilots.cp_mask(mode)
     p_sp = np.mean(np.concatenate([np.abs(y[sp]) ** 2 for y in branches]))

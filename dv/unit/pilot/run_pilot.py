@@ -290,7 +290,9 @@ def test_phase(args):
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
                     state=ref.ST_TRACK if tracking else ref.ST_PHASE, phase=ctl_phase,
                     phase_ok=int(tracking))
-        energy = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
+        _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
+                                        ctl_phase, 0.0, detail=True)
+        energy = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase, weights)
         want, ratio = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
                                     detail=True)
         expected.append((symbol, mode, true_phase, tracking, silent, energy, want, ratio))
@@ -713,7 +715,9 @@ def test_coherence(args):
             if prev is not None:
                 cerr = ref.cerr_ref(prev[0], comp, pilots, mode, prev[1], acc, guard, weights)
                 cerr_a = ref.cerr_ref(prev[0][:1], comp[:1], pilots, mode, prev[1], acc, guard)
-            plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a))
+            aligned = [y * 2.0 ** (e - exps[0]) for y, e in zip(comp, exps)]
+            energy = ref.energy_ref(aligned, pilots, mode, symbol, 0, weights)
+            plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy))
             prev = (comp, acc)
             symbol += 1
             acc = (acc + int(rng.integers(-3, 4)) * 4096 + int(rng.integers(-900, 900))) % \
@@ -723,15 +727,20 @@ def test_coherence(args):
     _, err, _ = simulate(args.binary, args.work, "coherence", args.seed)
     check = Check("branch coherence and weights")
     check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
-    for row, (name, symbol, combined, coherent, weights, alone, cerr, cerr_a) in zip(err, plan):
+    for row, (name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy) in \
+            zip(err, plan):
         e = ref.err_dict(row)
         got = e["terr"] / Q12
+        ratio = e["energy"] / Q12
+        check.expect(abs(ratio - energy) <= 0.02 * energy + 2 / Q12,
+                     f"symbol {symbol}: energy {ratio} vs {energy} over the branches used")
         want_flags = sum(int(c) << b for b, c in enumerate(coherent))
         line = (f"{name:5s} symbol {symbol}: coherent {e['coherent']:02b} (reference "
                 f"{want_flags:02b}, weights {weights}), terr {got:+.4f} reference "
                 f"{combined:+.4f}, branch estimates " + " ".join(f"{a:+.4f}" for a in alone))
         if cerr is not None:
             line += f", cerr {e['cerr']} reference {cerr:.1f} A alone {cerr_a:.1f}"
+        line += f", energy {ratio:.4f} reference {energy:.4f}"
         print(line)
         check.expect(e["coherent"] == want_flags, f"symbol {symbol}: coherent flags")
         check.expect(abs(got - combined) <= 0.002, f"symbol {symbol}: terr {got} vs {combined}")
@@ -896,7 +905,9 @@ def test_exponent(args):
                     phase_ok=int(state == ref.ST_TRACK),
                     exponents=[exp_a, exp_b][:args.branches])
         ctl_phase = true_phase if state == ref.ST_TRACK else 0
-        energy = ref.energy_ref(values, pilots, mode, symbol, ctl_phase)
+        _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
+                                        ctl_phase, 0.0, detail=True)
+        energy = ref.energy_ref(values, pilots, mode, symbol, ctl_phase, weights)
         mantissa = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
         plan.append((symbol, mode, state, d, true_phase, energy, mantissa,
                      ref.ioff_ref(values, pilots, mode, detail=True),
