@@ -113,8 +113,9 @@ Weaknesses
   table entries from the band centre), the same mechanism as the pilot-store
   entry below. It is not measured.
 - jcs_pilot adds the branches in use without coherence weights in the offset
-  search, the pattern energies and the energy ratio, so a noise-only branch in
-  D lowers the energy ratio and both margins.
+  search and the pattern energies, because the pilot coherence is not valid
+  before the offset and the pattern are known, so a noise-only branch in D
+  lowers both margins.
 - jcs_pilot's branch weights are powers of two, rounded down from the variance
   ratio in half steps, so a branch can get up to about 2.8 times less weight
   than inverse-variance weighting would give it. The 7-bit phasor angle sets a

@@ -379,7 +379,9 @@ nonzero energy only.
 
 err.energy is the mean power of the scattered pilots of the current pattern
 (from ctl.sp_phase) over the mean power of the carriers that are neither
-scattered nor continual pilots, in unsigned Q4.12:
+scattered nor continual pilots, in unsigned Q4.12. Both means are taken over
+the branches used for the timing error, so a noise-only branch is left out
+once another branch is coherent:
 
 .. math::
 
@@ -512,11 +514,11 @@ seeds            yes  one symbol in each mode at 25 dB, all three seed sets     
                       loaded                                                      0.002 of the reference and 0.05 of the truth
 wrap             yes  P = 3, symbols 65532 to 3 with the window count going on,   sp flags from the window count, terr within
                       TRACK at 30 dB and PHASE at 10 dB                           0.002, phase equals the truth
-coherence        yes  mode 3 guard 1/8, A at 25 dB, B noise only and then B 20    coherent flags exact, terr within 0.002 and
-                      dB below A (5 dB), four consecutive symbols each, window    cerr within 4 LSB of the weighted reference,
-                      moved by up to 3 samples between symbols, in S the one      terr within 0.0028 samples and cerr within
-                      branch carries noise only                                   285 LSB of A alone (0.002 and 4 LSB with B
-                                                                                  noise only)
+coherence        yes  mode 3 guard 1/8, A at 25 dB, B noise only and then B 20    coherent flags exact, terr within 0.002, cerr
+                      dB below A (5 dB), four consecutive symbols each, window    within 4 LSB and energy within 2% of the
+                      moved by up to 3 samples between symbols, in S the one      weighted reference, terr within 0.0028
+                      branch carries noise only                                   samples and cerr within 285 LSB of A alone
+                                                                                  (0.002 and 4 LSB with B noise only)
 exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only   energy within 2% of the reference on aligned
                       at a quarter of A's level with full-scale mantissas and     values, ioff and phase as in ioff
                       an exponent 2 below A's
