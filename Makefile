@@ -33,6 +33,7 @@ all: lint elab test mutants
 -include dv/tb/top.mk
 -include dv/tb/top_d.mk
 -include dv/model/model.mk
+-include dv/coverage.mk
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -79,19 +80,25 @@ clean:
 # -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI), VARIANT=s or d
 # -----------------------------------------------------------------------------
-VARIANT   ?= s
-FLOW_WORK  = $(abspath $(BUILD))/flow_$(VARIANT)
-FLOW_MAKE  = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
-             WORK_HOME=$(FLOW_WORK) NUM_CORES=$(JOBS)
-
-FLOW_CHECK = test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD flow"; exit 1; }
+VARIANT      ?= d
+FLOW_CORES   ?= 4
+FLOW_WORK     = $(abspath $(BUILD))/flow_$(VARIANT)
+FLOW_NETLIST  = $(FLOW_WORK)/results/asap7/jcs_ofdm_$(VARIANT)/base/1_2_yosys.v
+FLOW_MAKE     = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
+                WORK_HOME=$(FLOW_WORK) NUM_CORES=$(FLOW_CORES)
+FLOW_CHECK    = test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD flow"; exit 1; }
 
 .PHONY: synth pnr
 synth:
 	@$(FLOW_CHECK)
-	@mkdir -p $(FLOW_WORK)
+	@mkdir -p $(FLOW_WORK)/sta
 	TMPDIR=/tmp $(FLOW_MAKE) synth
+	NETLIST=$(FLOW_NETLIST) SDC=$(CURDIR)/syn/constraint.sdc OUT=$(FLOW_WORK)/sta \
+	  openroad -no_splash -exit syn/top_sta.tcl > $(FLOW_WORK)/sta/top_sta.log 2>&1 \
+	  || { tail -20 $(FLOW_WORK)/sta/top_sta.log; exit 1; }
+	@scripts/synth_summary $(FLOW_WORK)/sta/top_sta.log | tee $(FLOW_WORK)/sta/summary.txt; \
+	  exit $${PIPESTATUS[0]}
 
 pnr:
 	@$(FLOW_CHECK)

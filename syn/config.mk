@@ -1,7 +1,7 @@
 # =============================================================================
 # config.mk : OpenROAD flow configuration, ASAP7
 # =============================================================================
-VARIANT ?= s
+VARIANT ?= d
 
 export DESIGN_NAME        = jcs_ofdm
 export DESIGN_NICKNAME    = jcs_ofdm_$(VARIANT)

@@ -1,7 +1,12 @@
 # =============================================================================
-# top_sta.tcl : slow-corner timing of every unit inside the whole design
+# top_sta.tcl : slow-corner timing, cells and area per unit
 # =============================================================================
-# NETLIST names the synthesized netlist, OUT an existing output folder.
+# NETLIST names the synthesized netlist, SDC the constraints, OUT an existing
+# output folder. Every result line starts with a key read by synth_summary.
+
+# -----------------------------------------------------------------------------
+# Libraries, netlist and constraints
+# -----------------------------------------------------------------------------
 set platform $::env(FLOW_HOME)/platforms/asap7
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
@@ -18,18 +23,19 @@ foreach lib [list \
 }
 read_verilog $::env(NETLIST)
 link_design jcs_ofdm
+read_sdc $::env(SDC)
 
-# Registers and macros only, ports are not timed
-create_clock -name clk -period 2563 [get_ports clk]
+# The reset net is not buffered before placement, so its paths are timed only
+# after layout. Every other path, ports included, is timed here.
+set_false_path -from [get_ports rst_n]
 
 set out $::env(OUT)
-set storage [concat [all_registers -cells] \
-  [get_cells -hierarchical -filter "ref_name == fakeram7_2048x39"]]
 
+# -----------------------------------------------------------------------------
 # Units by instance name prefix
+# -----------------------------------------------------------------------------
 set units {
-  jcs_ddc0  {^g_branch\\?\[0}
-  jcs_ddc1  {^g_branch\\?\[1}
+  jcs_ddc   {^g_branch\\?\[[0-9]\\?\]\\?[./]u_ddc}
   jcs_acq   ^u_acq
   jcs_fft   ^u_fft
   jcs_pilot ^u_pilot
@@ -37,22 +43,89 @@ set units {
   jcs_eq    ^u_eq
   jcs_csr   ^u_csr
 }
-foreach {unit prefix} $units {
-  set cells {}
-  foreach cell $storage {
-    if {[regexp $prefix [get_full_name $cell]]} {
-      lappend cells $cell
+
+proc unit_of {name} {
+  global units
+  foreach {unit prefix} $units {
+    if {[regexp $prefix $name]} {
+      return $unit
     }
   }
-  puts "UNIT $unit storage [llength $cells]"
-  report_checks -path_delay max -from $cells -to $cells -group_path_count 3000 \
-    -endpoint_path_count 1 -sort_by_slack -format json > $out/$unit.json
-  report_checks -path_delay max -from $cells -to $cells -group_path_count 20 \
-    -endpoint_path_count 1 -sort_by_slack -fields {net fanout} > $out/$unit.txt
+  return jcs_ofdm
 }
 
-puts "DESIGN"
-report_checks -path_delay max -group_path_count 3000 -endpoint_path_count 1 \
-  -sort_by_slack -format json > $out/jcs_ofdm.json
-report_worst_slack -max
-report_tns
+# -----------------------------------------------------------------------------
+# Cells, area and macros
+# -----------------------------------------------------------------------------
+foreach {unit prefix} [concat $units {jcs_ofdm {}}] {
+  set count($unit) 0
+  set area($unit) 0.0
+  set macros($unit) 0
+  set storage($unit) {}
+}
+foreach cell [all_registers -cells] {
+  set register([get_full_name $cell]) 1
+}
+foreach cell [get_cells -hierarchical *] {
+  set master [get_property $cell liberty_cell]
+  if {$master eq ""} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set unit [unit_of $name]
+  incr count($unit)
+  set area($unit) [expr {$area($unit) + [get_property $master area]}]
+  if {[get_name $master] eq "fakeram7_2048x39"} {
+    incr macros($unit)
+    lappend storage($unit) $cell
+  } elseif {[info exists register($name)]} {
+    lappend storage($unit) $cell
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Worst register-to-register path of each unit
+# -----------------------------------------------------------------------------
+proc worst {tag args} {
+  set path [lindex [find_timing_paths -path_delay max {*}$args] 0]
+  if {$path eq ""} {
+    puts "SLACK $tag none"
+    return
+  }
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "SLACK %s %.1f %s %s" $tag [get_property $path slack] $start $end]
+}
+
+set total_count 0
+set total_area 0.0
+set total_macros 0
+foreach {unit prefix} $units {
+  puts [format "CELLS %s %d %.1f %d" $unit $count($unit) $area($unit) $macros($unit)]
+  incr total_count $count($unit)
+  set total_area [expr {$total_area + $area($unit)}]
+  incr total_macros $macros($unit)
+  worst $unit -from $storage($unit) -to $storage($unit)
+  report_checks -path_delay max -from $storage($unit) -to $storage($unit) \
+    -group_path_count 10 -endpoint_path_count 1 -sort_by_slack -fields {net fanout} \
+    > $out/$unit.txt
+}
+incr total_count $count(jcs_ofdm)
+set total_area [expr {$total_area + $area(jcs_ofdm)}]
+puts [format "CELLS glue %d %.1f %d" $count(jcs_ofdm) $area(jcs_ofdm) $macros(jcs_ofdm)]
+puts [format "CELLS jcs_ofdm %d %.1f %d" $total_count $total_area $total_macros]
+
+# -----------------------------------------------------------------------------
+# Whole design, ports included
+# -----------------------------------------------------------------------------
+worst jcs_ofdm
+worst inputs -from [all_inputs]
+worst outputs -to [all_outputs]
+set hold [lindex [find_timing_paths -path_delay min] 0]
+puts [format "HOLD jcs_ofdm %.1f" [get_property $hold slack]]
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
+  -fields {net fanout} > $out/jcs_ofdm.txt
+report_checks -path_delay max -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack \
+  -format json > $out/jcs_ofdm.json
+puts "TNS [format %.1f [total_negative_slack -max]]"
+puts "END"
