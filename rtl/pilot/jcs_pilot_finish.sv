@@ -99,7 +99,7 @@ module jcs_pilot_finish
   // ---------------------------------------------------------------------------
   // Continual-pilot sums with the branch weights of the slope
   // ---------------------------------------------------------------------------
-  // The best_branch branch is scaled up by 2^other_shift instead of the other_branch one
+  // The best branch is scaled up by 2^other_shift instead of the other branch
   // down, so the counts stay exact.
   logic        [BRANCH_W-1:0] other_branch;
   logic                       use_other;
