@@ -535,9 +535,14 @@ module jcs_loop
                   sp_phase_ok_q  <= 1'b1;
                   state_q        <= ST_TRACK;
                   skip_pending_q <= (err_ioff_q != '0);
+                  // jcs_eq stores the pilots of the window in flight at the
+                  // landing, so the first profiles are not trusted
+                  if (err_ioff_q != '0) begin
+                    hold_q <= HOLD_WINDOWS;
+                  end
                   // A timing error measured with this offset and phase is
                   // taken again in TRACK, after the datapath has been cleared.
-                  err_pending_q  <= err_terr_ok_q;
+                  err_pending_q <= err_terr_ok_q;
                 end else begin
                   state_q <= ST_PHASE;
                 end

@@ -257,6 +257,8 @@ class LoopRef:
                     self.sp_phase, self.sp_phase_ok = e["phase"], 1
                     self.state = TRACK
                     self.skip_pending = int(e["ioff"] != 0)
+                    if e["ioff"] != 0:
+                        self.hold = HOLD_WINDOWS
                     self.track_init()
                     if e["terr_ok"]:
                         self.error(e)
@@ -1023,11 +1025,20 @@ def scenario_timeline(b, fails):
         b.symbol_step(cerr_ok=0)
         states.append(r.state)
         locked_at = None
+        r_seen = 0
         for k in range(2, 12):
+            # The store holds the landing window until it is replaced, and its
+            # profile shows an alias at N/12
+            b.prof = (1, -682, 0) if (ioff != 0 and k < 8) else (0, 0, 0)
             b.symbol_step(cerr_ok=int(k > 2 or ioff == 0))
             states.append(r.state)
+            r_seen = max(r_seen, abs(r.r))
             if r.state == LOCKED and locked_at is None:
                 locked_at = k + 1
+        b.prof = (0, 0, 0)
+        if ioff != 0:
+            check(r_seen == 0, "ioff %+d: r held while the landing window is in the store" % ioff,
+                  fails)
         text = "".join(STATE_NAMES[v][0] for v in states)
         print("  ioff %+d, first window %+.0f samples, timing %s on the offset symbol: %s" %
               (ioff, x0, "taken" if terr_ok else "not taken", text))
