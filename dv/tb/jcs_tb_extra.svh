@@ -44,6 +44,7 @@ endtask
 int unsigned flag_due[$];
 string       flag_reason[$];
 int unsigned flag_seen;
+int unsigned drops_locked;
 
 task automatic expect_flag(input int unsigned symbol, input string reason);
   flag_due.push_back(symbol);
@@ -95,6 +96,7 @@ task automatic branch_events(input int branch);
   $display("tb: branch %0d strobes stop at ADC sample %0d, window %0d in progress, cycle %0d",
            branch, drop_at, window_symbol, cycles);
   expect_flag(window_symbol, "branch lost in this window");
+  if (dut.ctl_bus.state == ST_LOCKED) drops_locked++;
   repeat (48 * 64) @(posedge clk);
   u_apb.read(REG_SYNC_STATUS, status);
   if (status[16+branch]) begin
@@ -128,13 +130,13 @@ endtask
 // Reconfiguration in operation
 // -----------------------------------------------------------------------------
 // Each line of +changes is "ADC sample, kind, value" (kinds 0 gain force, 1 IF
-// word step, 2 pilot and table reload, 3 branch enables). The change is
+// word step, 2 pilot and table reload, 3 branch enables, 4 CSI scale). It is
 // written when branch 0 reaches the sample, then committed.
-localparam logic [PADDR_W-1:0] REG_CARRIER_OFFSET = 12'h204;
+localparam logic [PADDR_W-1:0] REG_CSI_SCALE = 12'h150;
 
-longint      change_sample[$];
-int          change_kind  [$];
-logic [31:0] change_value [$];
+longint      cfg_change_sample[$];
+int          cfg_change_kind  [$];
+logic [31:0] cfg_change_value [$];
 int unsigned commits_landed;
 bit          commit_pending;
 logic [7:0]  commit_generation;
@@ -154,12 +156,12 @@ task automatic load_changes(input string path);
   fd = $fopen(path, "r");
   if (fd == 0) $fatal(1, "tb: cannot open %s", path);
   while ($fscanf(fd, "%d %d %h\n", sample, kind, value) == 3) begin
-    change_sample.push_back(sample);
-    change_kind.push_back(kind);
-    change_value.push_back(value);
+    cfg_change_sample.push_back(sample);
+    cfg_change_kind.push_back(kind);
+    cfg_change_value.push_back(value);
   end
   $fclose(fd);
-  $display("tb: %0d configuration changes from %s", change_sample.size(), path);
+  $display("tb: %0d configuration changes from %s", cfg_change_sample.size(), path);
 endtask
 
 task automatic tracked_commit(input int kind);
@@ -177,28 +179,29 @@ task automatic reconfig_sequence();
   logic [PDATA_W-1:0] if_word;
   if (!$value$plusargs("changes=%s", path)) return;
   load_changes(path);
-  for (int i = 0; i < change_sample.size(); i++) begin
-    wait_adc(0, change_sample[i]);
-    case (change_kind[i])
+  for (int i = 0; i < cfg_change_sample.size(); i++) begin
+    wait_adc(0, cfg_change_sample[i]);
+    case (cfg_change_kind[i])
       0: begin
         u_apb.read(REG_CTRL, ctrl);
-        ctrl[9:8] = change_value[i][1:0];
+        ctrl[9:8] = cfg_change_value[i][1:0];
         u_apb.write(REG_CTRL, ctrl);
       end
       1: begin
         u_apb.read(REG_IF_WORD, if_word);
-        u_apb.write(REG_IF_WORD, if_word + change_value[i]);
+        u_apb.write(REG_IF_WORD, if_word + cfg_change_value[i]);
       end
       2: write_pilots();
-      default: begin
+      3: begin
         u_apb.read(REG_CTRL, ctrl);
-        ctrl[CTRL_BRANCH+:2] = change_value[i][1:0];
+        ctrl[CTRL_BRANCH+:2] = cfg_change_value[i][1:0];
         u_apb.write(REG_CTRL, ctrl);
       end
+      default: u_apb.write(REG_CSI_SCALE, cfg_change_value[i]);
     endcase
-    tracked_commit(change_kind[i]);
+    tracked_commit(cfg_change_kind[i]);
     $display("tb: change %0d (kind %0d, value 0x%0h) committed at ADC sample %0d, cycle %0d", i,
-             change_kind[i], change_value[i], adc_position(0), cycles);
+             cfg_change_kind[i], cfg_change_value[i], adc_position(0), cycles);
   end
 endtask
 
@@ -398,12 +401,12 @@ endtask
 task automatic refuse_one(input logic [PADDR_W-1:0] addr, input logic [PDATA_W-1:0] bad,
                           input int reason);
   logic [PDATA_W-1:0] good;
-  logic [PDATA_W-1:0] before;
+  logic [PDATA_W-1:0] generation_was;
   logic [PDATA_W-1:0] refused;
   logic [PDATA_W-1:0] status;
   logic [PDATA_W-1:0] value;
   u_apb.read(addr, good);
-  u_apb.read(REG_CFG_STATUS, before);
+  u_apb.read(REG_CFG_STATUS, generation_was);
   u_apb.read(REG_CNT_REFUSED, refused);
   u_apb.write(addr, bad);
   commit();
@@ -412,9 +415,9 @@ task automatic refuse_one(input logic [PADDR_W-1:0] addr, input logic [PDATA_W-1
   u_apb.read_expect(REG_COMMIT_ERROR, 32'(1) << reason);
   u_apb.read_expect(REG_CNT_REFUSED, refused + 1);
   u_apb.read(REG_IRQ_RAW, value);
-  if (status[7:0] != before[7:0] || !value[IRQ_COMMIT_REFUSED] || !irq) begin
+  if (status[7:0] != generation_was[7:0] || !value[IRQ_COMMIT_REFUSED] || !irq) begin
     $display("tb: ERROR refusal %0d: generation %0d to %0d, IRQ_RAW 0x%02h, irq %0b", reason,
-             before[7:0], status[7:0], value, irq);
+             generation_was[7:0], status[7:0], value, irq);
     extra_errors++;
   end
   $display("tb: 0x%08h at 0x%03h refused with reason %0d at cycle %0d", bad, addr, reason,
@@ -443,19 +446,57 @@ task automatic refuse_sequence();
 endtask
 
 // -----------------------------------------------------------------------------
+// Window shift and commit at the same boundary
+// -----------------------------------------------------------------------------
+// With +commit_on_shift, a commit is requested as soon as the loop holds an
+// integer window shift for the next boundary, so both land there together.
+int unsigned shift_commits;
+int unsigned shift_landings;
+bit          shift_commit_due;
+logic signed [SHIFT_W-1:0] boundary_shift;
+
+always @(posedge clk) begin
+  if (rst_n && dut.sync_bus.boundary) boundary_shift <= dut.sync_bus.shift_applied;
+  if (rst_n && shift_commit_due && dut.cfg_bus.land) begin
+    shift_commit_due <= 1'b0;
+    if (boundary_shift != 0) shift_landings++;
+    $display("tb: commit landed with a window shift of %0d samples applied", boundary_shift);
+  end
+end
+
+task automatic shift_commit_sequence();
+  if (!$test$plusargs("commit_on_shift")) return;
+  wait (u_sink.packets >= 2);
+  forever begin
+    @(posedge clk iff (dut.ctl_bus.cmd_valid && dut.ctl_bus.shift != 0
+                       && dut.ctl_bus.state == ST_LOCKED && !shift_commit_due));
+    shift_commit_due = 1'b1;
+    shift_commits++;
+    tracked_commit(2);
+    $display("tb: commit requested with a window shift of %0d pending at cycle %0d",
+             dut.ctl_bus.shift, cycles);
+    wait (!shift_commit_due);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Sequences started by the test
 // -----------------------------------------------------------------------------
 task automatic extra_sequences();
   extra_errors = 0;
   flag_seen    = 0;
+  drops_locked = 0;
   commits_landed = 0;
   gain_checks    = 0;
   commit_kind    = -1;
+  shift_commits  = 0;
+  shift_landings = 0;
   first_after_cycle = 0;
   fork
     reconfig_sequence();
     port_reset_sequence();
     refuse_sequence();
+    shift_commit_sequence();
   join_none
   distant_if_sequence();
   if (BRANCHES > 1) begin
@@ -467,10 +508,22 @@ task automatic extra_sequences();
 endtask
 
 task automatic extra_report();
-  if (change_sample.size() > 0) begin
+  if (drops_locked > 0 && flag_seen == 0) begin
+    $display("tb: ERROR the symbol in progress at a branch loss while locked never left");
+    extra_errors++;
+  end
+  if ($test$plusargs("commit_on_shift")) begin
+    $display("tb: %0d commits requested with a shift pending, %0d landed with the shift",
+             shift_commits, shift_landings);
+    if (shift_landings == 0) begin
+      $display("tb: ERROR no commit landed together with a window shift");
+      extra_errors++;
+    end
+  end
+  if (cfg_change_sample.size() > 0) begin
     $display("tb: %0d changes written, %0d commits landed, %0d gain switches checked",
-             change_sample.size(), commits_landed, gain_checks);
-    if (commits_landed < change_sample.size()) begin
+             cfg_change_sample.size(), commits_landed, gain_checks);
+    if (commits_landed < cfg_change_sample.size()) begin
       $display("tb: ERROR fewer landings than changes");
       extra_errors++;
     end

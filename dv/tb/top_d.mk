@@ -4,23 +4,38 @@
 TOP_LIST_D := $(wildcard rtl/jcs_d.f)
 TOP_RTL_D  := $(if $(TOP_LIST_D),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST_D)))
 TOP_SIM_D  := $(BUILD)/tb/d/Vtb_top
+TB_EXTRA   := $(TB_DIR)/jcs_tb_extra.svh
+
+$(TOP_SIM) $(TOP_SIM_D): $(TB_EXTRA)
 
 $(TOP_SIM_D): $(TOP_LIST_D) $(TOP_RTL_D) $(CHECKERS) $(TB_SRC)
 	@test -n "$(TOP_LIST_D)" || { echo "top: rtl/jcs_d.f is missing"; exit 1; }
 	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC))
 
-TESTS += top_d_branch_drop
-ifeq ($(TOP_LIST_D),)
-KNOWN_FAIL += top_d_branch_drop
-endif
+# Model check of a variant D run: carriers and MER by check_top.py, then the
+# CSI against the combined channel power and the branch sets by check_d.py.
+TOP_D_CHECK = $(PYTHON) dv/model/check_d.py $(BUILD)/tb/$(1) $(1)
+define top_d_run
+	@scripts/run_test $(1) bash -c '$(TOP_RUN) $(1) $(2) $(or $(6),$(TOP_SIM_D)) \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(3) -- --scale $(TOP_SCALE) $(4) \
+	  && $(call TOP_D_CHECK,$(1)) $(5)'
+endef
 
-# Both branches in use. With one file on both, the combination equals the
-# single-branch model. With independent channels and noise, the single-branch
-# model is a lower bound for the combined MER.
-TOP_D_BOTH := top_d_static_m3g8 top_d_mrc
-TESTS      += $(TOP_D_BOTH)
+# -----------------------------------------------------------------------------
+# CI tests
+# -----------------------------------------------------------------------------
+# top_d_static_m3g8 plays one file on both branches, so the combination equals
+# the single-branch model. Every other test has independent channels and noise
+# and is compared with the variant D model.
+TOP_D_DROP  := $(foreach b,0 1,top_d_drop_b$(b) top_d_rejoin_b$(b))
+TOP_D_UC1   := top_d_uc1_pos top_d_uc1_neg top_d_uc1_low top_d_uc1_noise
+TOP_UC2     := top_uc2 top_d_uc2 top_uc2_guard top_shift_commit
+TOP_CTL     := top_reset_ports top_d_reset_ports top_dr2 top_refuse
+TOP_D_TESTS := top_d_branch_drop top_d_static_m3g8 top_d_mrc $(TOP_D_DROP) $(TOP_D_UC1) $(TOP_UC2) \
+               $(TOP_CTL)
+TESTS       += $(TOP_D_TESTS)
 ifeq ($(TOP_LIST_D),)
-KNOWN_FAIL += $(TOP_D_BOTH)
+KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
@@ -29,12 +44,55 @@ run-top_d_static_m3g8: $(TOP_SIM_D)
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +verilator+seed+11 \
 	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
-run-top_d_mrc: $(TOP_SIM_D)
-	@scripts/run_test top_d_mrc $(TOP_RUN) top_d_mrc branch_drop $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +verilator+seed+61 \
-	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
-
 run-top_d_branch_drop: $(TOP_SIM_D)
 	@scripts/run_test top_d_branch_drop $(TOP_RUN) top_d_branch_drop branch_drop $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +verilator+seed+61 \
 	  -- --scale $(TOP_SCALE) --min-symbols 6 --no-mer
+
+run-top_d_mrc: $(TOP_SIM_D)
+	$(call top_d_run,top_d_mrc,d_mrc,+min_packets=8 +verilator+seed+61,--min-symbols 8 --model-margin 0.5)
+
+$(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
+
+# Use case 1 with a second branch: independent channel, 20 dB below branch A,
+# and noise only while its ADC strobes (DR-14)
+$(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
+
+# Use case 2: changes committed at random points of random symbols, from the
+# scenario, under random backpressure. The model lands each one at the same
+# boundary, so every symbol is compared with it.
+run-top_uc2: $(TOP_SIM)
+	$(call top_d_run,top_uc2,uc2_s,+min_packets=20 +ready_percent=50 +verilator+seed+91,--min-symbols 20 --model-margin 0.5,,$(TOP_SIM))
+
+run-top_d_uc2: $(TOP_SIM_D)
+	$(call top_d_run,top_d_uc2,uc2_d,+min_packets=20 +ready_percent=50 +verilator+seed+92,--min-symbols 20 --model-margin 0.5)
+
+run-top_uc2_guard: $(TOP_SIM)
+	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --no-mer,--guard-within 16,$(TOP_SIM))
+
+# A window shift and a commit landing at the same boundary (corner case)
+run-top_shift_commit: $(TOP_SIM)
+	$(call top_d_run,top_shift_commit,uc2_shift,+commit_on_shift +min_packets=10 +isi_exempt_from=18 +isi_exempt_count=10 +verilator+seed+97,--min-symbols 10 --model-margin 0.5,,$(TOP_SIM))
+
+# Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
+# and TREADY in the first cycle after each; a distant IF word after reset
+# (DR-2); five refused configurations in operation.
+run-top_reset_ports: $(TOP_SIM)
+	$(call top_d_run,top_reset_ports,ctl_s,+port_reset +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
+
+run-top_d_reset_ports: $(TOP_SIM_D)
+	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
+
+run-top_dr2: $(TOP_SIM)
+	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))
+
+run-top_refuse: $(TOP_SIM)
+	$(call top_d_run,top_refuse,ctl_s,+refuse +min_packets=8 +ready_percent=70 +verilator+seed+55,--min-symbols 8 --model-margin 0.5,,$(TOP_SIM))
+
+.PHONY: top-d
+top-d:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TOP_D_TESTS)) || true
+	@scripts/summary $(BUILD)/results "$(TOP_D_TESTS)" "$(KNOWN_FAIL)"

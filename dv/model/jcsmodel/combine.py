@@ -14,7 +14,8 @@ from .equalizer import BranchEqualizer, Equalizer, mer_db
 COH_THRESHOLD = 0x40 / 256
 
 # Reconfiguration kinds, as the testbench numbers them
-CHANGE_KINDS = {"gain": 0, "if": 1, "table": 2, "branches": 3}
+CHANGE_KINDS = {"gain": 0, "if": 1, "table": 2, "branches": 3, "csi": 4}
+CSI_SCALE = 0x100
 
 # A change is written this far into the useful part of its symbol, away from
 # the boundaries, so the model and the design land it at the same boundary.
@@ -76,22 +77,45 @@ def plusargs(sc, truth, out):
 
 
 # -----------------------------------------------------------------------------
-# Pilot coherence of one branch
+# Pilot coherence and branch weights
 # -----------------------------------------------------------------------------
-def coherence(carriers, cfg, mode, guard, symbol, phase, r=0.0):
-    """Magnitude of the summed adjacent-pilot phasors over the sum of magnitudes."""
+def pilot_terms(carriers, cfg, mode, guard, symbol, phase, r=0.0):
+    """Wrapped adjacent-pilot differences with the reference angle added."""
     n = ofdm.fft_size(mode)
     ng = ofdm.guard_len(mode, guard)
     sp = np.flatnonzero(ofdm.sp_mask(cfg, mode, symbol, phase))
     pilots = carriers[sp] * np.sign(ofdm.pilot_values(cfg, mode)[sp])
-    turn = np.exp(2j * np.pi * (ng / 2 + r) * cfg.spacing / n)
-    products = pilots[1:] * np.conj(pilots[:-1]) * turn
-    total = np.sum(np.abs(products))
-    return float(np.abs(np.sum(products)) / total) if total > 0 else 0.0
+    diff = np.angle(pilots[1:] * np.conj(pilots[:-1]))
+    return sync.wrap(diff + 2 * np.pi * (ng / 2 + r) * cfg.spacing / n)
 
 
-def branch_weights(values, threshold):
-    return np.array([c if c >= threshold else 0.0 for c in values])
+def coherence(terms):
+    """Magnitude of the mean unit phasor of the differences."""
+    return float(np.abs(np.mean(np.exp(1j * terms)))) if terms.size else 0.0
+
+
+def variance_level(value, count):
+    """L(V): twice the exponent of the phase variance, plus the next bit."""
+    variance = (64 * count) ** 2 * (1 - value ** 2 + 1 / 4096)
+    exponent = int(np.floor(np.log2(variance)))
+    return 2 * exponent + int(variance >= 1.5 * 2 ** exponent)
+
+
+def branch_weights(values, counts, present, threshold):
+    """Weight 1 for the branch of least phase variance, 2^-k for the other.
+
+    Only coherent branches are used, and every present branch when none is.
+    """
+    weights = np.zeros(len(values))
+    used = [b for b in present if values[b] >= threshold] or list(present)
+    if not used:
+        return weights
+    levels = {b: variance_level(values[b], counts[b]) for b in used}
+    best = min(used, key=lambda b: (levels[b], b))
+    for b in used:
+        k = min(abs(levels[b] - levels[best]) // 2, 15)
+        weights[b] = 2.0 ** -k
+    return weights
 
 
 # -----------------------------------------------------------------------------
@@ -105,6 +129,8 @@ class DualModel(sync.SyncModel):
         self.changes = schedule(sc, truth) if truth is not None else []
         self.generation = 0
         self.generations = []
+        self.csi_scale = CSI_SCALE
+        self.scales = []
         self.gain_force = 0
         self.branch_mask = (1 << len(adcs)) - 1
         self.window_end = 0.0
@@ -149,6 +175,7 @@ class DualModel(sync.SyncModel):
         present = self.branch_set(first, self.window_end)
         self.present = [b for b in present if self.branch_mask >> b & 1]
         self.generations.append(self.generation)
+        self.scales.append(self.csi_scale)
         return stack
 
     # Commits -------------------------------------------------------------------
@@ -166,6 +193,8 @@ class DualModel(sync.SyncModel):
                 nco += value
             elif kind == "branches":
                 self.branch_mask = value
+            elif kind == "csi":
+                self.csi_scale = value
         return nco
 
     def loop_gains(self, state):
@@ -182,23 +211,27 @@ class DualModel(sync.SyncModel):
         return windows
 
     def make_equalizer(self, cfg, mode):
-        self.eq = BranchEqualizer(cfg, mode, self.count, lambda: self.present)
+        self.eq = BranchEqualizer(cfg, mode, self.count, lambda: self.present,
+                                  lambda: self.scales[-1] / CSI_SCALE)
         return self.eq
 
     # Measurements over the branches in use ---------------------------------------
     def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
         errors = np.zeros(self.count)
         values = np.zeros(self.count)
+        counts = np.zeros(self.count, dtype=int)
         for b in self.present:
             errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
-            values[b] = coherence(carriers[b], cfg, mode, guard, symbol, phase, r)
-        self.weights = branch_weights(values, self.threshold) if self.count > 1 else np.ones(1)
+            terms = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
+            values[b] = coherence(terms)
+            counts[b] = terms.size
+        self.weights = branch_weights(values, counts, self.present, self.threshold)
         self.set_changed = self.previous_set != tuple(self.present)
         self.previous_set = tuple(self.present)
         self.log.append((symbol, tuple(self.present), values.copy(), errors.copy()))
         total = np.sum(self.weights)
         if total == 0:
-            return float(errors[self.present[0]]) if self.present else 0.0
+            return 0.0
         return float(np.sum(self.weights * errors) / total)
 
     def measure_carrier(self, rotated, previous, table):

@@ -62,12 +62,14 @@ class BranchEqualizer:
     """Pilot store and warm-up count per branch, combined over the branches in use.
 
     The branches present in a pass come from present(), a callable of the
-    owner. A branch is combined once its count of consecutive passes before
+    owner, and the CSI scale of its generation relative to the reset value
+    from csi_scale(). A branch is combined once its count of consecutive passes before
     this one reaches the warm-up, and a pass without it clears the count.
     """
 
-    def __init__(self, cfg, mode, branches, present):
+    def __init__(self, cfg, mode, branches, present, csi_scale=lambda: 1.0):
         self.cfg = cfg
+        self.csi_scale = csi_scale
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
         self.count = [0] * branches
@@ -110,4 +112,4 @@ class BranchEqualizer:
             h = self.stores[b].channel()
             numerator += np.conj(h) * carriers[b]
             power += np.abs(h) ** 2
-        return numerator / np.maximum(power, 1e-30), power
+        return numerator / np.maximum(power, 1e-30), power * self.csi_scale()

@@ -157,6 +157,9 @@ def lookup(name):
         return drift()
     if name in ("state_events", "state_events_loss"):
         return state_events(name == "state_events")
+    if name.startswith("c_"):
+        from . import scenarios_corner
+        return scenarios_corner.lookup(name)
     if name.startswith(("d_", "uc2_", "ctl_")):
         from . import scenarios_d
         return scenarios_d.lookup(name)

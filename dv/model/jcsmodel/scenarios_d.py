@@ -24,11 +24,11 @@ def mrc():
 def drop(branch, rejoin):
     """Strobes of one branch stop mid-symbol, optionally return and rejoin."""
     period = 8 * (2048 + 256)
-    stop = int(14.4 * period)
+    stop = int(20.4 * period)
     events = [(stop, branch, False)]
     if rejoin:
-        events.append((int(19.6 * period), branch, True))
-    sc = DualScenario(mode=0, guard=1, symbols=36, snr_db=25.0, ppm=6.0, cfo=-0.8,
+        events.append((int(25.6 * period), branch, True))
+    sc = DualScenario(mode=0, guard=1, symbols=42, snr_db=25.0, ppm=6.0, cfo=-0.8,
                       branch_paths=[PATHS_A, PATHS_B], events=tuple(events),
                       seed=62 + branch)
     return sc, Settings()
@@ -51,7 +51,7 @@ def use_case_1(ppm, weak=None):
 def use_case_2(branches):
     """Gain switches, IF retunes, table reloads and branch enables while locked."""
     rng = np.random.default_rng(90 + branches)
-    kinds = ["gain", "if", "table"] + (["branches"] if branches > 1 else [])
+    kinds = ["gain", "if", "table", "csi"] + (["branches"] if branches > 1 else [])
     changes = []
     force, mask = 0, 3
     symbol = 18
@@ -62,6 +62,8 @@ def use_case_2(branches):
             value = force
         elif kind == "if":
             value = int(rng.choice([-1, 1]) * rng.integers(1024, 8192))
+        elif kind == "csi":
+            value = int(rng.choice([0x80, 0x100, 0x200, 0x300]))
         elif kind == "branches":
             mask = 1 if mask == 3 else 3
             value = mask
@@ -82,15 +84,25 @@ def guard_change():
     return sc, Settings()
 
 
-def reset():
-    """Long mode 1 run with two branches for a reset and a soft restart."""
-    sc = DualScenario(mode=0, guard=3, symbols=48, snr_db=30.0, ppm=4.0, cfo=1.2,
-                      branch_paths=[PATHS_A, PATHS_B], seed=53)
+def control(branches):
+    """Long mode 1 run for resets, restarts, refusals and the distant IF word."""
+    sc = DualScenario(mode=0, guard=1, symbols=46, snr_db=25.0, ppm=4.0, cfo=1.2,
+                      branches=branches, branch_paths=[PATHS_A, PATHS_B][:branches],
+                      seed=52 + branches)
+    return sc, Settings()
+
+
+def shift_commit():
+    """Window steps of a few samples, each met by a pending commit."""
+    sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
+                      branches=1, paths=PATHS_A, delay_step=(18, 3.6), seed=97)
     return sc, Settings()
 
 
 NAMES = {
-    "d_reset": reset,
+    "uc2_shift": shift_commit,
+    "ctl_s": lambda: control(1),
+    "ctl_d": lambda: control(2),
     "uc2_s": lambda: use_case_2(1),
     "uc2_d": lambda: use_case_2(2),
     "uc2_guard": guard_change,
