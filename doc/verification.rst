@@ -51,7 +51,10 @@ dv/tb           top level jcs_ofdm: ADC model per branch (12-bit samples, a
 dv/unit/ddc     filter responses against the mask (SciPy), NCO, Farrow, reset,
                 activity monitor, bit-exact against a Python model
 dv/unit/acq     blind detection, cadence, guard change, sampling offset, echo,
-                window shifts, branch loss, reset and soft restart
+                window shifts, branch loss, reset and soft restart, pattern
+                count across the symbol wrap, pulse extent of a late and an
+                early path, primary branch by quality, mid-window
+                reacquisition
 dv/unit/fft     all sizes forward and inverse against NumPy, exponent, back-to-
                 back windows, reset, drops, in both variants
 dv/unit/pilot   CORDIC, timing error at the set-point and over the range, echo

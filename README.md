@@ -24,7 +24,7 @@ whole block, including the APB4 register port and the stream.
   and sample skip and repeat (jcs_ddc, one per branch).
 - Guard-interval autocorrelation at lags of 2048, 4096 and 8192 from one
   single-port delay memory, running sums for all twelve mode and guard pairs,
-  adaptive threshold, confirmation, pulse-center averaging and the fractional
+  adaptive threshold, confirmation, peak-position averaging and the fractional
   carrier offset; the window generator and symbol descriptors (jcs_acq).
 - Memory-based radix-2 FFT for 2K, 4K and 8K with one butterfly per cycle,
   block floating point and rotating buffers shared by both branches, plus the
@@ -88,6 +88,7 @@ after it with make run-top_uc1_pos, run-top_uc1_neg and run-top_uc4.
 | Echo at 90% of guard 1/32, mode 1 | no locked window outside the ISI-free region | none outside, MER 25.77 dB, model 25.76 dB | run-top_echo_m1g32 |
 | Step of 90% of the range, mode 2 guard 1/32 | within 1 sample in 10 symbols | pass both signs | run-top_range_pos, run-top_range_neg |
 | Blind detection in jcs_acq alone, 12 pairs x 6 seeds at 5 dB | | 72 of 72, confirmed after 4.0 symbols on average | acq-sweep |
+| First window of jcs_acq from Ng/2 into the guard, same trials | | mean -0.3, RMS 1.2, worst +7 samples | acq-sweep |
 | Decimator passband deviation, stopband attenuation | as doc/ddc.rst | 0.054 dB, 76.7 dB | run-ddc_mask |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | 40% of the symbol | 40.7% (missed) | run-fft_d_b2b |
 | Worst register-to-register slack, slow corner, synthesis | 0 ps or more at 2563 ps | +890 ps (jcs_eq) | synth, then syn/unit_timing.sh |
