@@ -313,6 +313,9 @@ that a lock reached before the first profile is not held back.
 Guard centering is frozen while the guard-centering hold runs: a profile that
 arrives then leaves r, r_new and the settled condition unchanged. The hold is
 loaded with 8 at a jump of the error and counts down by one at every boundary.
+It is also loaded at a TRACK entry from FREQ with ioff not zero, because jcs_eq
+stores the pilots of the landing window, whose carriers are off by ioff, and
+the profile of such a store shows an alias at N/12 from the strongest path.
 Eight boundaries cover the pilot store span (P at most 4) and the two symbols by
 which the profile reported with a record lags that record's window. Window
 shifts alone do not load the hold, because jcs_eq turns every stored pilot by
@@ -356,6 +359,15 @@ itself is replaced by the average (the outlier rule), so the Farrow rate is
 kept. ctl.timing_jump is valid with ctl.cmd_valid and is cleared with it. The
 figure of 8 samples is the same as the shift beyond which jcs_acq flags a
 window on its own.
+
+The window whose error jumped and the window after it are already past the
+window generator when the jump is seen, so ctl.timing_jump cannot flag them.
+For those, every record taken in TRACK or LOCKED ends with a one-cycle pulse on
+ctl.error_done, with the record's symbol number on ctl.error_symbol and
+ctl.error_jump set when its error jumped. The pulse comes in the cycle after the
+results, at most 103 cycles after err.valid, and error_symbol and error_jump
+hold until the next pulse. A record that is not taken (stale, late or ignored
+at the landing) gives no pulse.
 
 Branch quality
 ==============
@@ -517,7 +529,8 @@ exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at 
            that are not confident followed by confident ones          retried on the next symbol
 timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of windows 3 to 5 as in the
            window -150 to +150 samples off, timing error on the       acquisition timeline table, window within 0.07
-           offset symbol taken or not, mode 3 guard 1/8, -20 ppm      sample of the set-point 12 windows after
+           offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
+           an alias at -682 samples in the first profiles             while the landing window is in the store
 jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED

@@ -29,7 +29,9 @@ module jcs_loop_chk
     input logic                           ev_unlock,
     input logic                           timing_jump,
     input logic        [   HOLD_BITS-1:0] hold,
-    input logic        [MAX_BRANCHES-1:0] branch_good
+    input logic        [MAX_BRANCHES-1:0] branch_good,
+    input logic                           error_done,
+    input logic                           error_jump
 );
 
   default clocking cb @(posedge clk);
@@ -101,6 +103,12 @@ module jcs_loop_chk
   a_hold_cleared :
   assert property (enter_search |=> hold == '0);
 
+  a_verdict_holds :
+  assert property (error_done && error_jump && state_q != ST_SEARCH |-> hold != '0);
+
+  a_verdict_after_calc :
+  assert property (error_done |-> $past(calc_done && calc_wait_q));
+
   a_good_search :
   assert property (enter_search |=> branch_good == '1);
 
@@ -168,5 +176,7 @@ bind jcs_loop jcs_loop_chk u_loop_chk (
     .ev_unlock    (ev_unlock_q),
     .timing_jump  (timing_jump_q),
     .hold         (hold_q),
-    .branch_good  (branch_good_q)
+    .branch_good  (branch_good_q),
+    .error_done   (error_done_q),
+    .error_jump   (error_jump_q)
 );

@@ -15,6 +15,9 @@ interface jcs_ctl_if;
   logic                        sp_phase_ok;
   logic                        timing_jump;  // with cmd_valid, the command answers a jump of the error
   logic [MAX_BRANCHES-1:0]     branch_good;  // branch usable for synchronization
+  logic                        error_done;   // pulse, the error record of error_symbol was taken
+  logic [SYM_W-1:0]            error_symbol;
+  logic                        error_jump;   // with error_done, that record's error jumped
 
   modport loop (
     output state,
@@ -27,7 +30,10 @@ interface jcs_ctl_if;
     output sp_phase,
     output sp_phase_ok,
     output timing_jump,
-    output branch_good
+    output branch_good,
+    output error_done,
+    output error_symbol,
+    output error_jump
   );
 
   modport unit (
@@ -41,6 +47,9 @@ interface jcs_ctl_if;
     input sp_phase,
     input sp_phase_ok,
     input timing_jump,
-    input branch_good
+    input branch_good,
+    input error_done,
+    input error_symbol,
+    input error_jump
   );
 endinterface

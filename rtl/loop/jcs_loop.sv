@@ -47,6 +47,9 @@ module jcs_loop
   logic        [             1:0] sp_phase_q;
   logic                           sp_phase_ok_q;
   logic                           timing_jump_q;
+  logic                           error_done_q;
+  logic        [       SYM_W-1:0] error_symbol_q;
+  logic                           error_jump_q;
   logic        [MAX_BRANCHES-1:0] branch_good_q;
   logic        [      HOLD_W-1:0] hold_q;
   logic                           skip_pending_q;
@@ -652,6 +655,23 @@ module jcs_loop
   );
 
   // ---------------------------------------------------------------------------
+  // Verdict on each record, for the discontinuity flag of the symbols in flight
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_done_q   <= 1'b0;
+      error_symbol_q <= '0;
+      error_jump_q   <= 1'b0;
+    end else begin
+      error_done_q <= commit;
+      if (commit) begin
+        error_symbol_q <= err_symbol_q;
+        error_jump_q   <= calc_jump;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign ctl.state           = state_q;
@@ -665,6 +685,9 @@ module jcs_loop
   assign ctl.sp_phase_ok     = sp_phase_ok_q;
   assign ctl.timing_jump     = timing_jump_q;
   assign ctl.branch_good     = branch_good_q;
+  assign ctl.error_done      = error_done_q;
+  assign ctl.error_symbol    = error_symbol_q;
+  assign ctl.error_jump      = error_jump_q;
 
   assign acq.reacquire       = reacquire_q;
 
