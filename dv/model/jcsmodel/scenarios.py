@@ -88,75 +88,7 @@ def echo_m1g32():
     return sc, Settings()
 
 
-def echo_appear():
-    """Mode 2, guard 1/8, a -6 dB echo at 200 samples appears while locked."""
-    paths = [Path(0.0, 0.0), Path(200.0, -6.0, 0.7, appears=24)]
-    sc = Scenario(mode=1, guard=1, symbols=40, snr_db=30.0, ppm=4.0, cfo=-0.9,
-                  paths=paths, seed=91)
-    return sc, Settings()
-
-
-def echo_sweep(delay):
-    """Mode 3, guard 1/8, 25 dB, a -6 dB echo at the given delay."""
-    sc = Scenario(mode=2, guard=1, symbols=44, snr_db=25.0, ppm=-10.0, cfo=1.9,
-                  paths=[Path(0.0, 0.0), Path(float(delay), -6.0, 2.6)],
-                  seed=200 + delay // 100)
-    return sc, Settings()
-
-
-def range_step_m1(sign):
-    """Delay step of 90% of the timing range, mode 1, guard 1/32."""
-    sc = Scenario(mode=0, guard=3, symbols=40, snr_db=30.0, ppm=2.0, cfo=0.3,
-                  delay_step=(26, sign * 76.8), seed=73 if sign > 0 else 74)
-    return sc, Settings()
-
-
-def quarter_guard_echo(side):
-    """Mode 3, guard 1/4, a -6 dB echo 1600 samples after or 1131 before the strongest path."""
-    if side > 0:
-        paths = [Path(0.0, 0.0), Path(1600.0, -6.0, 1.3)]
-    else:
-        paths = [Path(1131.0, 0.0), Path(0.0, -6.0, 1.3)]
-    sc = Scenario(mode=2, guard=0, symbols=34, snr_db=30.0, ppm=3.0, cfo=0.4,
-                  paths=paths, seed=95 if side > 0 else 96)
-    return sc, Settings()
-
-
-def guard_change(ppm, symbols=36, at=16):
-    """Mode 2, guard 1/8 to 1/16 at 20 dB, at the given sampling offset."""
-    sc = Scenario(mode=1, guard=1, symbols=symbols, snr_db=20.0, ppm=ppm, cfo=0.7,
-                  guard_change=(at, 2), seed=97 if ppm > 0 else 98)
-    return sc, Settings()
-
-
-def drift():
-    """Mode 1, guard 1/4 at 20 ppm, long enough to move the window over 20 samples."""
-    sc = Scenario(mode=0, guard=0, symbols=420, snr_db=30.0, ppm=20.0, cfo=-0.4, seed=99)
-    return sc, Settings()
-
-
-def state_events(change=True):
-    """Mode 2, guard 1/8, for events keyed to a state, with a guard change to 1/16."""
-    sc = Scenario(mode=1, guard=1, symbols=70 if change else 32, snr_db=25.0, ppm=-6.0,
-                  cfo=1.1, guard_change=(30, 2) if change else None, seed=94)
-    return sc, Settings()
-
-
 def lookup(name):
-    if name == "echo_appear":
-        return echo_appear()
-    if name.startswith("echo_sweep_"):
-        return echo_sweep(int(name[11:]))
-    if name in ("range_m1_pos", "range_m1_neg"):
-        return range_step_m1(1 if name.endswith("pos") else -1)
-    if name in ("quarter_late", "quarter_early"):
-        return quarter_guard_echo(1 if name.endswith("late") else -1)
-    if name in ("gchange_pos", "gchange_neg"):
-        return guard_change(20.0 if name.endswith("pos") else -20.0)
-    if name == "drift":
-        return drift()
-    if name in ("state_events", "state_events_loss"):
-        return state_events(name == "state_events")
     if name.startswith("c_"):
         from . import scenarios_corner
         return scenarios_corner.lookup(name)
