@@ -366,8 +366,9 @@ For those, every record taken in TRACK or LOCKED ends with a one-cycle pulse on
 ctl.error_done, with the record's symbol number on ctl.error_symbol and
 ctl.error_jump set when its error jumped. The pulse comes in the cycle after the
 results, at most 103 cycles after err.valid, and error_symbol and error_jump
-hold until the next pulse. A record that is not taken (stale, late or ignored
-at the landing) gives no pulse.
+hold until the next pulse. Only the record ignored at the landing of an
+integer correction gives no pulse, and a record without a timing update
+(stale symbol or terr_ok low) gives error_jump low.
 
 Branch quality
 ==============
