@@ -162,21 +162,21 @@ The symbol-by-symbol sequence of the fourth row, the longest one that meets the
 target, is listed in the next table (times are upper bounds from the first
 sample).
 
-========== =============================================================================
-Time       Event
-========== =============================================================================
-4.5 T      acq.confirmed, fractional offset loaded into ctl.nco_corr, state FREQ
-5.0 T      window 0 starts Ng/2 into the guard
-6 T        boundary 0
-6 T + l    record of window 0: integer offset and pattern phase, state TRACK
-7 T        boundary 1: integer correction lands in the NCO
-7 T + l    record of window 1 ignored (collected with the old NCO word)
-8 T + l    record of window 2: first timing update with gain 1.0
-9 T        boundary 3: window 4 is the first window moved by the correction
-9 T + l    record of window 3: error still uncorrected, detectors not good
-10 T + l   record of window 4: first good timing error, first valid carrier error
-11 T + l   record of window 5: second good record, LOCKED
-========== =============================================================================
+============== =========================================================================
+Time           Event
+============== =========================================================================
+4.5 T          acq.confirmed, fractional offset loaded into ctl.nco_corr, state FREQ
+5.0 T          window 0 starts Ng/2 into the guard
+6 T            boundary 0
+6 T + lambda   record of window 0: integer offset and pattern phase, state TRACK
+7 T            boundary 1: integer correction lands in the NCO
+7 T + lambda   record of window 1 ignored (collected with the old NCO word)
+8 T + lambda   record of window 2: first timing update with gain 1.0
+9 T            boundary 3: window 4 is the first window moved by the correction
+9 T + lambda   record of window 3: timing error still uncorrected, first valid carrier error
+10 T + lambda  record of window 4: first good timing error, carrier detector locked
+11 T + lambda  record of window 5: second good timing error, LOCKED
+============== =========================================================================
 
 The last row of the first table (pattern phase found in PHASE on window 2)
 misses the target by lambda. jcs_pilot sets phase_ok in a FREQ record whenever
@@ -185,7 +185,10 @@ runs on the third or fourth row. A trial whose pattern decision lacks the
 margin on window 0 falls to the last row and misses. The time-outs of
 FREQ, PHASE and TRACK (4, 5 and 16 windows) are only used when the signal is
 lost or a result never becomes confident, and a guard change is handled by
-acq.change in every state.
+acq.change in every state. After a guard change jcs_acq starts the windows of
+the new pair within 5 symbols (doc/acq.rst), and the fourth row adds at most
+6 T + lambda from the start of window 0, so the new pair is locked within
+12 symbols of the change, against the 16 of the requirement.
 
 Timing controller
 =================
