@@ -62,9 +62,16 @@ The table lists the tests and figures that miss the requirements.
        it by about 10 samples before it settles. Guard centering should hold
        while the pilot store spans a timing discontinuity. The symbols at the
        step leave at low MER without a discontinuity flag. Guard centering
-       now holds for 8 boundaries after a jump of the error and the answering
-       command carries ctl.timing_jump (loop_jump: within 1 sample in 7
-       symbols, r unchanged), but use case 4 was not rerun with it.
+       now holds for 8 boundaries after a jump of the error and after a TRACK
+       entry with an integer correction, and the answering command carries
+       ctl.timing_jump. Rerun of top_uc4 on a copy of the working tree with
+       that loop: the error is -0.63 sample 7 symbols after the step and
+       -0.015 after 10, overshoot 0.10 sample, r unchanged through the step.
+       It still fails because transmitted symbols 30 and 31, already past the
+       window generator when the jump is seen, leave without the
+       discontinuity flag. jcs_loop reports a verdict per record
+       (ctl.error_done, error_symbol, error_jump) for jcs_eq to flag them,
+       which jcs_eq does not use yet.
    * - DR-9
      - The full acceptance runs are the make target top-acceptance, outside
        make test, because they fail and take about an hour of CPU.
@@ -90,8 +97,9 @@ Features not yet built or not tested
   lock, an echo appearing while locked, an echo-delay sweep in mode 3, a step
   of 90% of the range in mode 1, and acquisition and guard-change detection
   at +20 and -20 ppm (tested at unit level in acq_ppm).
-- Line and branch coverage were not run. The commit sequencer is the only
-  unit with a SymbiYosys proof (make formal).
+- Line and branch coverage were not run. SymbiYosys proofs (make formal)
+  exist only for the commit sequencer and the table engine of jcs_csr, and
+  make formal is not yet included from the Makefile.
 - make pnr was started on variant S and stopped in global placement. No
   layout, post-layout timing or gate-level simulation exists. The timing
   figures in implementation.rst are synthesis figures with ideal clocks.

@@ -466,6 +466,7 @@ PREADY, PREADY only in an access phase, landings only at a boundary or without
 collection and never during a refresh, one-cycle cfg.land and cfg.restart
 pulses, a generation step of one per landing, an active configuration and
 active pilot bank that change only with cfg.land, a valid pilot configuration in
-every landed bank, no zero model delay in a landed configuration, distinct
+every landed bank, no zero model delay in a landed configuration, pilot and
+APB table reads against reference contents of the three banks, distinct
 bank roles, the table-port rules of the previous
 section and the registered irq.

@@ -85,6 +85,72 @@ the previous one's accesses are pending), the pipeline flushes of the
 acquisition unit, actuator changes only at boundaries, APB requester and
 completer rules, and the landing rules of the commit sequencer.
 
+Variant D and reconfiguration
+=============================
+
+The variant D model (dv/model/jcsmodel/combine.py) runs both branches on one
+corrected timeline with one NCO. Per symbol it measures each branch's timing
+and carrier errors, its pilot coherence and its phase variance, and combines
+the errors with the power-of-two weights of pilot.rst, section "Branch
+coherence and weights". Each branch has its own pilot store and warm-up count,
+and the carriers are combined by maximal-ratio combining with the CSI of the
+combined power, as eq.rst specifies. Branch loss, the return of a branch and
+branch enables follow the window rules of acq.rst. Committed changes (gain-set
+force, IF word, pilot and table reload, branch enables, CSI scale) land in the
+model at the boundary that follows the ADC sample at which the testbench
+writes them, which is placed 0.3 of a useful part into a symbol. Each landing
+starts a configuration generation, and the first symbol of a generation
+carries no carrier error. The reference receiver of a variant D test combines
+the branches that carry signal, with perfect timing and frequency.
+
+The checks of these tests are made by the testbench include
+dv/tb/jcs_tb_extra.svh and by dv/model/check_d.py, in addition to the
+scoreboard and check_top.py. The table lists the tests. Each runs with make
+run-<test>, and make top-d runs them all.
+
+=================== ===========================================================
+Test                Checks
+=================== ===========================================================
+top_d_mrc           independent channels and noise, carriers and MER against
+                    the variant D model, CSI against the model's combined
+                    power (spread of the ratio below 1 dB RMS)
+top_d_drop_b0, _b1  strobes of one branch stop mid-symbol while locked, the
+                    symbol in progress flagged, the other branch goes on, MER
+                    against the model
+top_d_rejoin_b0,    as above, then the strobes return and firmware disables
+_b1                 and enables the branch, which joins after its warm-up
+top_d_uc1_pos, _neg use case 1 in variant D at +20 and -20 ppm
+top_d_uc1_low,      use case 1 with branch 1 20 dB below branch 0, and with
+_noise              branch 1 at noise only while its ADC strobes (DR-14)
+top_uc2, top_d_uc2  use case 2: gain-set force, IF steps, pilot and table
+                    reloads, CSI scale and (D) branch enables committed at
+                    random points under random TREADY; each landing at the
+                    first boundary after the request, the next window carrying
+                    the new generation, its packet flagged, the carrier
+                    correction not stepping by more than 1/16 carrier spacing
+                    at a gain switch, every symbol against the model
+top_uc2_guard       the broadcaster changes the guard while locked, lock on
+                    the new guard within 16 symbols of the change
+top_shift_commit    a commit requested while an integer window shift is
+                    pending, both landing at the same boundary
+top_reset_ports,    reset alone and soft restart alone in mid-packet, with an
+top_d_reset_ports   ADC strobe, an APB setup phase and TREADY high in the
+                    first cycle after each, status read in that access
+top_dr2             the block first runs at an IF word that puts the signal
+                    out of band, then the right word lands at once and the
+                    block locks (DR-2)
+top_refuse          five refused commits in operation (spacing not P times
+                    the shift, shift 2, each table too long) with
+                    COMMIT_ERROR, CNT_REFUSED, IRQ_RAW, irq and an unchanged
+                    generation, traffic against the model throughout
+=================== ===========================================================
+
+The delay table has no refusal, because every 2-bit entry is valid (0 acts as
+1, loop.rst). TREADY held low for more than a symbol is covered by top_stream
+(150,000 cycles against a symbol of 101,376). The invariant that no commit
+lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in
+every top-level test.
+
 Mutants
 =======
 
@@ -122,14 +188,23 @@ no commit lands during a table job, that a configuration failing the shadow
 checks (written apart from the RTL) never lands and never becomes active, that
 a request is held until it is decided and a boundary decides it, that the
 error status follows each decision, and that the bank roles stay a
-permutation. Each property is also a concurrent assertion of jcs_csr_chk, run
-in every register unit test and every top-level test.
+permutation. The proof of the continual-pilot table engine (csr_tables) takes
+jcs_csr_tables with two words per bank and free landings, APB table accesses
+and pilot reads, constrained only as jcs_csr and jcs_pilot behave (no landing
+during a table job, one APB read at a time, no pilot read of the shadow bank
+or during the clear). Against reference contents of every bank and word, it
+shows with abc pdr, without a depth bound, that every pilot read returns its
+own bank's word whatever the engine is doing, that every APB read returns the
+shadow word as of its grant, and that no table access is granted during a job
+or a landing. Each property of both proofs is also a concurrent assertion of
+jcs_csr_chk, run in every register unit test and every top-level test, where
+the reference contents have the full 448 words.
 
 Not run
 =======
 
-Line and branch coverage, SymbiYosys proofs other than the commit
-sequencer's, the reconfiguration use case
+Line and branch coverage, SymbiYosys proofs of units other than jcs_csr, the
+reconfiguration use case
 (use case 2) and gate-level simulation were not run for this release. The full
 acceptance runs of use cases 1, 3 and 4 are the make target top-acceptance,
 outside make test. Their figures and misses are in the known-issues list.

@@ -34,7 +34,16 @@ module jcs_csr_chk
   input logic                       cfg_land,
   input logic                       cfg_restart,
   input logic                       tbl_rd,
-  input logic       [   BANK_W-1:0] tbl_bank
+  input logic       [   BANK_W-1:0] tbl_bank,
+  input logic       [CP_ADDR_W-1:0] tbl_addr,
+  input logic       [    CAR_W-1:0] tbl_data,
+  input logic                       access_grant,
+  input logic                       access_write,
+  input logic                       access_full,
+  input logic       [CP_ADDR_W-1:0] access_addr,
+  input logic       [    CAR_W-1:0] access_wdata,
+  input logic                       access_done,
+  input logic       [    CAR_W-1:0] access_rdata
 );
 
   logic       live;
@@ -214,6 +223,55 @@ module jcs_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rd |-> !clearing)
   else $error("jcs_csr: table read during the clear after reset");
 
+  // Reference contents of the three banks, as the proof of the table engine
+  // keeps them
+  logic [CAR_W-1:0] table_model  [NUM_BANKS][CP_BANK_WORDS];
+  logic [CAR_W-1:0] pilot_expected;
+  logic [CAR_W-1:0] read_expected;
+  logic             read_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int a = 0; a < CP_BANK_WORDS; a++) begin
+          table_model[b][a] <= '0;
+        end
+      end
+      read_open <= 1'b0;
+    end else begin
+      if (land) begin
+        for (int a = 0; a < CP_BANK_WORDS; a++) begin
+          table_model[bank_retiring][a] <= table_model[bank_shadow][a];
+        end
+      end else if (access_grant && access_write && access_full) begin
+        table_model[bank_shadow][access_addr] <= access_wdata;
+      end
+      if (access_grant && !access_write) begin
+        read_open     <= 1'b1;
+        read_expected <= table_model[bank_shadow][access_addr];
+      end else if (access_done) begin
+        read_open <= 1'b0;
+      end
+    end
+  end
+
+  assign pilot_expected = ((tbl_bank < BANK_W'(NUM_BANKS)) && (32'(tbl_addr) < CP_BANK_WORDS)) ?
+                          table_model[tbl_bank][tbl_addr] : '0;
+
+  a_tbl_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_rd ##1 rst_n [*2] |-> tbl_data == $past(pilot_expected, 2))
+  else $error("jcs_csr: pilot read returned a word other than its bank's");
+
+  a_table_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_done && read_open |-> access_rdata == read_expected)
+  else $error("jcs_csr: table read returned a word other than the shadow's");
+
+  a_table_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) access_grant |-> !table_busy && !land)
+  else $error("jcs_csr: table access granted during a table job or a landing");
+
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
@@ -256,5 +314,14 @@ bind jcs_csr jcs_csr_chk u_csr_chk (
   .cfg_land     (cfg.land),
   .cfg_restart  (cfg.restart),
   .tbl_rd       (cfg.tbl_rd),
-  .tbl_bank     (cfg.tbl_bank)
+  .tbl_bank     (cfg.tbl_bank),
+  .tbl_addr     (cfg.tbl_addr),
+  .tbl_data     (cfg.tbl_data),
+  .access_grant (access_grant),
+  .access_write (u_tables.access_write),
+  .access_full  (u_tables.access_full),
+  .access_addr  (u_tables.access_addr),
+  .access_wdata (u_tables.access_wdata),
+  .access_done  (access_done),
+  .access_rdata (access_rdata)
 );

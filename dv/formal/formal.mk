@@ -3,7 +3,7 @@
 # =============================================================================
 # A proof passes only when sby ends with PASS. A failed, undecided or
 # crashed run fails the target.
-FORMAL_PROOFS := csr_seq
+FORMAL_PROOFS := csr_seq csr_tables
 
 .PHONY: formal
 formal:

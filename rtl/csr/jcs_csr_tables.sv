@@ -3,7 +3,9 @@
 // =============================================================================
 module jcs_csr_tables
   import jcs_pkg::*;
-(
+#(
+    parameter int WORDS = CP_BANK_WORDS
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              land,
@@ -32,7 +34,8 @@ module jcs_csr_tables
   // Packed word: bank b in bits 13 b + 12 .. 13 b
   // ---------------------------------------------------------------------------
   localparam int WORD_W = NUM_BANKS * CAR_W;
-  localparam logic [CP_ADDR_W-1:0] LAST_WORD = CP_ADDR_W'(CP_BANK_WORDS - 1);
+  localparam logic [CP_ADDR_W-1:0] LAST_WORD = CP_ADDR_W'(WORDS - 1);
+  localparam int RAM_ADDR_W = $clog2(WORDS);
 
   typedef enum logic [1:0] {
     OP_IDLE,
@@ -195,13 +198,13 @@ module jcs_csr_tables
   end
 
   jcs_ram_sp #(
-      .DEPTH(CP_BANK_WORDS),
+      .DEPTH(WORDS),
       .WIDTH(WORD_W)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
-      .addr (ram_addr),
+      .addr (ram_addr[RAM_ADDR_W-1:0]),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
