@@ -32,6 +32,7 @@ all: lint elab test mutants
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include dv/tb/top_d.mk
+-include dv/tb/top_corner.mk
 -include dv/model/model.mk
 -include dv/coverage.mk
 
@@ -89,7 +90,16 @@ FLOW_MAKE     = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
                 WORK_HOME=$(FLOW_WORK) NUM_CORES=$(FLOW_CORES)
 FLOW_CHECK    = test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD flow"; exit 1; }
 
-.PHONY: synth pnr
+# Macro tiling against the flip-flop RAM, simulated with the macro model
+RAM_MAP_SRC := rtl/common/jcs_ram_sp.sv rtl/common/jcs_ram_fakeram.sv syn/fakeram7_2048x39.sv \
+               syn/jcs_ram_map_case.sv syn/jcs_ram_map_tb.sv
+
+.PHONY: synth pnr ram-map
+ram-map:
+	$(call vbuild,$(BUILD)/ram_map,jcs_ram_map_tb,-DJCS_ASAP7_MACROS $(RAM_MAP_SRC))
+	@$(BUILD)/ram_map/Vjcs_ram_map_tb | tee $(BUILD)/ram_map/run.log | grep '^TEST'
+	@grep -q '^TEST PASSED' $(BUILD)/ram_map/run.log
+
 synth:
 	@$(FLOW_CHECK)
 	@mkdir -p $(FLOW_WORK)/sta

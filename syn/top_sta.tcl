@@ -122,7 +122,8 @@ worst jcs_ofdm
 worst inputs -from [all_inputs]
 worst outputs -to [all_outputs]
 set hold [lindex [find_timing_paths -path_delay min] 0]
-puts [format "HOLD jcs_ofdm %.1f" [get_property $hold slack]]
+puts [format "HOLD jcs_ofdm %.1f %s %s" [get_property $hold slack] \
+  [get_full_name [get_property $hold startpoint]] [get_full_name [get_property $hold endpoint]]]
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
   -fields {net fanout} > $out/jcs_ofdm.txt
 report_checks -path_delay max -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack \
