@@ -400,8 +400,8 @@ The refresh writes the shadow lane, which was the retiring bank before the
 landing. That bank is named only by windows that started before the previous
 landing. With landings at boundaries, those symbols were read before the
 boundary of the landing that starts this refresh, because the work for symbol n
-ends before window n + 1 ends. A landing without a boundary waits out the drain
-interval of the previous section for the same reason. A second landing waits
+ends before window n + 1 ends. A landing without a boundary waits until the
+retiring bank has drained (previous section) for the same reason. A second landing waits
 until the refresh has ended.
 
 The bound checker asserts that no pilot read addresses the shadow bank or any
