@@ -107,6 +107,10 @@ Features not yet built or not tested
 Weaknesses
 ==========
 
+- SYNC_STATUS hides the sync fields for exactly one cycle after a soft
+  restart, which matches the present lag of jcs_acq (pair cleared) behind
+  jcs_loop (SEARCH). The register unit test emulates that lag, and no
+  top-level test reads SYNC_STATUS right after a soft restart.
 - A commit made while no window is collected still waits up to 491,520 cycles
   when another commit landed less than a symbol period before collection
   stopped, so that the retiring pilot bank is not overwritten while a symbol
