@@ -47,7 +47,8 @@ dv/tb           top level jcs_ofdm: ADC model per branch (12-bit samples, a
                 strobe every 6 cycles, per-branch mute), APB4 model with PSTRB
                 and error checks, AXI4-Stream sink with random TREADY and a
                 hold-low mode, scoreboard against the model with MER per symbol
-                and per run
+                and per run, window timing monitor on the Farrow position,
+                signal loss or guard change keyed to a synchronization state
 dv/unit/ddc     filter responses against the mask (SciPy), NCO, Farrow, reset,
                 activity monitor, bit-exact against a Python model
 dv/unit/acq     blind detection, cadence, guard change, sampling offset, echo,
@@ -206,5 +207,6 @@ Not run
 Line and branch coverage, SymbiYosys proofs of units other than jcs_csr, the
 reconfiguration use case
 (use case 2) and gate-level simulation were not run for this release. The full
-acceptance runs of use cases 1, 3 and 4 are the make target top-acceptance,
-outside make test. Their figures and misses are in the known-issues list.
+acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs,
+one process per trial (acceptance.rst). Their misses are known failures and
+stand in the known-issues list.
