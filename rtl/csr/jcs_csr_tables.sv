@@ -167,8 +167,8 @@ module jcs_csr_tables
     end
   end
 
-  // A table write is posted: it completes in its grant cycle, and busy holds
-  // the next access and every commit decision until it has reached the RAM.
+  // A table write is posted. It completes in its grant cycle, and busy holds
+  // the next access and every commit decision until the word is written.
   assign access_done  = (access_grant && access_write) || ((phase == OP_CAPTURE) && !op_write);
   assign access_rdata = lane(ram_rdata, bank_shadow);
 
