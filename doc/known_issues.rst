@@ -80,6 +80,41 @@ The table lists the tests and figures that miss the requirements.
        cycles, 40.7% of the symbol, against the planned 40%. The drain after
        each stage cannot be overlapped. Every result is still ready before the
        next window ends.
+   * - top_c_echo_appear
+     - A -6 dB echo at 80% of guard 1/8 appears at transmitted symbol 18 in
+       mode 1 while locked. Guard centering moves r by about 6 samples per
+       symbol, and the timing lock detector reads that move as error (terr
+       of 4.1 to 6.4 samples against the loss limit of 4), so lock is lost 12
+       symbols after the echo. The model loses lock the same way. The block
+       then relocks at symbol 36 with r = 0, 76.8 samples before the ISI-free
+       region, before any delay profile has been seen, and the invariant
+       fails at symbol 46 (the model holds TRACK until its r has settled).
+   * - top_c_quarter_late, top_c_quarter_early
+     - Mode 3 guard 1/4 with a -6 dB path 1600 samples after, or 1131 before,
+       the strongest one (DR-15). The block locks with r = 0 on window 4 and
+       window 6, before the first delay profile, and the locked window starts
+       576 samples before (late) or 107 samples after (early) the ISI-free
+       region. The model moves r the wrong way for the late path and never
+       locks for the early one, and the perfect receiver reaches only 6.2 and
+       -6.6 dB at this spread, so the tests judge the invariant only.
+   * - top_c_gchange_pos, top_c_gchange_neg, top_c_events_jump_freq,
+       top_c_events_jump_track
+     - After acq.change the fractional carrier offset of the new pair is
+       measured under the old NCO correction (frac_word near zero) but loaded
+       after jcs_loop has cleared that correction. A guard change from 1/16
+       to 1/4 in mode 2 relocks after 17.02 symbols at +20 ppm (limit 16) and
+       never at -20 ppm, where the lost offset is 0.48 spacing and FREQ times
+       out four times in a row. A guard change landing in FREQ or TRACK (mode
+       1, guard 1/8 to 1/32) relocks after 20.12 or 16.12 symbols.
+   * - top_c_sweep_300, top_c_sweep_600, top_c_sweep_900
+     - Echo-delay sweep in mode 3 guard 1/8 at 25 dB with a -6 dB echo
+       (DR-6). At 600 and 900 samples the block locks with r = 0 before the
+       first delay profile and the window starts 88 and 388 samples before
+       the ISI-free region. At 300 samples it locks inside the region, then
+       r moves by about 9 samples per symbol, the timing detector reads the
+       move as error and lock is lost after 12 symbols. The first locked
+       symbols reach 11.8 to 18.7 dB against 20.6 dB of the model, and the
+       RMS timing error over 16 symbols is 0.111 samples against 1/16.
 
 Features not yet built or not tested
 ====================================
@@ -93,10 +128,15 @@ Features not yet built or not tested
   maximal-ratio combining, no guard-change detection and no commit behaviour,
   so variant D tests compare against the single-branch model as a bound.
 - Corner cases without a top-level test: a window shift that crosses a whole
-  sample while a commit is pending, a commit of a distant IF word followed by
-  lock, an echo appearing while locked, an echo-delay sweep in mode 3, a step
-  of 90% of the range in mode 1, and acquisition and guard-change detection
-  at +20 and -20 ppm (tested at unit level in acq_ppm).
+  sample while a commit is pending, and a commit of a distant IF word
+  followed by lock.
+- The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
+  or a signal loss to FREQ and to TRACK only. No window of any top-level run
+  was collected in PHASE, because the FREQ record carries the pattern phase
+  whenever its decision has the margin, so PHASE is tested at unit level
+  only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
+  the state's time-out, so a shorter loss in TRACK, which need not return to
+  SEARCH, is not tested.
 - Line and branch coverage were not run. SymbiYosys proofs (make formal)
   exist only for the commit sequencer and the table engine of jcs_csr, and
   make formal is not yet included from the Makefile.
@@ -201,3 +241,19 @@ Weaknesses
   other than 3, 4 and 15 in jcs_eq are not tested.
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
+- The timing lock detector counts the guard-centering move of the set-point
+  as timing error. In LOCKED, with the tracking r_k of 1/16, any channel
+  whose ISI-free centre lies more than 64 samples from the half-guard point
+  moves r by over 4 samples per symbol and drops lock after 8 symbols
+  (top_c_echo_appear, top_c_sweep_300). The model does the same.
+- The first symbols after LOCKED leave 2 to 9 dB below the model and the
+  perfect receiver and reach them only after about 8 symbols (11.8 dB
+  rising to 20.5 dB in top_c_sweep_300, 20.02 dB against the model's 23.23
+  dB over the 10 symbols after the relock of top_c_events_loss_track).
+- The testbench scoreboard maps the symbols after a lock loss and relock as
+  a continuation of the first run, so its per-symbol MER lines are wrong
+  there. check_top.py maps every run by its own first packet and is the
+  judge.
+- The jump event of the corner tests moves the ADC file pointer, so the
+  truth no longer matches the strobe count, and those tests leave out the
+  ISI-free invariant.

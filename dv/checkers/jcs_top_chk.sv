@@ -297,6 +297,8 @@ module jcs_top_chk
         );
       if (state != ST_LOCKED && state_seen == ST_LOCKED)
         $display("top: lock lost at ADC sample %0d", strobes);
+      if (state == ST_SEARCH && state_seen != ST_SEARCH)
+        $display("top: SEARCH from state %0d at ADC sample %0d", int'(state_seen), strobes);
     end
   end
 

@@ -176,6 +176,8 @@ def true_timing(records, rows, eps):
     for symbol, state, start, r in records:
         tx = int(np.argmin(np.abs(centres - start)))
         row = rows[tx]
+        if abs(start - centres[tx]) > 0.5 * scale * (row["n"] + row["ng"]):
+            continue
         set_point = row["strong_start"] - scale * (row["ng"] / 2 + r)
         result[tx] = dict(symbol=symbol, state=state, start=start,
                           loop=(start - set_point) / scale,
@@ -285,6 +287,36 @@ def relock(log, model, sc, within, failures):
                         f"limit {within}")
 
 
+def searched(log, model, sc, failures):
+    """A return to SEARCH after the event or the guard change."""
+    event = re.search(r"^tb: event (\w+) in state (\d) at ADC sample (\d+)", log, re.M)
+    if event:
+        origin = int(event.group(3))
+    elif sc.guard_change is not None:
+        origin = model["rows"][sc.guard_change[0]]["guard_start"]
+    else:
+        failures.append("no stimulus event and no guard change to look for SEARCH after")
+        return
+    found = [(int(state), int(sample)) for state, sample in
+             re.findall(r"^top: SEARCH from state (\d) at ADC sample (\d+)", log, re.M)]
+    after = [f for f in found if f[1] >= origin]
+    if not after:
+        failures.append("no return to SEARCH after the event")
+    else:
+        print(f"SEARCH from state {after[0][0]} at ADC sample {after[0][1]}, "
+              f"{after[0][1] - origin} ADC samples after the event")
+
+
+def window_moved(monitor, rows, eps):
+    """Movement of the locked windows against the nominal symbol period, Fs samples."""
+    locked = sorted(tx for tx, e in monitor.items() if e["state"] == 4)
+    if len(locked) < 2:
+        return None
+    first, last = locked[0], locked[-1]
+    nominal = sum(8.0 * (rows[tx]["n"] + rows[tx]["ng"]) for tx in range(first, last))
+    return (monitor[last]["start"] - monitor[first]["start"] - nominal) / 8.0, last - first
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -318,6 +350,10 @@ def main():
     parser.add_argument("--no-loss", action="store_true", help="lock must never be lost")
     parser.add_argument("--instant", type=float, default=None,
                         help="largest offset of the sample instants, Fs samples")
+    parser.add_argument("--via-search", action="store_true",
+                        help="the event must return the block to SEARCH")
+    parser.add_argument("--moved", type=float, default=None,
+                        help="least movement of the locked windows, Fs samples")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -474,6 +510,25 @@ def main():
     # Reacquisition after a stimulus event or a guard change
     if args.relock_within is not None:
         relock(log, model, sc, args.relock_within, failures)
+
+    # Return to SEARCH after the event
+    if args.via_search:
+        searched(log, model, sc, failures)
+
+    # Window movement over the locked run
+    if args.moved is not None:
+        result = window_moved(monitor, rows, model["eps"])
+        if result is None:
+            failures.append("fewer than two locked window records")
+        else:
+            print(f"locked windows moved {result[0]:+.2f} samples over {result[1]} symbols")
+            acc = [int(line.split()[4]) for line in (out / "windows.txt").read_text().split("\n")
+                   if len(line.split()) >= 6 and line.split()[1] == "4"]
+            if acc:
+                change = ((acc[-1] - acc[0] + (1 << 24)) % (1 << 25) - (1 << 24)) / 4096.0
+                print(f"accumulated correction A changed by {change:+.2f} samples while locked")
+            if not abs(result[0]) > args.moved:
+                failures.append(f"window moved {result[0]:+.2f} samples, {args.moved} needed")
 
     # Discontinuity flags of the symbols whose window or channel jumped
     if args.flag_jumps:

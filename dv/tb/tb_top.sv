@@ -96,11 +96,34 @@ module tb_top
     );
   end
 
-  // Signal loss replaces the samples by zero and keeps the strobes.
+  // Signal loss replaces the samples by zero, or by noise of +loss_noise LSB
+  // RMS, and keeps the strobes.
   logic [BRANCHES-1:0][ADC_W-1:0] adc_line;
+  logic [BRANCHES-1:0][ADC_W-1:0] loss_sample;
   longint                         silent;
+  int                             loss_noise;
 
-  assign adc_line = (silent > 0) ? '0 : adc_data;
+  assign adc_line = (silent > 0) ? loss_sample : adc_data;
+
+  // Sum of four uniform draws, each over +/-0.866 RMS
+  initial if (!$value$plusargs("loss_noise=%d", loss_noise)) loss_noise = 0;
+
+  always @(posedge clk) begin
+    int half;
+    int sum;
+    half = (loss_noise * 866) / 1000;
+    if (silent > 0 && half > 0) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        sum = 0;
+        for (int k = 0; k < 4; k++) sum += int'($urandom_range(2 * half, 0)) - half;
+        if (sum > 2047) sum = 2047;
+        if (sum < -2048) sum = -2048;
+        loss_sample[b] <= ADC_W'(sum);
+      end
+    end else begin
+      loss_sample <= '0;
+    end
+  end
 
   jcs_ofdm #(
       .BRANCHES(BRANCHES)
@@ -344,6 +367,31 @@ module tb_top
   end
 
   int unsigned branch_errors;
+
+  // ---------------------------------------------------------------------------
+  // Synchronization trace
+  // ---------------------------------------------------------------------------
+  // +sync_trace prints every acquisition result and every pilot record with
+  // the state it arrives in, for the diagnosis of the corner cases.
+  bit sync_trace;
+
+  initial sync_trace = $test$plusargs("sync_trace");
+
+  always @(posedge clk) begin
+    if (sync_trace && rst_n) begin
+      if (dut.acq_bus.confirmed || dut.acq_bus.change)
+        $display("sync: %s mode %0d guard %0d frac_word %0d at ADC sample %0d",
+                 dut.acq_bus.confirmed ? "confirmed" : "change", int'(dut.acq_bus.mode),
+                 int'(dut.acq_bus.guard), int'(dut.acq_bus.frac_word), dut.u_top_chk.strobes);
+      if (dut.err_bus.valid)
+        $display("sync: record %0d state %0d terr %0d/%0b cerr %0d/%0b energy %0d ioff %0d/%0b phase %0d/%0b prof %0b %0d %0d",
+                 int'(dut.err_bus.symbol), int'(dut.ctl_bus.state), int'(dut.err_bus.terr),
+                 dut.err_bus.terr_ok, int'(dut.err_bus.cerr), dut.err_bus.cerr_ok,
+                 int'(dut.err_bus.energy), int'(dut.err_bus.ioff), dut.err_bus.ioff_ok,
+                 int'(dut.err_bus.phase), dut.err_bus.phase_ok, dut.err_bus.prof_ok,
+                 int'(dut.err_bus.prof_first), int'(dut.err_bus.prof_last));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Signal loss or guard change keyed to a synchronization state
