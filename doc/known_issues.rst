@@ -47,8 +47,13 @@ The table lists the tests and figures that miss the requirements.
        loop now takes the pattern phase from the integer-offset symbol and
        removes the whole first error at one boundary, which gives LOCKED at
        most 10 T to 11 T plus the record latency after the first sample
-       (acquisition timeline in loop.rst, loop_timeline). Use case 3 was not
-       rerun with it. jcs_acq now places the first window from the averaged
+       (acquisition timeline in loop.rst, loop_timeline). Rerun of the 48
+       trials of modes 1 and 2 on a copy of the working tree with that loop
+       and the pilot unit's offset and pattern margins: 42 of 48 in time
+       (median 8.9 symbols). Every miss spends 3 to 8 windows in FREQ because
+       the integer offset lacks its margin at 5 dB (trials 0 and 5 of mode 1
+       at guards 1/16 and 1/32, m2g2_1, m2g3_4), and m1g2_0 falls back to
+       SEARCH on the FREQ time-out (15.4 symbols). jcs_acq now places the first window from the averaged
        peak positions of the confirming pulses, within 7 samples of Ng/2 into
        the guard in all 72 trials of make acq-sweep at 5 dB (RMS 1.2 samples,
        RMS 9.5 and worst 24 samples before). Use case 3 was not rerun with
