@@ -95,7 +95,8 @@ task automatic branch_events(input int branch);
   adc_mute(branch, -1);
   $display("tb: branch %0d strobes stop at ADC sample %0d, window %0d in progress, cycle %0d",
            branch, drop_at, window_symbol, cycles);
-  expect_flag(window_symbol, "branch lost in this window");
+  if (dut.sync_bus.collecting) expect_flag(window_symbol, "branch lost in this window");
+  else expect_flag(window_symbol + 1, "first window without the lost branch");
   if (dut.ctl_bus.state == ST_LOCKED) drops_locked++;
   repeat (48 * 64) @(posedge clk);
   u_apb.read(REG_SYNC_STATUS, status);
@@ -279,6 +280,13 @@ localparam logic [PADDR_W-1:0] REG_IRQ_RAW = 12'h380;
 localparam logic [PADDR_W-1:0] REG_IRQ_ENABLE = 12'h384;
 localparam int IRQ_COMMIT_REFUSED = 4;
 
+longint boundaries;
+
+always @(posedge clk) begin
+  if (!rst_n) boundaries <= 0;
+  else if (dut.sync_bus.boundary) boundaries <= boundaries + 1;
+end
+
 logic   first_after;
 longint first_after_cycle;
 bit     first_after_checked;
@@ -400,16 +408,27 @@ endtask
 // IRQ_RAW, irq and the generation, then the good value is written back.
 task automatic refuse_one(input logic [PADDR_W-1:0] addr, input logic [PDATA_W-1:0] bad,
                           input int reason);
-  logic [PDATA_W-1:0] good;
-  logic [PDATA_W-1:0] generation_was;
-  logic [PDATA_W-1:0] refused;
-  logic [PDATA_W-1:0] status;
-  logic [PDATA_W-1:0] value;
+  logic   [PDATA_W-1:0] good;
+  logic   [PDATA_W-1:0] generation_was;
+  logic   [PDATA_W-1:0] refused;
+  logic   [PDATA_W-1:0] status;
+  logic   [PDATA_W-1:0] value;
+  longint               boundaries_was;
   u_apb.read(addr, good);
   u_apb.read(REG_CFG_STATUS, generation_was);
   u_apb.read(REG_CNT_REFUSED, refused);
   u_apb.write(addr, bad);
+
+  // Request in the middle of a window, decided only at its boundary
+  @(posedge clk iff (dut.win_bus.valid && dut.win_bus.first));
+  repeat (1000) @(posedge clk);
+  boundaries_was = boundaries;
   commit();
+  wait (irq);
+  if (boundaries == boundaries_was) begin
+    $display("tb: ERROR refusal %0d decided inside a window", reason);
+    extra_errors++;
+  end
   wait_landing();
   u_apb.read(REG_CFG_STATUS, status);
   u_apb.read_expect(REG_COMMIT_ERROR, 32'(1) << reason);
@@ -442,6 +461,7 @@ task automatic refuse_sequence();
   refuse_one(REG_CP_LEN, 32'd65, 2);
   refuse_one(REG_CP_LEN + 4, 32'd129, 3);
   refuse_one(REG_CP_LEN + 8, 32'd257, 4);
+  refuse_one(REG_DELAY, 32'h00AA_A2AA, 5);
   u_apb.write(REG_IRQ_ENABLE, 32'd0);
 endtask
 
@@ -478,6 +498,22 @@ task automatic shift_commit_sequence();
     wait (!shift_commit_due);
   end
 endtask
+
+// -----------------------------------------------------------------------------
+// Per-symbol trace of the pilot measurements (+trace_err)
+// -----------------------------------------------------------------------------
+bit trace_err;
+
+initial trace_err = $test$plusargs("trace_err");
+
+always @(posedge clk) begin
+  if (trace_err && rst_n && dut.err_bus.valid)
+    $display(
+        "err: symbol %0d state %0d terr %0d ok %0b cerr %0d ok %0b energy %0d coherent %b prof %0b %0d %0d r %0d",
+        dut.err_bus.symbol, dut.ctl_bus.state, dut.err_bus.terr, dut.err_bus.terr_ok,
+        dut.err_bus.cerr, dut.err_bus.cerr_ok, dut.err_bus.energy, dut.err_bus.coherent,
+        dut.err_bus.prof_ok, dut.err_bus.prof_first, dut.err_bus.prof_last, dut.ctl_bus.r);
+end
 
 // -----------------------------------------------------------------------------
 // Sequences started by the test

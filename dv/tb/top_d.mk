@@ -78,12 +78,13 @@ run-top_shift_commit: $(TOP_SIM)
 
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset
-# (DR-2); five refused configurations in operation.
+# (DR-2); five refused configurations in operation. The model never resets, so
+# the reset tests compare no symbol with it.
 run-top_reset_ports: $(TOP_SIM)
-	$(call top_d_run,top_reset_ports,ctl_s,+port_reset +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
+	$(call top_d_run,top_reset_ports,ctl_s,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
 
 run-top_d_reset_ports: $(TOP_SIM_D)
-	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
+	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
 
 run-top_dr2: $(TOP_SIM)
 	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))

@@ -262,11 +262,16 @@ class DualModel(sync.SyncModel):
 # Perfect receiver with maximal-ratio combining
 # -----------------------------------------------------------------------------
 def perfect_receiver(adcs, truth, cfg=None):
-    """Windows at the centre of branch 0's ISI-free region, truth offsets, MRC."""
+    """Windows at the centre of branch 0's ISI-free region, truth offsets, MRC.
+
+    A branch that carries noise only is left out, as a receiver that knows the
+    channel would do.
+    """
     cfg = cfg or ofdm.default_pilot_config()
     sc = truth["scenario"]
     eps = truth["eps"]
     z2s = []
+    adcs = [a for b, a in enumerate(adcs) if b not in getattr(sc, "noise_only", ())]
     for adc in adcs:
         z2 = ddc.mix_decimate(adc)
         t = truth["t0"] + 4 * np.arange(z2.size) / (8 * (1 + eps))
