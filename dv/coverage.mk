@@ -36,4 +36,5 @@ coverage:
 	@scripts/summary $(COV_DIR)/results "$(COV_TESTS)" "$(KNOWN_FAIL)" || true
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	@scripts/coverage_report $(COV_DIR)/merged.info $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_TARGET)
+	@scripts/coverage_report $(COV_DIR)/merged.info $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_TARGET) \
+	  $(COV_DIR)/uncovered.txt
