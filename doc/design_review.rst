@@ -98,9 +98,9 @@ The table lists the findings.
      - The correlator finishes each sample within 24 cycles, and an assertion
        checks that no sample arrives while the previous one's accesses are
        pending.
-     - acq_cadence (48, 24 and 72 cycles, pass), acq_ppm (+20 ppm, and -20 ppm
-       with a guard change, pass), acq_spacing_assert (samples 20 cycles apart
-       fire the assertion, pass).
+     - acq_cadence (48, 24 and 72 cycles, pass), acq_ppm (acquisition and a
+       guard change at +20 and at -20 ppm, pass), acq_spacing_assert (samples
+       20 cycles apart fire the assertion, pass).
    * - DR-8
      - Continual-pilot tables: shadow writes into a live table corrupt symbols
        still in flight, and a carrier error formed across a table change
