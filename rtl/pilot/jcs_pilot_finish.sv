@@ -104,6 +104,8 @@ module jcs_pilot_finish
   logic        [BRANCH_W-1:0] other_branch;
   logic                       use_other;
   logic signed [   CPN_W-1:0] cp_num;
+  logic signed [   CPN_W-1:0] cp_best;
+  logic signed [   CPN_W-1:0] cp_other;
   logic        [   CPD_W-1:0] cp_den;
   logic        [   CPN_W-1:0] cp_mag;
   logic                       cp_neg;
@@ -111,9 +113,11 @@ module jcs_pilot_finish
   assign other_branch = BRANCH_W'(!best_branch);
   assign use_other    = (use_branch == '1);
 
+  assign cp_best  = use_branch[best_branch] ? CPN_W'(cp_sum[best_branch]) <<< other_shift : '0;
+  assign cp_other = use_other ? CPN_W'(cp_sum[other_branch]) : '0;
+
   always_ff @(posedge clk) begin
-    cp_num <= (use_branch[best_branch] ? (CPN_W'(cp_sum[best_branch]) <<< other_shift) : '0) +
-              (use_other ? CPN_W'(cp_sum[other_branch]) : '0);
+    cp_num <= cp_best + cp_other;
     cp_den <= (use_branch[best_branch] ? (CPD_W'(cp_count[best_branch]) << other_shift) : '0) +
               (use_other ? CPD_W'(cp_count[other_branch]) : '0);
     cp_neg <= cp_num[CPN_W-1];

@@ -401,18 +401,22 @@ module jcs_pilot_slope
   // ---------------------------------------------------------------------------
   logic signed [NUM_W-1:0] base;
   logic signed [NUM_W-1:0] shifted;
+  logic signed [NUM_W-1:0] other_scaled;
   logic        [ LO_W-1:0] comb_lo;
   logic        [ HI_W-1:0] comb_hi;
   logic                    comb_carry;
   logic        [   LO_W:0] comb_lo_sum;
 
-  assign comb_lo_sum = (LO_W + 1)'(base[LO_W-1:0]) + (LO_W + 1)'(shifted[LO_W-1:0]);
+  // Kept apart from the select below, where an unsigned zero would turn the
+  // arithmetic shift into a logical one
+  assign other_scaled = end_num[other_branch] >>> other_shift;
+  assign comb_lo_sum  = (LO_W + 1)'(base[LO_W-1:0]) + (LO_W + 1)'(shifted[LO_W-1:0]);
 
   always_ff @(posedge clk) begin
     // tail[6]
     if (tail[6]) begin
       base    <= (use_branch[best_branch]) ? end_num[best_branch] : '0;
-      shifted <= use_other ? (end_num[other_branch] >>> other_shift) : '0;
+      shifted <= use_other ? other_scaled : '0;
       spq     <= SPQ_W'(sp_q) + (use_other ? SPQ_W'(sp_q >> other_shift) : '0);
     end
     // tail[7]

@@ -683,7 +683,11 @@ def test_coherence(args):
     plan = []
     symbol = 900
     step = 0.0017
-    cases = [("noise", 0.0), ("faded", 0.1)] if args.branches == 2 else [("noise", 0.0)]
+    # the echo case has an independent two-path channel per branch and B far
+    # down, so B's weight is a small power of two and its numerator can be
+    # negative
+    cases = [("noise", 0.0), ("faded", 0.1), ("echo", 0.05)] if args.branches == 2 else \
+        [("noise", 0.0)]
     for name, level in cases:
         base = int(rng.integers(0, n * 4096))
         acc = base
@@ -694,10 +698,15 @@ def test_coherence(args):
             moved = ((acc - base + n * 2048) % (n * 4096) - n * 2048) / 4096
             start = -ref.guard_len(mode, guard) / 2 + true + moved
             x = ref.transmit(pilots, mode, symbol, 0, rng)
-            y_a = ref.receive(x, mode, start, snr_db=25, common=common, rng=rng)
+            paths_a, paths_b = ((0.0, 1.0),), ((0.0, 1.0),)
+            if name == "echo":
+                paths_a = ((0.0, 1.0), (300, 0.4 * np.exp(1j * 1.0)))
+                paths_b = ((0.0, 1.0), (150, 0.6 * np.exp(1j * 2.0)))
+            y_a = ref.receive(x, mode, start, paths=paths_a, snr_db=25, common=common, rng=rng)
             # B: the same symbol through its own path, 20 dB down or absent,
             # with the noise level of A
-            y_b = ref.receive(x * level, mode, start, snr_db=25, common=common + 1.1, rng=rng)
+            y_b = ref.receive(x * level, mode, start, paths=paths_b, snr_db=25,
+                              common=common + 1.1, rng=rng)
             parts_a = [ref.quantize(y_a)]
             exps = [3]
             if args.branches == 2:
@@ -746,6 +755,8 @@ def test_coherence(args):
         check.expect(abs(got - combined) <= 0.002, f"symbol {symbol}: terr {got} vs {combined}")
         if args.branches == 1:
             check.expect(want_flags == 0, "a noise-only branch read as coherent")
+            continue
+        if name == "echo":
             continue
         if name == "noise":
             check.expect(abs(got - alone[0]) <= 0.002, f"symbol {symbol}: terr off A alone")
