@@ -149,6 +149,7 @@ int unsigned gain_checks;
 longint      nco_before;
 bit          nco_watch;
 
+
 task automatic load_changes(input string path);
   int          fd;
   longint      sample;
@@ -516,18 +517,33 @@ always @(posedge clk) begin
 end
 
 // -----------------------------------------------------------------------------
+// Initial state
+// -----------------------------------------------------------------------------
+// Variables start random in simulation, so every one that a check reads before
+// its sequence runs is set here. Only a commit of this include arms the
+// gain-switch check, so the commits of the configuration task leave it alone.
+initial begin
+  extra_errors        = 0;
+  flag_seen           = 0;
+  drops_locked        = 0;
+  commit_kind         = -1;
+  commit_pending      = 1'b0;
+  commits_landed      = 0;
+  gain_checks         = 0;
+  nco_watch           = 1'b0;
+  first_window_due    = 1'b0;
+  boundary_age        = 0;
+  first_after_cycle   = 0;
+  first_after_checked = 1'b0;
+  shift_commit_due    = 1'b0;
+  shift_commits       = 0;
+  shift_landings      = 0;
+end
+
+// -----------------------------------------------------------------------------
 // Sequences started by the test
 // -----------------------------------------------------------------------------
 task automatic extra_sequences();
-  extra_errors = 0;
-  flag_seen    = 0;
-  drops_locked = 0;
-  commits_landed = 0;
-  gain_checks    = 0;
-  commit_kind    = -1;
-  shift_commits  = 0;
-  shift_landings = 0;
-  first_after_cycle = 0;
   fork
     reconfig_sequence();
     port_reset_sequence();
