@@ -228,13 +228,20 @@ boundaries n and n + 1,
 
    e_{abs}(n) = \mathrm{terr}(n) - r(n)
 
-   e_p(n) = \mathrm{sat}_{24}\Bigl(\mathrm{terr}(n) + \sum_{k=0}^{D-2} a(n-k)\Bigr)
+   d(n) = ma + \mathrm{round}\left(\frac{(N + N_g)\,\rho(n)}{2^{20}}\right)
+
+   e_p(n) = \mathrm{sat}_{24}\Bigl(\mathrm{terr}(n) + \sum_{k=0}^{D-2} a(n-k) + D\,d(n)\Bigr)
 
    u(n) = \mathrm{clip}\bigl(\mathrm{mulr}(-e_p(n), t\_kp, 14) - (r_{new} - r(n)),\ -2048 \cdot 4096,\ 2047 \cdot 4096\bigr)
 
 where r(n) is ctl.r while symbol n was measured and r_new is the guard-centering
-offset computed from the same error (`Guard centering`_). The first update after
-TRACK entry uses 16384 (1.0) in place of t_kp. The move of the
+offset computed from the same error (`Guard centering`_). d(n) is the drift per
+symbol that the Farrow rate does not yet cancel: the average open-loop slope ma
+of `Farrow rate`_ as it stands before this symbol's slope is added, plus the
+movement of the current rate rho(n) over one symbol period, rounded half up.
+The prediction adds it for the D symbols of the delay, so the steps carry the
+drift while the rate converges and the window does not lag. In steady state d
+is zero. The first update after TRACK entry uses 16384 (1.0) in place of t_kp. The move of the
 set-point is commanded in full rather than through t_kp, so the window follows
 a moving r without lag. mulr(x, g, s) is
 floor((x g + 2^(s-1)) / 2^s), saturated to 32 bits. The command is split into
@@ -368,7 +375,7 @@ window generator when the jump is seen, so ctl.timing_jump cannot flag them.
 For those, every record taken in TRACK or LOCKED ends with a one-cycle pulse on
 ctl.error_done, with the record's symbol number on ctl.error_symbol and
 ctl.error_jump set when its error jumped. The pulse comes in the cycle after the
-results, at most 103 cycles after err.valid, and error_symbol and error_jump
+results, at most 104 cycles after err.valid, and error_symbol and error_jump
 hold until the next pulse. Only the record ignored at the landing of an
 integer correction gives no pulse, and a record without a timing update
 (stale symbol or terr_ok low) gives error_jump low.
@@ -413,7 +420,7 @@ acq.confirmed, and the clearing on entry to SEARCH.
 
 An error that arrives while the bookkeeping of a boundary is in progress (five
 cycles) waits for it. The measured longest time from err.valid to the results
-is 102 cycles (make run-loop_guard). If a boundary passes before the results are
+is 103 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.
@@ -539,6 +546,9 @@ jump       channel step of 40 samples while locked with an echo at    one comman
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
            SEARCH                                                     only, all ones after SEARCH
+lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.048 and
+           -20 ppm, noise 0.02 sample RMS                             0.023 sample (target 1/16), first symbol after lock
+                                                                      0.21 and 0.12 sample
 ambiguous  mode 3 guard 1/4, profile path at -1131 with the pulse     r = -799.9, +565.5 and 0 samples (targets -800,
            wider after, wider before and without a side, and the      +565.5, held), r = +512 (clipped at Ng/2) at guard
            same report at guard 1/8                                   1/8, lock kept
@@ -589,17 +599,17 @@ mode 3).
 Make target             Mode   Offset   Mean error     RMS error      Rate against Latency
                                         (last 20)      (last 20)      the offset   residue
 ======================= ====== ======== ============== ============== ============ ============
-run-drift_m1_pos        1      +20 ppm  -0.0002 sample 0.0010 sample  +0.00%       0.0017
-run-drift_m1_neg        1      -20 ppm  +0.0004 sample 0.0013 sample  +0.08%       0.0027
-run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0027 sample  +0.10%       0.0066
-run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0034 sample  +0.06%       0.0062
+run-drift_m1_pos        1      +20 ppm  +0.0002 sample 0.0011 sample  +0.06%       0.0017
+run-drift_m1_neg        1      -20 ppm  +0.0003 sample 0.0013 sample  -0.10%       0.0026
+run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%       0.0066
+run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
 Every run locks on the record of window 4. The errors are symmetric in sign and
 settle to zero mean, so the loop is of type 2 for the sampling drift with the
-Farrow rate absorbing the offset. In mode 3 the error after the first
-correction is 0.3 to 0.4 sample (the drift over the transport delay) and falls
-below 0.06 sample by window 11 while the rate average fills. The
+Farrow rate absorbing the offset. In mode 3 the first windows after lock are
+0.04 to 0.10 sample off while the slope average fills, because the first
+correction is made before any slope is known. The
 asymmetry of the earlier top-level runs (mean error -1.04 samples at -20 ppm)
 is not reproduced by jcs_loop and jcs_ddc together.
 

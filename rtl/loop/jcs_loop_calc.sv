@@ -65,6 +65,7 @@ module jcs_loop_calc
   localparam int MA_LEN = 16;
   localparam int MA_PTR_W = 4;
   localparam int F4_W = 24;  // carrier error, NCO LSB with 4 fraction bits
+  localparam int DRIFT_W = RATE_W + 6;  // rate times (N + Ng) / N
 
   localparam int GAIN_FRAC = 14;  // every gain is unsigned Q2.14
   localparam int RECIP_FRAC = 15;
@@ -152,6 +153,7 @@ module jcs_loop_calc
     ST_R_CLAMP,
     ST_EP_SUM,
     ST_EP_PEND,
+    ST_EP_DRIFT,
     ST_EP_SAT,
     ST_U_ISSUE,
     ST_U_FEED,
@@ -206,12 +208,16 @@ module jcs_loop_calc
   logic signed [    F4_W-1:0] f4;
   logic signed [   NCO_W-1:0] nco_sum;
   logic signed [   MUL_W-1:0] u_value;
+  logic signed [ DRIFT_W-1:0] drift_mix;
+  logic signed [     E_W-1:0] drift_rate;
+  logic signed [     E_W-1:0] residual;
+  logic signed [     E_W-1:0] drift_pending;
 
   // State kept from symbol to symbol
   logic                       prev_ok;
   logic        [   SYM_W-1:0] prev_symbol;
   logic signed [     E_W-1:0] prev_error;
-  logic signed [  HIST_W-1:0] history     [MA_LEN];
+  logic signed [  HIST_W-1:0] history       [MA_LEN];
   logic        [MA_PTR_W-1:0] write_ptr;
   logic        [         4:0] count;
   logic signed [   SUM_W-1:0] sum;
@@ -251,6 +257,7 @@ module jcs_loop_calc
       f4          <= '0;
       nco_sum     <= '0;
       u_value     <= '0;
+      drift_mix   <= '0;
       cmd_ok      <= 1'b0;
       shift       <= '0;
       step        <= '0;
@@ -288,6 +295,7 @@ module jcs_loop_calc
             moved_sel <= (model_delay == 2'd1) ? E_W'(moved_0) :
                          (model_delay == 2'd2) ? E_W'(moved_1) : E_W'(moved_2);
             r_limit <= E_W'(guard_len(mode, guard)) <<< 11;
+            drift_mix <= (DRIFT_W'(rate_now) <<< (2 + int'(guard))) + DRIFT_W'(rate_now);
             step_q <= timing_en ? ST_PREP : carrier_en ? ST_C_ISSUE : ST_DONE;
           end
         end
@@ -350,6 +358,11 @@ module jcs_loop_calc
 
         ST_EP_PEND: begin
           work   <= work + pending;
+          step_q <= ST_EP_DRIFT;
+        end
+
+        ST_EP_DRIFT: begin
+          work   <= work + drift_pending;
           step_q <= ST_EP_SAT;
         end
 
@@ -569,6 +582,29 @@ module jcs_loop_calc
         default: begin
           step_q <= ST_IDLE;
         end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drift left to the steps over the model delay
+  // ---------------------------------------------------------------------------
+  // Open-loop slope plus the rate's own movement per symbol, (N + Ng) rate
+  // 2^-20 rounded half up, times the delay. Each stage is ready before
+  // ST_EP_DRIFT, the earliest reader, three cycles after the start.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      drift_rate    <= '0;
+      residual      <= '0;
+      drift_pending <= '0;
+    end else begin
+      drift_rate <= E_W'((drift_mix + (DRIFT_W'(1) <<< (10 + int'(guard) - int'(mode))))
+                         >>> (11 + int'(guard) - int'(mode)));
+      residual <= E_W'(average) + drift_rate;
+      case (model_delay)
+        2'd1:    drift_pending <= residual;
+        2'd2:    drift_pending <= residual <<< 1;
+        default: drift_pending <= (residual <<< 1) + residual;
       endcase
     end
   end

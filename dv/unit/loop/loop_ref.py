@@ -339,6 +339,11 @@ class LoopRef:
             pend += self.a_hist[0]
         if self.delay() >= 3:
             pend += self.a_hist[1]
+        # Drift left to the steps over the delay: open-loop slope plus the rate's
+        # own movement per symbol, (N + Ng) rate 2^-20, rounded half up
+        mix = (self.rate << (2 + g)) + self.rate
+        residual = self.ma + rshift_round(mix, 11 + g - m)
+        pend += self.delay() * residual
         ep = sat(eabs + self.r + pend, 24)
         u = mulr(-ep, UNITY if self.first else gains["t_kp"], 14) - (rn - self.r)
         self.first = 0
@@ -1134,7 +1139,34 @@ def scenario_ambiguous(b, fails):
           (r.r / 4096), fails)
 
 
+def scenario_lag(b, fails):
+    """Window error over the 40 symbols after lock at +-20 ppm in mode 3."""
+    r = b.ref
+    for ppm in (20, -20):
+        b.ref.reset()
+        b.reset()
+        b.drift = ppm_word(ppm)
+        b.terr_noise = 0.02
+        b.confirm(2, 1, 0, 4.0)
+        b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1)
+        xs = []
+        for _ in range(20):
+            if r.state == LOCKED:
+                break
+            b.symbol_step()
+        check(r.state == LOCKED, "%+d ppm: locked" % ppm, fails)
+        for _ in range(40):
+            b.symbol_step()
+            xs.append(b.trace[-1][2])
+        rms = math.sqrt(sum(v * v for v in xs) / len(xs))
+        print("  %+d ppm: error after lock %s" % (ppm, " ".join("%.3f" % v for v in xs[:12])))
+        check(rms < 1 / 16, "%+d ppm: RMS error over the 40 symbols after lock %.4f sample "
+              "(target 1/16)" % (ppm, rms), fails)
+        print("  %+d ppm: largest error after lock %.3f sample" % (ppm, max(abs(v) for v in xs)))
+
+
 SCENARIOS = {
+    "lag": scenario_lag,
     "ambiguous": scenario_ambiguous,
     "exits": scenario_exits,
     "timeline": scenario_timeline,
