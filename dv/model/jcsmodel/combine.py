@@ -38,9 +38,9 @@ class DualScenario(signal.Scenario):
 def branch_inputs(sc, adc):
     """Replace the branches whose SNR or content differs from branch 0."""
     adc = list(adc)
-    snrs = sc.branch_snr_db or [sc.snr_db] * sc.branches
+    snrs = getattr(sc, "branch_snr_db", None) or [sc.snr_db] * sc.branches
     for b in range(1, sc.branches):
-        if b in sc.noise_only:
+        if b in getattr(sc, "noise_only", ()):
             rng = np.random.default_rng(sc.seed + 7919 * b)
             level = 2047 / 10 ** (sc.backoff_db / 20)
             noise = np.round(level * rng.standard_normal(adc[b].size))
@@ -136,8 +136,8 @@ class DualModel(sync.SyncModel):
         self.window_end = 0.0
         self.rejoin_delay = 0
         self.count = len(adcs)
-        self.threshold = sc.coh_threshold
-        self.events = sorted(sc.events)
+        self.threshold = getattr(sc, "coh_threshold", COH_THRESHOLD)
+        self.events = sorted(getattr(sc, "events", ()))
         self.present = list(range(self.count))
         self.previous_set = None
         self.set_changed = True

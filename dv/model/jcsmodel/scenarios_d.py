@@ -86,9 +86,9 @@ def guard_change():
 
 def control(branches):
     """Long mode 1 run for resets, restarts, refusals and the distant IF word."""
-    sc = DualScenario(mode=0, guard=1, symbols=46, snr_db=25.0, ppm=4.0, cfo=1.2,
-                      branches=branches, branch_paths=[PATHS_A, PATHS_B][:branches],
-                      seed=52 + branches)
+    sc = DualScenario(mode=0, guard=1, symbols=46 if branches == 1 else 64, snr_db=25.0,
+                      ppm=4.0, cfo=1.2, branches=branches,
+                      branch_paths=[PATHS_A, PATHS_B][:branches], seed=52 + branches)
     return sc, Settings()
 
 
