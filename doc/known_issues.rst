@@ -204,11 +204,13 @@ Weaknesses
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
-- The Farrow rate fills its 16-slope average after TRACK entry, so in mode 3
-  at 20 ppm the window lags by 0.3 to 0.4 sample after the first correction
-  and by 0.05 sample still 7 symbols after lock (run-drift_m3_pos). The
-  Smith predictor does not include the drift expected over the transport
-  delay.
+- The first timing correction after TRACK entry is made before any slope of
+  the error is known, so it leaves the drift over the transport delay, and the
+  first windows after lock at 20 ppm in mode 3 are 0.04 to 0.21 sample off
+  while the slope average fills (run-drift_m3_pos, loop_lag). The Smith
+  prediction carries the drift once the average has a slope. The drift term
+  uses the average slope with the weight of the model delay, so the noise of
+  the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
   of that one record reaches the window in full.
 - jcs_loop holds guard centering after a jump of the error only, not after a
