@@ -260,15 +260,23 @@ module jcs_pilot
   // ---------------------------------------------------------------------------
   // Measurements
   // ---------------------------------------------------------------------------
-  logic                    slope_done;
-  logic [       NUM_W-1:0] num_mag;
-  logic                    num_neg;
-  logic [      DIFF_W-1:0] diff_count;
-  logic [       SPQ_W-1:0] spq;
-  logic [MAX_BRANCHES-1:0] coherent;
-  logic [MAX_BRANCHES-1:0] use_branch;
-  logic [    BRANCH_W-1:0] best_branch;
-  logic [      WEXP_W-1:0] other_shift;
+  logic                           slope_done;
+  logic        [       NUM_W-1:0] num_mag;
+  logic                           num_neg;
+  logic        [      DIFF_W-1:0] diff_count;
+  logic        [       SPQ_W-1:0] spq;
+  logic        [MAX_BRANCHES-1:0] coherent;
+  logic        [MAX_BRANCHES-1:0] use_branch;
+  logic        [    BRANCH_W-1:0] best_branch;
+  logic        [      WEXP_W-1:0] other_shift;
+
+  logic                           cp_done;
+  logic                           cp_ok;
+  logic signed [       SUM_W-1:0] cp_sum      [MAX_BRANCHES];
+  logic        [       CNT_W-1:0] cp_count    [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] cp_cos      [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] cp_sin      [MAX_BRANCHES];
+  logic        [       COH_W+5:0] cp_power    [MAX_BRANCHES];
 
   jcs_pilot_slope #(
       .BRANCHES(BRANCHES)
@@ -287,13 +295,13 @@ module jcs_pilot
       .coherent   (coherent),
       .use_branch (use_branch),
       .best_branch(best_branch),
-      .other_shift(other_shift)
+      .other_shift(other_shift),
+      .cp_ok      (cp_ok),
+      .cp_count   (cp_count),
+      .cp_cos     (cp_cos),
+      .cp_sin     (cp_sin),
+      .cp_power   (cp_power)
   );
-
-  logic                    cp_done;
-  logic                    cp_ok;
-  logic signed [SUM_W-1:0] cp_sum  [MAX_BRANCHES];
-  logic        [CNT_W-1:0] cp_count[MAX_BRANCHES];
 
   jcs_pilot_cpdiff #(
       .BRANCHES(BRANCHES),
@@ -311,7 +319,10 @@ module jcs_pilot
       .done       (cp_done),
       .ok         (cp_ok),
       .sum        (cp_sum),
-      .count      (cp_count)
+      .count      (cp_count),
+      .cos_sum    (cp_cos),
+      .sin_sum    (cp_sin),
+      .power_sum  (cp_power)
   );
 
   logic                       search_done;

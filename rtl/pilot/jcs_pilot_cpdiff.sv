@@ -22,7 +22,10 @@ module jcs_pilot_cpdiff
     output logic                    done,
     output logic                    ok,
     output logic signed [SUM_W-1:0] sum        [MAX_BRANCHES],
-    output logic        [CNT_W-1:0] count      [MAX_BRANCHES]
+    output logic        [CNT_W-1:0] count      [MAX_BRANCHES],
+    output logic signed [COH_W-1:0] cos_sum    [MAX_BRANCHES],
+    output logic signed [COH_W-1:0] sin_sum    [MAX_BRANCHES],
+    output logic        [COH_W+5:0] power_sum  [MAX_BRANCHES]
 );
 
   localparam int WORD_W = 2 * ANG_W;
@@ -191,24 +194,53 @@ module jcs_pilot_cpdiff
     );
   end
 
+  // ---------------------------------------------------------------------------
+  // Phasors of the changes, for the branch variance of a static channel
+  // ---------------------------------------------------------------------------
+  logic                          phasor_valid;
+  logic        [   BRANCH_W-1:0] phasor_branch;
+  logic signed [            7:0] phasor_cos_value;
+  logic signed [            7:0] phasor_sin_value;
+  logic        [           13:0] phasor_power;
+  logic        [PHASOR_BITS-1:0] diff_step;
+  logic signed [            7:0] diff_cos;
+  logic signed [            7:0] diff_sin;
+
+  assign diff_step = PHASOR_BITS'((diff + ANG_W'(1 << (ANG_W - PHASOR_BITS - 1))) >>
+                                  (ANG_W - PHASOR_BITS));
+  assign diff_cos = phasor_cos(diff_step);
+  assign diff_sin = phasor_cos(diff_step - PHASOR_BITS'(32));
+
+  always_ff @(posedge clk) begin
+    phasor_branch    <= diff_branch;
+    phasor_cos_value <= diff_cos;
+    phasor_sin_value <= diff_sin;
+    phasor_power     <= 14'(diff_cos * diff_cos) + 14'(diff_sin * diff_sin);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      diff_valid  <= 1'b0;
-      eos_pipe    <= '0;
-      done        <= 1'b0;
-      final_write <= 1'b0;
-      seen        <= '0;
-      prev_seen   <= '0;
-      ok          <= 1'b0;
+      diff_valid   <= 1'b0;
+      phasor_valid <= 1'b0;
+      eos_pipe     <= '0;
+      done         <= 1'b0;
+      final_write  <= 1'b0;
+      seen         <= '0;
+      prev_seen    <= '0;
+      ok           <= 1'b0;
       for (int b = 0; b < MAX_BRANCHES; b++) begin
-        sum[b]   <= '0;
-        count[b] <= '0;
+        sum[b]       <= '0;
+        count[b]     <= '0;
+        cos_sum[b]   <= '0;
+        sin_sum[b]   <= '0;
+        power_sum[b] <= '0;
       end
     end else begin
-      diff_valid  <= late_valid && late_rec.cp && continuous;
-      eos_pipe    <= {eos_pipe[1:0], late_valid && late_rec.eos};
-      done        <= eos_pipe[2];
-      final_write <= late_valid && late_rec.eos;
+      diff_valid   <= late_valid && late_rec.cp && continuous;
+      phasor_valid <= diff_valid;
+      eos_pipe     <= {eos_pipe[1:0], late_valid && late_rec.eos};
+      done         <= eos_pipe[2];
+      final_write  <= late_valid && late_rec.eos;
       if (late_valid) begin
         seen <= (late_rec.sos ? '0 : seen) | (MAX_BRANCHES'(1) << late_branch);
       end
@@ -226,6 +258,17 @@ module jcs_pilot_cpdiff
       end
       if (eos_pipe[1]) begin
         ok <= continuous && ((count[0] != '0) || (count[1] != '0)) && (seen == prev_seen);
+      end
+      if (late_valid && late_rec.sos) begin
+        for (int b = 0; b < MAX_BRANCHES; b++) begin
+          cos_sum[b]   <= '0;
+          sin_sum[b]   <= '0;
+          power_sum[b] <= '0;
+        end
+      end else if (phasor_valid) begin
+        cos_sum[phasor_branch]   <= cos_sum[phasor_branch] + COH_W'(phasor_cos_value);
+        sin_sum[phasor_branch]   <= sin_sum[phasor_branch] + COH_W'(phasor_sin_value);
+        power_sum[phasor_branch] <= power_sum[phasor_branch] + (COH_W + 6)'(phasor_power);
       end
     end
   end

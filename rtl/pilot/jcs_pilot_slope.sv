@@ -9,21 +9,26 @@ module jcs_pilot_slope
     localparam int NUM_W = 50,  // sum of 2 * (i - M/2) * C_i, weighted over the branches
     localparam int SPQ_W = 38  // spacing * M (M+1) (M+2) / 6, weighted over the branches
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  sym_t                        sym,
-    input  logic                        in_valid,
-    input  car_rec_t                    in_rec,
-    input  logic     [       ANG_W-1:0] in_angle,
-    output logic                        done,
-    output logic     [       NUM_W-1:0] num_mag,
-    output logic                        num_neg,
-    output logic     [      DIFF_W-1:0] diff_count,
-    output logic     [       SPQ_W-1:0] spq,
-    output logic     [MAX_BRANCHES-1:0] coherent,
-    output logic     [MAX_BRANCHES-1:0] use_branch,
-    output logic     [    BRANCH_W-1:0] best_branch,
-    output logic     [      WEXP_W-1:0] other_shift
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  sym_t                           sym,
+    input  logic                           in_valid,
+    input  car_rec_t                       in_rec,
+    input  logic        [       ANG_W-1:0] in_angle,
+    output logic                           done,
+    output logic        [       NUM_W-1:0] num_mag,
+    output logic                           num_neg,
+    output logic        [      DIFF_W-1:0] diff_count,
+    output logic        [       SPQ_W-1:0] spq,
+    output logic        [MAX_BRANCHES-1:0] coherent,
+    output logic        [MAX_BRANCHES-1:0] use_branch,
+    output logic        [    BRANCH_W-1:0] best_branch,
+    output logic        [      WEXP_W-1:0] other_shift,
+    input  logic                           cp_ok,
+    input  logic        [       ORD_W+1:0] cp_count   [MAX_BRANCHES],
+    input  logic signed [       COH_W-1:0] cp_cos     [MAX_BRANCHES],
+    input  logic signed [       COH_W-1:0] cp_sin     [MAX_BRANCHES],
+    input  logic        [       COH_W+5:0] cp_power   [MAX_BRANCHES]
 );
 
   localparam int C_W = 30;
@@ -284,9 +289,9 @@ module jcs_pilot_slope
   // ---------------------------------------------------------------------------
   // Coherence is |sum of unit phasors of the wrapped differences| / M. A branch
   // is coherent when it reaches coh_threshold / 256. The phase variance of a
-  // branch is measured as M sum|p|^2 - |sum p|^2, which never goes negative
-  // although the table amplitudes ripple by 1%, plus a floor of (64 M)^2 / 4096
-  // for the 7-bit phasor angle.
+  // branch is measured as n sum|p|^2 - |sum p|^2 over n phasors, which never
+  // goes negative although the table amplitudes ripple by 1%, plus a floor of
+  // (64 n)^2 / 4096 for the 7-bit phasor angle.
   logic signed [       COH_W-1:0] end_cos    [MAX_BRANCHES];
   logic signed [       COH_W-1:0] end_sin    [MAX_BRANCHES];
   logic        [      DIFF_W-1:0] end_count  [MAX_BRANCHES];
@@ -296,6 +301,13 @@ module jcs_pilot_slope
   logic        [    DIFF_W+8-1:0] thr_count  [MAX_BRANCHES];
   logic        [      FULL_W-1:0] full       [MAX_BRANCHES];
   logic        [      PSUM_W-1:0] end_power  [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] var_cos    [MAX_BRANCHES];
+  logic signed [       COH_W-1:0] var_sin    [MAX_BRANCHES];
+  logic        [      DIFF_W-1:0] var_count  [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] var_cos_sq [MAX_BRANCHES];
+  logic        [        SQ_W-1:0] var_sin_sq [MAX_BRANCHES];
+  logic        [          SQ_W:0] var_mag_sq [MAX_BRANCHES];
+  logic                           from_cp;
   logic        [       VAR_W-1:0] spread     [MAX_BRANCHES];
   logic        [          SQ_W:0] mag_sq     [MAX_BRANCHES];
   logic        [          SQ_W:0] limit_sq   [MAX_BRANCHES];
@@ -319,6 +331,18 @@ module jcs_pilot_slope
     return result;
   endfunction
 
+  // The variance comes from the continual-pilot changes since the previous
+  // symbol when every branch has them, because the scattered-pilot differences
+  // also spread with the frequency selectivity of the channel
+  always_comb begin
+    from_cp = cp_ok;
+    for (int b = 0; b < BRANCHES; b++) begin
+      if ((count[b] != '0) && (cp_count[b] == '0)) begin
+        from_cp = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (eos_pipe[DRAIN-1]) begin
       for (int b = 0; b < MAX_BRANCHES; b++) begin
@@ -329,11 +353,14 @@ module jcs_pilot_slope
         end_power[b] <= '0;
       end
       for (int b = 0; b < BRANCHES; b++) begin
-        end_power[b] <= sum_power[b];
+        end_power[b] <= from_cp ? PSUM_W'(cp_power[b]) : sum_power[b];
         end_cos[b]   <= sum_cos[b];
         end_sin[b]   <= sum_sin[b];
         end_count[b] <= count[b];
         end_num[b]   <= {num_hi[b], num_lo[b]};
+        var_cos[b]   <= from_cp ? cp_cos[b] : sum_cos[b];
+        var_sin[b]   <= from_cp ? cp_sin[b] : sum_sin[b];
+        var_count[b] <= from_cp ? DIFF_W'(cp_count[b]) : count[b];
       end
       diff_count <= count[lead_branch];
     end
@@ -342,16 +369,19 @@ module jcs_pilot_slope
       cos_sq[b] <= SQ_W'(end_cos[b] * end_cos[b]);
       sin_sq[b] <= SQ_W'(end_sin[b] * end_sin[b]);
       thr_count[b] <= (DIFF_W + 8)'(end_count[b]) * (DIFF_W + 8)'(sym.coh_threshold);
-      full[b] <= FULL_W'(end_count[b]) << 6;
+      full[b] <= FULL_W'(var_count[b]) << 6;
+      var_cos_sq[b] <= SQ_W'(var_cos[b] * var_cos[b]);
+      var_sin_sq[b] <= SQ_W'(var_sin[b] * var_sin[b]);
       present[b] <= (end_count[b] != '0);
       // tail[1]
       mag_sq[b] <= (SQ_W + 1)'(cos_sq[b]) + (SQ_W + 1)'(sin_sq[b]);
       limit_sq[b] <= (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]) * (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]);
       full_sq[b] <= VAR_W'(full[b] * full[b]) >> 12;
-      spread[b] <= VAR_W'(end_count[b]) * VAR_W'(end_power[b]);
+      spread[b] <= VAR_W'(var_count[b]) * VAR_W'(end_power[b]);
+      var_mag_sq[b] <= (SQ_W + 1)'(var_cos_sq[b]) + (SQ_W + 1)'(var_sin_sq[b]);
       // tail[2]
       above[b] <= (mag_sq[b] >= limit_sq[b]);
-      spread_left[b] <= spread[b] - VAR_W'(mag_sq[b]);
+      spread_left[b] <= spread[b] - VAR_W'(var_mag_sq[b]);
       // tail[3]
       variance[b] <= spread_left[b] + full_sq[b];
       // tail[4]
@@ -363,21 +393,23 @@ module jcs_pilot_slope
   // Branch weights
   // ---------------------------------------------------------------------------
   // The branch with the smaller phase variance gets weight 1 and the other
-  // 2^-other_shift, from the ratio of the variances rounded down to a power of
-  // two in half steps of the logarithm.
+  // 2^-other_shift, the square of the variance ratio, taken from the gap of
+  // the half-step logarithms. The square is used because the wrapped slope of
+  // a weak branch fails faster than its phase variance grows. A gap of one
+  // half step counts as equal.
   // Branches below the threshold get no weight, unless no branch reaches it.
   logic [MAX_BRANCHES-1:0] coherent_now;
   logic [MAX_BRANCHES-1:0] selected;
   logic [    BRANCH_W-1:0] other_branch;
   logic                    use_other;
-  logic [       MSB_W-1:0] log_gap;
+  logic [         MSB_W:0] log_gap;
 
   assign coherent_now = above & present;
   assign selected = (coherent_now != '0) ? coherent_now : present;
   assign other_branch = BRANCH_W'(!best_branch);
   assign use_other = (BRANCHES > 1) && (use_branch == '1);
-  assign log_gap = MSB_W'(((var_log[1] < var_log[0]) ? (var_log[0] - var_log[1]) :
-                                                        (var_log[1] - var_log[0])) >> 1);
+  assign log_gap = (var_log[1] < var_log[0]) ? (var_log[0] - var_log[1]) :
+                                                (var_log[1] - var_log[0]);
 
   always_ff @(posedge clk) begin
     if (tail[5]) begin
@@ -390,7 +422,8 @@ module jcs_pilot_slope
           best_branch <= 1'b1;
         end else if (selected == 2'b11) begin
           best_branch <= BRANCH_W'(var_log[1] < var_log[0]);
-          other_shift <= (log_gap > MSB_W'((1 << WEXP_W) - 1)) ? '1 : WEXP_W'(log_gap);
+          other_shift <= (log_gap <= (MSB_W + 1)'(1)) ? '0 :
+                         (log_gap > (MSB_W + 1)'((1 << WEXP_W) - 1)) ? '1 : WEXP_W'(log_gap);
         end
       end
     end

@@ -222,31 +222,45 @@ def half_log(value):
     return 2 * top + ((value >> (top - 1)) & 1)
 
 
-def branch_weights(term_sets, threshold=0x40):
+def phasor_stats(d):
+    """Count, phasor sums and |p|^2 sum of angles in radians, as the unit forms them."""
+    codes = np.round(np.asarray(d) / (2 * math.pi) * ANG_TURN).astype(int) % ANG_TURN
+    signed = np.where(codes >= ANG_TURN // 2, codes - ANG_TURN, codes)
+    c = s_ = power = 0
+    for code in signed:
+        pc, ps = phasor(int(code))
+        c += pc
+        s_ += ps
+        power += pc * pc + ps * ps
+    return len(d), c, s_, power
+
+
+def phase_variance(d):
+    m, c, s_, power = phasor_stats(d)
+    return m * power - (c * c + s_ * s_) + (((64 * m) ** 2) >> 12)
+
+
+def branch_weights(term_sets, threshold=0x40, variance_sets=None):
     """Coherence flags and weights of the branches from their wrapped differences.
 
     The phasor sums are formed from the differences rounded to 2^18 per turn,
     as the unit forms them. A branch is coherent when |sum| >= threshold / 256
     of 64 M; the weights are 1 for the branch with the smaller phase variance
     M sum|p|^2 - |sum p|^2 + (64 M)^2 / 4096 and 2^-k for the other,
-    k = floor(half-log gap / 2)."""
+    k = the gap of the half-step logarithms, 0 for a gap of 1."""
     count = len(term_sets)
     present, coherent, variance = [], [], []
     for d in term_sets:
-        m = len(d)
-        codes = np.round(np.asarray(d) / (2 * math.pi) * ANG_TURN).astype(int) % ANG_TURN
-        signed = np.where(codes >= ANG_TURN // 2, codes - ANG_TURN, codes)
-        c = s_ = power = 0
-        for code in signed:
-            pc, ps = phasor(int(code))
-            c += pc
-            s_ += ps
-            power += pc * pc + ps * ps
+        m, c, s_, _ = phasor_stats(d)
         mag = c * c + s_ * s_
         limit = ((m * threshold) >> 2) ** 2
         present.append(m > 0)
         coherent.append(m > 0 and mag >= limit)
-        variance.append(m * power - mag + (((64 * m) ** 2) >> 12))
+        variance.append(phase_variance(d))
+    # the continual-pilot changes since the previous symbol replace the
+    # scattered-pilot differences when every branch has them
+    if variance_sets is not None and all(len(v) > 0 for v, p in zip(variance_sets, present) if p):
+        variance = [phase_variance(v) for v in variance_sets]
     selected = [c for c in coherent] if any(coherent) else list(present)
     weights = [0.0] * count
     used = [b for b in range(count) if selected[b]]
@@ -255,16 +269,21 @@ def branch_weights(term_sets, threshold=0x40):
     elif len(used) == 2:
         logs = [half_log(variance[b]) for b in range(2)]
         best = 1 if logs[1] < logs[0] else 0
-        k = min(abs(logs[0] - logs[1]) >> 1, 15)
+        gap = abs(logs[0] - logs[1])
+        k = 0 if gap <= 1 else min(gap, 15)
         weights[best] = 1.0
         weights[1 - best] = 2.0 ** -k
     return coherent, weights
 
 
-def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False):
-    """Timing error in samples, coherence-weighted mean of the branch estimates."""
+def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False,
+             cp_sets=None):
+    """Timing error in samples, coherence-weighted mean of the branch estimates.
+
+    cp_sets are the continual-pilot changes since the previous symbol when the
+    unit sees the two symbols as continuous (cp_terms)."""
     terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
-    coherent, weights = branch_weights(terms, threshold)
+    coherent, weights = branch_weights(terms, threshold, cp_sets)
     slopes = [ls_mean(d) for d in terms]
     scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
     value = sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
@@ -284,16 +303,25 @@ def rotate_ref(yi, yq, mode, guard, r_samples):
     return y.real, y.imag
 
 
+def cp_terms(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
+    """Continual-pilot phase changes per branch in radians, with the window
+    movement between the two symbols, A(n) - A(n-1), removed."""
+    cp = pilots.tables[mode]
+    result = []
+    for yp, yc in zip(prev_branches, branches):
+        a0 = np.angle(yp[cp]) + ramp(mode, guard, -prev_acc / 4096)[cp]
+        a1 = np.angle(yc[cp]) + ramp(mode, guard, -acc / 4096)[cp]
+        result.append(wrap(a1 - a0))
+    return result
+
+
 def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard, weights=None):
     """Mean continual-pilot phase change in ANG LSB, with the window movement
     between the two symbols, A(n) - A(n-1), removed."""
-    cp = pilots.tables[mode]
     weights = [1.0] * len(branches) if weights is None else weights
     total = norm = 0.0
-    for yp, yc, w in zip(prev_branches, branches, weights):
-        a0 = np.angle(yp[cp]) + ramp(mode, guard, -prev_acc / 4096)[cp]
-        a1 = np.angle(yc[cp]) + ramp(mode, guard, -acc / 4096)[cp]
-        d = wrap(a1 - a0)
+    for d, w in zip(cp_terms(prev_branches, branches, pilots, mode, prev_acc, acc, guard),
+                    weights):
         total += w * d.sum()
         norm += w * len(d)
     return total / norm * ANG_TURN / (2 * math.pi)

@@ -356,8 +356,10 @@ def test_rotator(args):
             cerr = None
             continuous = prev is not None and disc == 0 and prev[3] == bank
             if continuous:
+                cp_sets = ref.cp_terms(complex_of(prev[0]), complex_of(parts), pilots, mode,
+                                       prev[1], acc, guard)
                 _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                                phase, r_q12 / 4096, detail=True)
+                                                phase, r_q12 / 4096, detail=True, cp_sets=cp_sets)
                 cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
                                     prev[1], acc, guard, weights)
             plan.append((symbol, mode, guard, acc, phase, parts, cerr, r_q12))
@@ -669,9 +671,17 @@ def test_patterns(args, first=1000):
 # samples (least-squares slope over 468 differences, pilot phase noise 0.3 rad)
 # and its carrier error about 1140 LSB (240 continual pilots). A variance ratio
 # near 100 gives B the weight 2^-6; with the weight 1/16 allowed and four
-# standard deviations the bounds are 0.0028 samples and 285 LSB.
+# standard deviations the bounds are 0.0028 samples and 285 LSB. With an echo
+# on each branch B's reading can be anywhere in the range of +-341 samples;
+# the weight is the square of the variance ratio, 2^-13 for a ratio of 100,
+# so the bound is 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The
+# first symbol of a case follows a break and takes its weights from the
+# scattered pilots, which do not separate noise from the channel's frequency
+# selectivity, so it is compared with the weighted reference only.
 COH_TERR_BOUND = 0.0028
 COH_CERR_BOUND = 285
+ECHO_TERR_BOUND = 0.042
+ECHO_CERR_BOUND = 16
 
 
 def test_coherence(args):
@@ -688,6 +698,9 @@ def test_coherence(args):
     # negative
     cases = [("noise", 0.0), ("faded", 0.1), ("echo", 0.05)] if args.branches == 2 else \
         [("noise", 0.0)]
+    # consecutive symbols of one mode, so the unit takes every symbol after the
+    # first as continuous with the one before, also across the cases
+    last = None
     for name, level in cases:
         base = int(rng.integers(0, n * 4096))
         acc = base
@@ -716,17 +729,22 @@ def test_coherence(args):
             else:
                 parts = [ref.quantize(y_b)]
             stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc,
-                        exponents=exps)
+                        exponents=exps, disc=int(number == 0))
             comp = complex_of(parts)
+            cp_sets = None
+            if number > 0:
+                cp_sets = ref.cp_terms(last[0], comp, pilots, mode, last[1], acc, guard)
             combined, coherent, weights, alone = ref.terr_ref(comp, pilots, mode, guard, symbol,
-                                                              0, 0.0, detail=True)
+                                                              0, 0.0, detail=True, cp_sets=cp_sets)
+            last = (comp, acc)
             cerr = cerr_a = None
             if prev is not None:
                 cerr = ref.cerr_ref(prev[0], comp, pilots, mode, prev[1], acc, guard, weights)
                 cerr_a = ref.cerr_ref(prev[0][:1], comp[:1], pilots, mode, prev[1], acc, guard)
             aligned = [y * 2.0 ** (e - exps[0]) for y, e in zip(comp, exps)]
             energy = ref.energy_ref(aligned, pilots, mode, symbol, 0, weights)
-            plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy))
+            plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy,
+                         number))
             prev = (comp, acc)
             symbol += 1
             acc = (acc + int(rng.integers(-3, 4)) * 4096 + int(rng.integers(-900, 900))) % \
@@ -736,7 +754,7 @@ def test_coherence(args):
     _, err, _ = simulate(args.binary, args.work, "coherence", args.seed)
     check = Check("branch coherence and weights")
     check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
-    for row, (name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy) in \
+    for row, (name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy, number) in \
             zip(err, plan):
         e = ref.err_dict(row)
         got = e["terr"] / Q12
@@ -756,18 +774,15 @@ def test_coherence(args):
         if args.branches == 1:
             check.expect(want_flags == 0, "a noise-only branch read as coherent")
             continue
-        if name == "echo":
-            continue
-        if name == "noise":
-            check.expect(abs(got - alone[0]) <= 0.002, f"symbol {symbol}: terr off A alone")
-        else:
-            check.expect(abs(got - alone[0]) <= COH_TERR_BOUND,
+        terr_bound, cerr_bound = {"noise": (0.002, 4), "faded": (COH_TERR_BOUND, COH_CERR_BOUND),
+                                  "echo": (ECHO_TERR_BOUND, ECHO_CERR_BOUND)}[name]
+        if name != "echo" or number > 0:
+            check.expect(abs(got - alone[0]) <= terr_bound,
                          f"symbol {symbol}: terr {got} vs A alone {alone[0]}")
         if cerr is not None:
             check.expect(e["cerr_ok"] == 1 and abs(e["cerr"] - cerr) <= 4,
                          f"symbol {symbol}: cerr {e['cerr']} vs {cerr}")
-            bound = 4 if name == "noise" else COH_CERR_BOUND
-            check.expect(abs(e["cerr"] - cerr_a) <= bound,
+            check.expect(abs(e["cerr"] - cerr_a) <= cerr_bound,
                          f"symbol {symbol}: cerr {e['cerr']} vs A alone {cerr_a}")
     return check.finish()
 
