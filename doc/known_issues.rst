@@ -17,25 +17,16 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - make top-uc1
-     - Use case 1, after two attempts: with the loop of this release the RMS
-       timing error is 0.268 samples at +20 ppm (top_uc1_pos) and 1.29
-       samples at -20 ppm (top_uc1_neg, mean -1.04 samples) against 1/16. MER
-       passes in both (20.81 dB against the model's 20.79 and 20.86 dB and the
-       perfect receiver's 20.91 and 20.96 dB). The error is taken from the
-       carrier phase slope in check_top.py, which reads 0.225 samples RMS on
-       the model's own windows whose true error is 0.013 samples, so the
-       measurement also has to be made finer. Before the loop change the
-       figures were 2.47 and 2.45 samples. Rerun with the timing monitor and
-       the loop of "Timing loop: pattern phase accepted with the integer
-       offset" on a copy of the working tree: RMS 0.159 samples at -20 ppm
-       (mean +0.152) and 0.106 at +20 ppm (mean +0.096), MER 20.59 and 20.57
-       dB against the model's 20.41 and 20.30 dB. The error settles to a
-       constant +0.123 and +0.095 samples from symbol 20 on. The closed-loop
-       drift tests of jcs_loop with jcs_ddc (make run-drift_m3_pos,
-       run-drift_m3_neg) settle to zero mean at both signs, so the -1.04
-       sample asymmetry is gone and the remaining bias lies in the timing
-       estimate with the two-path channel, not in the loop.
+   * - top_uc1_pos
+     - Use case 1 at +20 ppm: RMS timing error 0.0811 samples over the 40
+       symbols after lock against 1/16 (mean -0.042), measured by the window
+       timing monitor against the truth on commit 98862a1. The block locks at
+       transmitted symbol 11 with -0.240 samples, before the Farrow rate has
+       absorbed the drift, and the error falls under 0.01 samples only from
+       symbol 31 on. r is still near zero at lock, so the window sits 31.7
+       samples RMS from the centre of the ISI-free region. MER passes (20.83
+       dB, model 20.83 dB, perfect receiver 20.97 dB). top_uc1_neg passes
+       (0.0101 samples, locked at symbol 20 after guard centering settled).
    * - make top-uc3
      - Use case 3: 41 of 72 trials locked within 12 symbols against 95%, with
        mode and guard correct in every trial (measured before the loop change
@@ -76,10 +67,38 @@ The table lists the tests and figures that miss the requirements.
        window generator when the jump is seen, leave without the
        discontinuity flag. jcs_loop reports a verdict per record
        (ctl.error_done, error_symbol, error_jump) for jcs_eq to flag them,
-       which jcs_eq does not use yet.
-   * - DR-9
-     - The full acceptance runs are the make target top-acceptance, outside
-       make test, because they fail and take about an hour of CPU.
+       which jcs_eq does not use yet. Run on commit 98862a1 against the
+       centre of the ISI-free region: r reaches +21.3 samples at the first
+       window after the pull-in shifts of TRACK although the channel has one
+       path, is still 6.1 samples at the step, and the window is 5.76 samples
+       from the centre 10 symbols after it. Overshoot 0%.
+   * - top_d_uc1_pos, top_d_uc1_neg, top_d_uc1_low
+     - Use case 1 in variant D with a second branch on its own two-path
+       channel (equal level, or 20 dB below branch 0) never locks in 90
+       symbols: from the second TRACK record on, jcs_pilot reports terr_ok
+       low with both branches coherent, and TRACK times out every 16
+       symbols. Variant D locks in mode 1 (top_d_mrc). Run on 1445e72.
+   * - top_d_uc1_noise
+     - Use case 1 in variant D with branch 1 at noise only (DR-14): MER 12.36
+       dB against 20.94 dB for the perfect receiver, because the noise branch
+       is combined (Weaknesses). The model of the same algorithm gives 12.32
+       dB. RMS timing error 0.080 samples against 1/16, as in variant S
+       (top_uc1_pos), so the loops are not disturbed by the noise branch.
+   * - top_d_rejoin_b0, top_d_rejoin_b1
+     - A branch whose strobes stopped and came back is enabled again and
+       joins out of time alignment: a locked window starts 134 ADC samples
+       before the ISI-free region after the return (Weaknesses). Run on
+       1445e72 and e9fcc3a.
+   * - top_d_uc2
+     - Use case 2 in variant D: every landing, generation and flag is right,
+       but three symbols after branch 1 is enabled again read 7.2, 9.4 and
+       13.1 dB against the model's 21.7 to 25.1 dB. A 0.4-sample window move
+       at that point leaves a linear phase ramp on the output, as if the
+       stored pilots were not turned. Paired MER 18.27 dB against the model's
+       23.59 dB.
+   * - top_uc2_guard
+     - The broadcaster's change of guard 1/8 to 1/16 in mode 1 while locked is
+       reacquired after 19.1 symbols against 16.
    * - fft_d_b2b
      - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
        cycles, 40.7% of the symbol, against the planned 40%. The drain after
@@ -127,14 +146,21 @@ Features not yet built or not tested
 - With multipath, lock is held off until guard centering has settled once a
   delay profile has arrived (18 symbols with the echo of top_echo_m1g32, 17.5
   in use case 1). A lock reached before the first profile is not prevented.
-- The use-case timing check takes its set-point from the guard-centering
-  offset the design latches with each symbol, not from the model.
-- Use case 2 (reconfiguration in operation) has no test, and the model has no
-  maximal-ratio combining, no guard-change detection and no commit behaviour,
-  so variant D tests compare against the single-branch model as a bound.
-- Corner cases without a top-level test: a window shift that crosses a whole
-  sample while a commit is pending, and a commit of a distant IF word
-  followed by lock.
+- The use-case timing check takes r from ctl.r at each window's first
+  sample, not from the model, because the profile quantizes r to 4/3 sample
+  steps in mode 3. Its distance from the ISI-free centre of the truth is
+  printed beside it.
+- top_uc2_guard measures the reacquisition after the broadcaster's guard
+  change from the design's lock messages against the truth. Its symbols are
+  not compared with the model after the change.
+- NCO phase continuity across gain switches is checked through the carrier
+  correction at the first update after each switch and through the symbols
+  against the model (top_uc2, top_d_uc2). The NCO phase itself is not on any
+  port or interface and is not observed, and neither is the phase kept by an
+  IF retune.
+- top_shift_commit lands a commit together with an integer window shift. A
+  Farrow phase step that crosses a whole sample (skip or repeat) while a
+  commit is pending is not aimed at by any test.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase
@@ -145,9 +171,12 @@ Features not yet built or not tested
 - Line and branch coverage were not run. SymbiYosys proofs (make formal)
   exist only for the commit sequencer and the table engine of jcs_csr, and
   make formal is not yet included from the Makefile.
-- make pnr was started on variant S and stopped in global placement. No
-  layout, post-layout timing or gate-level simulation exists. The timing
-  figures in implementation.rst are synthesis figures with ideal clocks.
+- make pnr was not run. Variant D has 340,821 cells after synthesis, far past
+  what the flow lays out in a working day, and no unit-by-unit or
+  reduced-size layout configuration exists yet. No layout, post-layout
+  timing, fast-corner hold check or gate-level simulation exists. The timing
+  figures in implementation.rst are synthesis figures with ideal clocks, and
+  paths from rst_n are not timed there.
 
 Weaknesses
 ==========
@@ -173,10 +202,17 @@ Weaknesses
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D
   lowers both margins.
-- jcs_pilot's branch weights are powers of two, rounded down from the variance
-  ratio in half steps, so a branch can get up to about 2.8 times less weight
-  than inverse-variance weighting would give it. The 7-bit phasor angle sets a
-  variance floor, and branches above about 35 dB pilot SNR count as equals.
+- jcs_pilot weights the branches by the square of their variance ratio in
+  powers of two, which is not inverse-variance weighting: a branch 3 dB below
+  the other gets 1/4 where 1/2 would be optimal for the carrier error. The
+  7-bit phasor angle sets a variance floor, and branches above about 35 dB
+  pilot SNR count as equals.
+- On the first symbol after a break (lock, discontinuity, bank or branch-set
+  change) jcs_pilot takes the branch variance from the scattered-pilot
+  differences, which also spread with the channel's frequency selectivity.
+  With an echo on each branch and B 26 dB below A the weight of B was 2^-3 and
+  the reading 0.21 samples off A alone (pilot_d_coherence). With Doppler the
+  continual-pilot changes count the channel's time variation as noise.
 - When no branch reaches the coherence threshold, jcs_pilot measures every
   branch in use, so terr_ok and cerr_ok still rise on noise alone. Only
   err.coherent shows it.
@@ -227,7 +263,22 @@ Weaknesses
   and does not hold LOCKED back, so the window may stay off the ISI-free
   centre until a side is seen.
 - A branch whose strobes stopped lags the other branch by the samples it
-  missed until a soft restart.
+  missed until a soft restart (top_d_rejoin_b0, top_d_rejoin_b1).
+- After a loss, acq.rst lets a branch return with a commit that has its enable
+  bit set, while ddc.rst keeps it in the lost state until it is disabled. The
+  tests commit the enables without the branch and then with it. The firmware
+  sequence is not stated in interface.rst.
+- jcs_eq combines every branch in use with a valid store, whatever its pilot
+  coherence, so a branch at noise only costs 8.6 dB of MER in use case 1
+  (top_d_uc1_noise). The coherence weights protect only the loops.
+- In scenario reset (mode 1, guard 1/32, 30 dB) the first eight locked
+  symbols are 8 to 1 dB below the model (19.1 to 27.9 dB against about 28.0
+  dB) before they agree, seen in a run of top_refuse with this scenario.
+- The variant D model lands a committed change at the boundary after the ADC
+  sample at which the testbench starts writing it, 0.3 of a useful part into
+  a symbol. A write that straddled a boundary would land one symbol later in
+  the design. The model's branch weights follow pilot.rst in floating point,
+  without the 7-bit phasor.
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
   phase steps follow a drift that the Farrow rate has not removed, the store
   is turned although the channel did not move: at 20 ppm in mode 1 the MER

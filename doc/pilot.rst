@@ -230,19 +230,31 @@ antenna whose ADC still strobes, reads about 1 / sqrt(M), below 0.05 in every
 mode. err.coherent has one bit per branch and is 0 for a branch without
 differences.
 
-The phase variance of a branch is measured as
+The phase variance of a branch is measured from n phasors as
 
 .. math::
 
-   V = M E - |S|^2 + \left\lfloor (64 M)^2 / 4096 \right\rfloor
+   V = n E - |S|^2 + \left\lfloor (64 n)^2 / 4096 \right\rfloor
 
 which is never negative and is proportional to 1 - coherence^2. The last term
-is the floor set by the 7-bit phasor angle. The weights follow the inverse of
-V, rounded down to a power of two. With L(V) = 2 floor(log2 V) plus the bit
-below the leading one, the branch with the smaller L gets weight 1 (branch 0
-on a tie) and the other 2^-k with k = min(floor(\|L_0 - L_1\| / 2), 15). Two
-branches of equal quality get equal weights, and a branch 20 dB below the
-other at 5 dB gets 2^-6 or 2^-7.
+is the floor set by the 7-bit phasor angle. The phasors are those of the
+continual-pilot changes since the previous symbol (the terms of the next
+section but one, with their own S, E and n) when the carrier error of the
+symbol has a previous symbol to compare with (cerr_ok) and every branch with
+scattered-pilot differences also has continual-pilot changes. For a static
+channel these spread with the noise only. Otherwise, for the first symbol
+after a break, the scattered-pilot differences are used, and they also spread
+with the frequency selectivity of the channel.
+
+The weights follow the square of the inverse of V. With L(V) = 2 floor(log2 V)
+plus the bit below the leading one, the branch with the smaller L gets weight
+1 (branch 0 on a tie) and the other 2^-k, where k = \|L_0 - L_1\| limited to
+15, and k = 0 when the gap is 1. The square is used because the wrapped slope
+of a weak branch fails much faster than its phase variance grows: at 5 dB with
+a strong echo its reading was 8 to 25 samples off in the unit tests, where the
+phase noise alone predicts 0.011 samples. Two branches of equal quality get
+equal weights, and a branch 20 dB below the other at 5 dB gets 2^-13 to
+2^-15.
 
 Only coherent branches are used. When no branch of the symbol is coherent,
 every branch with differences is used with the same rule, so variant S always
@@ -514,11 +526,13 @@ seeds            yes  one symbol in each mode at 25 dB, all three seed sets     
                       loaded                                                      0.002 of the reference and 0.05 of the truth
 wrap             yes  P = 3, symbols 65532 to 3 with the window count going on,   sp flags from the window count, terr within
                       TRACK at 30 dB and PHASE at 10 dB                           0.002, phase equals the truth
-coherence        yes  mode 3 guard 1/8, A at 25 dB, B noise only and then B 20    coherent flags exact, terr within 0.002, cerr
-                      dB below A (5 dB), four consecutive symbols each, window    within 4 LSB and energy within 2% of the
-                      moved by up to 3 samples between symbols, in S the one      weighted reference, terr within 0.0028
-                      branch carries noise only                                   samples and cerr within 285 LSB of A alone
-                                                                                  (0.002 and 4 LSB with B noise only)
+coherence        yes  mode 3 guard 1/8, A at 25 dB, three cases of four           coherent flags exact, terr within 0.002, cerr
+                      consecutive symbols with a break before each: B noise       within 4 LSB and energy within 2% of the
+                      only, B 20 dB below A (5 dB), and B 26 dB below A with      weighted reference, terr and cerr against A
+                      its own echo (A with another), window moved by up to 3      alone within 0.002 samples and 4 LSB (noise),
+                      samples between symbols, in S the one branch carries        0.0028 samples and 285 LSB (20 dB below),
+                      noise only                                                  0.042 samples and 16 LSB (echo, after the
+                                                                                  first symbol of the case)
 exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only   energy within 2% of the reference on aligned
                       at a quarter of A's level with full-scale mantissas and     values, ioff and phase as in ioff
                       an exponent 2 below A's
@@ -527,9 +541,13 @@ exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only 
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
 estimate has a standard deviation of about 0.011 samples over 468 differences
-and its carrier error about 1140 LSB over 240 continual pilots. A variance
-ratio near 100 gives B the weight 2^-6, and with four standard deviations and
-an allowed weight of 1/16 the bounds are 0.0028 samples and 285 LSB.
+and its carrier error about 1140 LSB over 240 continual pilots. With four
+standard deviations and a weight of at most 1/16 the bounds are 0.0028 samples
+and 285 LSB. With an echo B's reading can fall anywhere in the range of
++-341 samples, and a variance ratio of 100 gives B the weight 2^-13, so the
+bounds are 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The first
+symbol of each case follows a break and is compared with the weighted
+reference only.
 
 The results of the last run are listed in the next table.
 
@@ -547,8 +565,10 @@ integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct   
 same in D                                               19 of 21, all correct      make run-pilot_d_ioff
 pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
-B 20 dB below A: terr and cerr against A alone          0.0002 samples, 7.2 LSB    make run-pilot_d_coherence
-B's weight at 20 dB below A                             2^-6 and 2^-7              make run-pilot_d_coherence
+B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB    make run-pilot_d_coherence
+B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence
+B with an echo: terr and cerr against A alone           0.0005 samples, 0.4 LSB    make run-pilot_d_coherence
+same on the first symbol after a break (weight 2^-3)    0.21 samples               make run-pilot_d_coherence
 ======================================================= ========================== ==============================
 
 The tests do not cover a table longer than 240 entries, the integer offset
