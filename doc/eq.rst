@@ -41,7 +41,7 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
                                cfg.csi_scale, cfg.generation
-ctl             jcs_ctl_if     state
+ctl             jcs_ctl_if     state, branch_good
 rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
@@ -145,15 +145,32 @@ most 3 mantissa LSB of error per part.
 A branch is combined only when its store is valid. The unit counts, per
 branch, the passes that start in TRACK or LOCKED with the branch in
 desc.branches and with the pilot shift and mode of the previous pass. A pass
-that breaks this clears the count. A branch is used for a symbol when its count
-before the pass is at least P, with P = 1, 2 or 3 when the spacing is that
-multiple of the shift and P = 4 otherwise. A soft restart and a reset clear
-every count, so the first P symbols after them are never output.
+that breaks this clears the count, and so does a pass that ends without a beat
+of the branch, which happens when the branch is lost in the middle of its
+window. A branch that is lost or disabled therefore starts its warm-up afresh
+when it returns, and no entry from before its loss is used. The store of a
+branch is valid for a symbol when its count before the pass is at least P,
+with P = 1, 2 or 3 when the spacing is that multiple of the shift and P = 4
+otherwise. A soft restart and a reset clear every count, so the first P
+symbols after them are never output.
 
 Equalizer and combining
 =======================
 
-For each carrier the output is computed over the set U of branches in use::
+The set U of branches in use holds the branches with a valid store that
+ctl.branch_good marks coherent. ctl.branch_good is sampled when the first beat
+of the pass is accepted. It holds err.coherent of the newest error record that
+jcs_loop took in TRACK or LOCKED, and because the record of a window is formed
+only after its own pass, that is the record of the previous window in steady
+operation. When no branch with a valid store is coherent, U holds every branch
+with a valid store. A branch with random pilot phases, such as an antenna that
+is disconnected while its ADC still strobes, is thus left out. Its estimate
+H_b is of the order of the good branch's channel power, so it would otherwise
+take a full share of the sum. A weak but coherent branch is combined with the
+small weight that its own channel power gives it. A change of U is a change of
+the branch set for the discontinuity flag.
+
+For each carrier the output is computed over U::
 
     Z = (boost / 1024) * sum over U of conj(H_b) * Y_b / sum over U of |H_b|^2
 
@@ -173,7 +190,8 @@ where S is the register CSI_SCALE of the symbol's configuration generation
 (desc.generation). The unit keeps the scale of the active generation and of
 the one before it, and a symbol of any older generation takes the latter.
 The reset value S = 256 gives P / 2^28. With P = 0 the carrier is
-output as I = Q = CSI = 0. In variant S, U holds the one branch.
+output as I = Q = CSI = 0, which is also the case on every carrier when no
+branch of U brought beats in the pass. In variant S, U holds the one branch.
 
 The reciprocal of P is taken from a normalized 16-bit mantissa m of P: a seed
 table indexed by m[14:8] holds round(2^31 / (m0 + 128)) for the interval
@@ -200,7 +218,7 @@ Symbol handling
 The fate of a symbol is decided when the first beat of its pass is accepted,
 in this order:
 
-1. If ctl.state is not LOCKED, or no branch is in use, the symbol is dropped
+1. If ctl.state is not LOCKED, or no branch has a valid store, the symbol is dropped
    and ev_drop_unlocked pulses.
 2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
    and ev_drop_busy pulses.
@@ -220,8 +238,10 @@ The discontinuity flag of a packet is defined in stream.rst.
 Grid channel
 ============
 
+The primary branch of a pass is the lowest-numbered branch of U, or the branch
+of the pass's first beat when U is empty.
 After the last beat of a pass that started in TRACK or LOCKED, if the primary
-branch (the branch of the pass's first beat) has a valid store including this
+branch brought beats in the pass, has a valid store including this
 pass and no grid transfer was in progress when the pass started, the unit
 sends the store of the primary branch on grid as 2048 beats, index 0 to 2047,
 last on index 2047. The store is then referred to the window of this pass.
@@ -314,10 +334,12 @@ Test            Ratio Scenario
 =============== ===== ==========================================================
 eq_static       0.41  variant S, LOCKED, random TREADY (5/8 ready), random
                       gaps in rot.valid (1/8), 10 symbols
-eq_mrc          0.44  variant D, branch B joins at symbol 2, both combined
+eq_mrc          0.40  variant D, branch B joins at symbol 2, both combined
                       from symbol 6 (flag set on the branch-set change), then
                       one pass without branch B and one without branch A
-                      while desc.branches lists both
+                      while desc.branches lists both, each branch warming up
+                      again afterwards (symbol 11 output as zeros, 12 to 14
+                      dropped, B alone at 15, both from 16)
 eq_busy         0.35  TREADY held low for three symbol periods, three symbols
                       dropped busy, the stalled packet sent intact afterwards
 eq_unlocked     0.40  TRACK and PHASE symbols dropped, warm-up restarted after
@@ -355,6 +377,10 @@ eq_loss         0.35  variant D, branch B missing from a pass listed in its
 eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
                       samples, 91 rotated entries taking one more exponent bit
                       (counted by the testbench, at least one required)
+eq_incoherent   0.44  variant D, branch B noise only and marked incoherent by
+                      ctl.branch_good, then 20 dB below A and coherent, then
+                      at full level with no branch coherent (both combined),
+                      then only B coherent (B alone, primary for the grid)
 =============== ===== ==========================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
@@ -377,7 +403,13 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-The fourteen tests, with both Verilator builds, took 40 s of CPU time in one
+In eq_incoherent the design's MER with the noise-only branch left out was 26.1
+to 26.6 dB on symbols 4 to 9. The reference that combines every branch with a
+valid store gives 6.4 to 26.2 dB on the same symbols, the lowest while the
+store of B still holds noise. With B 20 dB below A and combined (symbols 10 to
+13), the MER was 26.1 to 26.6 dB, as with A alone.
+
+The fifteen tests, with both Verilator builds, took 40 s of CPU time in one
 measured run.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass

@@ -130,6 +130,9 @@ module jcs_eq
   logic                                  grid_same;
   logic  [     COUNT_W-1:0]              period;
   logic  [MAX_BRANCHES-1:0]              ready_branches;
+  logic  [MAX_BRANCHES-1:0]              good_branches;
+  logic  [MAX_BRANCHES-1:0]              combine_branches;
+  logic  [    BRANCH_W-1:0]              primary;
   logic  [MAX_BRANCHES-1:0]              present;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm;
   logic  [    BRANCHES-1:0][COUNT_W-1:0] warm_next;
@@ -172,8 +175,25 @@ module jcs_eq
     end
   end
 
+  // Combination set and primary branch
+  // A branch marked incoherent by jcs_loop is left out, because a noise-only
+  // branch whose ADC still strobes has a pilot estimate of the order of the
+  // good branch's power and would take a full share of the sum. With no
+  // coherent branch ready, every ready branch is combined.
+  assign good_branches    = ready_branches & ctl.branch_good;
+  assign combine_branches = (good_branches != '0) ? good_branches : ready_branches;
+
+  always_comb begin
+    primary = in_branch;
+    for (int b = BRANCHES - 1; b >= 0; b--) begin
+      if (combine_branches[b]) begin
+        primary = BRANCH_W'(b);
+      end
+    end
+  end
+
   assign write_pass = locked && (ready_branches != '0) && buffer_empty;
-  assign disc = pending_disc || (|in_disc) || (ready_branches != last_use) || (timing_left != '0);
+  assign disc = pending_disc || (|in_disc) || (combine_branches != last_use) || (timing_left != '0);
 
   // Branches whose beats the pass has carried so far
   always_comb begin
@@ -202,7 +222,7 @@ module jcs_eq
         grid_known <= tracking;
         if (write_pass) begin
           pending_disc <= 1'b0;
-          last_use     <= ready_branches;
+          last_use     <= combine_branches;
         end else begin
           pending_disc <= 1'b1;
         end
@@ -213,6 +233,15 @@ module jcs_eq
         end
       end else if (beat && in_eos) begin
         in_pass <= 1'b0;
+      end
+
+      // A branch that brought no carriers has lost its store
+      if (beat && in_eos && !accept) begin
+        for (int b = 0; b < BRANCHES; b++) begin
+          if (!seen_now[b]) begin
+            warm[b] <= '0;
+          end
+        end
       end
     end
   end
@@ -252,12 +281,18 @@ module jcs_eq
       pass_pitch_recip  <= pitch_reciprocal(pilot_shift);
       pass_last_carrier <= num_carriers(in_mode) - 1'b1;
       pass_boost        <= pilot_boost;
-      pass_use          <= ready_branches;
-      pass_primary      <= in_branch;
-      pass_exponent     <= in_exponent;
+      pass_use          <= combine_branches;
+      pass_primary      <= primary;
       pass_csi_scale    <= (in_generation == scale_generation) ? scale_now : scale_before;
       last_pitch        <= pilot_shift;
       last_mode         <= in_mode;
+    end
+  end
+
+  // Block exponent of the primary branch, from its own beats
+  always_ff @(posedge clk) begin
+    if (accept ? (in_branch == primary) : (beat && (in_branch == pass_primary))) begin
+      pass_exponent <= in_exponent;
     end
   end
 
@@ -265,7 +300,7 @@ module jcs_eq
     if (!rst_n || cfg.restart) begin
       pass_grid <= 1'b0;
     end else if (accept) begin
-      pass_grid <= tracking && (warm_next[in_branch] >= period) && !grid_busy;
+      pass_grid <= tracking && (warm_next[primary] >= period) && !grid_busy;
     end
   end
 
@@ -380,7 +415,7 @@ module jcs_eq
         held_valid <= 1'b0;
       end
       grid_start <= grid_pending && !est_busy;
-      if (release_beat && held_eop && pass_grid) begin
+      if (release_beat && held_eop && pass_grid && seen[pass_primary]) begin
         grid_pending <= 1'b1;
       end else if (grid_pending && !est_busy) begin
         grid_pending <= 1'b0;

@@ -143,9 +143,10 @@ def equalize(branch_carriers, estimates, used, boost, csi_scale=CSI_SCALE):
 
     branch_carriers[b]: carriers of branch b; estimates[b]: (H, exponent).
     """
-    numerator = 0
-    power = 0
-    precision = None
+    count = len(next(iter(branch_carriers.values()))["y_i"])
+    numerator = np.zeros(count, dtype=complex)
+    power = np.zeros(count)
+    precision = np.full(count, np.inf)
     for b in used:
         carriers = branch_carriers[b]
         y = (carriers["y_i"] + 1j * carriers["y_q"]) * 2.0 ** carriers["exponent"]
@@ -153,7 +154,7 @@ def equalize(branch_carriers, estimates, used, boost, csi_scale=CSI_SCALE):
         numerator = numerator + np.conj(channel) * y
         power = power + np.abs(channel) ** 2
         a = np.abs(channel) / 2.0 ** exponent
-        precision = a if precision is None else np.minimum(precision, a)
+        precision = np.minimum(precision, a)
     z = numerator / np.where(power > 0, power, 1) * (boost / 1024.0) * OUT_ONE
     z_i = np.clip(np.floor(z.real + 0.5), -OUT_MAX - 1, OUT_MAX)
     z_q = np.clip(np.floor(z.imag + 0.5), -OUT_MAX - 1, OUT_MAX)

@@ -64,6 +64,9 @@ class Scenario:
     def state(self, value):
         self.commands.append(f"S {value}")
 
+    def branch_good(self, mask):
+        self.commands.append(f"Q {mask}")
+
     def tready(self, mode, prob=0):
         self.commands.append(f"T {mode} {prob}")
 
@@ -93,9 +96,10 @@ class Scenario:
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
     def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None,
-                 acc=0, offset=0, error=0.0, generation=None):
+                 acc=0, offset=0, error=0.0, generation=None, levels=None):
         """acc, offset: A and r of the descriptor and rotator, 1/4096 sample.
-        error: timing error left on the rotated carriers, samples."""
+        error: timing error left on the rotated carriers, samples.
+        levels: per branch (signal amplitude, noise amplitude), default (1, 1)."""
         if generation is None:
             generation = self.generation
         sp = eq_ref.scattered(self.mode, symbol, self.spacing, self.shift, PHASE)
@@ -108,9 +112,10 @@ class Scenario:
             if not (present if beats_from is None else beats_from) >> b & 1:
                 continue
             exponent = int(self.rng.integers(3, 6))
-            noise = noise_rms * (self.rng.standard_normal(self.count)
-                                 + 1j * self.rng.standard_normal(self.count))
-            y = (self.channel[b] * ramp * x + noise) * self.level / 2.0 ** exponent
+            gain, noise_gain = (levels or {}).get(b, (1.0, 1.0))
+            noise = noise_gain * noise_rms * (self.rng.standard_normal(self.count)
+                                              + 1j * self.rng.standard_normal(self.count))
+            y = (gain * self.channel[b] * ramp * x + noise) * self.level / 2.0 ** exponent
             carriers[b] = {
                 "y_i": np.clip(np.round(y.real), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
                 "y_q": np.clip(np.round(y.imag), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
@@ -176,7 +181,31 @@ def scenario_mrc(seed):
     s.wait(8000 - s.count)
     s.add_pass(11, 3, disc=DISC_BRANCH, beats_from=2)
     s.wait(8000 - s.count)
-    periodic(s, 3, 8000, present=3, first=12)
+    periodic(s, 7, 8000, present=3, first=12)
+    s.wait(6000)
+    return s
+
+
+def scenario_incoherent(seed):
+    """Branch B noise only while its ADC strobes, marked incoherent and left
+    out; then 20 dB below A and combined with its small weight; then at full
+    level with no branch coherent, and with only B coherent."""
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 180)
+    s.branch_good(1)
+    noise_only = {1: (0.0, 25.0)}
+    weak = {1: (0.1, 1.0)}
+    for n in range(20):
+        if n == 10:
+            s.branch_good(3)
+        if n == 14:
+            s.branch_good(0)
+        if n == 16:
+            s.branch_good(2)
+        levels = noise_only if n < 6 else weak if n < 14 else None
+        s.add_pass(n, 3, levels=levels, shift_applied=(n % 5) - 2)
+        s.wait(8000 - 2 * s.count)
     s.wait(6000)
     return s
 
@@ -409,6 +438,7 @@ SCENARIOS = {
     "eq_grid_skip": (scenario_grid_skip, 22),
     "eq_loss": (scenario_loss, 23),
     "eq_turn_peak": (scenario_turn_peak, 24),
+    "eq_incoherent": (scenario_incoherent, 25),
 }
 
 
@@ -491,7 +521,8 @@ class Checker:
         expected_packets = []
         expected_grid = []
         counts = {"out": 0, "unlocked": 0, "busy": 0, "flush": 0}
-        states = self.state_timeline()
+        states = self.timeline("ST", 0)
+        goods = self.timeline("BG", (1 << s.branches) - 1)
 
         events = [(c, 0, "RS", None) for c in self.log["RS"]]
         events += [(c, 0, "RR", None) for c in self.log["RR"]]
@@ -535,6 +566,9 @@ class Checker:
                     warm_next[b] = min(warm[b] + 1, 7) if grid_known else 1
                 else:
                     warm_next[b] = 0
+            # Coherent ready branches are combined, or every ready one if none
+            good = ready & goods(cycle)
+            combine = good if good else ready
 
             # Buffer empty when the previous packet's last beat was accepted
             busy = False
@@ -553,16 +587,17 @@ class Checker:
             else:
                 fate = "write"
             rec["fate"] = fate
-            rec["disc_expected"] = int(pending or rec["disc"] != 0 or ready != last_use
+            rec["disc_expected"] = int(pending or rec["disc"] != 0 or combine != last_use
                                        or timing_left != 0)
             if rec["disc"] & DISC_TIMING:
                 timing_left = period - 1
             elif timing_left:
                 timing_left -= 1
-            rec["use"] = [b for b in range(s.branches) if ready >> b & 1]
+            rec["use"] = [b for b in range(s.branches) if combine >> b & 1]
+            rec["ready"] = [b for b in range(s.branches) if ready >> b & 1]
             if fate == "write":
                 pending = False
-                last_use = ready
+                last_use = combine
                 owner = rec
                 expected_packets.append(rec)
                 # A branch in use that brings no beats flags the packet
@@ -572,8 +607,16 @@ class Checker:
                 pending = True
                 counts[fate] += 1
 
-            primary = min(rec["carriers"]) if rec["carriers"] else 0
-            send_grid = tracking and warm_next[primary] >= period
+            if rec["use"]:
+                primary = rec["use"][0]
+            else:
+                primary = min(rec["carriers"]) if rec["carriers"] else 0
+            rec["primary"] = primary
+            send_grid = tracking and warm_next[primary] >= period and primary in rec["carriers"]
+            # A branch that brings no carriers starts its warm-up again
+            for b in range(s.branches):
+                if b not in rec["carriers"] and rec["cut"] < 0:
+                    warm_next[b] = 0
             warm = warm_next
             grid_known = tracking
 
@@ -586,6 +629,7 @@ class Checker:
             if fate == "write":
                 rec["expected"] = self.expected_values(rec, stores)
                 rec["plain"] = self.expected_values(rec, self.plain)[3]
+                rec["all_ready"] = self.expected_values(rec, stores, rec["ready"])[3]
             if send_grid:
                 last_grid = (s.count - 1) // s.shift
                 reference = rec["carriers"][primary]["exponent"]
@@ -597,28 +641,28 @@ class Checker:
         self.check_events(counts)
         self.check_grid(expected_grid)
 
-    def state_timeline(self):
+    def timeline(self, key, initial):
         changes = []
         with open(self.log["path"]) as handle:
             for line in handle:
                 f = line.split()
-                if f and f[0] == "ST":
+                if f and f[0] == key:
                     changes.append((int(f[1]), int(f[2])))
 
-        def state_at(cycle):
-            value = 0
+        def value_at(cycle):
+            value = initial
             for c, v in changes:
                 if c <= cycle:
                     value = v
             return value
-        return state_at
+        return value_at
 
     def done_cycle(self, rec):
         ends = self.last_of.get(rec["symbol"])
         return ends[0] if ends else None
 
-    def expected_values(self, rec, stores):
-        used = [b for b in rec["use"] if b in rec["carriers"]]
+    def expected_values(self, rec, stores, branches=None):
+        used = [b for b in (rec["use"] if branches is None else branches) if b in rec["carriers"]]
         estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode) for b in used}
         return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"])
 
@@ -639,6 +683,12 @@ class Checker:
         if mer:
             print("MER in dB (symbol: design, reference, reference without store rotation):")
             print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f} {c:.1f}" for n, a, b, c in mer))
+            left_out = [(rec["symbol"], rec["mer"], rec["mer_all"]) for rec in expected
+                        if "mer" in rec and rec["ready"] != rec["use"]]
+            if left_out:
+                print("MER in dB with a ready branch left out (symbol: design, reference "
+                      "combining every ready branch):")
+                print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f}" for n, a, b in left_out))
             low = min(m[1] for m in mer)
             print(f"lowest MER of the design: {low:.2f} dB")
 
@@ -677,6 +727,7 @@ class Checker:
         rec["mer"] = mer_db(out_i[data] + 1j * out_q[data], ideal[data])
         rec["mer_ref"] = mer_db(z[data], ideal[data])
         rec["mer_plain"] = mer_db(rec["plain"][data], ideal[data])
+        rec["mer_all"] = mer_db(rec["all_ready"][data], ideal[data])
         if rec["mer"] < rec["mer_ref"] - 0.2:
             self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
         bound = eq_ref.tolerance(np.abs(z), precision)
@@ -741,7 +792,7 @@ class Checker:
             got = np.array([[b[2], b[3]] for b in transfer], dtype=np.int64)
             index = np.array([b[1] for b in transfer])
             exponent = {b[4] for b in transfer}
-            reference = rec["carriers"][min(rec["carriers"])]["exponent"]
+            reference = rec["carriers"][rec["primary"]]["exponent"]
             if not np.array_equal(index, np.arange(eq_ref.GRID_N)):
                 self.error(f"symbol {rec['symbol']}: grid indices out of order")
             if exponent != {reference}:

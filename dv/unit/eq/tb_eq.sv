@@ -250,6 +250,11 @@ module tb_eq;
     ctl_if.r             = '0;
     ctl_if.sp_phase      = '0;
     ctl_if.sp_phase_ok   = 1'b0;
+    ctl_if.timing_jump   = 1'b0;
+    ctl_if.branch_good   = '1;
+    ctl_if.error_done    = 1'b0;
+    ctl_if.error_symbol  = '0;
+    ctl_if.error_jump    = 1'b0;
     rot_if.branch        = '0;
     rot_if.index         = '0;
     rot_if.i             = '0;
@@ -289,6 +294,11 @@ module tb_eq;
           void'($fscanf(fd_in, "%d", value_a));
           ctl_if.state <= sync_state_e'(value_a);
           $fdisplay(fd_out, "ST %0d %0d", cycle, value_a);
+        end
+        "Q": begin
+          void'($fscanf(fd_in, "%d", value_a));
+          ctl_if.branch_good <= MAX_BRANCHES'(value_a);
+          $fdisplay(fd_out, "BG %0d %0d", cycle, value_a);
         end
         "T": begin
           void'($fscanf(fd_in, "%d %d", value_a, value_b));
