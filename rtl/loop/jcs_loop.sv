@@ -54,6 +54,7 @@ module jcs_loop
   logic        [      HOLD_W-1:0] hold_q;
   logic                           skip_pending_q;
   logic                           skip_armed_q;
+  logic                           carrier_skip_q;
   logic                           reacquire_q;
   logic                           ev_lock_q;
   logic                           ev_unlock_q;
@@ -108,6 +109,7 @@ module jcs_loop
   logic signed [      STEP_W-1:0] calc_step;
   logic signed [      TERR_W-1:0] calc_r;
   logic                           calc_guard_far;
+  logic                           calc_prof_seen;
   logic                           calc_jump;
   logic                           calc_rate_ok;
   logic signed [      RATE_W-1:0] calc_rate;
@@ -143,6 +145,8 @@ module jcs_loop
   logic tracking;
   logic symbol_ok;
   logic skip_now;
+  logic carrier_skip;
+  logic carrier_ok;
   logic freq_done;
   logic phase_done;
   logic [COUNT_W-1:0] windows_next;
@@ -170,6 +174,11 @@ module jcs_loop
   assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
   assign symbol_ok = (err_symbol_q == last_symbol_q);
   assign skip_now = skip_armed_q && (err_symbol_q == land_symbol_q);
+
+  // The carrier error of the window after the landing window compares it with
+  // a window taken at the old NCO word, so it is not used either
+  assign carrier_skip = carrier_skip_q && (err_symbol_q == land_symbol_q + 1'b1);
+  assign carrier_ok = err_cerr_ok_q && !carrier_skip;
   assign calc_start = take_error && tracking && !enter_search && !skip_now;
 
   // Pattern phase decided on the same symbol as the integer offset skips PHASE
@@ -246,7 +255,7 @@ module jcs_loop
     end else begin
       det_update_q <= calc_start;
       if (calc_start) begin
-        det_valid_q <= {1'b1, err_cerr_ok_q, err_terr_ok_q};
+        det_valid_q <= {1'b1, carrier_ok, err_terr_ok_q};
         det_good_q <= {
           err_energy_q >= cfg.cfg.lock.energy_thr,
           cerr_abs_q <= ANG_W'(cfg.cfg.lock.cerr_thr),
@@ -432,6 +441,7 @@ module jcs_loop
       hold_q         <= '0;
       skip_pending_q <= 1'b0;
       skip_armed_q   <= 1'b0;
+      carrier_skip_q <= 1'b0;
       reacquire_q    <= 1'b0;
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
@@ -469,6 +479,7 @@ module jcs_loop
         hold_q         <= '0;
         skip_pending_q <= 1'b0;
         skip_armed_q   <= 1'b0;
+        carrier_skip_q <= 1'b0;
         windows_q      <= '0;
         landed_q       <= 1'b0;
         land_symbol_q  <= '0;
@@ -510,6 +521,7 @@ module jcs_loop
           if (skip_pending_q) begin
             skip_pending_q <= 1'b0;
             skip_armed_q   <= 1'b1;
+            carrier_skip_q <= 1'b1;
             land_symbol_q  <= sync.symbol;
           end
           if (hold_q != '0) begin
@@ -562,6 +574,9 @@ module jcs_loop
             ST_TRACK, ST_LOCKED: begin
               skip_armed_q <= 1'b0;
               if (!skip_now) begin
+                carrier_skip_q <= 1'b0;
+              end
+              if (!skip_now) begin
                 calc_wait_q <= 1'b1;
                 gains_q     <= gains_sel;
                 delay_q     <= cfg.cfg.delay[pair_index(mode_q, guard_q)];
@@ -601,7 +616,10 @@ module jcs_loop
           if (calc_nco_ok) begin
             nco_next_q <= calc_nco;
           end
-          if ((state_q == ST_TRACK) && (locked == 3'b111) && !calc_guard_far) begin
+          // With a guard-correlation pulse that shows an echo, LOCKED waits
+          // for a profile so that the locked window is inside the ISI-free part
+          if ((state_q == ST_TRACK) && (locked == 3'b111) && !calc_guard_far &&
+              (calc_prof_seen || (side_q == SIDE_NONE))) begin
             state_q   <= ST_LOCKED;
             ev_lock_q <= 1'b1;
           end
@@ -619,7 +637,7 @@ module jcs_loop
       .start     (calc_start),
       .clear     (calc_clear),
       .timing_en (symbol_ok && err_terr_ok_q),
-      .carrier_en(symbol_ok && err_cerr_ok_q),
+      .carrier_en(symbol_ok && carrier_ok),
       .hold      (hold_q != '0),
       .busy      (calc_busy),
       .done      (calc_done),
@@ -647,6 +665,7 @@ module jcs_loop
       .step      (calc_step),
       .r_next    (calc_r),
       .guard_far (calc_guard_far),
+      .prof_seen (calc_prof_seen),
       .jump      (calc_jump),
       .rate_ok   (calc_rate_ok),
       .rate_next (calc_rate),

@@ -47,6 +47,7 @@ module jcs_loop_calc
     output logic signed [ STEP_W-1:0] step,
     output logic signed [ TERR_W-1:0] r_next,
     output logic                      guard_far,
+    output logic                      prof_seen,
     output logic                      jump,
     output logic                      rate_ok,
     output logic signed [ RATE_W-1:0] rate_next,
@@ -248,6 +249,7 @@ module jcs_loop_calc
       r_goal      <= '0;
       r_error     <= '0;
       guard_far   <= 1'b0;
+      prof_seen   <= 1'b0;
       jump        <= 1'b0;
       first       <= 1'b1;
       slope       <= '0;
@@ -339,6 +341,7 @@ module jcs_loop_calc
         // A guard centre further than the timing threshold holds off LOCKED
         ST_R_CLAMP: begin
           guard_far <= (r_error > r_settled) || (r_error < -r_settled);
+          prof_seen <= 1'b1;
           if (work > r_limit) begin
             r_next <= TERR_W'(r_limit);
           end else if (work < -r_limit) begin

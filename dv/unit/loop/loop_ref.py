@@ -130,6 +130,7 @@ class LoopRef:
         self.branch_good = 3
         self.hold = 0
         self.skip_pending = self.skip_armed = 0
+        self.carrier_skip = 0
         self.side = SIDE_NONE
         self.a_hist = [0, 0]
         self.c_hist = [0, 0, 0]
@@ -151,6 +152,7 @@ class LoopRef:
         self.ma = 0
         self.f4_prev = 0
         self.guard_far = 0
+        self.prof_seen = 0
         self.first = 1
 
     def locks(self):
@@ -232,6 +234,7 @@ class LoopRef:
         self.bcount = min(self.bcount + 1, 31)
         if self.skip_pending:
             self.skip_pending, self.skip_armed, self.land_symbol = 0, 1, symbol
+            self.carrier_skip = 1
         if self.hold:
             self.hold -= 1
         if self.state == FREQ and self.bcount >= FREQ_LIMIT:
@@ -278,6 +281,9 @@ class LoopRef:
         self.skip_armed = 0
         if skip:
             return
+        cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
+                                        e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
+        self.carrier_skip = 0
 
         gains = self.gains()
         sym_ok = e["symbol"] == self.last_bsym
@@ -285,7 +291,7 @@ class LoopRef:
             self.timing(e, gains)
         else:
             self.eabs_prev_valid = 0
-        if sym_ok and e["cerr_ok"]:
+        if sym_ok and cerr_ok:
             f4 = mulr(e["cerr"], GUARD_RECIP[g], 11 + m)
             pi = mulr(f4, gains["c_ki"], 18)
             pp = mulr(f4 - self.f4_prev, gains["c_kp"], 18)
@@ -298,13 +304,14 @@ class LoopRef:
         if e["terr_ok"]:
             self.det[0].update(t <= lk["terr_thr"], t > 2 * lk["terr_thr"],
                                lk["lock_count"], lk["loss_count"])
-        if e["cerr_ok"]:
+        if cerr_ok:
             self.det[1].update(c <= lk["cerr_thr"], c > 2 * lk["cerr_thr"],
                                lk["lock_count"], lk["loss_count"])
         thr = lk["energy_thr"]
         self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
                            lk["lock_count"], lk["loss_count"])
-        if self.state == TRACK and all(self.locks()) and not self.guard_far:
+        if self.state == TRACK and all(self.locks()) and not self.guard_far and \
+                (self.prof_seen or self.side == SIDE_NONE):
             self.state = LOCKED
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
@@ -329,6 +336,7 @@ class LoopRef:
             target = -((first + last) << 11)
             goal = max(-(ng << 11), min(ng << 11, target))
             self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
+            self.prof_seen = 1
             rn = self.r + mulr(target - self.r, gains["r_k"], 14)
             rn = max(-(ng << 11), min(ng << 11, rn))
         self.r_next = rn
@@ -1026,8 +1034,9 @@ def scenario_timeline(b, fails):
         states = []
         b.symbol_step(ioff=ioff, ioff_ok=1, phase=1, phase_ok=1, terr_ok=terr_ok)
         states.append(r.state)
-        # The carrier error across the integer correction is not valid
-        b.symbol_step(cerr_ok=0)
+        # Windows taken at the old NCO word give garbage carrier errors that
+        # jcs_pilot still marks valid
+        b.symbol_step(**(dict(cerr=-50000) if ioff != 0 else {}))
         states.append(r.state)
         locked_at = None
         r_seen = 0
@@ -1035,7 +1044,8 @@ def scenario_timeline(b, fails):
             # The store holds the landing window until it is replaced, and its
             # profile shows an alias at N/12
             b.prof = (1, -682, 0) if (ioff != 0 and k < 8) else (0, 0, 0)
-            b.symbol_step(cerr_ok=int(k > 2 or ioff == 0))
+            garbage = dict(cerr=60000) if (k == 2 and ioff != 0) else {}
+            b.symbol_step(**garbage)
             states.append(r.state)
             r_seen = max(r_seen, abs(r.r))
             if r.state == LOCKED and locked_at is None:
@@ -1044,6 +1054,9 @@ def scenario_timeline(b, fails):
         if ioff != 0:
             check(r_seen == 0, "ioff %+d: r held while the landing window is in the store" % ioff,
                   fails)
+        residual = (b.f_true - r.nco) / spacing
+        check(abs(residual) < 0.01, "ioff %+d: carrier residual %.4f spacing after 12 windows" %
+              (ioff, residual), fails)
         text = "".join(STATE_NAMES[v][0] for v in states)
         print("  ioff %+d, first window %+.0f samples, timing %s on the offset symbol: %s" %
               (ioff, x0, "taken" if terr_ok else "not taken", text))
@@ -1165,7 +1178,34 @@ def scenario_lag(b, fails):
         print("  %+d ppm: largest error after lock %.3f sample" % (ppm, max(abs(v) for v in xs)))
 
 
+def scenario_waitprof(b, fails):
+    """LOCKED waits for a profile when the guard correlation shows an echo."""
+    r = b.ref
+    for label, lead, trail in (("pulse wider after", 24, 40), ("symmetric pulse", 32, 32)):
+        b.ref.reset()
+        b.reset()
+        b.prof = (0, 0, 0)
+        b.acquire(0, 3, 0, 0, 0.0)
+        b.pulse(lead, trail)
+        states = []
+        for k in range(16):
+            # The first profile comes with the record of the seventh window
+            b.prof = (1, 0, 58) if k >= 6 else (0, 0, 0)
+            b.symbol_step()
+            states.append(r.state)
+        text = "".join(STATE_NAMES[v][0] for v in states)
+        first = states.index(LOCKED) if LOCKED in states else None
+        print("  %s: %s, r %.1f samples" % (label, text, r.r / 4096))
+        if lead != trail:
+            check(first is not None and first >= 6,
+                  "%s: LOCKED only after the first profile (record %s)" % (label, first), fails)
+        else:
+            check(first is not None and first < 6,
+                  "%s: LOCKED without waiting for a profile (record %s)" % (label, first), fails)
+
+
 SCENARIOS = {
+    "waitprof": scenario_waitprof,
     "lag": scenario_lag,
     "ambiguous": scenario_ambiguous,
     "exits": scenario_exits,
