@@ -54,13 +54,14 @@ def main():
 
     windows, ideal, acquired = [], [], None
     if not args.no_model:
-        if sc.branches > 1 or getattr(sc, "changes", ()):
+        dual = isinstance(sc, combine.DualScenario)
+        if dual:
             model = combine.DualModel(adc, sc, truth, settings=settings)
         else:
             model = sync.SyncModel(adc[0], settings=settings)
         windows = model.run()
         acquired = model.acquired
-        if sc.branches > 1:
+        if dual and sc.branches > 1:
             ideal = combine.perfect_receiver(adc, truth)
         else:
             ideal = perfect.perfect_receiver(adc[0], truth)
