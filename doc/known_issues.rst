@@ -139,6 +139,15 @@ The table lists the tests and figures that miss the requirements.
        move as error and lock is lost after 12 symbols. The first locked
        symbols reach 11.8 to 18.7 dB against 20.6 dB of the model, and the
        RMS timing error over 16 symbols is 0.111 samples against 1/16.
+   * - top_c_drift_steps
+     - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
+       gain sets, so phase steps carry the drift and A grows by 20.76 samples
+       (DR-13). MER over the last 40 symbols is 18.42 dB against 23.22 dB of
+       the perfect receiver (limit 1.5 dB). The model gives the same 18.42
+       dB, because stored pilots are turned by the movement of A + r
+       although the channel did not move (the eq_drift weakness below). With
+       the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
+       within 0.03 dB of the perfect receiver.
 
 Features not yet built or not tested
 ====================================

@@ -263,13 +263,16 @@ module tb_top
   // With hold set, the timing gains (t_kp, t_kd, r_k) are zero in both sets and
   // the lock thresholds are open, so the window stays where acquisition put it.
   // The carrier loop keeps its gains.
+  // +no_rate clears t_kd in both sets, so phase steps alone follow a drift.
   task automatic write_loops();
     logic [31:0] timing_mask;
+    logic [31:0] rate_mask;
     timing_mask = (hold != 0) ? 32'h0 : 32'hFFFF_FFFF;
-    u_apb.write(REG_GAIN_ACQ, GAIN_ACQ_T & timing_mask);
+    rate_mask   = $test$plusargs("no_rate") ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+    u_apb.write(REG_GAIN_ACQ, GAIN_ACQ_T & timing_mask & rate_mask);
     u_apb.write(REG_GAIN_ACQ + 4, GAIN_ACQ_C);
     u_apb.write(REG_GAIN_ACQ + 8, GAIN_ACQ_R & timing_mask);
-    u_apb.write(REG_GAIN_TRK, GAIN_TRK_T & timing_mask);
+    u_apb.write(REG_GAIN_TRK, GAIN_TRK_T & timing_mask & rate_mask);
     u_apb.write(REG_GAIN_TRK + 4, GAIN_TRK_C);
     u_apb.write(REG_GAIN_TRK + 8, GAIN_TRK_R & timing_mask);
     u_apb.write(REG_LOCK_ERR, (hold != 0) ? LOCK_ERR_OPEN : LOCK_ERR);

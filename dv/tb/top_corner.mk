@@ -9,13 +9,13 @@ C_EVENTS    := $(foreach e,jump loss,$(foreach s,freq track,top_c_events_$(e)_$(
 C_TESTS     := top_c_echo_appear $(C_SWEEP) top_c_step_m1_pos top_c_step_m1_neg \
                top_c_quarter_late top_c_quarter_early top_c_gchange_pos top_c_gchange_neg \
                $(C_EVENTS) top_c_seeds_m1 top_c_seeds_m2 top_c_pullin_pos top_c_pullin_neg \
-               top_c_drift
+               top_c_drift top_c_drift_steps
 TESTS       += $(C_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
 KNOWN_FAIL  += top_c_echo_appear top_c_quarter_late top_c_quarter_early top_c_gchange_pos \
                top_c_gchange_neg top_c_events_jump_freq top_c_sweep_300 top_c_sweep_600 \
-               top_c_events_jump_track top_c_sweep_900
+               top_c_events_jump_track top_c_sweep_900 top_c_drift_steps
 
 .PHONY: top-c-corners
 top-c-corners:
@@ -112,5 +112,13 @@ run-top_c_pullin_pos run-top_c_pullin_neg: run-top_c_pullin_%: $(TOP_SIM)
 run-top_c_drift: $(TOP_SIM)
 	@$(call CORNER_RUN,top_c_drift,c_drift) \
 	  +min_packets=400 +model_margin_db=100 +verilator+seed+381 \
+	  -- --scale $(TOP_SCALE) --mer-from 460 --model-margin 0.5 --perfect-margin 1.5 \
+	  --moved 20
+
+# The same drift with the Farrow rate held at zero, so that phase steps carry
+# it and the accumulated correction A grows by about 20 samples.
+run-top_c_drift_steps: $(TOP_SIM)
+	@$(call CORNER_RUN,top_c_drift_steps,c_drift_steps) \
+	  +min_packets=400 +model_margin_db=100 +no_rate +verilator+seed+382 \
 	  -- --scale $(TOP_SCALE) --mer-from 460 --model-margin 0.5 --perfect-margin 1.5 \
 	  --moved 20

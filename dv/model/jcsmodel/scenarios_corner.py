@@ -2,7 +2,7 @@
 # scenarios_corner.py : stimulus for the synchronization corner cases
 # =============================================================================
 from .signal import Path, Scenario
-from .sync import Settings
+from .sync import Gains, Settings
 
 # Echo appearing while locked
 ECHO_APPEARS = 18
@@ -94,6 +94,15 @@ def drift():
     return sc, Settings()
 
 
+def drift_steps():
+    """The same drift with t_kd zero in both gain sets, so A grows by the drift."""
+    sc, _ = drift()
+    settings = Settings(gain_acq=Gains(t_kd=0.0),
+                        gain_trk=Gains(t_kp=0.5, t_kd=0.0, c_kp=0.03125, c_ki=0.1875,
+                                       r_k=0.0625))
+    return sc, settings
+
+
 # -----------------------------------------------------------------------------
 # Names
 # -----------------------------------------------------------------------------
@@ -118,4 +127,6 @@ def lookup(name):
         return pull_in(1 if key.endswith("pos") else -1)
     if key == "drift":
         return drift()
+    if key == "drift_steps":
+        return drift_steps()
     raise KeyError(name)
