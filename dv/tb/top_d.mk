@@ -58,6 +58,13 @@ run-top_d_mrc: $(TOP_SIM_D)
 $(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
 	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
 
+# Branch 0 at noise only while its ADC strobes: synchronization must run on
+# branch 1, chosen by quality (DR-14)
+TOP_D_TESTS += top_d_quiet_b0
+TESTS       += top_d_quiet_b0
+run-top_d_quiet_b0: $(TOP_SIM_D)
+	$(call top_d_run,top_d_quiet_b0,d_quiet_b0,+min_packets=8 +verilator+seed+64,--min-symbols 8 --model-margin 0.5 --perfect-margin 1.5)
+
 # Use case 1 with a second branch: independent channel, 20 dB below branch A,
 # and noise only while its ADC strobes (DR-14)
 $(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)

@@ -39,13 +39,13 @@ def branch_inputs(sc, adc):
     """Replace the branches whose SNR or content differs from branch 0."""
     adc = list(adc)
     snrs = getattr(sc, "branch_snr_db", None) or [sc.snr_db] * sc.branches
-    for b in range(1, sc.branches):
+    for b in range(sc.branches):
         if b in getattr(sc, "noise_only", ()):
             rng = np.random.default_rng(sc.seed + 7919 * b)
             level = 2047 / 10 ** (sc.backoff_db / 20)
             noise = np.round(level * rng.standard_normal(adc[b].size))
             adc[b] = np.clip(noise, -2048, 2047).astype(np.int64)
-        elif snrs[b] != sc.snr_db:
+        elif b > 0 and snrs[b] != sc.snr_db:
             again, _ = signal.generate(dataclasses.replace(sc, snr_db=snrs[b]))
             adc[b] = again[b]
     return adc
@@ -101,20 +101,22 @@ def variance_level(value, count):
     return 2 * exponent + int(variance >= 1.5 * 2 ** exponent)
 
 
-def branch_weights(values, counts, present, threshold):
+def branch_weights(values, spread, present, threshold):
     """Weight 1 for the branch of least phase variance, 2^-k for the other.
 
-    Only coherent branches are used, and every present branch when none is.
+    values holds each branch's scattered-pilot coherence, which decides the
+    branches used (every present branch when none is coherent). spread holds,
+    per branch, the phase terms whose variance sets the weight.
     """
     weights = np.zeros(len(values))
     used = [b for b in present if values[b] >= threshold] or list(present)
     if not used:
         return weights
-    levels = {b: variance_level(values[b], counts[b]) for b in used}
+    levels = {b: variance_level(coherence(spread[b]), spread[b].size) for b in used}
     best = min(used, key=lambda b: (levels[b], b))
     for b in used:
-        k = min(abs(levels[b] - levels[best]) // 2, 15)
-        weights[b] = 2.0 ** -k
+        gap = abs(levels[b] - levels[best])
+        weights[b] = 2.0 ** -(0 if gap <= 1 else min(gap, 15))
     return weights
 
 
@@ -137,10 +139,19 @@ class DualModel(sync.SyncModel):
         self.rejoin_delay = 0
         self.count = len(adcs)
         self.threshold = getattr(sc, "coh_threshold", COH_THRESHOLD)
+
+        # Acquisition runs on a branch that carries signal, as the primary
+        # branch chosen by quality would be.
+        quiet = getattr(sc, "noise_only", ())
+        self.out = self.outs[min(b for b in range(len(adcs)) if b not in quiet)]
         self.events = sorted(getattr(sc, "events", ()))
         self.present = list(range(self.count))
         self.previous_set = None
         self.set_changed = True
+        self.last_stack = None
+        self.last_symbol = None
+        self.coherent = list(range(len(adcs)))
+        self.good = list(range(len(adcs)))
         self.weights = np.ones(self.count)
         self.log = []
 
@@ -178,6 +189,11 @@ class DualModel(sync.SyncModel):
         self.scales.append(self.csi_scale)
         return stack
 
+    def primary(self):
+        """Lowest branch combined, else the lowest in use."""
+        chosen = self.eq.used or self.present
+        return chosen[0] if chosen else 0
+
     # Commits -------------------------------------------------------------------
     def at_boundary(self, nco):
         """Land every change written before this boundary, as one generation."""
@@ -211,23 +227,39 @@ class DualModel(sync.SyncModel):
         return windows
 
     def make_equalizer(self, cfg, mode):
+        self.coherent = list(range(self.count))
         self.eq = BranchEqualizer(cfg, mode, self.count, lambda: self.present,
-                                  lambda: self.scales[-1] / CSI_SCALE)
+                                  lambda: self.scales[-1] / CSI_SCALE, self.primary,
+                                  lambda: self.good)
         return self.eq
 
     # Measurements over the branches in use ---------------------------------------
     def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
         errors = np.zeros(self.count)
         values = np.zeros(self.count)
-        counts = np.zeros(self.count, dtype=int)
-        for b in self.present:
-            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
-            terms = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
-            values[b] = coherence(terms)
-            counts[b] = terms.size
-        self.weights = branch_weights(values, counts, self.present, self.threshold)
+        spread = [np.zeros(0)] * self.count
         self.set_changed = self.previous_set != tuple(self.present)
         self.previous_set = tuple(self.present)
+        landed = len(self.generations) > 1 and self.generations[-1] != self.generations[-2]
+        follows = (self.last_stack is not None and self.last_symbol == symbol - 1
+                   and not self.set_changed and not landed)
+        for b in self.present:
+            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
+            spread[b] = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
+            values[b] = coherence(spread[b])
+
+        # Continual-pilot changes set the variance when the symbol has a previous one
+        if follows:
+            table = cfg.cp[mode]
+            spread = [np.angle(carriers[b][table] * np.conj(self.last_stack[b][table]))
+                      for b in range(self.count)]
+        self.weights = branch_weights(values, spread, self.present, self.threshold)
+        self.last_stack = carriers
+        self.last_symbol = symbol
+
+        # jcs_eq combines by the coherence of the previous record
+        self.good = self.coherent
+        self.coherent = [b for b in self.present if values[b] >= self.threshold]
         self.log.append((symbol, tuple(self.present), values.copy(), errors.copy()))
         total = np.sum(self.weights)
         if total == 0:

@@ -63,13 +63,17 @@ class BranchEqualizer:
 
     The branches present in a pass come from present(), a callable of the
     owner, and the CSI scale of its generation relative to the reset value
-    from csi_scale(). A branch is combined once its count of consecutive passes before
+    from csi_scale(). Of the branches with a valid store, those good() marks
+    coherent are combined, and all of them when none is. A branch is combined once its count of consecutive passes before
     this one reaches the warm-up, and a pass without it clears the count.
     """
 
-    def __init__(self, cfg, mode, branches, present, csi_scale=lambda: 1.0):
+    def __init__(self, cfg, mode, branches, present, csi_scale=lambda: 1.0, primary=None,
+                 good=None):
         self.cfg = cfg
+        self.good = good
         self.csi_scale = csi_scale
+        self.choose = primary
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
         self.count = [0] * branches
@@ -79,7 +83,9 @@ class BranchEqualizer:
 
     def update(self, carriers, symbol, phase):
         present = self.present()
-        self.used = [b for b in present if self.count[b] >= warm_up(self.cfg)]
+        valid = [b for b in present if self.count[b] >= warm_up(self.cfg)]
+        good = self.good() if self.good is not None else valid
+        self.used = [b for b in valid if b in good] or valid
         for b, store in enumerate(self.stores):
             if b in present:
                 store.update(carriers[b], symbol, phase)
@@ -98,6 +104,8 @@ class BranchEqualizer:
 
     @property
     def primary(self):
+        if self.choose is not None:
+            return self.choose()
         present = self.present()
         return present[0] if present else 0
 

@@ -99,7 +99,15 @@ def shift_commit():
     return sc, Settings()
 
 
+def quiet_primary():
+    """Branch 0 receives noise only while its ADC strobes, branch 1 the signal."""
+    sc = DualScenario(mode=0, guard=1, symbols=36, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branch_paths=[PATHS_A, PATHS_B], noise_only=(0,), seed=64)
+    return sc, Settings()
+
+
 NAMES = {
+    "d_quiet_b0": quiet_primary,
     "uc2_shift": shift_commit,
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
