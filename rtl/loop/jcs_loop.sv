@@ -145,6 +145,7 @@ module jcs_loop
   logic tracking;
   logic symbol_ok;
   logic skip_now;
+  logic signed [NCO_W-1:0] nco_kept;
   logic carrier_skip;
   logic carrier_ok;
   logic freq_done;
@@ -174,6 +175,7 @@ module jcs_loop
   assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
   assign symbol_ok = (err_symbol_q == last_symbol_q);
   assign skip_now = skip_armed_q && (err_symbol_q == land_symbol_q);
+  assign nco_kept = sync.boundary ? nco_next_q : nco_q;
 
   // The carrier error of the window after the landing window compares it with
   // a window taken at the old NCO word, so it is not used either
@@ -462,9 +464,12 @@ module jcs_loop
       ev_unlock_q <= 1'b0;
 
       if (enter_search) begin
+        // The carrier correction is kept for the next acquisition, which
+        // measures its fractional offset against it, and cleared only by
+        // firmware
         state_q        <= ST_SEARCH;
-        nco_q          <= '0;
-        nco_next_q     <= '0;
+        nco_q          <= firmware_stop ? '0 : nco_kept;
+        nco_next_q     <= firmware_stop ? '0 : nco_kept;
         rate_q         <= '0;
         rate_next_q    <= '0;
         r_q            <= '0;
@@ -498,8 +503,8 @@ module jcs_loop
           state_q    <= ST_FREQ;
           mode_q     <= acq.mode;
           guard_q    <= acq.guard;
-          nco_q      <= acq.frac_word;
-          nco_next_q <= acq.frac_word;
+          nco_q      <= nco_q + acq.frac_word;
+          nco_next_q <= nco_q + acq.frac_word;
           windows_q  <= '0;
         end
 

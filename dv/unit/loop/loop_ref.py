@@ -158,13 +158,15 @@ class LoopRef:
     def locks(self):
         return [d.flag for d in self.det]
 
-    def enter_search(self, pulse):
+    def enter_search(self, pulse, firmware=False):
         if self.state == LOCKED and pulse:
             self.ev_unlock += 1
         if self.state != SEARCH:
             self.reacquire += 1
         self.state = SEARCH
+        kept = 0 if firmware else self.nco
         self.clear()
+        self.nco = self.nco_next = kept
 
     def gains(self):
         force = self.cfg.gain_force
@@ -179,17 +181,17 @@ class LoopRef:
 
     # Events ------------------------------------------------------------------
     def restart(self):
-        self.enter_search(False)
+        self.enter_search(False, firmware=True)
 
     def disable(self):
-        self.enter_search(False)
+        self.enter_search(False, firmware=True)
 
     def confirmed(self, mode, guard, frac):
         if self.state != SEARCH or not self.cfg.enable:
             return
         self.state = FREQ
         self.mode, self.guard = mode, guard
-        self.nco = self.nco_next = wrap(frac, 32)
+        self.nco = self.nco_next = wrap(self.nco + frac, 32)
         self.bcount = 0
 
     def change(self):
@@ -584,7 +586,9 @@ def scenario_states(b, fails):
     check(r.state == TRACK, "second acquisition reaches TRACK", fails)
     b.symbol_step()
     b.change()
-    check(r.state == SEARCH and r.nco == 0, "acq.change reacquires", fails)
+    kept = r.nco
+    check(r.state == SEARCH and kept != 0 and r.rate == 0,
+          "acq.change reacquires and keeps the carrier correction", fails)
     # FREQ time-out
     b.confirm(0, 0, 1234, 0.0)
     for _ in range(FREQ_LIMIT):
@@ -604,9 +608,10 @@ def scenario_states(b, fails):
     for _ in range(TRACK_LIMIT):
         b.symbol_step()
     check(r.state == SEARCH, "TRACK time-out after %d windows" % TRACK_LIMIT, fails)
-    # Soft restart and disable from LOCKED
+    # Soft restart and disable from LOCKED; the carrier correction kept through
+    # the returns to SEARCH above is right for this signal
     b.energy = 7000
-    b.f_true = 0
+    b.f_true = r.nco
     b.acquire(2, 1, 0, 0, 1.0)
     for _ in range(4):
         b.symbol_step()
@@ -986,6 +991,12 @@ def scenario_exits(b, fails):
     b.change()
     check(r.state == SEARCH and r.rate == 0 and r.r == 0,
           "guard change in TRACK returns to SEARCH with the loops cleared", fails)
+    # The new pair's fractional offset is measured against the kept correction
+    kept = r.nco
+    b.confirm(1, 0, 1000, 0.0)
+    check(r.nco == wrap(kept + 1000, 32),
+          "confirmation after a guard change adds frac_word to the kept correction", fails)
+    b.change()
 
     # Unconfident results are retried on the next symbol
     b.confirm(0, 1, 0, 0.0)
