@@ -24,7 +24,7 @@ module jcs_loop
   localparam int APPLIED_W = 25;  // shift and step, Q.12 samples
   localparam int MOVED_W = 26;  // applied plus rate drift, Q.12 samples
   localparam int MIX_W = 30;
-  localparam int ABS_W = TERR_W;
+  localparam int ABS_W = TERR_W + 1;
   localparam int HOLD_W = 4;
   localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
   localparam int PATH_W = SHIFT_W + 2;
@@ -41,6 +41,8 @@ module jcs_loop
   logic signed [      RATE_W-1:0] rate_next_q;
   logic signed [      TERR_W-1:0] r_q;
   logic signed [      TERR_W-1:0] r_next_q;
+  logic signed [      TERR_W-1:0] r_move_q;
+  logic signed [       ABS_W-1:0] lock_terr;
   logic                           cmd_valid_q;
   logic signed [     SHIFT_W-1:0] cmd_shift_q;
   logic signed [      STEP_W-1:0] cmd_step_q;
@@ -177,6 +179,12 @@ module jcs_loop
   assign skip_now = skip_armed_q && (err_symbol_q == land_symbol_q);
   assign nco_kept = sync.boundary ? nco_next_q : nco_q;
 
+  // In LOCKED the timing lock detector leaves out the set-point move of the
+  // last boundary, which the window only follows one boundary later, so that
+  // guard centering cannot lose the lock. TRACK keeps the raw error, so LOCKED
+  // is not taken while the window still follows r.
+  assign lock_terr = ABS_W'(err.terr) - ((state_q == ST_LOCKED) ? ABS_W'(r_move_q) : '0);
+
   // The carrier error of the window after the landing window compares it with
   // a window taken at the old NCO word, so it is not used either
   assign carrier_skip = carrier_skip_q && (err_symbol_q == land_symbol_q + 1'b1);
@@ -238,7 +246,7 @@ module jcs_loop
         err_prof_ok_q  <= err.prof_ok;
         err_first_q    <= err.prof_first;
         err_last_q     <= err.prof_last;
-        terr_abs_q     <= err.terr[TERR_W-1] ? ABS_W'(-err.terr) : ABS_W'(err.terr);
+        terr_abs_q     <= lock_terr[ABS_W-1] ? ABS_W'(-lock_terr) : ABS_W'(lock_terr);
         cerr_abs_q     <= err.cerr[ANG_W-1] ? ANG_W'(-err.cerr) : ANG_W'(err.cerr);
       end
       energy_loss_q <= cfg.cfg.lock.energy_thr - (cfg.cfg.lock.energy_thr >> 3);
@@ -433,6 +441,7 @@ module jcs_loop
       rate_next_q    <= '0;
       r_q            <= '0;
       r_next_q       <= '0;
+      r_move_q       <= '0;
       cmd_valid_q    <= 1'b0;
       cmd_shift_q    <= '0;
       cmd_step_q     <= '0;
@@ -474,6 +483,7 @@ module jcs_loop
         rate_next_q    <= '0;
         r_q            <= '0;
         r_next_q       <= '0;
+        r_move_q       <= '0;
         cmd_valid_q    <= 1'b0;
         cmd_shift_q    <= '0;
         cmd_step_q     <= '0;
@@ -517,6 +527,7 @@ module jcs_loop
           rate_q        <= rate_next_q;
           nco_q         <= nco_next_q;
           r_q           <= r_next_q;
+          r_move_q      <= r_next_q - r_q;
           last_symbol_q <= sync.symbol;
           windows_q     <= windows_next;
           if ((state_q == ST_PHASE) && !landed_q) begin

@@ -124,6 +124,7 @@ class LoopRef:
         self.nco = self.nco_next = 0
         self.rate = self.rate_next = 0
         self.r = self.r_next = 0
+        self.r_move = 0
         self.cmd_valid = self.shift = self.step = 0
         self.sp_phase = self.sp_phase_ok = 0
         self.timing_jump = 0
@@ -225,6 +226,7 @@ class LoopRef:
         self.timing_jump = 0
         self.rate = self.rate_next
         self.nco = self.nco_next
+        self.r_move = self.r_next - self.r
         self.r = self.r_next
         m, g = self.mode, self.guard
         a = shift_applied * 4096 + step_applied
@@ -251,6 +253,7 @@ class LoopRef:
 
     def error(self, e):
         m, g = self.mode, self.guard
+        state_at_arrival = self.state
         if self.state in (TRACK, LOCKED):
             self.branch_good = e["coherent"]
         if self.state == FREQ:
@@ -302,7 +305,8 @@ class LoopRef:
 
         # Lock detectors
         lk = self.cfg.lock
-        t, c = abs(e["terr"]), abs(e["cerr"])
+        move = self.r_move if state_at_arrival == LOCKED else 0
+        t, c = abs(e["terr"] - move), abs(e["cerr"])
         if e["terr_ok"]:
             self.det[0].update(t <= lk["terr_thr"], t > 2 * lk["terr_thr"],
                                lk["lock_count"], lk["loss_count"])
@@ -939,7 +943,8 @@ def scenario_limits(b, fails):
     check(r.r == -(ng << 11), "r held at -Ng/2 (%.1f samples)" % (r.r / 4096), fails)
     b.prof = (1, -200, 0)
     for _ in range(60):
-        b.symbol_step(terr=0)
+        # A window that follows its set-point reads the move of the boundary
+        b.symbol_step(terr=r.r_next - r.r)
     check(r.r == (ng << 11), "r held at +Ng/2 (%.1f samples)" % (r.r / 4096), fails)
     b.prof = (0, 0, 0)
     for _ in range(4):
