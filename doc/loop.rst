@@ -73,15 +73,16 @@ state encoding of jcs_pkg.
 ======== ========================================== ================================================ ============
 State    Work of the loop unit                      Exit                                             Time-out
 ======== ========================================== ================================================ ============
-SEARCH   nothing, loops cleared                     acq.confirmed: nco_corr = acq.frac_word at once, none
-                                                    pair latched, to FREQ
+SEARCH   nothing, loops cleared, carrier kept       acq.confirmed: acq.frac_word added to nco_corr   none
+                                                    at once, pair latched, to FREQ
 FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m) added to nco_corr   4 windows
                                                     at the next boundary, to PHASE, or to TRACK
                                                     when err.phase_ok comes in the same record
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
-TRACK    loops and guard centering with the         all three lock detectors asserted and guard      16 windows
-         acquisition gain set (unless forced)       centering settled, to LOCKED
+TRACK    loops and guard centering with the         all three lock detectors asserted, guard         16 windows
+         acquisition gain set (unless forced)       centering settled, and a profile taken if the
+                                                    guard correlation shows an echo, to LOCKED
 LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
          tracking gain set (unless forced)
 ======== ========================================== ================================================ ============
@@ -95,9 +96,13 @@ caused by cfg.restart or cfg.enable pulses no ev_unlock. stat.ev_lock is pulsed
 on entry to LOCKED. acq.confirmed is taken only in SEARCH with cfg.enable set,
 and acq.change only outside SEARCH.
 
-Entering SEARCH clears ctl.nco_corr, ctl.rate, ctl.r, the command, the pattern
-phase, the correction history, the guard-centering hold and the lock detectors
-in the same cycle, and sets ctl.branch_good to all ones. No window is collected
+Entering SEARCH clears ctl.rate, ctl.r, the command, the pattern phase, the
+correction history, the guard-centering hold and the lock detectors in the
+same cycle, and sets ctl.branch_good to all ones. ctl.nco_corr is kept (with the
+update of a boundary in the same cycle), because jcs_acq measures the
+fractional offset of the next pair against the correction in force, and the
+next acq.confirmed adds acq.frac_word to it. rst_n, cfg.restart and
+cfg.enable low clear ctl.nco_corr. No window is collected
 then, so no symbol is disturbed. Entering TRACK clears the lock detectors, the
 slope history and the carrier integrator input, and marks the next timing
 update as the first.
@@ -112,7 +117,9 @@ straight to TRACK. If that record also has terr_ok, its timing error is taken
 as the first timing update in the cycle after the entry. When ioff is not zero,
 the record of the next window is ignored in TRACK (no update, no lock detector),
 because that window was collected with the old NCO word. Its number is
-sync.symbol at the first boundary after the entry.
+sync.symbol at the first boundary after the entry. The carrier error of the
+window after it compares it with that window, so it is not used either (no
+carrier update, no carrier lock detector), even when jcs_pilot marks it valid.
 
 When PHASE is used, jcs_pilot reports phase_ok for every symbol it processes
 there. The window that is being collected when the integer correction lands
@@ -317,8 +324,12 @@ entry to TRACK had
    \left|\mathrm{clip}\bigl(r^{*},\ -2048\,N_g,\ 2048\,N_g\bigr) - r\right| > \mathrm{terr\_thr}
 
 and TRACK passes to LOCKED only while it is settled, so a locked window starts
-inside the ISI-free region. Entry to TRACK clears the condition, which means
-that a lock reached before the first profile is not held back.
+inside the ISI-free region. Entry to TRACK clears the condition. A lock reached
+before the first profile is held back only when the latest guard-correlation
+pulse shows a side (`Ambiguous paths at guard 1/4`_, margin Ng/8): then LOCKED
+waits for a record whose profile guard centering has used. Waiting for a
+profile in every case would put LOCKED at 12 T + lambda or later whenever ioff
+is not zero, because the store holds the landing window until window 5.
 
 Guard centering is frozen while the guard-centering hold runs: a profile that
 arrives then leaves r, r_new and the settled condition unchanged. The hold is
@@ -469,6 +480,12 @@ carrier   cerr_ok      abs(cerr) <= cerr_thr          abs(cerr) > 2 cerr_thr
 pattern   always       energy >= energy_thr           energy < energy_thr - energy_thr/8
 ========= ============ ============================== ================================
 
+In LOCKED the timing detector takes terr minus the set-point move applied at
+the last boundary (the change of ctl.r there), because the window follows a
+move of r one boundary after the set-point, and a guard-centering move must not
+lose the lock. In TRACK it takes terr as it is, so LOCKED is not entered while
+the window still follows r.
+
 An unlocked detector locks after lock_count consecutive good symbols, and a
 locked one unlocks after loss_count consecutive bad symbols. A symbol that is
 not good (or not bad) resets the count, a symbol with its input not valid leaves
@@ -538,14 +555,18 @@ states     full sequence, loss, acq.change, the three time-outs,      LOCKED 4 s
 exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at once after each change, after 4, 5 and 16
            loss (no confident result, no pilots) in each, results     windows after each loss, unconfident results
            that are not confident followed by confident ones          retried on the next symbol
-timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of windows 3 to 5 as in the
+timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of windows 2 to 5 as in the
            window -150 to +150 samples off, timing error on the       acquisition timeline table, window within 0.07
            offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
-           an alias at -682 samples in the first profiles             while the landing window is in the store
+           an alias at -682 samples in the first profiles, garbage    while the landing window is in the store, carrier
+           carrier errors marked valid on the two windows after the   within 0.01 spacing after 12 windows
+           correction
 jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
            SEARCH                                                     only, all ones after SEARCH
+waitprof   pulse wider after (echo) and symmetric, first profile      LOCKED on record 10 with the echo, on record 1
+           with record 6                                              without
 lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.048 and
            -20 ppm, noise 0.02 sample RMS                             0.023 sample (target 1/16), first symbol after lock
                                                                       0.21 and 0.12 sample
