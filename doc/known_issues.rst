@@ -129,7 +129,10 @@ The table lists the tests and figures that miss the requirements.
        to 1/4 in mode 2 relocks after 17.02 symbols at +20 ppm (limit 16) and
        never at -20 ppm, where the lost offset is 0.48 spacing and FREQ times
        out four times in a row. A guard change landing in FREQ or TRACK (mode
-       1, guard 1/8 to 1/32) relocks after 20.12 or 16.12 symbols.
+       1, guard 1/8 to 1/32) relocks after 20.12 or 16.12 symbols. jcs_loop
+       now keeps the correction across every return to SEARCH except by
+       firmware and adds frac_word at the confirmation (loop_exits, loop_states),
+       which these tests have not been rerun with.
    * - top_c_sweep_300, top_c_sweep_600, top_c_sweep_900
      - Echo-delay sweep in mode 3 guard 1/8 at 25 dB with a -6 dB echo
        (DR-6). At 600 and 900 samples the block locks with r = 0 before the
@@ -153,8 +156,16 @@ Features not yet built or not tested
 ====================================
 
 - With multipath, lock is held off until guard centering has settled once a
-  delay profile has arrived (18 symbols with the echo of top_echo_m1g32, 17.5
-  in use case 1). A lock reached before the first profile is not prevented.
+  delay profile has arrived. A lock reached before the first profile is held
+  back only when the latest guard-correlation pulse shows a side (margin
+  Ng/8, loop_waitprof). In top_echo_m1g32 (mode 1 guard 1/32, echo at 57.6
+  of 64 samples) the pulse extents jump from one symbol to the next (lead
+  and trail 7/60, 39/42, 32/27, 35/40, 21/39, 51/54 at 30 dB), the latest
+  pulse before lock shows no side, and the block locks at half guard before
+  the first profile, outside the ISI-free region. That test passed at the
+  start of this release, when acquisition was slower and the first profile
+  came before lock. Waiting for a profile in every case would put use case 3
+  at 12 T plus the record latency for every trial with an integer offset.
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
