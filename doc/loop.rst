@@ -81,8 +81,9 @@ FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m)
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
 TRACK    loops and guard centering with the         all three lock detectors asserted, guard         16 windows
-         acquisition gain set (unless forced)       centering settled, and a profile taken if the
-                                                    guard correlation shows an echo, to LOCKED
+         acquisition gain set (unless forced)       centering settled, and at guard 1/4 a profile
+                                                    taken if the guard correlation shows an echo,
+                                                    to LOCKED
 LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
          tracking gain set (unless forced)
 ======== ========================================== ================================================ ============
@@ -325,9 +326,12 @@ entry to TRACK had
 
 and TRACK passes to LOCKED only while it is settled, so a locked window starts
 inside the ISI-free region. Entry to TRACK clears the condition. A lock reached
-before the first profile is held back only when the latest guard-correlation
-pulse shows a side (`Ambiguous paths at guard 1/4`_, margin Ng/8): then LOCKED
-waits for a record whose profile guard centering has used. Waiting for a
+before the first profile is held back only at guard 1/4, when the latest
+guard-correlation pulse shows a side (`Ambiguous paths at guard 1/4`_, margin
+Ng/8): then LOCKED waits for a record whose profile guard centering has used.
+At shorter guards the pulse extents at 5 dB differ by more than Ng/8 in about
+half of the symbols without any echo (lead and trail 32/21, 34/12 and 44/29 in
+mode 1 guard 1/32, make run-top_uc3_m1g3_1), so they cannot tell an echo. Waiting for a
 profile in every case would put LOCKED at 12 T + lambda or later whenever ioff
 is not zero, because the store holds the landing window until window 5.
 
@@ -565,8 +569,9 @@ jump       channel step of 40 samples while locked with an echo at    one comman
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
            SEARCH                                                     only, all ones after SEARCH
-waitprof   pulse wider after (echo) and symmetric, first profile      LOCKED on record 10 with the echo, on record 1
-           with record 6                                              without
+waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 with the echo at guard 1/4, on
+           symmetric, guard 1/32 with the pulse wider after, first    record 1 in the other two
+           profile with record 6
 lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.048 and
            -20 ppm, noise 0.02 sample RMS                             0.023 sample (target 1/16), first symbol after lock
                                                                       0.21 and 0.12 sample

@@ -632,10 +632,11 @@ module jcs_loop
           if (calc_nco_ok) begin
             nco_next_q <= calc_nco;
           end
-          // With a guard-correlation pulse that shows an echo, LOCKED waits
-          // for a profile so that the locked window is inside the ISI-free part
+          // At guard 1/4, a guard-correlation pulse that shows an echo makes
+          // LOCKED wait for a profile. At shorter guards the pulse extents are
+          // too noisy at low SNR to tell an echo.
           if ((state_q == ST_TRACK) && (locked == 3'b111) && !calc_guard_far &&
-              (calc_prof_seen || (side_q == SIDE_NONE))) begin
+              (calc_prof_seen || (side_q == SIDE_NONE) || (guard_q != GUARD_1_4))) begin
             state_q   <= ST_LOCKED;
             ev_lock_q <= 1'b1;
           end

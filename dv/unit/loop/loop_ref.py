@@ -317,7 +317,7 @@ class LoopRef:
         self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
                            lk["lock_count"], lk["loss_count"])
         if self.state == TRACK and all(self.locks()) and not self.guard_far and \
-                (self.prof_seen or self.side == SIDE_NONE):
+                (self.prof_seen or self.side == SIDE_NONE or self.guard != 0):
             self.state = LOCKED
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
@@ -1195,24 +1195,27 @@ def scenario_lag(b, fails):
 
 
 def scenario_waitprof(b, fails):
-    """LOCKED waits for a profile when the guard correlation shows an echo."""
+    """At guard 1/4 LOCKED waits for a profile when the pulse shows an echo."""
     r = b.ref
-    for label, lead, trail in (("pulse wider after", 24, 40), ("symmetric pulse", 32, 32)):
+    cases = (("guard 1/4, pulse wider after", 0, 900, 1300, True),
+             ("guard 1/4, symmetric pulse", 0, 1024, 1024, False),
+             ("guard 1/32, pulse wider after", 3, 24, 40, False))
+    for label, guard, lead, trail, wait in cases:
         b.ref.reset()
         b.reset()
         b.prof = (0, 0, 0)
-        b.acquire(0, 3, 0, 0, 0.0)
+        b.acquire(2, guard, 0, 0, 0.0)
         b.pulse(lead, trail)
         states = []
         for k in range(16):
             # The first profile comes with the record of the seventh window
-            b.prof = (1, 0, 58) if k >= 6 else (0, 0, 0)
+            b.prof = (1, 0, 60) if k >= 6 else (0, 0, 0)
             b.symbol_step()
             states.append(r.state)
         text = "".join(STATE_NAMES[v][0] for v in states)
         first = states.index(LOCKED) if LOCKED in states else None
         print("  %s: %s, r %.1f samples" % (label, text, r.r / 4096))
-        if lead != trail:
+        if wait:
             check(first is not None and first >= 6,
                   "%s: LOCKED only after the first profile (record %s)" % (label, first), fails)
         else:
