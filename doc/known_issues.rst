@@ -157,8 +157,9 @@ Features not yet built or not tested
 
 - With multipath, lock is held off until guard centering has settled once a
   delay profile has arrived. A lock reached before the first profile is held
-  back only when the latest guard-correlation pulse shows a side (margin
-  Ng/8, loop_waitprof). In top_echo_m1g32 (mode 1 guard 1/32, echo at 57.6
+  back only at guard 1/4, when the latest guard-correlation pulse shows a
+  side (margin Ng/8, loop_waitprof). At shorter guards the pulse extents are
+  too noisy at 5 dB to tell an echo. In top_echo_m1g32 (mode 1 guard 1/32, echo at 57.6
   of 64 samples) the pulse extents jump from one symbol to the next (lead
   and trail 7/60, 39/42, 32/27, 35/40, 21/39, 51/54 at 30 dB), the latest
   pulse before lock shows no side, and the block locks at half guard before
