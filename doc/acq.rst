@@ -69,17 +69,24 @@ name the standard's modes 1 to 3.
 Branches and timeline
 =====================
 
-A branch is in use when its cfg.branch_en bit and fs[b].active are set and it
-has not been declared lost. The primary branch is the lowest-numbered branch in
-use whose ctl.branch_good bit is set, or the lowest-numbered branch in use when
-no branch in use is marked good. Only its samples enter the correlator.
-jcs_loop clears a branch's good bit when its pilot coherence falls below
-cfg.coh_threshold, so a faded branch whose ADC still strobes does not feed the
-correlator. The timeline counter advances
-on every strobe of a branch in use (in variant D the two strobes coincide), so
-it keeps counting on the survivor when a branch drops out. All sample times
-below are counts of this timeline, starting at 0 with the first strobe after a
-reset or soft restart.
+A branch is a candidate when its cfg.branch_en bit and fs[b].active are set
+and it has not been declared lost. A candidate is in use at once when no
+branch is in use, as after a reset or a soft restart. A candidate that joins
+while another branch is in use waits until it has delivered 32 fs samples as
+a candidate, which is longer than the filter span of its down-converter, so
+no sample taken from before its strobes returned reaches a window. A branch
+in use stays in use while it is a candidate.
+
+The primary branch is the lowest-numbered branch in use whose ctl.branch_good
+bit is set, or the lowest-numbered branch in use when no branch in use is
+marked good. Only its samples enter the correlator. jcs_loop clears a
+branch's good bit when its pilot coherence falls below cfg.coh_threshold, so
+a faded branch whose ADC still strobes does not feed the correlator.
+
+The timeline counter advances on every strobe of a branch in use (in variant
+D the two strobes coincide), so it keeps counting on the survivor when a
+branch drops out. All sample times below are counts of this timeline,
+starting at 0 with the first strobe after a reset or soft restart.
 
 A pulse on fs[b].lost removes branch b at once. If the branch has a partial
 window, win.abort[b] is pulsed, its remaining samples are not sent, and the
@@ -87,7 +94,10 @@ window continues on the other branch with desc.branches cleared for b and
 desc.disc.branch_set set. If the primary branch is lost, the other branch
 becomes primary for the next sample. The running sums need no flush at this
 change because every term leaves the sums exactly as it entered them. A lost
-branch stays out until a commit lands (cfg.land) with its enable bit set.
+branch stays out until a commit lands (cfg.land) with its enable bit set. Its
+down-converter also holds the loss until the branch is disabled, so firmware
+brings a lost branch back with two commits, one that clears its enable bit
+and one that sets it again.
 
 A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
 memory contents are kept but read as zero until rewritten, the sums, trackers
@@ -242,7 +252,8 @@ and angle are
 where M = min(K, 8), m_i is the candidate position of peak i of the streak,
 p_i its projection (p_0 is the pulse center of peak 0), c_proj the projection
 at the latest peak, R_M = round(2^16 / M) and theta_i the angle at the
-candidate of peak i. With the values at reset (confirm 3, average 1) the
+candidate of peak i with the NCO correction then in force added back,
+theta_i = arg gamma + (ctl.nco_corr << mode) in ANG_W units. With the values at reset (confirm 3, average 1) the
 positions of all three peaks that confirm the pair are averaged, so the
 placement costs no extra symbol.
 
@@ -253,17 +264,23 @@ moves by a few samples at 5 dB SNR, whereas the crossings of the threshold
 at half height move by tens of samples in the long guards. With multipath the
 highest apex is that of the strongest path, which is the reference of the
 timing loop's set-point. The pulse center still drives the streak, because it
-stays put when two paths of nearly equal power take turns at the top. A
-carrier offset of epsilon carrier spacings turns gamma by 2 pi epsilon, so the
-fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB) is
+stays put when two paths of nearly equal power take turns at the top.
+
+A carrier offset of epsilon carrier spacings turns gamma by 2 pi epsilon, so
+the fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB)
+is
 
 .. math::
 
-   \mathrm{frac\_word} = \bar\theta \gg \mathrm{mode}
+   \mathrm{frac\_word} = (\bar\theta - (c \ll \mathrm{mode})) \gg \mathrm{mode}
 
-an arithmetic shift of the 18-bit angle, sign-extended to 32 bits, within
-±0.5 carrier spacing. A positive word raises the NCO frequency and moves a
-positive residual offset to DC.
+where c is ctl.nco_corr at the report and the difference is taken modulo one
+turn (18 bits), followed by an arithmetic shift sign-extended to 32 bits,
+within ±0.5 carrier spacing. frac_word is therefore the offset left under the
+correction in force when it is reported, even when the carrier loop moved
+the correction during the streak, and a pair confirmed again reports what is
+left after its earlier value was added. A positive word raises the NCO
+frequency and moves a positive residual offset to DC.
 
 Pulse extent
 ------------
@@ -319,10 +336,13 @@ window n+1 is Ng + s_n samples, where s_n is the shift applied at boundary n.
 Shifts and A(n)
 ---------------
 
-A pulse on ctl.cmd_valid while the generator runs stores ctl.shift and
-ctl.step, and the latest command before a boundary is applied there. A command
-must arrive at least two cycles before sync.boundary to apply at that
-boundary. The applied shift is max(ctl.shift, -Ng), and the part below -Ng is
+ctl.cmd_valid while the generator runs stores ctl.shift, ctl.step and
+ctl.timing_jump, and the latest command before a boundary is applied there.
+cmd_valid can be a pulse or a level held up to sync.boundary, as jcs_loop
+gives it. A command must arrive at least two cycles before sync.boundary to
+apply at that boundary, and cmd_valid in the cycle before sync.boundary and
+in the cycle of sync.boundary is ignored, so a held command is applied once
+and a boundary without a new command applies a shift and a step of 0. The applied shift is max(ctl.shift, -Ng), and the part below -Ng is
 dropped, not carried. Positive shifts are applied as given. At boundary n
 
 .. math::
@@ -467,11 +487,19 @@ acq_ppm             +20 ppm in mode 3 guard 1/8 and -20 ppm in mode 2 guard
                     with repeats and skips, a_sample_spacing on
 acq_echo            two-path channel, echo of -3 dB at Ng/2, modes 2 and 3 with
                     guard 1/8, window start checked against the ISI-free part
-acq_shift           shifts of +5, -3, -300 (clipped to -256), -256, +37,
-                    -2048 (clipped), +1000 and steps, a commit in between,
+acq_shift           one-cycle commands and commands held up to
+                    sync.boundary, shifts of +5, -3, -300 (clipped to
+                    -256), -256, +37, -2048 (clipped), +1000 and steps, no
+                    command from window 10 on, a commit in between,
                     disc.timing after every shift beyond 8 samples and after
                     a command of +2 with ctl.timing_jump
 acq_branch_loss     variant D, loss of branch 1 and of branch 0 mid-window
+acq_rejoin          variant D through two jcs_ddc fed the same ADC data,
+                    branch 1 misses 1003 strobes, is lost, disabled and
+                    enabled again, once with its strobes back long before
+                    the commit and once 10 strobes before it and 40 before a
+                    window, every window sample of branch 1 equal to branch
+                    0's, no strobe skew, warm-up of at least 31 samples
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade
@@ -486,6 +514,11 @@ acq_pulse_side      mode 3 guard 1/4 at 15 dB, -6 dB path 1600 samples after
                     the reference within 8 samples, the side from trail minus
                     lead beyond Ng/8, first window within 4 samples of Ng/2
                     after the strongest path
+acq_frac_corr       mode 2 guard 1/16 to 1/4 at 5 dB, true offset 1.37
+                    spacings, NCO correction of 1.9 spacings held, then moved
+                    to 1.6 spacings between the second and third peaks of the
+                    new pair, frac_word against the offset left under the
+                    correction and against the reference
 acq_pattern         mode 1 guard 1/32, symbol counter preset to 65,530 after
                     the first window by the testbench, P = 3 across the wrap,
                     then P = 4 after a commit that switches the bank

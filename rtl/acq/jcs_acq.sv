@@ -18,6 +18,8 @@ module jcs_acq
 );
 
   localparam int TIME_W = 24;
+  localparam int WARM_W = 6;
+  localparam int WARM = 32;  // Fs samples, longer than the down-converter's filter span
 
   typedef enum logic {
     ACQ_SEARCH = 1'b0,
@@ -34,6 +36,9 @@ module jcs_acq
   logic        [BRANCHES-1:0] fs_lost;
   logic        [BRANCHES-1:0] lost_hold;
   logic        [BRANCHES-1:0] in_use;
+  logic        [BRANCHES-1:0] candidate;
+  logic        [BRANCHES-1:0] warm;
+  logic        [BRANCHES-1:0] joined;
   logic        [BRANCHES-1:0] tick_set;
   logic        [BRANCHES-1:0] lost_event;
   logic                       flush;
@@ -69,9 +74,32 @@ module jcs_acq
       end
     end
 
-    assign in_use[b] = cfg.cfg.branch_en[b] && fs_active[b] && !lost_hold[b] && !fs_lost[b];
+    // Warm-up of a branch that joins a running timeline
+    logic [WARM_W-1:0] warm_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || !candidate[b]) begin
+        warm_count <= '0;
+      end else if (fs_valid[b] && warm_count != WARM_W'(WARM)) begin
+        warm_count <= warm_count + 1'b1;
+      end
+    end
+
+    assign candidate[b] = cfg.cfg.branch_en[b] && fs_active[b] && !lost_hold[b] && !fs_lost[b];
+    assign warm[b] = warm_count == WARM_W'(WARM);
+    assign in_use[b] = candidate[b] && (joined[b] || warm[b] || joined == '0);
     assign tick_set[b] = fs_valid[b] && in_use[b];
     assign lost_event[b] = fs_lost[b] && !lost_hold[b];
+  end
+
+  // A branch that becomes a candidate while no branch is in use starts the
+  // timeline at once. Any later one waits for its warm-up.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      joined <= '0;
+    end else begin
+      joined <= in_use;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -138,6 +166,17 @@ module jcs_acq
 
   assign corr_sample = tick && primary_valid;
 
+  // NCO correction in force for the angle bookkeeping of the trackers
+  logic signed [NCO_W-1:0] nco_corr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nco_corr <= '0;
+    end else begin
+      nco_corr <= ctl.nco_corr;
+    end
+  end
+
   jcs_acq_corr #(
       .TIME_W(TIME_W)
   ) u_corr (
@@ -185,6 +224,7 @@ module jcs_acq
       .rst_n    (rst_n),
       .flush    (flush),
       .acq_cfg  (cfg.cfg.acq),
+      .nco_corr (nco_corr),
       .met_valid(met_valid),
       .met_pair (met_pair),
       .met_time (met_time),

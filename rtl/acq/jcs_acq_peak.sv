@@ -11,6 +11,11 @@ module jcs_acq_peak
     input logic     flush,
     input acq_cfg_t acq_cfg,
 
+    // NCO correction in force, added back to every peak's angle and taken off
+    // the averaged one, so the result is the offset left under the correction
+    // of the moment whatever it was during the streak
+    input logic signed [NCO_W-1:0] nco_corr,
+
     // Metric of pairs 0 to 11 on consecutive cycles
     input logic                       met_valid,
     input logic        [         3:0] met_pair,
@@ -206,7 +211,7 @@ module jcs_acq_peak
     s1_pair       <= met_pair;
     s1_time       <= met_time;
     s1_rho        <= met_rho;
-    s1_angle      <= met_angle;
+    s1_angle      <= met_angle + ANG_W'(nco_corr <<< met_pair[3:2]);
     s1_in_run     <= tr_in_run[met_pair];
     s1_run_start  <= tr_run_start[met_pair];
     s1_cand_rho   <= tr_cand_rho[met_pair];
@@ -667,7 +672,7 @@ module jcs_acq_peak
   always_ff @(posedge clk) begin
     ev_pair   <= s7_pair;
     ev_start  <= s7_base + time_t'(s7_place >>> 16);
-    ev_angle  <= s7_angle;
+    ev_angle  <= s7_angle - ANG_W'(nco_corr <<< s7_pair[3:2]);
     ev_metric <= s7_peak;
   end
 

@@ -244,7 +244,9 @@ module jcs_acq_win
     end
   end
 
-  // Loop command, the latest before a boundary applies there
+  // Loop command, the latest before a boundary applies there. jcs_loop holds
+  // cmd_valid up to sync.boundary, so a command seen in the boundary cycle or
+  // the one after it is the one just applied and must not be taken again.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || stop) begin
       pend       <= 1'b0;
@@ -252,14 +254,14 @@ module jcs_acq_win
       pend_step  <= '0;
       pend_delta <= '0;
       pend_jump  <= 1'b0;
-    end else if (cmd_valid && state != WG_IDLE) begin
+    end else if (boundary) begin
+      pend <= 1'b0;
+    end else if (cmd_valid && state != WG_IDLE && !sync.boundary) begin
       pend       <= 1'b1;
       pend_shift <= clip_shift;
       pend_step  <= cmd_step;
       pend_delta <= (DELTA_W'(clip_shift) <<< FRAC_BITS) + DELTA_W'(cmd_step);
       pend_jump  <= cmd_jump;
-    end else if (boundary) begin
-      pend <= 1'b0;
     end
   end
 

@@ -89,7 +89,11 @@ class Reference:
         self.confirm = confirm
         self.average = min(average, 3)
 
-    def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True, pulses=False):
+    def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True, pulses=False,
+            nco=None):
+        """nco: NCO correction word in force at every sample. Its phase is
+        added back to the angle of every candidate and taken off the averaged
+        angle at the emission."""
         trackers = [Tracker(p) for p in range(NUM_PAIRS)]
         events = []
         avg_count = 1 << self.average
@@ -105,6 +109,8 @@ class Reference:
             for tr in trackers:
                 r = rho[tr.pair, t]
                 th = theta[tr.pair, t]
+                if nco is not None:
+                    th = wrap_turn(th + nco[t] * (1 << tr.mode) / ANG_TURN)
                 thr_run = np.floor(self.factor * tr.last_peak * 65536) / 65536
                 above = r >= thr_run
                 if above and not tr.in_run:
@@ -172,6 +178,8 @@ class Reference:
                 recip = int(round(65536 / count))
                 center_avg = tr.proj + ((tr.sum_p * recip) >> 16)
                 theta_avg = wrap_turn(tr.theta0 + tr.sum_theta / avg_count)
+                if nco is not None:
+                    theta_avg = wrap_turn(theta_avg - nco[t] * (1 << tr.mode) / ANG_TURN)
                 event = dict(t=t, pair=tr.pair, mode=tr.mode, guard=tr.guard,
                              center=center_avg, theta=theta_avg, metric=peak,
                              start=center_avg + 1 + tr.ng // 2 + tr.period,

@@ -28,6 +28,8 @@ JUMP_SHIFT = 8             # applied shifts beyond this flag the next window as 
 PULSE_SNR_DB = 15.0        # SNR of the pulse-extent test
 PULSE_TOL = 8              # samples between the design's and the reference's pulse extent
 PLACE_TOL = 4              # samples of the first window from Ng/2 of the strongest path
+REJOIN_MUTE = 1003         # ADC strobes branch 1 misses in the rejoin test
+REJOIN_WARM = 32           # Fs samples of warm-up before a branch joins a running timeline
 
 
 # -----------------------------------------------------------------------------
@@ -334,6 +336,75 @@ def guard_change_case(binary, work, mode, g1, g2, ppm, plusargs):
     return errors
 
 
+def test_frac_corr(binary, work, jobs):
+    """frac_word is the offset left under the NCO correction in force when it
+    is reported. Mode 2, guard 1/16 to 1/4, true offset 1.37 carrier
+    spacings. In the first case a correction of 1.9 spacings is held. In the
+    second the correction moves from 1.9 to 1.6 spacings between the second
+    and third peaks of the new pair, as the carrier loop moves it, so the
+    angles of the averaged peaks were taken under another correction."""
+    mode, g1, g2 = 1, 2, 0
+    n = fft_size(mode)
+    period = n + guard_len(mode, g2)
+    true_cfo, corr_a, corr_b = 1.37, 1.9, 1.6
+    spacing = 1 << (18 - mode)
+    word_a, word_b = int(round(corr_a * spacing)), int(round(corr_b * spacing))
+    errors = []
+    for name, moved in (("held", False), ("moved", True)):
+        sub = os.path.join(work, name)
+        os.makedirs(sub, exist_ok=True)
+        i, q, starts = make_signal([(mode, g1, 9), (mode, g2, 14)], 78, SNR_DB,
+                                   true_cfo - corr_a, 1000)
+        nco = np.full(len(i), word_a, dtype=np.int64)
+        plusargs = {"reacquire_on_change": 1, "nco_before": word_a, "nco_after": word_a}
+        if moved:
+            rho, theta = metrics(i, q)
+            refs = Reference().run(rho, theta, nco=nco)
+            changes = [e for e in refs if e["kind"] == "change" and e["guard"] == g2]
+            if not changes:
+                errors.append(f"{name}: reference saw no change to guard {g2}")
+                continue
+            at = changes[0]["t"] - period // 2 - period + 10
+            x = (i + 1j * q).astype(complex)
+            x[at:] *= np.exp(2j * np.pi * (corr_a - corr_b) * np.arange(len(x) - at) / n)
+            i = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+            q = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+            nco[at:] = word_b
+            plusargs.update(nco_after=word_b, nco_switch_at=at)
+        path = os.path.join(sub, "b0.hex")
+        write_samples(path, i, q)
+        rc, text, events = simulate(binary, sub, [path], plusargs)
+        if not sim_ok(rc, text):
+            errors.append(f"{name}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        rho, theta = metrics(i, q)
+        refs = Reference().run(rho, theta, nco=nco)
+        got = [(k, v) for k, v in events if k in ("CONFIRM", "CHANGE")]
+        print(f"{name}: design {[(k, v[0], v[1], v[2], v[3]) for k, v in got]}")
+        print(f"{name}: reference {[(e['kind'], e['t'], e['frac_word']) for e in refs]}")
+        # A false first confirmation of another pair is possible at 5 dB and is
+        # reported again by a change, so only the sent pairs are judged here.
+        kinds = [(k, v[1], v[2]) for k, v in got]
+        ref_kinds = [({"confirmed": "CONFIRM", "change": "CHANGE"}[e["kind"]], e["mode"],
+                      e["guard"]) for e in refs]
+        if kinds != ref_kinds:
+            errors.append(f"{name}: events {kinds}, reference {ref_kinds}")
+            continue
+        if ("CHANGE", mode, g2) not in kinds or kinds[-1] != ("CONFIRM", mode, g2):
+            errors.append(f"{name}: events {kinds}, no change to the second guard")
+        for (kind, v), ref in zip(got, refs):
+            if (v[1], v[2]) not in ((mode, g1), (mode, g2)):
+                continue
+            left = true_cfo - nco[min(v[0], len(nco) - 1)] / spacing
+            frac = v[3] / float(spacing)
+            if abs(wrap_turn(frac - left)) > TRUE_CFO_TOL:
+                errors.append(f"{name}: {kind} at {v[0]} frac offset {frac:.4f}, "
+                              f"{wrap_turn(left):.4f} left under the correction")
+            if abs(word_error(v[3], ref["frac_word"], mode)) > WORD_TOL * spacing:
+                errors.append(f"{name}: {kind} frac_word {v[3]}, reference {ref['frac_word']}")
+    return errors
+
+
 def test_guard_change(binary, work, jobs):
     return guard_change_case(binary, work, 1, 2, 0, 0.0, {})
 
@@ -358,6 +429,16 @@ def clip(shift, ng):
 
 
 def test_shift(binary, work, jobs):
+    """Window shifts and steps, given as one-cycle commands and as commands
+    held up to sync.boundary, as jcs_loop gives them. Windows 10 and later
+    get no command, so nothing may be applied at their boundaries."""
+    errors = []
+    for name, level in (("pulse", 0), ("level", 1)):
+        errors += [f"{name}: {e}" for e in shift_case(binary, os.path.join(work, name), level)]
+    return errors
+
+
+def shift_case(binary, work, level):
     os.makedirs(work, exist_ok=True)
     mode, guard = 0, 1
     n = fft_size(mode)
@@ -375,7 +456,8 @@ def test_shift(binary, work, jobs):
     refs = reference(i, q, stop_after_confirm=True)
     commit_sample = refs[0]["start"] + 5 * (n + ng) + 100 if refs else 0
     rc, text, events = simulate(binary, work, [path], {"cmds": cmd_path,
-                                                      "commit_at": commit_sample})
+                                                      "commit_at": commit_sample,
+                                                      "cmd_level": level})
     if not sim_ok(rc, text):
         return [f"simulation failed: {text.strip().splitlines()[-3:]}"]
     errors = []
@@ -618,6 +700,115 @@ def test_reacquire(binary, work, jobs):
     return errors
 
 
+def rejoin_run(binary, work, adc_path, count, plusargs):
+    log = os.path.join(work, "rejoin.log")
+    cmd = [binary, f"+log={log}", f"+adc={adc_path}", f"+count={count}",
+           "+verilator+rand+reset+2", "+verilator+seed+9"]
+    cmd += [f"+{k}={v}" for k, v in plusargs.items()]
+    run = subprocess.run(cmd, capture_output=True, text=True)
+    text = run.stdout + run.stderr
+    if not sim_ok(run.returncode, text):
+        return None, f"simulation failed: {text.strip().splitlines()[-3:]}"
+    events = []
+    with open(log) as f:
+        for line in f:
+            parts = line.split()
+            events.append((parts[0], [int(v) for v in parts[1:]]))
+    return events, None
+
+
+def test_rejoin(binary, work, jobs):
+    """Variant D through two down-converters fed the same ADC data: branch 1
+    misses strobes, is lost, disabled and enabled again. After the rejoin its
+    window samples must equal branch 0's bit for bit, which holds only if its
+    down-converter kept the same timeline and had warmed up. In the first case
+    the strobes return long before the enabling commit, in the second 10
+    strobes before it and 40 strobes before a window starts."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 0
+    n = fft_size(mode)
+    period = (n + guard_len(mode, guard)) * 8
+    i, q, _ = make_signal([(mode, guard, 14)], 61, 20.0, 0.2, 900)
+    x = (i + 1j * q).astype(complex)
+    size = len(x)
+    spectrum = np.fft.fft(x)
+    wide = np.zeros(size * 8, dtype=complex)
+    wide[:size // 2] = spectrum[:size // 2]
+    wide[-(size - size // 2):] = spectrum[size // 2:]
+    up = np.fft.ifft(wide) * 8
+    adc = np.real(up * np.exp(2j * np.pi * 0.1875 * np.arange(len(up))))
+    adc = np.clip(np.round(adc * 400.0 / np.sqrt(np.mean(adc ** 2))), -2048, 2047).astype(int)
+    path = os.path.join(work, "adc.hex")
+    with open(path, "w") as f:
+        for v in adc:
+            f.write(f"{v & 0xFFF:03x}\n")
+
+    # window starts without a loss
+    events, failure = rejoin_run(binary, work, path, len(adc), {})
+    if failure:
+        return [f"no loss: {failure}"]
+    starts = [w[1] for w in of_kind(events, "WIN")]
+    if len(starts) < 8:
+        return [f"only {len(starts)} windows without a loss"]
+    mute_at = int(7.3 * period)
+    late_start = starts[5] - 40
+    cases = (("long outage", REJOIN_MUTE, 8 * period, 9 * period),
+             ("strobes back at the commit", late_start - 10 - mute_at, 8 * period, late_start))
+    errors = []
+    for tag, mute_count, disable_at, enable_at in cases:
+        events, failure = rejoin_run(binary, work, path, len(adc), {
+            "mute_at": mute_at, "mute_count": mute_count, "disable_at": disable_at,
+            "enable_at": enable_at})
+        if failure:
+            errors.append(f"{tag}: {failure}")
+            continue
+        errors += [f"{tag}: {e}" for e in rejoin_check(events, mode, mute_at, len(adc))]
+    return errors
+
+
+def rejoin_check(events, mode, mute_at, count):
+    n = fft_size(mode)
+    errors = []
+    lands = of_kind(events, "LAND")
+    wins = of_kind(events, "WIN")
+    compares = {v[0]: v[1:] for v in of_kind(events, "CMP")}
+    actives = of_kind(events, "ACTIVE")
+    print("lands", lands, "lost", of_kind(events, "LOST"), "active", actives)
+    for w in wins:
+        print("window", w, "compared, mismatches, strobe skew", compares.get(w[0]))
+    if not of_kind(events, "CONFIRM"):
+        return ["no confirmation"]
+    if [v[1] for v in of_kind(events, "LOST") if v[0] < count - 8] != [2]:
+        errors.append(f"lost events {of_kind(events, 'LOST')}")
+    if len(lands) != 2:
+        return errors + [f"commits {lands}"]
+    enable_at = lands[1][0]
+    before = [w for w in wins if w[1] + 8 * n < mute_at]
+    after = [w for w in wins if w[1] > enable_at and w[2] == 3]
+    gone = [w for w in wins if mute_at < w[1] < enable_at]
+    if not before or any(w[2] != 3 for w in before):
+        errors.append(f"windows before the loss {before}")
+    if not gone or any(w[2] != 1 for w in gone[1:]):
+        errors.append(f"windows while branch 1 is out {gone}")
+    if len(after) < 3:
+        errors.append(f"{len(after)} windows with both branches after the rejoin")
+    rejoined = [a for a in actives if a[0] >= enable_at and a[1] == 3]
+    if rejoined:
+        warm_strobes = rejoined[0][0] - enable_at
+        print(f"branch 1 in use {warm_strobes} strobes after the enabling commit")
+        if warm_strobes < 8 * (REJOIN_WARM - 1):
+            errors.append(f"branch 1 in use {warm_strobes} strobes after the enabling commit")
+    else:
+        errors.append("branch 1 never in use again")
+    for w in before + after:
+        got = compares.get(w[0])
+        if got is None or got[0] != n or got[1] != 0 or got[2] != 0:
+            errors.append(f"window {w[0]}: compared, mismatches, strobe skew {got}")
+    if after and after[0][3] != 1:
+        errors.append("first window after the rejoin without disc.branch_set")
+    return errors
+
+
 def reset_case(binary, work, kind):
     os.makedirs(work, exist_ok=True)
     mode, guard = 1, 3
@@ -694,6 +885,8 @@ TESTS = {
     "pulse_side": test_pulse_side,
     "branch_quality": test_branch_quality,
     "reacquire": test_reacquire,
+    "rejoin": test_rejoin,
+    "frac_corr": test_frac_corr,
 }
 
 

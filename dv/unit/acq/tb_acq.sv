@@ -47,6 +47,10 @@ module tb_acq #(
   int          reacq_change = 0;
   int          restart_at = -1;
   int          reacquire_at = -1;
+  int          cmd_level = 0;  // 1: cmd_valid held up to sync.boundary, as jcs_loop does
+  int          nco_before = 0;
+  int          nco_after = 0;
+  int          nco_switch_at = -1;
   int          reset_at = -1;
   int          commit_at = -1;
   int          lose_branch = -1;
@@ -124,6 +128,7 @@ module tb_acq #(
   logic signed [ STEP_W-1:0] cmd_step_value = '0;
   logic                      cmd_jump_value = 1'b0;
   logic [MAX_BRANCHES-1:0]   good_value = '1;
+  logic signed [  NCO_W-1:0] nco_value = '0;
 
   assign cfg.cfg         = cfg_value;
   assign cfg.pilot       = pilot_value;
@@ -131,7 +136,7 @@ module tb_acq #(
   assign cfg.restart     = restart_pulse;
   assign cfg.tbl_data    = '0;
   assign ctl.state       = ST_SEARCH;
-  assign ctl.nco_corr    = '0;
+  assign ctl.nco_corr    = nco_value;
   assign ctl.rate        = '0;
   assign ctl.cmd_valid   = cmd_pulse;
   assign ctl.shift       = cmd_shift_value;
@@ -197,6 +202,10 @@ module tb_acq #(
         drv_active[b] = 1'b0;
       end
     end
+    if (s == nco_switch_at) begin
+      nco_value = NCO_W'(nco_after);
+      $fdisplay(log_fd, "NCO %0d %0d", s - base, nco_after);
+    end
     if (s == good_at) begin
       good_value = MAX_BRANCHES'(good_after);
       $fdisplay(log_fd, "GOOD %0d %0d", s - base, good_after);
@@ -223,6 +232,11 @@ module tb_acq #(
     void'($value$plusargs("reacquire_on_change=%d", reacq_change));
     void'($value$plusargs("restart_at=%d", restart_at));
     void'($value$plusargs("reacquire_at=%d", reacquire_at));
+    void'($value$plusargs("cmd_level=%d", cmd_level));
+    void'($value$plusargs("nco_before=%d", nco_before));
+    void'($value$plusargs("nco_after=%d", nco_after));
+    void'($value$plusargs("nco_switch_at=%d", nco_switch_at));
+    nco_value = NCO_W'(nco_before);
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("commit_at=%d", commit_at));
     void'($value$plusargs("lose_branch=%d", lose_branch));
@@ -366,6 +380,10 @@ module tb_acq #(
               cmd_jump_value = jump_value != 0;
               cmd_pulse = 1'b1;
               @(negedge clk);
+              if (cmd_level != 0) begin
+                while (!sync.boundary) @(negedge clk);
+                @(negedge clk);
+              end
               cmd_pulse = 1'b0;
               cmd_jump_value = 1'b0;
             end

@@ -14,7 +14,7 @@ $(BUILD)/acq/s/Vtb_acq: $(ACQ_SRC)
 $(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
 	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
 
-ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire
+ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire frac_corr
 ACQ_D_TESTS := branch_loss branch_quality
 TESTS += $(addprefix acq_,$(ACQ_S_TESTS) $(ACQ_D_TESTS))
 
@@ -23,6 +23,22 @@ $(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY
 
 $(addprefix run-acq_,$(ACQ_D_TESTS)): run-acq_%: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
 	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$*
+
+# Branch loss and rejoin through two down-converters, variant D
+ACQ_DDC_RTL := rtl/ddc/jcs_ddc_coef_pkg.sv rtl/ddc/jcs_ddc_monitor.sv rtl/ddc/jcs_ddc_nco.sv \
+               rtl/ddc/jcs_ddc_mixer.sv rtl/ddc/jcs_ddc_fir.sv rtl/ddc/jcs_ddc_farrow.sv \
+               rtl/ddc/jcs_ddc.sv
+ACQ_REJOIN_SRC := $(RTL_BASE) $(ACQ_DDC_RTL) dv/checkers/jcs_ddc_chk.sv dv/checkers/jcs_fifo_chk.sv \
+                  dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv $(ACQ_RTL) \
+                  dv/unit/acq/tb_rejoin.sv
+TESTS += acq_rejoin
+KNOWN_FAIL += acq_rejoin
+
+$(BUILD)/acq/rejoin/Vtb_rejoin: $(ACQ_REJOIN_SRC)
+	$(call vbuild,$(BUILD)/acq/rejoin,tb_rejoin,$(ACQ_REJOIN_SRC))
+
+run-acq_rejoin: $(BUILD)/acq/rejoin/Vtb_rejoin $(ACQ_PY)
+	@scripts/run_test acq_rejoin $(ACQ_RUN) rejoin --bin $< --work $(BUILD)/acq/rejoin_run
 
 # Blind detection, six seeds for each of the twelve pairs (outside CI)
 .PHONY: acq-sweep
