@@ -284,7 +284,14 @@ Weaknesses
   and does not hold LOCKED back, so the window may stay off the ISI-free
   centre until a side is seen.
 - A branch whose strobes stopped lags the other branch by the samples it
-  missed until a soft restart (top_d_rejoin_b0, top_d_rejoin_b1).
+  missed until a soft restart (top_d_rejoin_b0, top_d_rejoin_b1). The unit
+  test acq_rejoin (two down-converters and jcs_acq) fails on it and is in the
+  known failures until the activity monitor fills the slots without a strobe.
+- At 5 dB a mode 2 guard 1/16 signal was once confirmed first as mode 1 guard
+  1/16 (acq_frac_corr, signal seed 78, in the design and the reference alike)
+  and reported again as the right pair by a change one and a half symbols
+  later. The scattered pilots of a 4K symbol correlate at the 2K lag, and the
+  confirmation does not reject that pair.
 - After a loss, acq.rst lets a branch return with a commit that has its enable
   bit set, while ddc.rst keeps it in the lost state until it is disabled. The
   tests commit the enables without the branch and then with it. The firmware
