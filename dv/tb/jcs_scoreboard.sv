@@ -276,6 +276,9 @@ module jcs_scoreboard
       end
       if (carrier_next == 0) begin
         packet_symbol = int'(beat_symbol);
+
+        // Numbers restart after a reacquisition, so the packet is placed anew.
+        if (last_symbol >= 0 && packet_symbol <= last_symbol) mapped = 1'b0;
         got_re.delete();
         got_im.delete();
         packet_disc  = beat_disc;

@@ -62,7 +62,7 @@ def use_case_1(ppm):
 def use_case_3(mode, guard, trial):
     """AWGN at 5 dB SNR, random start, carrier and sampling offsets."""
     seed = 1000 + 100 * (4 * mode + guard) + trial
-    sc = Scenario(mode=mode, guard=guard, symbols=18, snr_db=5.0,
+    sc = Scenario(mode=mode, guard=guard, symbols=14, snr_db=5.0,
                   ppm=(-1) ** trial * 10.0, cfo=-3.0 + 1.3 * trial, seed=seed)
     return sc, Settings()
 

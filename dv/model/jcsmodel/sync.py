@@ -487,8 +487,10 @@ class SyncModel:
                     guard_far = False
             else:
                 terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
+                # No carrier error across a timing discontinuity of this window
                 cerr = None
-                if carrier_prev is not None:
+                discontinuity = abs(record.shift) > 8 or (number - 2) in jumps
+                if carrier_prev is not None and not discontinuity:
                     cerr = self.measure_carrier(rotated, carrier_prev, self.cfg.cp[mode])
                 ratio = self.measure_energy(carriers, self.cfg, mode, number, phase)
                 record.terr, record.cerr = terr, cerr if cerr is not None else float("nan")
