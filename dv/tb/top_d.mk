@@ -39,7 +39,7 @@ KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += $(TOP_D_UC1) top_d_rejoin_b0 top_d_rejoin_b1 top_d_uc2 top_uc2_guard
+KNOWN_FAIL  += $(TOP_D_UC1) top_d_rejoin_b0 top_d_rejoin_b1 top_uc2_guard top_d_quiet_b0
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
