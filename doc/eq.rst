@@ -41,7 +41,8 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
                                cfg.csi_scale, cfg.generation
-ctl             jcs_ctl_if     state, branch_good
+ctl             jcs_ctl_if     state, branch_good, error_done, error_symbol,
+                               error_jump
 rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
@@ -168,7 +169,9 @@ is disconnected while its ADC still strobes, is thus left out. Its estimate
 H_b is of the order of the good branch's channel power, so it would otherwise
 take a full share of the sum. A weak but coherent branch is combined with the
 small weight that its own channel power gives it. A change of U is a change of
-the branch set for the discontinuity flag.
+the branch set for the discontinuity flag. The bound checker asserts that U
+holds only branches with a valid store and never an incoherent branch beside a
+coherent one.
 
 For each carrier the output is computed over U::
 
@@ -377,6 +380,9 @@ eq_loss         0.35  variant D, branch B missing from a pass listed in its
 eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
                       samples, 91 rotated entries taking one more exponent bit
                       (counted by the testbench, at least one required)
+eq_verdict      0.40  loop verdicts after every pass, jumps on the records of
+                      symbols 5 and 10, desc.disc.timing on symbol 12 (flags
+                      on 6 to 8 and 11 to 15)
 eq_incoherent   0.44  variant D, branch B noise only and marked incoherent by
                       ctl.branch_good, then 20 dB below A and coherent, then
                       at full level with no branch coherent (both combined),
@@ -409,7 +415,7 @@ valid store gives 6.4 to 26.2 dB on the same symbols, the lowest while the
 store of B still holds noise. With B 20 dB below A and combined (symbols 10 to
 13), the MER was 26.1 to 26.6 dB, as with A alone.
 
-The fifteen tests, with both Verilator builds, took 40 s of CPU time in one
+The sixteen tests, with both Verilator builds, took 40 s of CPU time in one
 measured run.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass

@@ -81,6 +81,9 @@ holds:
   branch set, a jump of the window or of the channel);
 - one of the P - 1 windows before it carried desc.disc.timing, where P is the
   pattern period of the pilot bank (spacing / shift, 1 to 4);
+- jcs_loop reported a jump of the timing error (ctl.error_jump with
+  ctl.error_done) for one of the P - 1 windows before it, counted by symbol
+  number from ctl.error_symbol;
 - a symbol has been dropped by the equalizer, for any of the three causes,
   since the previous packet;
 - a soft restart or a reset has occurred since the previous packet;
@@ -99,6 +102,19 @@ use case 4) leaves the store mixed until every grid carrier has been observed
 again. Windows count here whether or not their symbols are output. A reset or
 soft restart ends the hold. The first packet after a reset always has the
 flag set.
+
+At a step of the channel, the flag is carried as follows. Let window m be the
+first whose error record shows the jump. jcs_pilot forms that record after the
+last carrier of window m, and jcs_loop gives its verdict at most 103 cycles
+later, so the packet of window m has already started and leaves without the
+flag. Windows m + 1 to m + P - 1 are flagged by the verdict. The command that
+answers the jump carries ctl.timing_jump, so jcs_acq sets desc.disc.timing on
+the window that starts after the boundary applying it, and that window and
+the P - 1 after it are flagged as well. Window m could be flagged only by
+holding its packet until the verdict, which the stream does not do. In
+top_uc4 (mode 3, P = 4) the jump is first seen in the record of transmitted
+symbol 30, so 31 to 33 are flagged by the verdict and 32 to 35 by the window
+move, while 30 is not.
 
 Reset and soft restart
 ----------------------

@@ -42,6 +42,11 @@ module jcs_eq_chk
     input logic [FFT_W-1:0] grid_i,
     input logic [FFT_W-1:0] grid_q,
 
+    // Combination set
+    input logic [MAX_BRANCHES-1:0] ready_branches,
+    input logic [MAX_BRANCHES-1:0] combine_branches,
+    input logic [MAX_BRANCHES-1:0] branch_good,
+
     // Events
     input logic ev_drop_unlocked,
     input logic ev_drop_busy
@@ -146,6 +151,16 @@ module jcs_eq_chk
   assert property (@(posedge clk) disable iff (!rst_n || restart) grid_start |-> !est_busy)
   else $error("jcs_eq: grid transfer started before the store write-back ended");
 
+  a_combine_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    accept |-> (combine_branches & ~ready_branches) == '0)
+  else $error("jcs_eq: branch combined without a valid store");
+
+  a_combine_coherent :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    accept && ((ready_branches & branch_good) != '0) |-> (combine_branches & ~branch_good) == '0)
+  else $error("jcs_eq: incoherent branch combined beside a coherent one");
+
   a_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_drop_unlocked && ev_drop_busy))
   else $error("jcs_eq: one symbol counted twice");
@@ -198,6 +213,9 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .grid_last       (grid.last),
     .grid_i          (grid.i),
     .grid_q          (grid.q),
+    .ready_branches  (ready_branches),
+    .combine_branches(combine_branches),
+    .branch_good     (ctl.branch_good),
     .ev_drop_unlocked(stat.ev_drop_unlocked),
     .ev_drop_busy    (stat.ev_drop_busy)
 );

@@ -150,6 +150,10 @@ module jcs_eq
   logic  [    PSHIFT_W-1:0]              last_pitch;
   mode_e                                 last_mode;
   logic                                  grid_busy;
+  logic                                  jump_valid;
+  logic  [       SYM_W-1:0]              jump_symbol;
+  logic  [       SYM_W-1:0]              jump_distance;
+  logic                                  jump_near;
 
   assign pilot_spacing = cfg.pilot[in_bank].spacing;
   assign pilot_shift   = cfg.pilot[in_bank].shift;
@@ -192,8 +196,31 @@ module jcs_eq
     end
   end
 
+  // Loop verdicts on records already past the window generator
+  // The record of a window reaches jcs_loop after that window's packet has
+  // started, so a jump it shows flags the next P - 1 windows only.
+  always_ff @(posedge clk) begin
+    if (ctl.error_done && ctl.error_jump) begin
+      jump_symbol <= ctl.error_symbol;
+    end
+    jump_distance <= rot.desc.symbol - jump_symbol;
+  end
+
+  assign jump_near = jump_valid && (jump_distance != '0) && (jump_distance < SYM_W'(period));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      jump_valid <= 1'b0;
+    end else if (ctl.error_done && ctl.error_jump) begin
+      jump_valid <= 1'b1;
+    end else if (accept && !jump_near) begin
+      jump_valid <= 1'b0;
+    end
+  end
+
   assign write_pass = locked && (ready_branches != '0) && buffer_empty;
-  assign disc = pending_disc || (|in_disc) || (combine_branches != last_use) || (timing_left != '0);
+  assign disc = pending_disc || (|in_disc) || (combine_branches != last_use) || (timing_left != '0)
+             || jump_near;
 
   // Branches whose beats the pass has carried so far
   always_comb begin

@@ -67,6 +67,10 @@ class Scenario:
     def branch_good(self, mask):
         self.commands.append(f"Q {mask}")
 
+    def verdict(self, symbol, jump):
+        """The loop's verdict on the error record of a window."""
+        self.commands.append(f"J {symbol} {int(jump)}")
+
     def tready(self, mode, prob=0):
         self.commands.append(f"T {mode} {prob}")
 
@@ -423,6 +427,21 @@ def scenario_turn_peak(seed):
     return s
 
 
+def scenario_verdict(seed):
+    """Loop verdicts after each pass, two of them jumps, one next to a
+    timing discontinuity from upstream."""
+    s = Scenario(1, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    for n in range(18):
+        s.add_pass(n, 1, disc=DISC_TIMING if n == 12 else 0)
+        s.wait(400)
+        s.verdict(n, n in (5, 10))
+        s.wait(5000 - s.count - 400)
+    s.wait(4000)
+    return s
+
+
 SCENARIOS = {
     "eq_static": (scenario_static, 11),
     "eq_mrc": (scenario_mrc, 12),
@@ -439,6 +458,7 @@ SCENARIOS = {
     "eq_loss": (scenario_loss, 23),
     "eq_turn_peak": (scenario_turn_peak, 24),
     "eq_incoherent": (scenario_incoherent, 25),
+    "eq_verdict": (scenario_verdict, 26),
 }
 
 
@@ -446,7 +466,7 @@ SCENARIOS = {
 # Log
 # -----------------------------------------------------------------------------
 def read_log(path):
-    log = {"B": [], "V": [], "G": [], "PS": [], "RS": [], "RR": [], "END": None}
+    log = {"B": [], "V": [], "G": [], "PS": [], "RS": [], "RR": [], "EJ": [], "END": None}
     with open(path) as handle:
         for line in handle:
             f = line.split()
@@ -462,6 +482,8 @@ def read_log(path):
                 log["PS"].append((int(f[1]), int(f[2])))
             elif f[0] in ("RS", "RR"):
                 log[f[0]].append(int(f[1]))
+            elif f[0] == "EJ":
+                log["EJ"].append((int(f[1]), int(f[2]), int(f[3])))
             elif f[0] == "END":
                 log["END"] = int(f[1])
     return log
@@ -524,7 +546,9 @@ class Checker:
         states = self.timeline("ST", 0)
         goods = self.timeline("BG", (1 << s.branches) - 1)
 
+        jump = None             # window whose record jumped, while it still flags
         events = [(c, 0, "RS", None) for c in self.log["RS"]]
+        events += [(c, 0, "EJ", (number, flag)) for c, number, flag in self.log["EJ"]]
         events += [(c, 0, "RR", None) for c in self.log["RR"]]
         if len(self.log["PS"]) != len(s.passes):
             self.error(f"{len(self.log['PS'])} passes driven, {len(s.passes)} written")
@@ -533,7 +557,12 @@ class Checker:
         events.sort(key=lambda e: (e[0], e[1]))
 
         for cycle, _, kind, rec in events:
+            if kind == "EJ":
+                if rec[1]:
+                    jump = rec[0]
+                continue
             if kind in ("RS", "RR"):
+                jump = None
                 # Restart inside a cut pass is part of that pass, handled below
                 if kind == "RS" and owner is not None and owner["cut"] >= 0 \
                         and owner["start"] < cycle:
@@ -587,8 +616,11 @@ class Checker:
             else:
                 fate = "write"
             rec["fate"] = fate
+            near = jump is not None and 0 < (rec["symbol"] - jump) % 65536 < period
+            if not near:
+                jump = None
             rec["disc_expected"] = int(pending or rec["disc"] != 0 or combine != last_use
-                                       or timing_left != 0)
+                                       or timing_left != 0 or near)
             if rec["disc"] & DISC_TIMING:
                 timing_left = period - 1
             elif timing_left:

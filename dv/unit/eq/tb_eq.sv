@@ -300,6 +300,15 @@ module tb_eq;
           ctl_if.branch_good <= MAX_BRANCHES'(value_a);
           $fdisplay(fd_out, "BG %0d %0d", cycle, value_a);
         end
+        "J": begin
+          void'($fscanf(fd_in, "%d %d", value_a, value_b));
+          ctl_if.error_symbol <= SYM_W'(value_a);
+          ctl_if.error_jump   <= value_b[0];
+          ctl_if.error_done   <= 1'b1;
+          $fdisplay(fd_out, "EJ %0d %0d %0d", cycle, value_a, value_b);
+          @(posedge clk);
+          ctl_if.error_done <= 1'b0;
+        end
         "T": begin
           void'($fscanf(fd_in, "%d %d", value_a, value_b));
           tready_mode = value_a;
