@@ -66,8 +66,11 @@ The table lists the tests and figures that miss the requirements.
        It still fails because transmitted symbols 30 and 31, already past the
        window generator when the jump is seen, leave without the
        discontinuity flag. jcs_loop reports a verdict per record
-       (ctl.error_done, error_symbol, error_jump) for jcs_eq to flag them,
-       which jcs_eq does not use yet. Run on commit 98862a1 against the
+       (ctl.error_done, error_symbol, error_jump), and jcs_eq flags the P - 1
+       windows after a record that jumped. Rerun on ddfad64: only
+       transmitted symbol 30, whose own record first shows the jump, leaves
+       without the flag (stream.rst), r stays at 0 up to the step, and the
+       error is -0.015 sample 10 symbols after it. Run on commit 98862a1 against the
        centre of the ISI-free region: r reaches +21.3 samples at the first
        window after the pull-in shifts of TRACK although the channel has one
        path, is still 6.1 samples at the step, and the window is 5.76 samples
@@ -77,18 +80,30 @@ The table lists the tests and figures that miss the requirements.
        channel (equal level, or 20 dB below branch 0) never locks in 90
        symbols: from the second TRACK record on, jcs_pilot reports terr_ok
        low with both branches coherent, and TRACK times out every 16
-       symbols. Variant D locks in mode 1 (top_d_mrc). Run on 1445e72.
+       symbols. Variant D locks in mode 1 (top_d_mrc). Run on 1445e72. A
+       rerun of top_d_uc1_low on 67c3d3f locks, with MER 9.08 dB against
+       8.86 dB for the model and 12.31 dB for the perfect receiver, and an
+       RMS timing error of 0.325 samples.
    * - top_d_uc1_noise
-     - Use case 1 in variant D with branch 1 at noise only (DR-14): MER 12.36
-       dB against 20.94 dB for the perfect receiver, because the noise branch
-       is combined (Weaknesses). The model of the same algorithm gives 12.32
-       dB. RMS timing error 0.080 samples against 1/16, as in variant S
-       (top_uc1_pos), so the loops are not disturbed by the noise branch.
+     - Use case 1 in variant D with branch 1 at noise only (DR-14). It failed
+       with MER 12.36 dB because the noise branch was combined. Since
+       67c3d3f jcs_eq leaves an incoherent branch out, and the rerun passes
+       with MER 20.52 dB against 20.94 dB for the perfect receiver and an
+       RMS timing error of 0.059 samples. The variant D model still combines
+       the noise branch (12.32 dB), and the test is still listed as a known
+       failure in top_d.mk.
    * - top_d_rejoin_b0, top_d_rejoin_b1
      - A branch whose strobes stopped and came back is enabled again and
        joins out of time alignment: a locked window starts 134 ADC samples
        before the ISI-free region after the return (Weaknesses). Run on
-       1445e72 and e9fcc3a.
+       1445e72 and e9fcc3a. A rerun of top_d_rejoin_b1 on 57b937b with the
+       down-converter fill fix reads 7.4 to 19.7 dB on
+       symbols 25 to 27 and 29 to 33 against the model's 25 dB. The window
+       position read from the FFT output of branch 0 does not follow
+       desc.acc there (window 25: A +0.40 sample, position -0.04), so the
+       stored pilots are turned by a move the carriers did not make. The
+       cause is upstream of jcs_eq. top_d_uc2, which showed the same
+       dip, passes on d975702 (23.61 dB against the model's 23.60 dB).
    * - top_d_uc2
      - Use case 2 in variant D: every landing, generation and flag is right,
        but three symbols after branch 1 is enabled again read 7.2, 9.4 and
@@ -296,9 +311,19 @@ Weaknesses
   bit set, while ddc.rst keeps it in the lost state until it is disabled. The
   tests commit the enables without the branch and then with it. The firmware
   sequence is not stated in interface.rst.
-- jcs_eq combines every branch in use with a valid store, whatever its pilot
-  coherence, so a branch at noise only costs 8.6 dB of MER in use case 1
-  (top_d_uc1_noise). The coherence weights protect only the loops.
+- jcs_eq takes the coherence of a branch from ctl.branch_good at the first
+  beat of a pass, that is from the previous window's record. A branch that
+  turns incoherent is combined for one more symbol, and one that recovers
+  joins one symbol late. Without hysteresis a branch near the threshold can
+  change the combined set, and set the discontinuity flag, from one symbol to
+  the next.
+- A branch left out of the combination for incoherence keeps its store and
+  warm-up count, so when it turns coherent again it is combined at once with
+  entries written while it was incoherent, up to P - 1 symbols old.
+- At a channel step, the window whose own error record first shows the jump
+  leaves without the discontinuity flag, because its packet starts before
+  jcs_loop's verdict on that record arrives (stream.rst). Flagging it would
+  need the packet held until the verdict.
 - In scenario reset (mode 1, guard 1/32, 30 dB) the first eight locked
   symbols are 8 to 1 dB below the model (19.1 to 27.9 dB against about 28.0
   dB) before they agree, seen in a run of top_refuse with this scenario.
