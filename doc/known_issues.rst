@@ -89,8 +89,9 @@ The table lists the tests and figures that miss the requirements.
        with MER 12.36 dB because the noise branch was combined. Since
        67c3d3f jcs_eq leaves an incoherent branch out, and the rerun passes
        with MER 20.52 dB against 20.94 dB for the perfect receiver and an
-       RMS timing error of 0.059 samples. The variant D model still combines
-       the noise branch (12.32 dB), and the test is still listed as a known
+       RMS timing error of 0.059 samples. The variant D model of that run
+       still combined the noise branch (12.32 dB). The model follows the
+       same rule since d975702, and the test is still listed as a known
        failure in top_d.mk.
    * - top_d_rejoin_b0, top_d_rejoin_b1
      - A branch whose strobes stopped and came back is enabled again and
