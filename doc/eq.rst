@@ -383,6 +383,10 @@ eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
 eq_verdict      0.40  loop verdicts after every pass, jumps on the records of
                       symbols 5 and 10, desc.disc.timing on symbol 12 (flags
                       on 6 to 8 and 11 to 15)
+eq_rejoin_step  0.34  variant D, branch B out for four windows and back, r
+                      moving by 0.59 sample per window with the window
+                      following, then A + r stepping by 0.4 sample at the
+                      second and third windows of B's warm-up
 eq_incoherent   0.44  variant D, branch B noise only and marked incoherent by
                       ctl.branch_good, then 20 dB below A and coherent, then
                       at full level with no branch coherent (both combined),
@@ -400,6 +404,7 @@ eq_rotate, symbols 6 to 8          26.3 to 26.4    -3.5 to -0.6
 eq_rotate, symbols 12 to 14        26.2 to 26.5    9.9 to 15.4
 eq_drift, 1 ppm, symbols 4 to 13   26.1 to 26.5    23.7 to 26.5
 eq_drift, 20 ppm, symbols 16 to 27 17.7 to 18.2    22.7 to 26.2
+eq_rejoin_step, symbols 13 to 15   26.1 to 26.5    2.9 to 7.5
 ================================= =============== ==========================
 
 The store rotation removes the ramp of a window step, and its MER does not fall
@@ -415,7 +420,7 @@ valid store gives 6.4 to 26.2 dB on the same symbols, the lowest while the
 store of B still holds noise. With B 20 dB below A and combined (symbols 10 to
 13), the MER was 26.1 to 26.6 dB, as with A alone.
 
-The sixteen tests, with both Verilator builds, took 40 s of CPU time in one
+The seventeen tests, with both Verilator builds, took 40 s of CPU time in one
 measured run.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass

@@ -409,6 +409,29 @@ def scenario_loss(seed):
     return s
 
 
+def scenario_rejoin_step(seed):
+    """Branch B disabled for four windows and enabled again, with r moving
+    and the window following it, and a 0.4-sample step of A + r at the
+    second and third windows of B's warm-up."""
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 128)
+    acc, offset, error = 0, 0, 0.0
+    for n in range(20):
+        present = 1 if 8 <= n < 12 else 3
+        disc = DISC_BRANCH if n in (8, 12) else 0
+        if 4 <= n < 13:
+            acc += 2400
+            offset -= 2400
+        if n in (13, 14):
+            acc += 1635
+            error += 1635 / 4096
+        s.add_pass(n, present, disc=disc, acc=acc, offset=offset, error=error)
+        s.wait(8000 - s.count * bin(present).count("1"))
+    s.wait(6000)
+    return s
+
+
 def scenario_turn_peak(seed):
     """Pilots near full scale turned by window moves of +-37.3 samples, so
     that rotated parts exceed 16 bits and take one more exponent bit."""
@@ -459,6 +482,7 @@ SCENARIOS = {
     "eq_turn_peak": (scenario_turn_peak, 24),
     "eq_incoherent": (scenario_incoherent, 25),
     "eq_verdict": (scenario_verdict, 26),
+    "eq_rejoin_step": (scenario_rejoin_step, 27),
 }
 
 
