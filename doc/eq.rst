@@ -165,9 +165,9 @@ jcs_loop took in TRACK or LOCKED, and because the record of a window is formed
 only after its own pass, that is the record of the previous window in steady
 operation. When no branch with a valid store is coherent, U holds every branch
 with a valid store. A branch with random pilot phases, such as an antenna that
-is disconnected while its ADC still strobes, is thus left out. Its estimate
-H_b is of the order of the good branch's channel power, so it would otherwise
-take a full share of the sum. A weak but coherent branch is combined with the
+is disconnected while its ADC still strobes, is thus left out. Its |H_b|^2
+is the power of its noise, which can be of the order of the good branch's
+channel power, so it would otherwise take a full share of the sum. A weak but coherent branch is combined with the
 small weight that its own channel power gives it. A change of U is a change of
 the branch set for the discontinuity flag. The bound checker asserts that U
 holds only branches with a valid store and never an incoherent branch beside a
@@ -242,10 +242,11 @@ Grid channel
 ============
 
 The primary branch of a pass is the lowest-numbered branch of U, or the branch
-of the pass's first beat when U is empty.
-After the last beat of a pass that started in TRACK or LOCKED, if the primary
-branch brought beats in the pass, has a valid store including this
-pass and no grid transfer was in progress when the pass started, the unit
+of the pass's first beat when U is empty, so the delay profile never comes
+from a branch left out for incoherence beside a coherent one. After the last
+beat of a pass that started in TRACK or LOCKED, if the primary branch brought
+beats in the pass, has a valid store including this pass and no grid transfer
+was in progress when the pass started, the unit
 sends the store of the primary branch on grid as 2048 beats, index 0 to 2047,
 last on index 2047. The store is then referred to the window of this pass.
 Beat g carries::
