@@ -421,8 +421,8 @@ valid store gives 6.4 to 26.2 dB on the same symbols, the lowest while the
 store of B still holds noise. With B 20 dB below A and combined (symbols 10 to
 13), the MER was 26.1 to 26.6 dB, as with A alone.
 
-The seventeen tests, with both Verilator builds, took 40 s of CPU time in one
-measured run.
+The seventeen tests took 15 s of CPU time in one measured run, not counting
+the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), and timing at 390.1 MHz, which no make target of this unit measures.
