@@ -311,9 +311,13 @@ strongest path,
 
    r^{*} = -2048\,(\mathrm{prof\_first} + \mathrm{prof\_last})
 
-   r_{new} = \mathrm{clip}\bigl(r + \mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2048\,N_g,\ 2048\,N_g\bigr)
+   r_{new} = \mathrm{clip}\Bigl(r + \mathrm{clip}\bigl(\mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2^{17+m},\ 2^{17+m}\bigr),\ -2048\,N_g,\ 2048\,N_g\Bigr)
 
-so r never leaves +/-Ng/2 samples and a single path drives r to zero. The
+so r never leaves +/-Ng/2 samples and a single path drives r to zero. One
+update moves r by at most N/64 samples (2^(17+m) in Q.12), because the error of
+the next window reads the move of the set-point before the window follows it,
+and that reading must stay well inside the range of +/-N/(2 spacing) samples
+(a move of 400 samples at mode 3 guard 1/4 wrapped it). The
 change r_new - r is added to the command of the same symbol, so the window
 follows through ordinary shifts and steps.
 
@@ -390,7 +394,7 @@ window generator when the jump is seen, so ctl.timing_jump cannot flag them.
 For those, every record taken in TRACK or LOCKED ends with a one-cycle pulse on
 ctl.error_done, with the record's symbol number on ctl.error_symbol and
 ctl.error_jump set when its error jumped. The pulse comes in the cycle after the
-results, at most 104 cycles after err.valid, and error_symbol and error_jump
+results, at most 105 cycles after err.valid, and error_symbol and error_jump
 hold until the next pulse. Only the record ignored at the landing of an
 integer correction gives no pulse, and a record without a timing update
 (stale symbol or terr_ok low) gives error_jump low.
@@ -435,7 +439,7 @@ acq.confirmed, and the clearing on entry to SEARCH.
 
 An error that arrives while the bookkeeping of a boundary is in progress (five
 cycles) waits for it. The measured longest time from err.valid to the results
-is 103 cycles (make run-loop_guard). If a boundary passes before the results are
+is 104 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.

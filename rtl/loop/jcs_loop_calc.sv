@@ -150,6 +150,7 @@ module jcs_loop_calc
     ST_PREP,
     ST_TARGET,
     ST_R_ISSUE,
+    ST_R_STEP,
     ST_R_SUM,
     ST_R_CLAMP,
     ST_EP_SUM,
@@ -202,6 +203,8 @@ module jcs_loop_calc
   logic signed [     E_W-1:0] r_goal;
   logic signed [     E_W-1:0] r_error;
   logic signed [     E_W-1:0] r_settled;
+  logic signed [     E_W-1:0] r_step_max;
+  logic signed [     E_W-1:0] r_step;
   logic signed [     O_W-1:0] slope;
   logic signed [     O_W-1:0] deviation;
   logic signed [   SUM_W-1:0] sum_next;
@@ -228,6 +231,7 @@ module jcs_loop_calc
   logic        [         1:0] model_delay;
   assign model_delay = (delay == 2'd0) ? 2'd1 : delay;
   assign r_settled   = E_W'(signed'({1'b0, terr_thr}));
+  assign r_step_max  = E_W'(1) <<< (17 + int'(mode));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -246,6 +250,7 @@ module jcs_loop_calc
       work        <= '0;
       r_limit     <= '0;
       r_move      <= '0;
+      r_step      <= '0;
       r_goal      <= '0;
       r_error     <= '0;
       guard_far   <= 1'b0;
@@ -328,14 +333,27 @@ module jcs_loop_calc
           mul_gain    <= gains.r_k;
           mul_shift   <= 5'(GAIN_FRAC);
           mul_start   <= 1'b1;
-          return_q    <= ST_R_SUM;
+          return_q    <= ST_R_STEP;
           step_q      <= ST_WAIT;
         end
 
-        ST_R_SUM: begin
-          work    <= E_W'(r_now) + E_W'(product);
+        // r moves by at most N/64 per symbol, because the next error reads the
+        // move before the window follows it and must stay inside its range
+        ST_R_STEP: begin
+          if (product > MUL_W'(r_step_max)) begin
+            r_step <= r_step_max;
+          end else if (product < -MUL_W'(r_step_max)) begin
+            r_step <= -r_step_max;
+          end else begin
+            r_step <= E_W'(product);
+          end
           r_error <= r_goal - E_W'(r_now);
-          step_q  <= ST_R_CLAMP;
+          step_q  <= ST_R_SUM;
+        end
+
+        ST_R_SUM: begin
+          work   <= E_W'(r_now) + r_step;
+          step_q <= ST_R_CLAMP;
         end
 
         // A guard centre further than the timing threshold holds off LOCKED

@@ -343,7 +343,8 @@ class LoopRef:
             goal = max(-(ng << 11), min(ng << 11, target))
             self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
             self.prof_seen = 1
-            rn = self.r + mulr(target - self.r, gains["r_k"], 14)
+            step_max = 1 << (17 + m)
+            rn = self.r + max(-step_max, min(step_max, mulr(target - self.r, gains["r_k"], 14)))
             rn = max(-(ng << 11), min(ng << 11, rn))
         self.r_next = rn
 
