@@ -330,8 +330,8 @@ the guard of the strongest path's symbol after the next pulse. That is the
 set-point of the timing loop with a guard-centering offset r of 0, so the loop
 starts with a small error. With an echo later than Ng/2 the window starts
 inside the echo's guard, and guard centering moves it into the ISI-free part
-before LOCKED. Window n holds N consecutive samples, and the gap to
-window n+1 is Ng + s_n samples, where s_n is the shift applied at boundary n.
+before LOCKED. Window n holds N consecutive samples, and the gap to window
+n+1 is Ng + s_n samples, where s_n is the shift applied at boundary n.
 
 Shifts and A(n)
 ---------------
@@ -342,8 +342,10 @@ cmd_valid can be a pulse or a level held up to sync.boundary, as jcs_loop
 gives it. A command must arrive at least two cycles before sync.boundary to
 apply at that boundary, and cmd_valid in the cycle before sync.boundary and
 in the cycle of sync.boundary is ignored, so a held command is applied once
-and a boundary without a new command applies a shift and a step of 0. The applied shift is max(ctl.shift, -Ng), and the part below -Ng is
-dropped, not carried. Positive shifts are applied as given. At boundary n
+and a boundary without a new command applies a shift and a step of 0.
+
+The applied shift is max(ctl.shift, -Ng), and the part below -Ng is dropped,
+not carried. Positive shifts are applied as given. At boundary n
 
 .. math::
 
