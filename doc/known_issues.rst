@@ -138,7 +138,15 @@ The table lists the tests and figures that miss the requirements.
        576 samples before (late) or 107 samples after (early) the ISI-free
        region. The model moves r the wrong way for the late path and never
        locks for the early one, and the perfect receiver reaches only 6.2 and
-       -6.6 dB at this spread, so the tests judge the invariant only.
+       -6.6 dB at this spread, so the tests judge the invariant only. With
+       the loop of "Guard centering moves r by at most N/64 samples per
+       symbol" (clean snapshot of HEAD d2cdcd7) neither channel locks any
+       more: the pulse side holds LOCKED for a profile, the profile side is
+       resolved (late path read at -1131 and moved to +1600), and r walks
+       toward -800 samples at 128 samples per symbol, but TRACK keeps the raw
+       timing error, which reads each move (-128 samples), so the timing
+       detector stays unlocked and TRACK times out after 16 windows before r
+       arrives. The tests end with no output symbol.
    * - top_c_gchange_pos, top_c_gchange_neg, top_c_events_jump_freq,
        top_c_events_jump_track
      - After acq.change the fractional carrier offset of the new pair is
@@ -173,6 +181,14 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
+- top_pair_m1g3 (a test that passed at the start of this release) reads
+  MER 40.47 dB against the model's 42.73 (margin 1 dB) on a clean snapshot of
+  HEAD d2cdcd7, after the carrier kick at the integer correction was removed
+  (30.05 dB before). LOCKED now comes about two symbols earlier, and the
+  first output symbols still carry the carrier loop's pull-in (cerr 148, 103,
+  102, 73 ... 2^-18 turn per symbol), which leaves the stored pilots up to
+  three symbols stale in phase. The design's MER rises 34.7 to 41.6 dB over
+  its first 8 output symbols, the model's 37 to 51 dB. Not fixed.
 - With multipath, lock is held off until guard centering has settled once a
   delay profile has arrived. A lock reached before the first profile is held
   back only at guard 1/4, when the latest guard-correlation pulse shows a
