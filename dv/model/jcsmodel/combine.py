@@ -29,6 +29,7 @@ CHANGE_AT = 0.3
 class DualScenario(signal.Scenario):
     branches: int = 2
     branch_snr_db: list = None      # per-branch SNR, overrides snr_db
+    common_noise: bool = False      # branches keep one noise floor, no gain control
     noise_only: tuple = ()          # branches that carry receiver noise only
     events: tuple = ()              # (ADC sample, branch, on), strobes stop or return
     changes: tuple = ()             # (transmitted symbol, kind, value), committed
@@ -48,6 +49,13 @@ def branch_inputs(sc, adc):
         elif b > 0 and snrs[b] != sc.snr_db:
             again, _ = signal.generate(dataclasses.replace(sc, snr_db=snrs[b]))
             adc[b] = again[b]
+
+            # Without gain control the weaker branch keeps the noise floor of
+            # branch 0, so its samples are scaled down by its total power.
+            if sc.common_noise:
+                total_b = 10 ** ((snrs[b] - sc.snr_db) / 10) + 10 ** (-sc.snr_db / 10)
+                total_0 = 1 + 10 ** (-sc.snr_db / 10)
+                adc[b] = np.round(adc[b] * np.sqrt(total_b / total_0)).astype(np.int64)
     return adc
 
 

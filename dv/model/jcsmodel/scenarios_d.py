@@ -35,16 +35,21 @@ def drop(branch, rejoin):
 
 
 def use_case_1(ppm, weak=None):
-    """Use case 1 with a second branch: independent, 20 dB below, or noise only."""
+    """Use case 1 with a second branch: independent, 20 dB below, or noise only.
+
+    "low" has the second branch 20 dB below with the noise floor of the first,
+    "agc" the same branch brought to full scale by its own gain control.
+    """
     snr = [25.0, 25.0]
     noise_only = ()
-    if weak == "low":
+    if weak in ("low", "agc"):
         snr = [25.0, 5.0]
     elif weak == "noise":
         noise_only = (1,)
     sc = DualScenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
                       branch_paths=[TWO_PATH, TWO_PATH_B], branch_snr_db=snr,
-                      noise_only=noise_only, seed=31 if ppm > 0 else 32)
+                      noise_only=noise_only, common_noise=weak == "low",
+                      seed=31 if ppm > 0 else 32)
     return sc, Settings()
 
 
@@ -123,6 +128,7 @@ NAMES = {
     "d_uc1_neg": lambda: use_case_1(-20.0),
     "d_uc1_low": lambda: use_case_1(20.0, "low"),
     "d_uc1_noise": lambda: use_case_1(20.0, "noise"),
+    "d_uc1_agc": lambda: use_case_1(20.0, "agc"),
 }
 
 
