@@ -90,7 +90,7 @@ the first carrier has index 0     the position counters and the ramp start there
 indices rise by one, or repeat    the pilot, sign and ramp counters advance once per index
 for a higher branch
 at least 512 cycles from car.eos  the symbol parameters and the per-symbol results are shared
-to the next car.sos               by consecutive symbols, and the record takes 226 cycles
+to the next car.sos               by consecutive symbols, and the record takes 235 cycles
 every branch is in desc.branches  checked only
 ================================= ============================================================
 
