@@ -277,11 +277,18 @@ module jcs_top_chk
   end
 
   // ADC samples are counted from the first strobe of the run, across resets,
-  // because the truth is indexed by the sample file.
-  initial strobes = 0;
+  // because the truth is indexed by the sample file. The strobe seen at the
+  // first edge is the ADC model's random initial value, so it is not counted.
+  bit counting;
+
+  initial begin
+    strobes  = 0;
+    counting = 1'b0;
+  end
 
   always @(posedge clk) begin
-    if (|adc_valid) strobes <= strobes + 1;
+    counting <= 1'b1;
+    if (counting && |adc_valid) strobes <= strobes + 1;
   end
 
   sync_state_e state_seen;

@@ -512,8 +512,11 @@ class SyncModel:
                     first, last = profile
                     goal = float(np.clip(-(first + last) / 2, -ng / 2, ng / 2))
                     guard_far = abs(goal - r) > s.terr_thr
-                    r_new = float(np.clip(r + gains.r_k * (-(first + last) / 2 - r),
-                                          -ng / 2, ng / 2))
+                    # One update moves r by at most N/64, so the next error,
+                    # which reads the move before the window follows, stays
+                    # inside the estimator's range.
+                    move = float(np.clip(gains.r_k * (-(first + last) / 2 - r), -n / 64, n / 64))
+                    r_new = float(np.clip(r + move, -ng / 2, ng / 2))
                     self.trace.append((number, first, last, r_new))
                 eq.update(rotated, number, phase)
                 profile = None
