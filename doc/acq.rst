@@ -99,6 +99,13 @@ down-converter also holds the loss until the branch is disabled, so firmware
 brings a lost branch back with two commits, one that clears its enable bit
 and one that sets it again.
 
+The down-converter of a branch whose strobes stop keeps counting the 6-cycle
+slots and repeats its last sample in every slot without a strobe, so its NCO,
+decimators and interpolator stay on the timeline of the other branch. A
+branch that rejoins therefore delivers its samples in the same cycles and
+for the same instants as the other branch, and its window samples equal those
+of the other branch when both take the same ADC data.
+
 A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
 memory contents are kept but read as zero until rewritten, the sums, trackers
 and state machine return to their reset state, open windows are aborted and the

@@ -25,6 +25,7 @@ module jcs_ddc_monitor
   localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
 
   logic [COUNT_W-1:0] since;
+  logic               primed;
   logic [COUNT_W-1:0] slot;
   logic [ MISS_W-1:0] misses;
   logic [ MISS_W-1:0] limit;
@@ -38,13 +39,18 @@ module jcs_ddc_monitor
   // ---------------------------------------------------------------------------
   // A strobe closer than CADENCE cycles to the last accepted one is dropped,
   // because the time-shared filters assume at least CADENCE cycles per sample.
-  assign accept = strobe && (since == FULL);
+  // A slot without a strobe takes a fill, which repeats the last sample, so
+  // the data path counts exactly the slots of the other branch and a branch
+  // whose strobes return is on the same timeline.
+  assign accept = (strobe || primed) && (since == FULL);
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      since <= FULL;
+      since  <= FULL;
+      primed <= 1'b0;
     end else if (accept) begin
-      since <= ONE;
+      since  <= ONE;
+      primed <= 1'b1;
     end else if (since != FULL) begin
       since <= since + ONE;
     end

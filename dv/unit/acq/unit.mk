@@ -32,7 +32,6 @@ ACQ_REJOIN_SRC := $(RTL_BASE) $(ACQ_DDC_RTL) dv/checkers/jcs_ddc_chk.sv dv/check
                   dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv $(ACQ_RTL) \
                   dv/unit/acq/tb_rejoin.sv
 TESTS += acq_rejoin
-KNOWN_FAIL += acq_rejoin
 
 $(BUILD)/acq/rejoin/Vtb_rejoin: $(ACQ_REJOIN_SRC)
 	$(call vbuild,$(BUILD)/acq/rejoin,tb_rejoin,$(ACQ_REJOIN_SRC))

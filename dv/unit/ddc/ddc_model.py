@@ -185,6 +185,7 @@ class Model:
         adc_reg = False
         adc_val = 0
         since = CADENCE
+        primed = False
         armed = False
         slot = 1
         misses = 0
@@ -217,7 +218,7 @@ class Model:
             fs_health = (0, 0) if rst else (int(active and not lost), int(lost_pulse))
 
             # accept gate
-            accept = adc_reg and since == CADENCE
+            accept = (adc_reg or primed) and since == CADENCE
             if segment is not None and accept and not (rst or restart):
                 segment.sample(c, adc_val, word, self)
             if segment is not None:
@@ -234,8 +235,10 @@ class Model:
                     self.outputs_killed += segment.kill()
                 segment = Segment(self)
                 since = CADENCE
+                primed = False
             elif accept:
                 since = 1
+                primed = True
             elif since != CADENCE:
                 since += 1
 
@@ -456,7 +459,10 @@ def main():
     gaps = check_intervals(chk, log, test != "monitor")
 
     if test == "tone":
-        chk.expect(len(log.phase) == len(log.adc), "an ADC strobe was not accepted")
+        # Slots after the last strobe take fills, so only the strobes are checked
+        taken = {cycle for cycle, _ in log.phase}
+        missing = [c for c, _ in log.adc if not any(c + k in taken for k in range(1, 5))]
+        chk.expect(not missing, "an ADC strobe was not accepted")
         chk.expect(gaps.get(48, 0) == len(log.fs) - 1, "fs strobes not 48 cycles apart at rate 0")
         tone_fit(chk, log, model)
     if test == "nco":
