@@ -317,10 +317,10 @@ Weaknesses
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and does not hold LOCKED back, so the window may stay off the ISI-free
   centre until a side is seen.
-- A branch whose strobes stopped lags the other branch by the samples it
-  missed until a soft restart (top_d_rejoin_b0, top_d_rejoin_b1). The unit
-  test acq_rejoin (two down-converters and jcs_acq) fails on it and is in the
-  known failures until the activity monitor fills the slots without a strobe.
+- A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
+  fill of its slot and then dropped by the 6-cycle gate, so its sample is
+  lost and the one before it is repeated. The dual ADC's strobes are exactly
+  periodic, so this only matters for a faulty ADC.
 - At 5 dB a mode 2 guard 1/16 signal was once confirmed first as mode 1 guard
   1/16 (acq_frac_corr, signal seed 78, in the design and the reference alike)
   and reported again as the right pair by a change one and a half symbols
