@@ -417,6 +417,7 @@ class SyncModel:
         f_prev = 0.0
         r = 0.0
         guard_far = False
+        profile_used = False
         profile = None
         detectors = [LockDetector(s) for _ in range(3)]
         eq = self.make_equalizer(self.cfg, mode)
@@ -485,6 +486,7 @@ class SyncModel:
                     slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
                     profile = None
                     guard_far = False
+                    profile_used = False
             else:
                 terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
                 # No carrier error across a timing discontinuity of this window
@@ -518,6 +520,7 @@ class SyncModel:
                     move = float(np.clip(gains.r_k * (-(first + last) / 2 - r), -n / 64, n / 64))
                     r_new = float(np.clip(r + move, -ng / 2, ng / 2))
                     self.trace.append((number, first, last, r_new))
+                    profile_used = True
                 eq.update(rotated, number, phase)
                 profile = None
                 if eq.ready and not mixed:
@@ -554,12 +557,17 @@ class SyncModel:
                 pending = (cmd_shift, cmd_step, rate, nco, r_new)
 
                 # Lock detectors
-                detectors[0].update(abs(terr) <= s.terr_thr, abs(terr) > 2 * s.terr_thr)
+                # In LOCKED the set-point move of the last boundary is no error
+                seen = terr - (r - r_window) if state == LOCKED else terr
+                detectors[0].update(abs(seen) <= s.terr_thr, abs(seen) > 2 * s.terr_thr)
                 if cerr is not None:
                     detectors[1].update(abs(cerr) <= s.cerr_thr, abs(cerr) > 2 * s.cerr_thr)
                 detectors[2].update(ratio >= s.energy_thr, ratio < s.energy_thr * 7 / 8)
                 locked = all(d.locked for d in detectors)
-                if state == TRACK and locked and not guard_far:
+                # At guard 1/4 the first windows can lie outside the ISI-free
+                # region, so LOCKED waits for a profile there.
+                waiting = guard == 0 and not profile_used
+                if state == TRACK and locked and not guard_far and not waiting:
                     state, in_state = LOCKED, 0
                 elif state == LOCKED and not locked:
                     state = SEARCH
