@@ -105,8 +105,9 @@ The table lists the tests and figures that miss the requirements.
        stored pilots are turned by a move the carriers did not make. The
        cause is upstream of jcs_eq. top_d_uc2, which showed the same
        dip, passes on d975702 (23.61 dB against the model's 23.60 dB).
-       After the acquisition fix 73fc7f9, top_d_rejoin_b1 passes on b5c7b80
-       with MER 23.42 dB against the model's 23.52 dB.
+       After the acquisition fix 73fc7f9, both tests pass on b5c7b80, with
+       MER 22.63 dB (b0) and 23.42 dB (b1) against the model's 22.61 and
+       23.52 dB.
    * - top_d_uc2
      - Use case 2 in variant D: every landing, generation and flag is right,
        but three symbols after branch 1 is enabled again read 7.2, 9.4 and
