@@ -249,11 +249,14 @@ lost state              no fs samples and fs.active low, until the branch is dis
 branch disabled         no fs samples, monitor cleared, data path keeps running
 ======================= ==================================================================
 
-A disabled or lost branch keeps its NCO, filters and interpolator running on
-the strobes that arrive, so a branch that is enabled again delivers samples on
-the same corrected timeline as the other branch at once. A branch whose strobes
-stopped has consumed fewer samples than the other, so its timeline lags by the
-missing samples until a soft restart, which restarts both branches together.
+From the first accepted strobe after reset or soft restart on, the data path
+accepts one sample in every slot of six cycles. A slot without a strobe takes
+a fill, which repeats the last ADC sample, so the NCO, the decimation phase and
+the Farrow position advance exactly as on a branch whose strobes keep coming.
+A late strobe is replaced by the fill of its slot and then dropped. A disabled
+or lost branch therefore keeps its data path on the same corrected timeline as
+the other branch, and a branch that is enabled again delivers time-aligned
+samples once its filters hold new samples.
 
 Reset and soft restart
 ======================
