@@ -149,7 +149,12 @@ desc.branches and with the pilot shift and mode of the previous pass. A pass
 that breaks this clears the count, and so does a pass that ends without a beat
 of the branch, which happens when the branch is lost in the middle of its
 window. A branch that is lost or disabled therefore starts its warm-up afresh
-when it returns, and no entry from before its loss is used. The store of a
+when it returns, and no entry from before its loss is used. A pass also
+restarts the count of a branch at 1 when ctl.branch_good marks that branch
+incoherent while another branch with a valid store is marked coherent
+(section "Equalizer and combining"), so a branch that recovers from noise is
+combined only with entries written after its records turned coherent. The
+store of a
 branch is valid for a symbol when its count before the pass is at least P,
 with P = 1, 2 or 3 when the spacing is that multiple of the shift and P = 4
 otherwise. A soft restart and a reset clear every count, so the first P
@@ -389,7 +394,8 @@ eq_rejoin_step  0.34  variant D, branch B out for four windows and back, r
                       following, then A + r stepping by 0.4 sample at the
                       second and third windows of B's warm-up
 eq_incoherent   0.44  variant D, branch B noise only and marked incoherent by
-                      ctl.branch_good, then 20 dB below A and coherent, then
+                      ctl.branch_good, then 20 dB below A, coherent from
+                      symbol 8 and combined from 11 after its warm-up, then
                       at full level with no branch coherent (both combined),
                       then only B coherent (B alone, primary for the grid)
 =============== ===== ==========================================================
@@ -415,11 +421,14 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-In eq_incoherent the design's MER with the noise-only branch left out was 26.1
-to 26.6 dB on symbols 4 to 9. The reference that combines every branch with a
-valid store gives 6.4 to 26.2 dB on the same symbols, the lowest while the
-store of B still holds noise. With B 20 dB below A and combined (symbols 10 to
-13), the MER was 26.1 to 26.6 dB, as with A alone.
+In eq_incoherent the noise-only branch has a valid store only at symbol 4,
+and its count restarts at every pass after that. There the design's MER with
+the branch left out was 26.6 dB, where the reference that combines every
+branch with a valid store gives 6.6 dB. With B 20 dB below A and combined
+(symbols 11 to 13), the MER was 26.1 to 26.6 dB, as with A alone. The design
+of the previous commit, which kept the count of an incoherent branch, fails
+this test at symbol 8 (15.9 dB against 26.4 dB) because it combines B with
+entries written while B carried noise.
 
 The seventeen tests took 15 s of CPU time in one measured run, not counting
 the two Verilator builds.

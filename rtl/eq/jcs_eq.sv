@@ -171,8 +171,21 @@ module jcs_eq
     ready_branches = '0;
     for (int b = 0; b < BRANCHES; b++) begin
       ready_branches[b] = tracking && grid_same && present[b] && (warm[b] >= period);
+    end
+  end
+
+  // A branch that the previous record found incoherent, beside a coherent
+  // one, counts its warm-up again from this pass. Its older entries were
+  // written while it carried noise, and they must not be combined once it
+  // turns coherent.
+  always_comb begin
+    for (int b = 0; b < BRANCHES; b++) begin
       if (present[b] && tracking) begin
-        warm_next[b] = grid_same ? ((warm[b] == '1) ? warm[b] : warm[b] + 1'b1) : COUNT_W'(1);
+        if (grid_same && !((good_branches != '0) && !ctl.branch_good[b])) begin
+          warm_next[b] = (warm[b] == '1) ? warm[b] : warm[b] + 1'b1;
+        end else begin
+          warm_next[b] = COUNT_W'(1);
+        end
       end else begin
         warm_next[b] = '0;
       end

@@ -201,7 +201,7 @@ def scenario_incoherent(seed):
     noise_only = {1: (0.0, 25.0)}
     weak = {1: (0.1, 1.0)}
     for n in range(20):
-        if n == 10:
+        if n == 8:
             s.branch_good(3)
         if n == 14:
             s.branch_good(0)
@@ -612,16 +612,18 @@ class Checker:
             ready = 0
             warm_next = list(warm)
             for b in range(s.branches):
-                is_present = present >> b & 1
-                if tracking and grid_known and is_present and warm[b] >= period:
+                if tracking and grid_known and present >> b & 1 and warm[b] >= period:
                     ready |= 1 << b
-                if is_present and tracking:
-                    warm_next[b] = min(warm[b] + 1, 7) if grid_known else 1
-                else:
-                    warm_next[b] = 0
             # Coherent ready branches are combined, or every ready one if none
             good = ready & goods(cycle)
             combine = good if good else ready
+            # An incoherent branch beside a coherent one warms up again
+            for b in range(s.branches):
+                stale = good and not goods(cycle) >> b & 1
+                if present >> b & 1 and tracking:
+                    warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale else 1
+                else:
+                    warm_next[b] = 0
 
             # Buffer empty when the previous packet's last beat was accepted
             busy = False
