@@ -337,9 +337,9 @@ Weaknesses
   joins one symbol late. Without hysteresis a branch near the threshold can
   change the combined set, and set the discontinuity flag, from one symbol to
   the next.
-- A branch left out of the combination for incoherence keeps its store and
-  warm-up count, so when it turns coherent again it is combined at once with
-  entries written while it was incoherent, up to P - 1 symbols old.
+- A branch whose error record is incoherent once, beside a coherent branch,
+  restarts its warm-up, so it stays out of the combination for P symbols
+  after it recovers, even if the record was a single miss near the threshold.
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would
