@@ -77,11 +77,17 @@ a candidate, which is longer than the filter span of its down-converter, so
 no sample taken from before its strobes returned reaches a window. A branch
 in use stays in use while it is a candidate.
 
-The primary branch is the lowest-numbered branch in use whose ctl.branch_good
-bit is set, or the lowest-numbered branch in use when no branch in use is
-marked good. Only its samples enter the correlator. jcs_loop clears a
-branch's good bit when its pilot coherence falls below cfg.coh_threshold, so
-a faded branch whose ADC still strobes does not feed the correlator.
+The primary branch is chosen among the branches in use whose ctl.branch_good
+bit is set, or among all branches in use when none of them is marked good.
+It is the preferred branch when that one is among them, and the
+lowest-numbered one otherwise. Only its samples enter the correlator. jcs_loop
+clears a branch's good bit when its pilot coherence falls below
+cfg.coh_threshold, so a faded branch whose ADC still strobes does not feed the
+correlator. Before the first coherence record every branch is marked good, so
+the preferred branch moves to the next branch after 49,152 correlated samples
+in SEARCH without a confirmation (4.8 symbols of mode 3 guard 1/4, longer
+than any confirmation on a branch with signal). The preferred branch is
+branch 0 after a reset or soft restart and is kept through RUN.
 
 The timeline counter advances on every strobe of a branch in use (in variant
 D the two strobes coincide), so it keeps counting on the survivor when a
@@ -511,7 +517,9 @@ acq_rejoin          variant D through two jcs_ddc fed the same ADC data,
                     0's, no strobe skew, warm-up of at least 31 samples
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
-                    noise while running and marked bad at the fade
+                    noise while running and marked bad at the fade, branch 0
+                    noise only with both marked good (search moves to branch
+                    1 after 49,152 samples)
 acq_reacquire       acq.reacquire in mid-window, abort inside the collecting
                     span (a_abort_collecting), pair confirmed again within
                     one symbol, first window within 4 samples of Ng/2

@@ -20,6 +20,8 @@ module jcs_acq
   localparam int TIME_W = 24;
   localparam int WARM_W = 6;
   localparam int WARM = 32;  // Fs samples, longer than the down-converter's filter span
+  localparam int SEARCH_W = 16;
+  localparam int SEARCH_SAMPLES = 49152;  // 4.8 symbols of mode 3 guard 1/4
 
   typedef enum logic {
     ACQ_SEARCH = 1'b0,
@@ -112,16 +114,27 @@ module jcs_acq
   logic signed [   SMP_W-1:0] primary_i;
   logic signed [   SMP_W-1:0] primary_q;
 
+  logic        [BRANCHES-1:0] choice;
+  logic        [BRANCH_W-1:0] prefer;
+
   assign tick     = tick_set != '0;
   assign good_use = in_use & ctl.branch_good[BRANCHES-1:0];
+  assign choice   = (good_use != '0) ? good_use : in_use;
 
-  // Lowest branch in use and good, else lowest in use
+  // Preferred branch if it is a choice, else the lowest choice
   always_comb begin
     primary_valid = 1'b0;
     primary_i     = fs_i[0];
     primary_q     = fs_q[0];
     for (int b = BRANCHES - 1; b >= 0; b--) begin
-      if (in_use[b] && (good_use == '0 || good_use[b])) begin
+      if (choice[b]) begin
+        primary_valid = fs_valid[b];
+        primary_i     = fs_i[b];
+        primary_q     = fs_q[b];
+      end
+    end
+    for (int b = 0; b < BRANCHES; b++) begin
+      if (choice[b] && BRANCH_W'(b) == prefer) begin
         primary_valid = fs_valid[b];
         primary_i     = fs_i[b];
         primary_q     = fs_q[b];
@@ -307,6 +320,32 @@ module jcs_acq
         acq.guard     <= guard_e'(ev_pair[1:0]);
         acq.frac_word <= ev_word;
         acq.metric    <= ev_metric;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search on the other branch
+  // ---------------------------------------------------------------------------
+  // Before jcs_loop has a coherence record every branch counts as good, so a
+  // branch with noise only would be searched for good. After SEARCH_SAMPLES
+  // samples without a confirmation the search moves to the next branch.
+  logic [SEARCH_W-1:0] search_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      search_count <= '0;
+      prefer       <= '0;
+    end else if (state != ACQ_SEARCH || acq.reacquire) begin
+      search_count <= '0;
+    end else if (corr_sample) begin
+      if (search_count == SEARCH_W'(SEARCH_SAMPLES - 1)) begin
+        search_count <= '0;
+        if (BRANCHES > 1) begin
+          prefer <= prefer + 1'b1;
+        end
+      end else begin
+        search_count <= search_count + 1'b1;
       end
     end
   end

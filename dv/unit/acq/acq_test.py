@@ -30,6 +30,7 @@ PULSE_TOL = 8              # samples between the design's and the reference's pu
 PLACE_TOL = 4              # samples of the first window from Ng/2 of the strongest path
 REJOIN_MUTE = 1003         # ADC strobes branch 1 misses in the rejoin test
 REJOIN_WARM = 32           # Fs samples of warm-up before a branch joins a running timeline
+SEARCH_SAMPLES = 49152     # samples of search on one branch before the next is tried
 
 
 # -----------------------------------------------------------------------------
@@ -620,10 +621,14 @@ def test_branch_quality(binary, work, jobs):
     fade = refs[0]["start"] + 3 * (n + ng) + n // 3
     faded = (np.concatenate([i[:fade], noise[0][fade:]]),
              np.concatenate([q[:fade], noise[1][fade:]]))
+    long_signal = make_signal([(mode, guard, 24)], 57, SNR_DB, cfo, 333, noise_seed=901)
+    long_noise = make_signal([(mode, guard, 24)], 58, -40.0, cfo, 333, noise_seed=902)
     cases = (("branch 0 noise, marked bad", (noise[:2], signal[:2]), {"good_init": 2}),
              ("branch 1 noise, none marked", (signal[:2], noise[:2]), {"good_init": 0}),
              ("branch 0 fades, marked bad", (faded, signal[:2]),
-              {"good_init": 3, "good_at": fade, "good_after": 2}))
+              {"good_init": 3, "good_at": fade, "good_after": 2}),
+             ("branch 0 noise, both marked good", (long_noise[:2], long_signal[:2]),
+              {"good_init": 3}))
     for index, (tag, branches, plusargs) in enumerate(cases):
         sub = os.path.join(work, f"case{index}")
         os.makedirs(sub, exist_ok=True)
@@ -644,7 +649,7 @@ def test_branch_quality(binary, work, jobs):
         if not wins:
             errors.append(f"{tag}: no window")
             continue
-        offset = window_error(wins[0], mode, guard, starts)
+        offset = window_error(wins[0], mode, guard, long_signal[2] if index == 3 else starts)
         if abs(offset) > PLACE_TOL:
             errors.append(f"{tag}: first window {offset} samples from Ng/2")
         if of_kind(events, "CHANGE"):
@@ -654,6 +659,9 @@ def test_branch_quality(binary, work, jobs):
               f"{len(pulses)} pulse reports, {len(late)} more than a symbol after sample {fade}")
         if index == 2 and len(late) < 3:
             errors.append(f"{tag}: {len(late)} pulse reports after the fade")
+        if index == 3 and not SEARCH_SAMPLES < confirms[0][0] < SEARCH_SAMPLES + 6 * (n + ng):
+            errors.append(f"{tag}: confirmed at {confirms[0][0]}, the search moves to branch 1 "
+                          f"after {SEARCH_SAMPLES}")
     return errors
 
 
