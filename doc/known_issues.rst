@@ -318,6 +318,11 @@ Weaknesses
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and does not hold LOCKED back, so the window may stay off the ISI-free
   centre until a side is seen.
+- In variant D, before jcs_loop has a coherence record, jcs_acq searches on
+  branch 0 and moves to branch 1 only after 49,152 samples without a
+  confirmation. A noise-only branch 0 therefore delays acquisition by 21
+  symbols in mode 1 guard 1/8 and 4.8 in mode 3 guard 1/4, beyond the
+  12-symbol budget. Only one branch is correlated at a time.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
