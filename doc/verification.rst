@@ -55,7 +55,9 @@ dv/unit/acq     blind detection, cadence, guard change, sampling offset, echo,
                 window shifts, branch loss, reset and soft restart, pattern
                 count across the symbol wrap, pulse extent of a late and an
                 early path, primary branch by quality, mid-window
-                reacquisition
+                reacquisition, held loop commands, fractional offset under a
+                moving NCO correction, branch rejoin through two
+                down-converters
 dv/unit/fft     all sizes forward and inverse against NumPy, exponent, back-to-
                 back windows, reset, drops, in both variants
 dv/unit/pilot   CORDIC, timing error at the set-point and over the range, echo
