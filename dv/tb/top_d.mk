@@ -12,8 +12,9 @@ $(TOP_SIM_D): $(TOP_LIST_D) $(TOP_RTL_D) $(CHECKERS) $(TB_SRC)
 	@test -n "$(TOP_LIST_D)" || { echo "top: rtl/jcs_d.f is missing"; exit 1; }
 	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC))
 
-# Model check of a variant D run: carriers and MER by check_top.py, then the
-# CSI against the combined channel power and the branch sets by check_d.py.
+# Model check of a run: carriers and MER by check_top.py, then by check_d.py
+# the CSI against the model's combined power, the flag on the first symbol of
+# every configuration generation and, where asked, the guard reacquisition.
 TOP_D_CHECK = $(PYTHON) dv/model/check_d.py $(BUILD)/tb/$(1) $(1)
 define top_d_run
 	@scripts/run_test $(1) bash -c '$(TOP_RUN) $(1) $(2) $(or $(6),$(TOP_SIM_D)) \
@@ -28,18 +29,18 @@ endef
 # the single-branch model. Every other test has independent channels and noise
 # and is compared with the variant D model.
 TOP_D_DROP  := $(foreach b,0 1,top_d_drop_b$(b) top_d_rejoin_b$(b))
-TOP_D_UC1   := top_d_uc1_pos top_d_uc1_neg top_d_uc1_low top_d_uc1_noise
+TOP_D_UC1   := top_d_uc1_pos top_d_uc1_neg top_d_uc1_low top_d_uc1_noise top_d_uc1_agc
 TOP_UC2     := top_uc2 top_d_uc2 top_uc2_guard top_shift_commit
 TOP_CTL     := top_reset_ports top_d_reset_ports top_dr2 top_refuse
-TOP_D_TESTS := top_d_branch_drop top_d_static_m3g8 top_d_mrc $(TOP_D_DROP) $(TOP_D_UC1) $(TOP_UC2) \
-               $(TOP_CTL)
+TOP_D_TESTS := top_d_branch_drop top_d_static_m3g8 top_d_mrc top_d_quiet_b0 $(TOP_D_DROP) \
+               $(TOP_D_UC1) $(TOP_UC2) $(TOP_CTL)
 TESTS       += $(TOP_D_TESTS)
 ifeq ($(TOP_LIST_D),)
 KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += $(TOP_D_UC1) top_d_rejoin_b0 top_d_rejoin_b1 top_uc2_guard top_d_quiet_b0
+KNOWN_FAIL  += top_d_uc1_agc top_d_rejoin_b0 top_d_rejoin_b1 top_uc2_guard top_d_quiet_b0
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
@@ -60,13 +61,12 @@ $(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
 
 # Branch 0 at noise only while its ADC strobes: synchronization must run on
 # branch 1, chosen by quality (DR-14)
-TOP_D_TESTS += top_d_quiet_b0
-TESTS       += top_d_quiet_b0
 run-top_d_quiet_b0: $(TOP_SIM_D)
 	$(call top_d_run,top_d_quiet_b0,d_quiet_b0,+min_packets=8 +verilator+seed+64,--min-symbols 8 --model-margin 0.5 --perfect-margin 1.5)
 
-# Use case 1 with a second branch: independent channel, 20 dB below branch A,
-# and noise only while its ADC strobes (DR-14)
+# Use case 1 with a second branch: independent channel, 20 dB below branch A
+# on a common noise floor or brought to full scale by its own gain control, and
+# noise only while its ADC strobes (DR-14)
 $(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)
 	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
