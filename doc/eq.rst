@@ -143,22 +143,21 @@ multiply. A rotated part that exceeds 16 bits is halved and its exponent
 raised by one. An entry whose turn is zero passes unchanged. Each turn adds at
 most 3 mantissa LSB of error per part.
 
-A branch is combined only when its store is valid. The unit counts, per
-branch, the passes that start in TRACK or LOCKED with the branch in
-desc.branches and with the pilot shift and mode of the previous pass. A pass
-that breaks this clears the count, and so does a pass that ends without a beat
-of the branch, which happens when the branch is lost in the middle of its
-window. A branch that is lost or disabled therefore starts its warm-up afresh
-when it returns, and no entry from before its loss is used. A pass also
-restarts the count of a branch at 1 when ctl.branch_good marks that branch
-incoherent while another branch with a valid store is marked coherent
-(section "Equalizer and combining"), so a branch that recovers from noise is
-combined only with entries written after its records turned coherent. The
-store of a
-branch is valid for a symbol when its count before the pass is at least P,
-with P = 1, 2 or 3 when the spacing is that multiple of the shift and P = 4
-otherwise. A soft restart and a reset clear every count, so the first P
-symbols after them are never output.
+A branch is combined only when its store is valid. The unit counts, per branch,
+the passes that start in TRACK or LOCKED with the branch in desc.branches and
+with the pilot shift and mode of the previous pass. A pass that breaks this
+clears the count, and so does a pass that ends without a beat of the branch,
+which happens when the branch is lost in the middle of its window. A branch
+that is lost or disabled therefore starts its warm-up afresh when it returns,
+and no entry from before its loss is used. A pass also restarts the count of a
+branch at 1 when ctl.branch_good marks that branch incoherent while another
+branch with a valid store is marked coherent (section "Equalizer and
+combining"), so a branch that recovers from noise is combined only with entries
+written after its records turned coherent. The store of a branch is valid for a
+symbol when its count before the pass is at least P, with P = 1, 2 or 3 when
+the spacing is that multiple of the shift and P = 4 otherwise. A soft restart
+and a reset clear every count, so the first P symbols after them are never
+output.
 
 Equalizer and combining
 =======================
@@ -170,13 +169,13 @@ jcs_loop took in TRACK or LOCKED, and because the record of a window is formed
 only after its own pass, that is the record of the previous window in steady
 operation. When no branch with a valid store is coherent, U holds every branch
 with a valid store. A branch with random pilot phases, such as an antenna that
-is disconnected while its ADC still strobes, is thus left out. Its |H_b|^2
-is the power of its noise, which can be of the order of the good branch's
-channel power, so it would otherwise take a full share of the sum. A weak but coherent branch is combined with the
-small weight that its own channel power gives it. A change of U is a change of
-the branch set for the discontinuity flag. The bound checker asserts that U
-holds only branches with a valid store and never an incoherent branch beside a
-coherent one.
+is disconnected while its ADC still strobes, is thus left out. Its |H_b|^2 is
+the power of its noise, which can be of the order of the good branch's channel
+power, so it would otherwise take a full share of the sum. A weak but coherent
+branch is combined with the small weight that its own channel power gives it. A
+change of U is a change of the branch set for the discontinuity flag. The bound
+checker asserts that U holds only branches with a valid store and never an
+incoherent branch beside a coherent one.
 
 For each carrier the output is computed over U::
 
@@ -226,8 +225,8 @@ Symbol handling
 The fate of a symbol is decided when the first beat of its pass is accepted,
 in this order:
 
-1. If ctl.state is not LOCKED, or no branch has a valid store, the symbol is dropped
-   and ev_drop_unlocked pulses.
+1. If ctl.state is not LOCKED, or no branch has a valid store, the symbol is
+   dropped and ev_drop_unlocked pulses.
 2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
    and ev_drop_busy pulses.
 3. Otherwise the symbol is written into the buffer and sent as one packet.
@@ -247,13 +246,13 @@ Grid channel
 ============
 
 The primary branch of a pass is the lowest-numbered branch of U, or the branch
-of the pass's first beat when U is empty, so the delay profile never comes
-from a branch left out for incoherence beside a coherent one. After the last
-beat of a pass that started in TRACK or LOCKED, if the primary branch brought
-beats in the pass, has a valid store including this pass and no grid transfer
-was in progress when the pass started, the unit
-sends the store of the primary branch on grid as 2048 beats, index 0 to 2047,
-last on index 2047. The store is then referred to the window of this pass.
+of the pass's first beat when U is empty, so the delay profile never comes from
+a branch left out for incoherence beside a coherent one. After the last beat of
+a pass that started in TRACK or LOCKED, if the primary branch brought beats in
+the pass, has a valid store including this pass and no grid transfer was in
+progress when the pass started, the unit sends the store of the primary branch
+on grid as 2048 beats, index 0 to 2047, last on index 2047. The store is then
+referred to the window of this pass.
 Beat g carries::
 
     word = sat18(mantissa(g) * 2^(exponent(g) - e_ref))
@@ -321,7 +320,8 @@ Verification
 ============
 
 The unit testbench (dv/unit/eq/tb_eq.sv) drives passes from a command file,
-holds ctl.state and cfg.restart as scripted, and logs every stream beat, grid
+holds ctl.state, ctl.branch_good, the loop verdicts (ctl.error_done) and
+cfg.restart as scripted, and logs every stream beat, grid
 beat and event pulse. dv/unit/eq/eq_test.py writes the passes following the
 test-signal conventions (mode 1 unless stated, spacing 12, shift 3, boost 4/3,
 a static two-path channel per branch, 30 dB SNR, QPSK to 64QAM, block exponents
@@ -421,14 +421,14 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-In eq_incoherent the noise-only branch has a valid store only at symbol 4,
-and its count restarts at every pass after that. There the design's MER with
-the branch left out was 26.6 dB, where the reference that combines every
-branch with a valid store gives 6.6 dB. With B 20 dB below A and combined
-(symbols 11 to 13), the MER was 26.1 to 26.6 dB, as with A alone. The design
-of the previous commit, which kept the count of an incoherent branch, fails
-this test at symbol 8 (15.9 dB against 26.4 dB) because it combines B with
-entries written while B carried noise.
+In eq_incoherent the noise-only branch has a valid store only at symbol 4, and
+its count restarts at every pass after that. There the design's MER with the
+branch left out was 26.6 dB, where the reference that combines every branch
+with a valid store gives 6.6 dB. With B 20 dB below A and combined (symbols 11
+to 13), the MER was 26.1 to 26.6 dB, as with A alone. The design without the
+warm-up restart, which kept the count of an incoherent branch, fails this test
+at symbol 8 (15.9 dB against 26.4 dB) because it combines B with entries
+written while B carried noise.
 
 The seventeen tests took 15 s of CPU time in one measured run, not counting
 the two Verilator builds.
