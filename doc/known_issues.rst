@@ -75,24 +75,23 @@ The table lists the tests and figures that miss the requirements.
        window after the pull-in shifts of TRACK although the channel has one
        path, is still 6.1 samples at the step, and the window is 5.76 samples
        from the centre 10 symbols after it. Overshoot 0%.
-   * - top_d_uc1_pos, top_d_uc1_neg, top_d_uc1_low
-     - Use case 1 in variant D with a second branch on its own two-path
-       channel (equal level, or 20 dB below branch 0) never locks in 90
-       symbols: from the second TRACK record on, jcs_pilot reports terr_ok
-       low with both branches coherent, and TRACK times out every 16
-       symbols. Variant D locks in mode 1 (top_d_mrc). Run on 1445e72. A
-       rerun of top_d_uc1_low on 67c3d3f locks, with MER 9.08 dB against
-       8.86 dB for the model and 12.31 dB for the perfect receiver, and an
-       RMS timing error of 0.325 samples.
-   * - top_d_uc1_noise
-     - Use case 1 in variant D with branch 1 at noise only (DR-14). It failed
-       with MER 12.36 dB because the noise branch was combined. Since
-       67c3d3f jcs_eq leaves an incoherent branch out, and the rerun passes
-       with MER 20.52 dB against 20.94 dB for the perfect receiver and an
-       RMS timing error of 0.059 samples. The variant D model of that run
-       still combined the noise branch (12.32 dB). The model follows the
-       same rule since d975702, and the test is still listed as a known
-       failure in top_d.mk.
+   * - top_d_uc1_low
+     - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
+       noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
+       and 1.6 dB and the MER climbs to 21 dB only 25 symbols after lock, so
+       the 40 symbols after lock give 14.59 dB against the model's 18.86 dB.
+       From then on the design holds 21 dB, as with branch 0 alone, while the
+       model wanders between 16 and 21 dB, so the model's branch weighting
+       also needs a look.
+   * - top_d_uc1_agc
+     - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
+       to full scale by its own gain control, so that it reaches the ADC at 5
+       dB SNR: MER 10.65 dB against 11.92 dB for the model of the same
+       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). The
+       combination weighs each branch by its estimated channel power alone,
+       which assumes one noise level on every branch, so the weak branch's
+       noise enters at nearly full weight. With one noise floor
+       (top_d_uc1_low) the weight follows the signal level.
    * - top_d_rejoin_b0, top_d_rejoin_b1
      - A branch whose strobes stopped and came back is enabled again and
        joins out of time alignment: a locked window starts 134 ADC samples
@@ -107,14 +106,15 @@ The table lists the tests and figures that miss the requirements.
        dip, passes on d975702 (23.61 dB against the model's 23.60 dB).
        After the acquisition fix 73fc7f9, both tests pass on b5c7b80, with
        MER 22.63 dB (b0) and 23.42 dB (b1) against the model's 22.61 and
-       23.52 dB.
-   * - top_d_uc2
-     - Use case 2 in variant D: every landing, generation and flag is right,
-       but three symbols after branch 1 is enabled again read 7.2, 9.4 and
-       13.1 dB against the model's 21.7 to 25.1 dB. A 0.4-sample window move
-       at that point leaves a linear phase ramp on the output, as if the
-       stored pilots were not turned. Paired MER 18.27 dB against the model's
-       23.59 dB.
+       23.52 dB. On 8f21253 both fail again: the window that follows the
+       landing of the enable starts 112 samples early and the next one half a
+       symbol late, so a locked window leaves the ISI-free region.
+   * - top_d_quiet_b0
+     - Variant D with branch 0 at noise only while its ADC strobes never
+       acquires (no lock in 36 symbols in mode 1). Before any error record
+       the primary branch is branch 0 by activity, and only the primary is
+       correlated, so no window and no coherence ever arrive to change it.
+       The model acquires on the branch with signal and gives 20.25 dB.
    * - top_uc2_guard
      - The broadcaster's change of guard 1/8 to 1/16 in mode 1 while locked is
        reacquired after 19.1 symbols against 16.

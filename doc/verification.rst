@@ -96,15 +96,17 @@ corrected timeline with one NCO. Per symbol it measures each branch's timing
 and carrier errors, its pilot coherence and its phase variance, and combines
 the errors with the power-of-two weights of pilot.rst, section "Branch
 coherence and weights". Each branch has its own pilot store and warm-up count,
-and the carriers are combined by maximal-ratio combining with the CSI of the
-combined power, as eq.rst specifies. Branch loss, the return of a branch and
-branch enables follow the window rules of acq.rst. Committed changes (gain-set
-force, IF word, pilot and table reload, branch enables, CSI scale) land in the
-model at the boundary that follows the ADC sample at which the testbench
-writes them, which is placed 0.3 of a useful part into a symbol. Each landing
-starts a configuration generation, and the first symbol of a generation
-carries no carrier error. The reference receiver of a variant D test combines
-the branches that carry signal, with perfect timing and frequency.
+and the carriers of the branches that the previous record found coherent are
+combined by maximal-ratio combining with the CSI of the combined power, as
+eq.rst specifies. Acquisition runs on a branch that carries signal. Branch
+loss, the return of a branch and branch enables follow the window rules of
+acq.rst. Committed changes (gain-set force, IF word, pilot and table reload,
+branch enables, CSI scale) land in the model at the boundary that follows the
+ADC sample at which the testbench writes them, which is placed 0.3 of a useful
+part into a symbol. Each landing starts a configuration generation, and the
+first symbol of a generation carries no carrier error. The reference
+receiver of a variant D test combines the branches that carry signal, with
+perfect timing and frequency.
 
 The checks of these tests are made by the testbench include
 dv/tb/jcs_tb_extra.svh and by dv/model/check_d.py, in addition to the
@@ -123,8 +125,12 @@ top_d_drop_b0, _b1  strobes of one branch stop mid-symbol while locked, the
 top_d_rejoin_b0,    as above, then the strobes return and firmware disables
 _b1                 and enables the branch, which joins after its warm-up
 top_d_uc1_pos, _neg use case 1 in variant D at +20 and -20 ppm
-top_d_uc1_low,      use case 1 with branch 1 20 dB below branch 0, and with
-_noise              branch 1 at noise only while its ADC strobes (DR-14)
+top_d_quiet_b0      branch 0 at noise only while its ADC strobes, the block
+                    synchronizes on branch 1 and leaves branch 0 out (DR-14)
+top_d_uc1_low,      use case 1 with branch 1 20 dB below branch 0 on the same
+_agc, _noise        noise floor, the same branch at full scale behind its own
+                    gain control, and branch 1 at noise only while its ADC
+                    strobes (DR-14)
 top_uc2, top_d_uc2  use case 2: gain-set force, IF steps, pilot and table
                     reloads, CSI scale and (D) branch enables committed at
                     random points under random TREADY; each landing at the
@@ -142,14 +148,14 @@ top_d_reset_ports   ADC strobe, an APB setup phase and TREADY high in the
 top_dr2             the block first runs at an IF word that puts the signal
                     out of band, then the right word lands at once and the
                     block locks (DR-2)
-top_refuse          five refused commits in operation (spacing not P times
-                    the shift, shift 2, each table too long) with
+top_refuse          six refused commits requested inside a window (spacing
+                    not P times the shift, shift 2, each table too long, a
+                    model delay of zero), each decided at the boundary, with
                     COMMIT_ERROR, CNT_REFUSED, IRQ_RAW, irq and an unchanged
                     generation, traffic against the model throughout
 =================== ===========================================================
 
-The delay table has no refusal, because every 2-bit entry is valid (0 acts as
-1, loop.rst). TREADY held low for more than a symbol is covered by top_stream
+TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
 lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in
 every top-level test.
