@@ -313,7 +313,11 @@ free, which comes within two cycles because the pilot shift is at least 3
 read only while its packet is sent, so one port serves both. The lookahead
 FIFO holds 16 * BRANCHES + 21 beats, which covers a pilot shift of 15 and the
 13 cycles of the rotation, and its front beat waits in a register of its own
-so that the release decision starts from a flop. The interpolation takes 6
+so that the release decision starts from a flop. An entry is 73 bits wide
+because it carries the position within the grid step (4 bits) instead of the
+16-bit interpolation fraction, which is formed after the head register. The
+FIFO is thus 3,869 bits in variant D, below the 4,096 bits above which an
+array must map to a RAM macro. The interpolation takes 6
 stages after that register and the combiner 15 stages.
 
 Verification

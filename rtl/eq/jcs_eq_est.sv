@@ -81,10 +81,10 @@ module jcs_eq_est
   } beat_t;
 
   typedef struct packed {
-    beat_t             beat;
-    logic [GRID_W-1:0] grid;
-    logic              has_right;
-    logic [FRAC_W-1:0] frac;
+    beat_t               beat;
+    logic [GRID_W-1:0]   grid;
+    logic                has_right;
+    logic [PSHIFT_W-1:0] phase;
   } entry_t;
 
   // Store entry, value = mantissa * 2^exponent
@@ -380,7 +380,7 @@ module jcs_eq_est
   assign push_entry.beat.y_exponent   = in_exponent;
   assign push_entry.grid              = beat_grid;
   assign push_entry.has_right         = beat_has_right;
-  assign push_entry.frac              = FRAC_W'(beat_phase * pitch_recip);
+  assign push_entry.phase             = beat_phase;
 
   jcs_fifo #(
       .WIDTH(ENTRY_W),
@@ -490,7 +490,7 @@ module jcs_eq_est
     // Stage 1
     s1_slot <= head.grid[WIN_W-1:0];
     s1_has_right <= head.has_right;
-    s1_frac <= head.frac;
+    s1_frac <= FRAC_W'(head.phase * pitch_recip);
 
     // Stage 2
     s2_left <= window[stage_beat[1].branch][s1_slot];
