@@ -345,6 +345,13 @@ Weaknesses
 - A branch whose error record is incoherent once, beside a coherent branch,
   restarts its warm-up, so it stays out of the combination for P symbols
   after it recovers, even if the record was a single miss near the threshold.
+- The combination weights each branch by |H_b|^2, which is maximal-ratio
+  combining only when both branches have the same noise power in carrier
+  units. A branch behind its own gain control, 20 dB below the other and
+  brought to full scale, enters with a weight close to the good branch's
+  (top_d_uc1_agc, 10.65 dB against the perfect receiver's 21 dB). A per-branch
+  noise estimate, which no unit provides yet, is needed for true maximal-ratio
+  weights.
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would
