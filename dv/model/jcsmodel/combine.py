@@ -256,11 +256,17 @@ class DualModel(sync.SyncModel):
             spread[b] = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
             values[b] = coherence(spread[b])
 
-        # Continual-pilot changes set the variance when the symbol has a previous one
+        # Continual-pilot changes set the variance when the symbol has a previous one.
+        # The window movement between the two symbols leaves a phase ramp over
+        # the carriers, which is fitted and removed here where jcs_pilot uses A(n).
         if follows:
-            table = cfg.cp[mode]
-            spread = [np.angle(carriers[b][table] * np.conj(self.last_stack[b][table]))
-                      for b in range(self.count)]
+            table = np.asarray(cfg.cp[mode])
+            spread = []
+            for b in range(self.count):
+                change = carriers[b][table] * np.conj(self.last_stack[b][table])
+                turn = np.sum(change[1:] * np.conj(change[:-1]))
+                slope = np.angle(turn) / max(np.mean(np.diff(table)), 1)
+                spread.append(np.angle(change * np.exp(-1j * slope * table)))
         self.weights = branch_weights(values, spread, self.present, self.threshold)
         self.last_stack = carriers
         self.last_symbol = symbol
