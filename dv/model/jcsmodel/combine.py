@@ -264,9 +264,11 @@ class DualModel(sync.SyncModel):
             spread = []
             for b in range(self.count):
                 change = carriers[b][table] * np.conj(self.last_stack[b][table])
-                turn = np.sum(change[1:] * np.conj(change[:-1]))
-                slope = np.angle(turn) / max(np.mean(np.diff(table)), 1)
-                spread.append(np.angle(change * np.exp(-1j * slope * table)))
+                for _ in range(6):
+                    turn = np.sum(change[1:] * np.conj(change[:-1]))
+                    change = change * np.exp(-1j * np.angle(turn) / np.mean(np.diff(table))
+                                             * table)
+                spread.append(np.angle(change))
         self.weights = branch_weights(values, spread, self.present, self.threshold)
         self.last_stack = carriers
         self.last_symbol = symbol
