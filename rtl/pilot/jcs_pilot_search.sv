@@ -25,6 +25,7 @@ module jcs_pilot_search
   localparam int CAND_W = $clog2(CANDIDATES + 1);
   localparam int RESIDUES = 1 << SPACING_W;
   localparam int POW_IN = POW_W / 2;
+  localparam int TOTAL_W = SCORE_W + 3;  // scores of up to eight symbols
 
   // ---------------------------------------------------------------------------
   // Magnitude aligned to the block exponent of the lead branch
@@ -108,7 +109,7 @@ module jcs_pilot_search
   logic [ HIST_W-1:0] history    [CANDIDATES];
   logic [     SPAN:0] cp_history;
   logic               pushed;
-  logic [SCORE_W-1:0] score      [CANDIDATES];
+  logic [ TOTAL_W-1:0] score      [CANDIDATES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -148,14 +149,51 @@ module jcs_pilot_search
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Scores summed over the FREQ symbols of one attempt
+  // ---------------------------------------------------------------------------
+  // The scores are kept from one FREQ symbol to the next while the windows
+  // follow each other without a break and in the same mode, because the
+  // integer offset cannot change before the loop accepts it. Any descriptor
+  // break, the first window after a confirmation included, starts again.
+  logic               last_freq;
+  logic [  SYM_W-1:0] last_symbol;
+  mode_e              last_mode;
+  logic               carry_on;
+  logic               summed_max;
+  logic [        2:0] summed;
+
+  assign carry_on = run_freq && last_freq && (sym.desc.symbol == last_symbol + 1'b1) &&
+                    (sym.desc.mode == last_mode) && !sym.desc.disc.restart &&
+                    !sym.desc.disc.drop && !sym.desc.disc.commit &&
+                    !sym.desc.disc.branch_set && !sym.desc.disc.timing && !summed_max;
+  assign summed_max = (summed == 3'd7);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_freq <= 1'b0;
+      summed    <= '0;
+    end else if (a_valid && a_rec.sos) begin
+      last_freq <= run_freq;
+      summed    <= carry_on ? summed + 1'b1 : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos) begin
+      last_symbol <= sym.desc.symbol;
+      last_mode   <= sym.desc.mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid && a_rec.sos && !carry_on) begin
       for (int c = 0; c < CANDIDATES; c++) begin
         score[c] <= '0;
       end
     end else if (pushed && cp_history[SPAN] && run_freq) begin
       for (int c = 0; c < CANDIDATES; c++) begin
-        score[c] <= score[c] + SCORE_W'(history[CANDIDATES-1-c]);
+        score[c] <= score[c] + TOTAL_W'(history[CANDIDATES-1-c]);
       end
     end
   end
@@ -241,8 +279,8 @@ module jcs_pilot_search
   pick_e                       pick_state;
   logic        [   CAND_W-1:0] pick_index;
   logic        [   CAND_W-1:0] best_index;
-  logic        [  SCORE_W-1:0] best_score;
-  logic        [  SCORE_W-1:0] second_score;
+  logic        [  TOTAL_W-1:0] best_score;
+  logic        [  TOTAL_W-1:0] second_score;
   logic        [          1:0] best_pattern;
   logic        [ ENERGY_W-1:0] best_energy;
   logic        [ ENERGY_W-1:0] second_energy;
@@ -375,8 +413,8 @@ module jcs_pilot_search
   // 5/4 of the second energy. A single candidate has no runner-up.
   always_ff @(posedge clk) begin
     ioff_sure  <= (best_score > second_score) &&
-                  ((SCORE_W + 4)'(best_score) << 3 >=
-                   ((SCORE_W + 4)'(second_score) << 3) + (SCORE_W + 4)'(second_score));
+                  ((TOTAL_W + 4)'(best_score) << 3 >=
+                   ((TOTAL_W + 4)'(second_score) << 3) + (TOTAL_W + 4)'(second_score));
     phase_sure <= (best_energy > second_energy) &&
                   ((ENERGY_W + 3)'(best_energy) << 2 >=
                    ((ENERGY_W + 3)'(second_energy) << 2) + (ENERGY_W + 3)'(second_energy));

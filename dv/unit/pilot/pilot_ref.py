@@ -362,6 +362,22 @@ def ioff_ref(branches, pilots, mode, span=16, detail=False):
     return (best, runner_up_ratio(scores)) if detail else best
 
 
+def ioff_sum_ref(symbols, pilots, mode, span=16):
+    """Integer offset and ratio from the scores summed over several symbols,
+    each a list of branches."""
+    mag = sum(np.abs(y) for branches in symbols for y in branches)
+    return ioff_ref([mag], pilots, mode, span, detail=True)
+
+
+def fractional(y, mode, eps):
+    """Carriers moved up by a fraction eps of a spacing, with the ICI it causes."""
+    n = fft_size(mode)
+    full = np.zeros(n, dtype=complex)
+    full[:len(y)] = y
+    t = np.fft.ifft(full) * np.exp(2j * math.pi * eps * np.arange(n) / n)
+    return np.fft.fft(t)[:len(y)]
+
+
 def phase_ref(branches, pilots, mode, count, detail=False, offset=0):
     """Pattern phase relative to the window count, for carriers that appear
     `offset` indices above their nominal positions; with detail also the ratio."""

@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import pilot_ref as ref  # noqa: E402
 
 Q12 = 4096.0
+DISC_RESTART = 8  # disc.restart in the descriptor
 
 
 class Check:
@@ -220,8 +221,9 @@ def test_ioff(args):
                 y = ref.receive(x, mode, start, offset=d or 0, snr_db=5,
                                 common=rng.uniform(0, 6.3), rng=rng)
                 parts.append(ref.quantize(y))
+            # every symbol opens its own attempt, so no score is carried over
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
-                        phase_ok=0, state=ref.ST_FREQ)
+                        phase_ok=0, state=ref.ST_FREQ, disc=DISC_RESTART)
             want, ratio = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
             pattern = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
                                     detail=True, offset=want)
@@ -259,6 +261,91 @@ def test_ioff(args):
         check.expect(e["terr_ok"] == 0, "terr_ok without the pattern phase")
     print(f"offset accepted in {held} of {len(offsets) * 3} symbols with a signal, "
           f"pattern phase with it in {both}")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Offset scores summed over the FREQ symbols of one attempt
+# -----------------------------------------------------------------------------
+def test_ioff_sum(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "ioff_sum.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(41)
+    attempts = []
+    symbol = 300
+    plan = [(0, 12), (1, 6), (2, 2)]
+    for mode, count in plan:
+        guard = (mode + 2) % 4
+        for attempt in range(count + 1):
+            noise = attempt == count
+            d = int(rng.integers(-12, 13))
+            eps = float(rng.uniform(-0.45, 0.45))
+            # the second attempt of each mode follows a gap in the window count
+            if attempt == 1:
+                symbol += 3
+            phase = int(rng.integers(0, pilots.period))
+            start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
+            common = rng.uniform(0, 6.3)
+            history = []
+            rows = []
+            for step in range(3):
+                parts = []
+                for _ in range(args.branches):
+                    x = ref.transmit(pilots, mode, symbol, phase, rng)
+                    if noise:
+                        x = np.zeros_like(x)
+                    y = ref.receive(x, mode, start, offset=d, common=common)
+                    y = ref.fractional(y, mode, eps)
+                    sigma = 10 ** (-5 / 20)
+                    y = y + sigma * (rng.standard_normal(len(y))
+                                     + 1j * rng.standard_normal(len(y))) / math.sqrt(2)
+                    parts.append(ref.quantize(y))
+                disc = DISC_RESTART if step == 0 and attempt != 1 else 0
+                stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
+                            phase=phase, phase_ok=0, state=ref.ST_FREQ, disc=disc)
+                history.append(complex_of(parts))
+                alone = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
+                rows.append((ref.ioff_sum_ref(history, pilots, mode), alone))
+                symbol += 1
+            attempts.append((mode, None if noise else d, eps, rows))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "ioff_sum", args.seed)
+    check = Check("integer offset from the scores of consecutive FREQ symbols at 5 dB SNR")
+    total = sum(len(a[3]) for a in attempts)
+    check.expect(len(err) == total, f"{len(err)} records for {total} symbols")
+    records = iter(ref.err_dict(row) for row in err)
+    within = [0, 0, 0]
+    alone_within = [0, 0, 0]
+    signal = 0
+    for mode, d, eps, rows in attempts:
+        first = first_alone = None
+        for step, ((want, ratio), (alone, alone_ratio)) in enumerate(rows):
+            e = next(records, None)
+            if e is None:
+                break
+            label = "noise" if d is None else f"{d:+3d}{eps:+.2f}"
+            print(f"mode {mode + 1} offset {label} symbol {step}: ioff {e['ioff']:+3d} "
+                  f"ok {e['ioff_ok']} summed reference {want:+3d} margin {ratio:.3f}, "
+                  f"alone {alone:+3d} margin {alone_ratio:.3f}")
+            if d is None:
+                check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
+                continue
+            sure = margin_expect(ratio, ref.IOFF_MARGIN)
+            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
+            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"wrong offset accepted: {e}")
+            if e["ioff_ok"] and first is None:
+                first = step
+            if alone_ratio >= ref.IOFF_MARGIN and alone == d and first_alone is None:
+                first_alone = step
+        if d is None:
+            continue
+        signal += 1
+        for n in range(3):
+            within[n] += first is not None and first <= n
+            alone_within[n] += first_alone is not None and first_alone <= n
+    print(f"offset accepted within 1, 2 and 3 symbols: {within[0]}, {within[1]}, {within[2]} "
+          f"of {signal} attempts (each symbol alone: {alone_within[0]}, {alone_within[1]}, "
+          f"{alone_within[2]})")
     return check.finish()
 
 
@@ -969,6 +1056,7 @@ TESTS = {
     "pullin": test_pullin,
     "echo": test_echo,
     "ioff": test_ioff,
+    "ioff_sum": test_ioff_sum,
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,
