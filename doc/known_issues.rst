@@ -91,7 +91,13 @@ The table lists the tests and figures that miss the requirements.
        combination weighs each branch by its estimated channel power alone,
        which assumes one noise level on every branch, so the weak branch's
        noise enters at nearly full weight. With one noise floor
-       (top_d_uc1_low) the weight follows the signal level.
+       (top_d_uc1_low) the weight follows the signal level. A run of this
+       stimulus on 67c3d3f shows the slow climb after lock as well (0.4 to
+       7.8 dB over symbols 5 to 15). There branch 0's FFT output, before
+       jcs_eq, reads -12.0 to 5.2 dB over windows 5 to 11 against the
+       transmitted carriers and the true channel with the linear phase ramp
+       and the gain removed, so the climb arises before the equalizer,
+       probably from a carrier-frequency error after lock.
    * - top_d_rejoin_b0, top_d_rejoin_b1
      - A branch whose strobes stopped and came back is enabled again and
        joins out of time alignment: a locked window starts 134 ADC samples
