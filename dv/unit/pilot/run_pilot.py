@@ -305,21 +305,24 @@ def test_ioff_sum(args):
                             phase=phase, phase_ok=0, state=ref.ST_FREQ, disc=disc)
                 history.append(complex_of(parts))
                 alone = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
-                rows.append((ref.ioff_sum_ref(history, pilots, mode), alone))
+                summed = ref.ioff_sum_ref(history, pilots, mode)
+                pattern = ref.phase_ref(complex_of(parts), pilots, mode,
+                                        symbol % pilots.period, detail=True, offset=summed[0])
+                rows.append((summed, alone, pattern))
                 symbol += 1
-            attempts.append((mode, None if noise else d, eps, rows))
+            attempts.append((mode, None if noise else d, eps, phase, rows))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff_sum", args.seed)
     check = Check("integer offset from the scores of consecutive FREQ symbols at 5 dB SNR")
-    total = sum(len(a[3]) for a in attempts)
+    total = sum(len(a[4]) for a in attempts)
     check.expect(len(err) == total, f"{len(err)} records for {total} symbols")
     records = iter(ref.err_dict(row) for row in err)
     within = [0, 0, 0]
     alone_within = [0, 0, 0]
-    signal = 0
-    for mode, d, eps, rows in attempts:
+    signal = phased = accepted = 0
+    for mode, d, eps, phase, rows in attempts:
         first = first_alone = None
-        for step, ((want, ratio), (alone, alone_ratio)) in enumerate(rows):
+        for step, ((want, ratio), (alone, alone_ratio), pattern) in enumerate(rows):
             e = next(records, None)
             if e is None:
                 break
@@ -333,6 +336,16 @@ def test_ioff_sum(args):
             sure = margin_expect(ratio, ref.IOFF_MARGIN)
             check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
             check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"wrong offset accepted: {e}")
+            # the pattern comes from the deciding symbol alone
+            if e["ioff_ok"]:
+                phase_sure = margin_expect(pattern[1], ref.PHASE_MARGIN)
+                check.expect(phase_sure is None or e["phase_ok"] == phase_sure,
+                             f"phase_ok against {phase_sure}: {e}")
+                check.expect(e["phase_ok"] == 0 or e["phase"] == phase, f"phase {e}")
+                phased += e["phase_ok"]
+            else:
+                check.expect(e["phase_ok"] == 0, "phase_ok without a confident offset")
+            accepted += e["ioff_ok"]
             if e["ioff_ok"] and first is None:
                 first = step
             if alone_ratio >= ref.IOFF_MARGIN and alone == d and first_alone is None:
@@ -346,6 +359,7 @@ def test_ioff_sum(args):
     print(f"offset accepted within 1, 2 and 3 symbols: {within[0]}, {within[1]}, {within[2]} "
           f"of {signal} attempts (each symbol alone: {alone_within[0]}, {alone_within[1]}, "
           f"{alone_within[2]})")
+    print(f"pattern phase with the offset in {phased} of {accepted} accepted records")
     return check.finish()
 
 
