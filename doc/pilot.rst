@@ -361,6 +361,17 @@ symbol that started in ST_FREQ when the best score is at least 9/8 of the
 second best and above it. Otherwise jcs_loop tries again on the next symbol.
 Noise alone gives ratios of 1.003 to 1.04 in the unit tests, and a signal at 5
 dB gives 1.08 to 1.12 in mode 1 (60 table entries) and more in modes 2 and 3.
+
+The scores are summed over the FREQ symbols of one acquisition attempt,
+because the offset cannot change before jcs_loop accepts it. A FREQ symbol
+adds to the scores of the previous symbol when that symbol was also in
+ST_FREQ, its desc.symbol is one more, the mode is the same, desc.disc shows
+no restart, drop, commit, branch-set change or timing jump, and fewer than
+eight symbols have been summed. Otherwise the
+scores start from zero, so the first window after a confirmation (which
+carries disc.restart) opens a new sum. The margin is taken on the sums. The
+pattern energies are not summed, and the pattern of a FREQ record comes from
+that symbol alone.
 The search needs no look-ahead: an entry c is scored when index c + 16 has
 passed, from a 33-entry history of the magnitudes summed over the branches,
 and sixteen empty indices are shifted in after the last carrier.
@@ -507,9 +518,14 @@ pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven 
 echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
                                                                                   1/16 sample
 ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's margin (either way
-                      noise-only symbol per mode, timing +-6                      within 1% of 9/8), ioff right when ioff_ok,
-                                                                                  phase_ok as the 5/4 margin and phase right
+                      noise-only symbol per mode, timing +-6, every symbol        within 1% of 9/8), ioff right when ioff_ok,
+                      marked disc.restart                                         phase_ok as the 5/4 margin and phase right
                                                                                   when set, no flag on noise, terr_ok clear
+ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an  ioff_ok as the margin of the reference's summed
+                      offset of -12 .. +12 plus a residue of up to +-0.45         scores, ioff right when ioff_ok, phase_ok as
+                      spacing, 12, 6 and 2 attempts in modes 1, 2 and 3, one      the 5/4 margin of the deciding symbol and phase
+                      attempt after a gap in the window count, one noise-only     right when set, no flag on noise
+                      attempt per mode
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
                       and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc = A(n) + r, flags exact,
                       disc, bank, mode, branch set, a soft restart and a reset    cerr within 4 LSB of the reference, cerr_ok rules
@@ -561,9 +577,14 @@ set-point reading, twelve pairs, against the reference  0.00012 samples max     
 pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
 largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
 same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
-integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct      make run-pilot_s_ioff
-same in D                                               19 of 21, all correct      make run-pilot_d_ioff
-pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
+integer offset at 5 dB SNR, accepted with the margin    19 of 21, all correct      make run-pilot_s_ioff
+same in D                                               20 of 21, all correct      make run-pilot_d_ioff
+pattern phase with the offset in the same symbol        19 of 19 accepted offsets  make run-pilot_s_ioff
+summed offset accepted within 1, 2 and 3 symbols        14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
+same with every symbol alone (reference only)           14, 18, 18 of 20 attempts  make run-pilot_s_ioff_sum
+summed offset in D within 1, 2 and 3 symbols            15, 16, 17 of 20 attempts  make run-pilot_d_ioff_sum
+wrong offset accepted (summed)                          0 of 60 records (S and D)  make run-pilot_s_ioff_sum
+pattern phase with the summed offset                    50 of 52 accepted records  make run-pilot_s_ioff_sum
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
 B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB    make run-pilot_d_coherence
 B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence
