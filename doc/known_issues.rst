@@ -129,6 +129,12 @@ The table lists the tests and figures that miss the requirements.
        cycles, 40.7% of the symbol, against the planned 40%. The drain after
        each stage cannot be overlapped. Every result is still ready before the
        next window ends.
+   * - make synth VARIANT=d
+     - The flow refuses variant D because the entry FIFO of jcs_eq_est holds
+       53 words of 85 bits (4,505 bits) there, over the flow's 4,096-bit
+       memory limit, and a FIFO cannot go on the single-port macro. Variant S
+       (37 words) passes. The variant D figures of implementation.rst were
+       measured with the limit raised to 4,608 bits for that run.
    * - top_c_echo_appear
      - A -6 dB echo at 80% of guard 1/8 appears at transmitted symbol 18 in
        mode 1 while locked. Guard centering moves r by about 6 samples per
@@ -230,7 +236,7 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- Line and branch coverage were not run. SymbiYosys proofs (make formal)
+- SymbiYosys proofs (make formal)
   exist only for the commit sequencer and the table engine of jcs_csr, and
   make formal is not yet included from the Makefile.
 - make pnr was not run. Variant D has 340,821 cells after synthesis, far past
@@ -406,3 +412,10 @@ Weaknesses
 - The jump event of the corner tests moves the ADC file pointer, so the
   truth no longer matches the strobe count, and those tests leave out the
   ISI-free invariant.
+- Verilator 5.052 never counts a return statement inside a branch of a
+  function, so make coverage counts every table lookup and saturation return
+  as missed. Whether those returns are reached is not measured.
+- Paths from rst_n are not timed before placement. The reset port drives the
+  synchronous reset logic of every flip-flop with no register between the
+  port and the units, so it needs a buffer tree that fits in the part of the
+  period left after its input delay.

@@ -209,10 +209,48 @@ or a landing. Each property of both proofs is also a concurrent assertion of
 jcs_csr_chk, run in every register unit test and every top-level test, where
 the reference contents have the full 448 words.
 
+Coverage
+========
+
+``make coverage`` builds every unit testbench and the top-level testbench of
+both variants with Verilator line, branch and user coverage, runs every unit
+test and five top-level tests (top_static_m3g8, top_reset, top_echo_m1g32,
+top_d_branch_drop and top_uc2), merges the counts with verilator_coverage and
+compares each unit with 90 % of its lines and branches. It also lists every
+cover property of the checkers and fails on one that was never hit. The
+uncovered lines are written to $(BUILD)/cov/uncovered.txt. The target is
+outside make test. Its run for this release took 32 minutes with three jobs.
+
+The table gives the figures of that run. The units of rtl/if, rtl/pkg and
+rtl/top hold no statement that Verilator counts.
+
+=========== ============ ============== ========
+Unit        Lines (%)    Branches (%)   Waived
+=========== ============ ============== ========
+jcs_ddc     96.2         95.8           0
+jcs_acq     97.7         97.6           36
+jcs_fft     98.0         97.3           0
+jcs_pilot   98.6         98.1           0
+jcs_loop    93.8         94.1           0
+jcs_eq      95.8         94.0           0
+jcs_csr     100.0        100.0          0
+common      100.0        100.0          0
+=========== ============ ============== ========
+
+The exclusions are in dv/coverage_waivers.txt, each with its reason. The only
+one is the arctangent table of jcs_acq_cordic, which is called with generate
+constants and folded by the compiler. Note that Verilator 5.052 never counts a
+return statement inside a branch of a function, so the lookup tables and
+saturation returns of the units count as missed and the figures are lower
+bounds. Every cover property (locked, unlocked, clipped command, jump and
+direct track in jcs_loop_chk) was hit. In that run top_echo_m1g32 failed its
+ISI-free check, so its counts are not included, and the known failure
+acq_rejoin failed as listed.
+
 Not run
 =======
 
-Line and branch coverage, SymbiYosys proofs of units other than jcs_csr, the
+SymbiYosys proofs of units other than jcs_csr, the
 reconfiguration use case
 (use case 2) and gate-level simulation were not run for this release. The full
 acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs,
