@@ -121,9 +121,6 @@ The table lists the tests and figures that miss the requirements.
        the primary branch is branch 0 by activity, and only the primary is
        correlated, so no window and no coherence ever arrive to change it.
        The model acquires on the branch with signal and gives 20.25 dB.
-   * - top_uc2_guard
-     - The broadcaster's change of guard 1/8 to 1/16 in mode 1 while locked is
-       reacquired after 19.1 symbols against 16.
    * - fft_d_b2b
      - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
        cycles, 40.7% of the symbol, against the planned 40%. The drain after

@@ -58,10 +58,14 @@ def main():
     carriers = {p: (b[:, 2] + 1j * b[:, 3]) / 4096.0 for p, b in beats.items()}
     mapping = map_symbols(carriers, order, symbols)
 
+    # After a guard change the model's windows are not the design's, so CSI is
+    # compared only before it.
+    change = getattr(model["scenario"], "guard_change", None)
+    last_tx = change[0] if change else len(symbols)
     ratios = []
     for position, rows in beats.items():
         tx = mapping[position]
-        w = by_tx.get(tx)
+        w = by_tx.get(tx) if tx < last_tx else None
         if w is None or w.csi is None or rows.shape[0] != w.csi.size:
             continue
         csi = rows[:, 4].astype(float)
