@@ -372,7 +372,8 @@ Weaknesses
   sample at which the testbench starts writing it, 0.3 of a useful part into
   a symbol. A write that straddled a boundary would land one symbol later in
   the design. The model's branch weights follow pilot.rst in floating point,
-  without the 7-bit phasor.
+  without the 7-bit phasor, and it removes the window-movement ramp from the
+  continual-pilot changes by a fit where jcs_pilot uses A(n).
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
   phase steps follow a drift that the Farrow rate has not removed, the store
   is turned although the channel did not move: at 20 ppm in mode 1 the MER
