@@ -44,7 +44,7 @@ def quarter_guard(side):
         paths = [Path(0.0, 0.0), Path(1600.0, -6.0, 0.8)]
     else:
         paths = [Path(1131.0, 0.0), Path(0.0, -6.0, 0.8)]
-    sc = Scenario(mode=2, guard=0, symbols=30, snr_db=25.0, ppm=5.0, cfo=-1.3,
+    sc = Scenario(mode=2, guard=0, symbols=36, snr_db=25.0, ppm=5.0, cfo=-1.3,
                   paths=paths, seed=331 if side > 0 else 332)
     return sc, Settings()
 
