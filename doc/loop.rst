@@ -80,15 +80,19 @@ FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m)
                                                     when err.phase_ok comes in the same record
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
-TRACK    loops and guard centering with the         all three lock detectors asserted, guard         16 windows
-         acquisition gain set (unless forced)       centering settled, and at guard 1/4 a profile
-                                                    taken if the guard correlation shows an echo,
-                                                    to LOCKED
+TRACK    loops and guard centering with the         all three lock detectors asserted, a clean       16 windows,
+         acquisition gain set (unless forced)       profile used by guard centering and guard        32 while
+                                                    centering settled, to LOCKED                     carrier and
+                                                                                                     pattern are
+                                                                                                     locked
 LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
          tracking gain set (unless forced)
 ======== ========================================== ================================================ ============
 
-A time-out counts the boundaries seen in the state and returns to SEARCH. Three
+A time-out counts the boundaries seen in the state and returns to SEARCH. The
+longer TRACK time-out applies at a boundary where the carrier and pattern
+detectors are both locked, so a signal loss still ends TRACK after 16 windows
+while guard centering gets the time of `TRACK budget`_. Three
 further events return to SEARCH from any state: acq.change (another pair
 confirmed while running), cfg.restart and cfg.enable low. Every return to
 SEARCH from another state pulses acq.reacquire for one cycle, and stat.ev_unlock
@@ -148,27 +152,34 @@ corrected window. The carrier detector needs two valid carrier errors, and the
 error that compares the window before the integer correction with the one after
 it is not valid.
 
-The table gives the window whose record brings LOCKED and the time of LOCKED,
-with the error of every corrected window within the timing threshold. It holds
-for a first window that is early by up to 2047 samples or late by up to Ng
-samples. A later first window needs a shift below -Ng, which the window
-generator clips, and the rest is commanded from the next record, one symbol
-later. The first column states what the FREQ record of jcs_pilot carries.
+With these rules the detectors alone would lock on the record of window 3 or 4.
+LOCKED also waits for guard centering, which must have used a clean delay
+profile since TRACK entry and be settled (`Guard centering`_). The profile
+delivered with the record of window k comes from the pilot store of windows
+k - 4 to k - 1, and jcs_eq fills the store from the first window after TRACK
+entry, so the first profile comes with the record of window 5 (seen in the
+records of top_c_sweep_600 and top_c_quarter_late). After an integer correction
+that store still holds the landing window, so the first clean profile is the
+one of window 6.
 
-===================================== ========= ============= ============== ==============
-FREQ record of window 0               ioff      First timing  LOCKED on the  LOCKED at most
-                                                update from   record of
-===================================== ========= ============= ============== ==============
-ioff_ok, phase_ok and terr_ok         0         window 0      window 3       9 T + lambda
-ioff_ok, phase_ok and terr_ok         not 0     window 0      window 4       10 T + lambda
-ioff_ok and phase_ok                  0         window 1      window 4       10 T + lambda
-ioff_ok and phase_ok                  not 0     window 2      window 5       11 T + lambda
-ioff_ok only (phase in PHASE)         any       window 3      window 6       12 T + lambda
-===================================== ========= ============= ============== ==============
+The table gives the window whose record brings LOCKED on a single path and
+the time of LOCKED. It holds for a first window that is early by up to 2047
+samples or late by up to Ng samples. A later first window needs a shift below
+-Ng, which the window generator clips, and the rest is commanded from the next
+record, one symbol later. The first column states what the FREQ record of
+jcs_pilot carries.
 
-The symbol-by-symbol sequence of the fourth row, the longest one that meets the
-target, is listed in the next table (times are upper bounds from the first
-sample).
+===================================== ========= ============== ============== ==============
+FREQ record of window 0               ioff      First clean    LOCKED on the  LOCKED at most
+                                                profile        record of
+===================================== ========= ============== ============== ==============
+ioff_ok and phase_ok                  0         window 5       window 5       11 T + lambda
+ioff_ok and phase_ok                  not 0     window 6       window 6       12 T + lambda
+ioff_ok only (phase in PHASE)         any       window 7       window 7       13 T + lambda
+===================================== ========= ============== ============== ==============
+
+The symbol-by-symbol sequence of the first row is listed in the next table
+(times are upper bounds from the first sample).
 
 ============== =========================================================================
 Time           Event
@@ -176,27 +187,39 @@ Time           Event
 4.5 T          acq.confirmed, fractional offset loaded into ctl.nco_corr, state FREQ
 5.0 T          window 0 starts Ng/2 into the guard
 6 T            boundary 0
-6 T + lambda   record of window 0: integer offset and pattern phase, state TRACK
-7 T            boundary 1: integer correction lands in the NCO
-7 T + lambda   record of window 1 ignored (collected with the old NCO word)
-8 T + lambda   record of window 2: first timing update with gain 1.0
-9 T            boundary 3: window 4 is the first window moved by the correction
-9 T + lambda   record of window 3: timing error still uncorrected, first valid carrier error
-10 T + lambda  record of window 4: first good timing error, carrier detector locked
-11 T + lambda  record of window 5: second good timing error, LOCKED
+6 T + lambda   record of window 0: integer offset 0 and pattern phase, state TRACK
+7 T + lambda   record of window 1: first timing update with gain 1.0
+8 T            boundary 2: window 3 is the first window moved by the correction
+9 T + lambda   record of window 3: first good timing error
+10 T + lambda  record of window 4: second good timing error, detectors locked
+11 T + lambda  record of window 5: first profile, guard centering settled, LOCKED
 ============== =========================================================================
 
-The last row of the first table (pattern phase found in PHASE on window 2)
-misses the target by lambda. jcs_pilot sets phase_ok in a FREQ record whenever
-its pattern decision has its margin, and it sets no terr_ok there, so use case 3
-runs on the third or fourth row. A trial whose pattern decision lacks the
-margin on window 0 falls to the last row and misses. The time-outs of
-FREQ, PHASE and TRACK (4, 5 and 16 windows) are only used when the signal is
+Only the first row meets the 12 symbols of use case 3. A trial with an integer
+offset misses by lambda, and one whose pattern decision lacks its margin on
+window 0 misses by T + lambda. That is the cost of never locking before guard
+centering has seen the channel, and it is listed as a known issue. The
+time-outs of FREQ and PHASE (4 and 5 windows) are only used when the signal is
 lost or a result never becomes confident, and a guard change is handled by
 acq.change in every state. After a guard change jcs_acq starts the windows of
-the new pair within 5 symbols (doc/acq.rst), and the fourth row adds at most
-6 T + lambda from the start of window 0, so the new pair is locked within
-12 symbols of the change, against the 16 of the requirement.
+the new pair within 5 symbols (doc/acq.rst), and the second row adds at most
+7 T + lambda from the start of window 0, so a single-path channel is locked
+again within 13 symbols of the change, against the 16 of the requirement.
+
+TRACK budget
+------------
+
+With an echo, guard centering walks r after the first clean profile. Each
+profile moves r by r_k of its distance to the target, at most N/64 samples,
+and guard centering is settled once that distance is within terr_thr. The
+longest walk is Ng/2 at guard 1/4 (1024 samples in mode 3). With the
+acquisition r_k of 0.5 it takes 6 records at the N/64 limit and 7 halvings
+down to 2 samples, so 13 records after the first clean profile. The timing
+detector, which reads every move in TRACK, is good again once the moves are
+below terr_thr, during the last two halvings. LOCKED therefore comes at most
+on the record of window 6 + 13 = 19, or 20 from PHASE, which is why TRACK may
+run 32 windows while the carrier and pattern detectors are locked. A lost
+signal unlocks the pattern detector, so it still ends TRACK after 16 windows.
 
 Timing controller
 =================
@@ -328,29 +351,37 @@ entry to TRACK had
 
    \left|\mathrm{clip}\bigl(r^{*},\ -2048\,N_g,\ 2048\,N_g\bigr) - r\right| > \mathrm{terr\_thr}
 
-and TRACK passes to LOCKED only while it is settled, so a locked window starts
-inside the ISI-free region. Entry to TRACK clears the condition. A lock reached
-before the first profile is held back only at guard 1/4, when the latest
-guard-correlation pulse shows a side (`Ambiguous paths at guard 1/4`_, margin
-Ng/8): then LOCKED waits for a record whose profile guard centering has used.
-At shorter guards the pulse extents at 5 dB differ by more than Ng/8 in about
-half of the symbols without any echo (lead and trail 32/21, 34/12 and 44/29 in
-mode 1 guard 1/32, make run-top_uc3_m1g3_1), so they cannot tell an echo. Waiting for a
-profile in every case would put LOCKED at 12 T + lambda or later whenever ioff
-is not zero, because the store holds the landing window until window 5.
+and TRACK passes to LOCKED only after guard centering has used a clean profile
+since the entry to TRACK and while it is settled, so a locked window starts
+inside the ISI-free region. Entry to TRACK clears both conditions. The rule
+holds at every guard, because neither the pulse extents of the guard
+correlation nor the timing error show an echo that the half-guard window
+still clears.
+
+A profile is clean when no window of its store was collected before the
+integer correction landed. After a TRACK entry from FREQ with ioff not zero,
+jcs_eq has stored the pilots of the landing window, whose carriers are off by
+ioff, and the profile of such a store shows an alias at N/12 from the strongest
+path. Guard centering then ignores err.prof_ok until the record of the fifth
+window after the landing window (its number is sync.symbol at the first
+boundary after the entry). An entry through PHASE sets no wait, because PHASE
+itself waits for a window collected after the landing. No top-level run has
+entered TRACK through PHASE.
 
 Guard centering is frozen while the guard-centering hold runs: a profile that
 arrives then leaves r, r_new and the settled condition unchanged. The hold is
 loaded with 8 at a jump of the error and counts down by one at every boundary.
-It is also loaded at a TRACK entry from FREQ with ioff not zero, because jcs_eq
-stores the pilots of the landing window, whose carriers are off by ioff, and
-the profile of such a store shows an alias at N/12 from the strongest path.
-Eight boundaries cover the pilot store span (P at most 4) and the two symbols by
-which the profile reported with a record lags that record's window. Window
-shifts alone do not load the hold, because jcs_eq turns every stored pilot by
-the movement of A + r since its own symbol, so a store that spans a shift is
-consistent. A channel step is not compensated, and its mixed store shows false
-paths.
+Eight boundaries cover the pilot store span (P at most 4) and the record by
+which the profile lags, with margin. Window shifts alone do not load the hold,
+because jcs_eq turns every stored pilot by the movement of A + r since its own
+symbol, so a store that spans a shift is consistent. A channel step is not
+compensated, and its mixed store shows false paths.
+
+The loop's own moves of r never count as a jump. The error of the window after
+a move reads the move of the set-point (the window follows one boundary later),
+and e_abs subtracts the same r, so the open-loop slope does not see it. Because
+a move is at most N/64 samples, the reading stays inside the range of terr and
+does not wrap.
 
 Ambiguous paths at guard 1/4
 ----------------------------
@@ -559,29 +590,30 @@ that carries the step.
 Test       Content                                                    Result
 ========== ========================================================== ====================================================
 states     full sequence, loss, acq.change, the three time-outs,      LOCKED 4 symbols after TRACK entry with a 5-sample
-           phase_ok before landing, restart, disable, reset in LOCKED initial error, every transition as specified
+           the long TRACK time-out without a profile, phase_ok before initial error, TRACK left after 32 windows without
+           landing, restart, disable, reset in LOCKED                 a profile, every transition as specified
 exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at once after each change, after 4, 5 and 16
            loss (no confident result, no pilots) in each, results     windows after each loss, unconfident results
            that are not confident followed by confident ones          retried on the next symbol
-timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of windows 2 to 5 as in the
-           window -150 to +150 samples off, timing error on the       acquisition timeline table, window within 0.07
+timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of window 5 (ioff 0) or 6 as in
+           window -150 to +150 samples off, timing error on the       the acquisition timeline table, window within 0.015
            offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
-           an alias at -682 samples in the first profiles, garbage    while the landing window is in the store, carrier
-           carrier errors marked valid on the two windows after the   within 0.01 spacing after 12 windows
-           correction
+           first profile with record 5, an alias at -682 samples in   while the landing window is in the store, carrier
+           it after an integer correction, garbage carrier errors     within 0.01 spacing after 12 windows
+           marked valid on the two windows after the correction
 jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
            SEARCH                                                     only, all ones after SEARCH
-waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 with the echo at guard 1/4, on
-           symmetric, guard 1/32 with the pulse wider after, first    record 1 in the other two
+waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 in all three, after guard
+           symmetric, guard 1/32 with the pulse wider after, first    centering has settled
            profile with record 6
 lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.048 and
            -20 ppm, noise 0.02 sample RMS                             0.023 sample (target 1/16), first symbol after lock
                                                                       0.21 and 0.12 sample
-ambiguous  mode 3 guard 1/4, profile path at -1131 with the pulse     r = -799.9, +565.5 and 0 samples (targets -800,
+ambiguous  mode 3 guard 1/4, profile path at -1131 with the pulse     r = -799.9, +565.4 and 0 samples (targets -800,
            wider after, wider before and without a side, and the      +565.5, held), r = +512 (clipped at Ng/2) at guard
-           same report at guard 1/8                                   1/8, lock kept
+           same report at guard 1/8                                   1/8, lock kept, no lock without a side
 step       40-sample window step in mode 3 guard 1/8, 20 ppm,         within 1 sample in 7 symbols (tracking set) and 4
            noise 0.02 sample RMS, both gain sets and both signs       (acquisition set), 0% overshoot, RMS error 0.012
                                                                       sample, rate 29 LSB from the drift
@@ -616,7 +648,8 @@ count so that the offset appears as timing drift only. It collects windows of N
 Fs samples from jcs_ddc with gaps of Ng plus the applied shift, measures each
 window start on the transmitter's timeline from the phase difference of the two
 tones, and returns that error to jcs_loop half a window after the boundary with
-ioff_ok, phase_ok and terr_ok set. The expected values come from the scenario,
+ioff_ok, phase_ok and terr_ok set and a single-path profile (prof_ok, first and
+last path at 0). The expected values come from the scenario,
 not from the design. The Farrow rate must equal the sampling offset
 (ppm * 2^32 / 10^6) within 2%, the RMS window error over the last 20 symbols
 must stay under 1/16 sample, and the window start of each of those symbols must

@@ -17,10 +17,11 @@ module jcs_loop
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int COUNT_W = 5;
+  localparam int COUNT_W = 6;
   localparam logic [COUNT_W-1:0] FREQ_LIMIT = COUNT_W'(4);
   localparam logic [COUNT_W-1:0] PHASE_LIMIT = COUNT_W'(5);
   localparam logic [COUNT_W-1:0] TRACK_LIMIT = COUNT_W'(16);
+  localparam logic [COUNT_W-1:0] TRACK_LIMIT_LONG = COUNT_W'(32);
   localparam int APPLIED_W = 25;  // shift and step, Q.12 samples
   localparam int MOVED_W = 26;  // applied plus rate drift, Q.12 samples
   localparam int MIX_W = 30;
@@ -28,6 +29,7 @@ module jcs_loop
   localparam int HOLD_W = 4;
   localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
   localparam int PATH_W = SHIFT_W + 2;
+  localparam logic [SYM_W-1:0] STORE_CLEAN = SYM_W'(5);
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -55,6 +57,7 @@ module jcs_loop
   logic        [MAX_BRANCHES-1:0] branch_good_q;
   logic        [      HOLD_W-1:0] hold_q;
   logic                           skip_pending_q;
+  logic                           store_wait_q;
   logic                           skip_armed_q;
   logic                           carrier_skip_q;
   logic                           reacquire_q;
@@ -159,13 +162,16 @@ module jcs_loop
   assign change_stop   = acq.change && (state_q != ST_SEARCH);
   assign windows_next  = (windows_q == '1) ? windows_q : windows_q + 1'b1;
 
+  // TRACK runs twice as long while the carrier and pattern detectors are
+  // locked, so that guard centering can walk r across a long echo
   always_comb begin
     timeout = 1'b0;
     if (sync.boundary) begin
       case (state_q)
         ST_FREQ:  timeout = (windows_next >= FREQ_LIMIT);
         ST_PHASE: timeout = (windows_next >= PHASE_LIMIT);
-        ST_TRACK: timeout = (windows_next >= TRACK_LIMIT);
+        ST_TRACK:
+        timeout = (windows_next >= ((locked[2:1] == 2'b11) ? TRACK_LIMIT_LONG : TRACK_LIMIT));
         default:  timeout = 1'b0;
       endcase
     end
@@ -343,6 +349,8 @@ module jcs_loop
   logic                      first_ambiguous;
   logic                      last_ambiguous;
   logic                      prof_ok_q;
+  logic        [  SYM_W-1:0] store_age;
+  logic                      store_clean;
   logic signed [SHIFT_W-1:0] prof_first_q;
   logic signed [SHIFT_W-1:0] prof_last_q;
 
@@ -350,6 +358,13 @@ module jcs_loop
   assign ambiguous_limit = ambiguous_distance(mode_q);
   assign first_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_first_q) < -ambiguous_limit);
   assign last_ambiguous  = (guard_q == GUARD_1_4) && (PATH_W'(err_last_q) > ambiguous_limit);
+
+  // The profile of a record comes from the store of the four windows before
+  // it, so after an integer correction the first clean one is that of the
+  // fifth record after the landing window
+  assign store_age       = err_symbol_q - land_symbol_q;
+  assign store_clean     = !store_wait_q ||
+                           (!skip_pending_q && !store_age[SYM_W-1] && (store_age >= STORE_CLEAN));
 
   always_comb begin
     first_path  = PATH_W'(err_first_q);
@@ -383,7 +398,8 @@ module jcs_loop
       end
 
       // Without a side, an ambiguous profile leaves r alone
-      prof_ok_q <= err_prof_ok_q && !((first_ambiguous || last_ambiguous) && side_q == SIDE_NONE);
+      prof_ok_q <= err_prof_ok_q && store_clean &&
+                   !((first_ambiguous || last_ambiguous) && side_q == SIDE_NONE);
       prof_first_q <= SHIFT_W'((first_path < last_path) ? ((first_path < 0) ? first_path : '0)
                                                         : ((last_path < 0) ? last_path : '0));
       prof_last_q  <= SHIFT_W'((first_path > last_path) ? ((first_path > 0) ? first_path : '0)
@@ -451,6 +467,7 @@ module jcs_loop
       branch_good_q  <= '1;
       hold_q         <= '0;
       skip_pending_q <= 1'b0;
+      store_wait_q   <= 1'b0;
       skip_armed_q   <= 1'b0;
       carrier_skip_q <= 1'b0;
       reacquire_q    <= 1'b0;
@@ -493,6 +510,7 @@ module jcs_loop
         branch_good_q  <= '1;
         hold_q         <= '0;
         skip_pending_q <= 1'b0;
+        store_wait_q   <= 1'b0;
         skip_armed_q   <= 1'b0;
         carrier_skip_q <= 1'b0;
         windows_q      <= '0;
@@ -565,12 +583,10 @@ module jcs_loop
                   sp_phase_q     <= err_phase_q;
                   sp_phase_ok_q  <= 1'b1;
                   state_q        <= ST_TRACK;
-                  skip_pending_q <= (err_ioff_q != '0);
                   // jcs_eq stores the pilots of the window in flight at the
-                  // landing, so the first profiles are not trusted
-                  if (err_ioff_q != '0) begin
-                    hold_q <= HOLD_WINDOWS;
-                  end
+                  // landing, whose carriers are off by ioff
+                  skip_pending_q <= (err_ioff_q != '0);
+                  store_wait_q   <= (err_ioff_q != '0);
                   // A timing error measured with this offset and phase is
                   // taken again in TRACK, after the datapath has been cleared.
                   err_pending_q <= err_terr_ok_q;
@@ -589,6 +605,9 @@ module jcs_loop
             end
             ST_TRACK, ST_LOCKED: begin
               skip_armed_q <= 1'b0;
+              if (store_clean) begin
+                store_wait_q <= 1'b0;
+              end
               if (!skip_now) begin
                 carrier_skip_q <= 1'b0;
               end
@@ -632,11 +651,8 @@ module jcs_loop
           if (calc_nco_ok) begin
             nco_next_q <= calc_nco;
           end
-          // At guard 1/4, a guard-correlation pulse that shows an echo makes
-          // LOCKED wait for a profile. At shorter guards the pulse extents are
-          // too noisy at low SNR to tell an echo.
-          if ((state_q == ST_TRACK) && (locked == 3'b111) && !calc_guard_far &&
-              (calc_prof_seen || (side_q == SIDE_NONE) || (guard_q != GUARD_1_4))) begin
+          // LOCKED waits for guard centering to settle on a clean profile
+          if ((state_q == ST_TRACK) && (locked == 3'b111) && calc_prof_seen && !calc_guard_far) begin
             state_q   <= ST_LOCKED;
             ev_lock_q <= 1'b1;
           end

@@ -18,6 +18,8 @@ AUTO, FORCE_ACQ, FORCE_TRK = 0, 1, 2
 FREQ_LIMIT = 4
 PHASE_LIMIT = 5
 TRACK_LIMIT = 16
+TRACK_LIMIT_LONG = 32
+STORE_CLEAN = 5
 MA_LEN = 16
 OUTLIER = 4096
 SLOPE_MAX = 8192
@@ -131,6 +133,8 @@ class LoopRef:
         self.branch_good = 3
         self.hold = 0
         self.skip_pending = self.skip_armed = 0
+        self.store_wait = 0
+        self.store_clean = 1
         self.carrier_skip = 0
         self.side = SIDE_NONE
         self.a_hist = [0, 0]
@@ -205,6 +209,13 @@ class LoopRef:
         self.side = SIDE_AFTER if spread > margin else SIDE_BEFORE if spread < -margin \
             else SIDE_NONE
 
+    def clean(self, e):
+        """No window of the profile's store was taken before the integer correction."""
+        if not self.store_wait:
+            return 1
+        age = (e["symbol"] - self.land_symbol) & 0xFFFF
+        return int(not self.skip_pending and age < 0x8000 and age >= STORE_CLEAN)
+
     def profile(self, e):
         """Profile extents with the side of ambiguous paths resolved."""
         m = self.mode
@@ -212,6 +223,8 @@ class LoopRef:
         amb_first = self.guard == 0 and first < -AMBIGUOUS[m]
         amb_last = self.guard == 0 and last > AMBIGUOUS[m]
         if (amb_first or amb_last) and self.side == SIDE_NONE:
+            ok = 0
+        if not self.store_clean:
             ok = 0
         clip = lambda v: max(-2048, min(2047, v))
         if amb_first and self.side == SIDE_AFTER:
@@ -235,7 +248,7 @@ class LoopRef:
         self.a_hist = [a, self.a_hist[0]]
         self.c_hist = [a + rd, self.c_hist[0], self.c_hist[1]]
         self.last_bsym = symbol
-        self.bcount = min(self.bcount + 1, 31)
+        self.bcount = min(self.bcount + 1, 63)
         if self.skip_pending:
             self.skip_pending, self.skip_armed, self.land_symbol = 0, 1, symbol
             self.carrier_skip = 1
@@ -248,7 +261,8 @@ class LoopRef:
                 self.landed, self.land_symbol = 1, symbol
             if self.bcount >= PHASE_LIMIT:
                 self.enter_search(True)
-        elif self.state == TRACK and self.bcount >= TRACK_LIMIT:
+        elif self.state == TRACK and self.bcount >= \
+                (TRACK_LIMIT_LONG if self.det[1].flag and self.det[2].flag else TRACK_LIMIT):
             self.enter_search(True)
 
     def error(self, e):
@@ -265,8 +279,7 @@ class LoopRef:
                     self.sp_phase, self.sp_phase_ok = e["phase"], 1
                     self.state = TRACK
                     self.skip_pending = int(e["ioff"] != 0)
-                    if e["ioff"] != 0:
-                        self.hold = HOLD_WINDOWS
+                    self.store_wait = int(e["ioff"] != 0)
                     self.track_init()
                     if e["terr_ok"]:
                         self.error(e)
@@ -286,6 +299,9 @@ class LoopRef:
         self.skip_armed = 0
         if skip:
             return
+        self.store_clean = self.clean(e)
+        if self.store_clean:
+            self.store_wait = 0
         cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
                                         e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
         self.carrier_skip = 0
@@ -316,8 +332,7 @@ class LoopRef:
         thr = lk["energy_thr"]
         self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
                            lk["lock_count"], lk["loss_count"])
-        if self.state == TRACK and all(self.locks()) and not self.guard_far and \
-                (self.prof_seen or self.side == SIDE_NONE or self.guard != 0):
+        if self.state == TRACK and all(self.locks()) and not self.guard_far and self.prof_seen:
             self.state = LOCKED
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
@@ -421,7 +436,7 @@ class Bench:
         self.terr_noise = 0.0  # samples RMS
         self.cerr_noise = 0.0  # ANG LSB RMS
         self.energy = 7000
-        self.prof = (0, 0, 0)  # prof_ok, first, last
+        self.prof = (1, 0, 0)  # prof_ok, first, last
         self.trace = []        # (symbol, state, x in samples, shift, rate, nco, r)
 
     def expect(self):
@@ -613,6 +628,17 @@ def scenario_states(b, fails):
     for _ in range(TRACK_LIMIT):
         b.symbol_step()
     check(r.state == SEARCH, "TRACK time-out after %d windows" % TRACK_LIMIT, fails)
+    # Carrier and pattern locked, no profile: the longer TRACK time-out
+    b.energy = 7000
+    b.prof = (0, 0, 0)
+    b.acquire(0, 2, 0, 0, 0.0)
+    states = []
+    for _ in range(TRACK_LIMIT_LONG):
+        b.symbol_step()
+        states.append(r.state)
+    check(states[-2] == TRACK and r.state == SEARCH,
+          "no profile: TRACK time-out after %d windows" % TRACK_LIMIT_LONG, fails)
+    b.prof = (1, 0, 0)
     # Soft restart and disable from LOCKED; the carrier correction kept through
     # the returns to SEARCH above is right for this signal
     b.energy = 7000
@@ -1040,10 +1066,11 @@ def scenario_exits(b, fails):
 def scenario_timeline(b, fails):
     """Pattern phase from the integer-offset symbol and the full first correction."""
     r = b.ref
-    for ioff, x0, want, terr_ok in ((3, 150.0, 6, 0), (0, -150.0, 5, 0), (0, 1.0, 4, 0),
-                                    (-2, 60.0, 6, 0), (3, 150.0, 5, 1), (0, -150.0, 4, 1)):
+    for ioff, x0, want, terr_ok in ((3, 150.0, 7, 0), (0, -150.0, 6, 0), (0, 1.0, 6, 0),
+                                    (-2, 60.0, 7, 0), (3, 150.0, 7, 1), (0, -150.0, 6, 1)):
         b.ref.reset()
         b.reset()
+        b.prof = (0, 0, 0)
         spacing = 1 << (18 - 2)
         b.f_true = ioff * spacing + 700
         b.drift = ppm_word(-20)
@@ -1058,16 +1085,17 @@ def scenario_timeline(b, fails):
         locked_at = None
         r_seen = 0
         for k in range(2, 12):
-            # The store holds the landing window until it is replaced, and its
-            # profile shows an alias at N/12
-            b.prof = (1, -682, 0) if (ioff != 0 and k < 8) else (0, 0, 0)
+            # The first profile comes with the record of window 5. After an
+            # integer correction its store still holds the landing window, and
+            # it shows an alias at N/12.
+            b.prof = (0, 0, 0) if k < 5 else (1, -682, 0) if (ioff != 0 and k == 5) else (1, 0, 0)
             garbage = dict(cerr=60000) if (k == 2 and ioff != 0) else {}
             b.symbol_step(**garbage)
             states.append(r.state)
             r_seen = max(r_seen, abs(r.r))
             if r.state == LOCKED and locked_at is None:
                 locked_at = k + 1
-        b.prof = (0, 0, 0)
+        b.prof = (1, 0, 0)
         if ioff != 0:
             check(r_seen == 0, "ioff %+d: r held while the landing window is in the store" % ioff,
                   fails)
@@ -1142,7 +1170,7 @@ def scenario_ambiguous(b, fails):
     r = b.ref
     cases = (("echo +1600, pulse wider after", 968, 1442, -800.0),
              ("echo -1131, pulse wider before", 1363, 911, 565.5),
-             ("echo -1131, pulse without a side", 1024, 1024, 0.0))
+             ("echo -1131, pulse without a side", 1024, 1024, None))
     for label, lead, trail, want in cases:
         b.ref.reset()
         b.reset()
@@ -1154,6 +1182,11 @@ def scenario_ambiguous(b, fails):
             b.pulse(lead, trail)
             b.symbol_step()
         got = r.r / 4096
+        if want is None:
+            # No usable profile, so no lock and r held
+            check(got == 0.0 and r.state != LOCKED,
+                  "%s: r %.1f samples, %s" % (label, got, STATE_NAMES[r.state]), fails)
+            continue
         check(abs(got - want) < 1.0, "%s: r %.1f samples (target %.1f)" % (label, got, want), fails)
         check(r.state == LOCKED, "%s: %s" % (label, STATE_NAMES[r.state]), fails)
     # Guard 1/8: the same report is not ambiguous and is taken as it is
@@ -1196,12 +1229,12 @@ def scenario_lag(b, fails):
 
 
 def scenario_waitprof(b, fails):
-    """At guard 1/4 LOCKED waits for a profile when the pulse shows an echo."""
+    """LOCKED waits for the first profile at every guard, whatever the pulse shows."""
     r = b.ref
-    cases = (("guard 1/4, pulse wider after", 0, 900, 1300, True),
-             ("guard 1/4, symmetric pulse", 0, 1024, 1024, False),
-             ("guard 1/32, pulse wider after", 3, 24, 40, False))
-    for label, guard, lead, trail, wait in cases:
+    cases = (("guard 1/4, pulse wider after", 0, 900, 1300),
+             ("guard 1/4, symmetric pulse", 0, 1024, 1024),
+             ("guard 1/32, pulse wider after", 3, 24, 40))
+    for label, guard, lead, trail in cases:
         b.ref.reset()
         b.reset()
         b.prof = (0, 0, 0)
@@ -1216,12 +1249,8 @@ def scenario_waitprof(b, fails):
         text = "".join(STATE_NAMES[v][0] for v in states)
         first = states.index(LOCKED) if LOCKED in states else None
         print("  %s: %s, r %.1f samples" % (label, text, r.r / 4096))
-        if wait:
-            check(first is not None and first >= 6,
-                  "%s: LOCKED only after the first profile (record %s)" % (label, first), fails)
-        else:
-            check(first is not None and first < 6,
-                  "%s: LOCKED without waiting for a profile (record %s)" % (label, first), fails)
+        check(first is not None and first >= 6,
+              "%s: LOCKED only after the first profile (record %s)" % (label, first), fails)
 
 
 SCENARIOS = {

@@ -318,7 +318,10 @@ module tb_drift;
         err_bus.ioff_ok   <= 1'b1;
         err_bus.phase     <= '0;
         err_bus.phase_ok  <= 1'b1;
-        err_bus.prof_ok   <= 1'b0;
+        // Single path at the strongest path's position
+        err_bus.prof_ok    <= 1'b1;
+        err_bus.prof_first <= '0;
+        err_bus.prof_last  <= '0;
         err_bus.coherent  <= '1;
       end
     end
