@@ -144,7 +144,7 @@ class DualModel(sync.SyncModel):
         self.gain_force = 0
         self.branch_mask = (1 << len(adcs)) - 1
         self.window_end = 0.0
-        self.rejoin_delay = 0
+        self.starts_after = {}
         self.count = len(adcs)
         self.threshold = getattr(sc, "coh_threshold", COH_THRESHOLD)
 
@@ -171,13 +171,16 @@ class DualModel(sync.SyncModel):
         branch that returns is disabled and enabled again by two commits, so it
         joins at the second window that starts afterwards.
         """
+        for index, (sample, _, on) in enumerate(self.events):
+            if on and first > sample:
+                self.starts_after[index] = self.starts_after.get(index, 0) + 1
         state = [True] * self.count
-        for sample, branch, on in self.events:
+        for index, (sample, branch, on) in enumerate(self.events):
             if sample > last:
                 break
             if not on:
                 state[branch] = False
-            elif sample + self.rejoin_delay < first:
+            elif self.starts_after.get(index, 0) >= 2:
                 state[branch] = True
         return [b for b in range(self.count) if state[b]]
 
@@ -189,7 +192,6 @@ class DualModel(sync.SyncModel):
                           for out in self.outs])
         step = 2.0 * (1 + self.rate * 2.0 ** -32)
         first = 4 * (self.position - (self.j - start) * step)
-        self.rejoin_delay = 8 * n
         self.window_end = first + 4 * step * n
         present = self.branch_set(first, self.window_end)
         self.present = [b for b in present if self.branch_mask >> b & 1]
