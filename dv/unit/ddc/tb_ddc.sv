@@ -138,12 +138,14 @@ module tb_ddc;
   endtask
 
   task automatic boundary(input bit command, input int step);
-    ctl.cmd_valid <= command;
-    ctl.step      <= STEP_W'(step);
-    sync.boundary <= 1'b1;
+    ctl.cmd_valid     <= command;
+    ctl.step          <= STEP_W'(step);
+    sync.boundary     <= 1'b1;
+    sync.step_applied <= command ? STEP_W'(step) : '0;
     @(posedge clk);
-    sync.boundary <= 1'b0;
-    ctl.cmd_valid <= 1'b0;
+    sync.boundary     <= 1'b0;
+    sync.step_applied <= '0;
+    ctl.cmd_valid     <= 1'b0;
   endtask
 
   task automatic land(input logic [NCO_W-1:0] if_word);
