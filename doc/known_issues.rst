@@ -140,7 +140,7 @@ The table lists the tests and figures that miss the requirements.
        windows before r arrives (on the tree of 12:01, r moved once by half
        its target and froze). On the working tree of 12:29 with the
        uncommitted jcs_loop.sv change of that time both tests pass. LOCKED
-       comes 23.1 (early) and 24.9 (late) symbols after the first sample with
+       comes 23.6 (early) and 24.9 (late) symbols after the first sample with
        r = +564.8 and -799.6 samples, and every locked window starts inside
        the ISI-free region. The model and the perfect receiver are not
        usable at this spread (6.2 and -6.6 dB), so the tests judge lock and
@@ -372,7 +372,7 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.1 and 24.9 symbols after the first sample (top_c_quarter_early and
+  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
   top_c_quarter_late), about twice the plan's 12 symbols, because r first
   moves after the guard-centering hold of TRACK entry and then walks at N/64
   samples per symbol.
