@@ -36,8 +36,8 @@ rst_n           in             synchronous reset, active low
 adc_data        in             12-bit two's complement IF sample
 adc_valid       in             sample strobe, nominally every 6 cycles
 cfg             jcs_cfg_if     if_word, branch_en[BRANCH], loss_strobes, land, restart
-ctl             jcs_ctl_if     nco_corr, rate, cmd_valid, step
-sync            jcs_sync_if    boundary, collecting
+ctl             jcs_ctl_if     nco_corr, rate
+sync            jcs_sync_if    boundary, collecting, step_applied
 fs              jcs_fs_if      valid, i, q, active, lost (all registered)
 =============== ============== =====================================================
 
@@ -157,8 +157,10 @@ input faster, and one rate LSB is 2^-32 of the nominal step (2.33e-4 ppm), so
 the range is +/-1953 ppm. The 20 ppm and 50 ppm rates are words 85899 and
 214748.
 
-A phase step of p (ctl.step, 1/4096 Fs sample) is added to a pending sum when
-sync.boundary and ctl.cmd_valid are asserted together. The sum saturates at
+A phase step of p (sync.step_applied, 1/4096 Fs sample) is added to a pending
+sum at each sync.boundary. It is the step that jcs_acq has put into A(n) for the
+next window, so a command that reaches jcs_loop's port in the cycle of the
+boundary can never move the samples without moving A(n). The sum saturates at
 three Fs samples (+/-12288), which only a branch without strobes reaches.
 Each output takes from the pending sum a slice :math:`s_k` clipped to +/-1024, that is a quarter of an Fs
 sample, so a step of up to +/-4096 completes within four outputs and the base
