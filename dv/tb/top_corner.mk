@@ -13,8 +13,7 @@ C_TESTS     := top_c_echo_appear $(C_SWEEP) top_c_step_m1_pos top_c_step_m1_neg 
 TESTS       += $(C_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
-KNOWN_FAIL  += top_c_quarter_late top_c_quarter_early top_c_sweep_600 top_c_sweep_900 \
-               top_c_drift_steps
+KNOWN_FAIL  += top_c_drift_steps
 
 .PHONY: top-c-corners
 top-c-corners:
