@@ -68,87 +68,85 @@ discontinuity flag.
 Results
 =======
 
-The runs were made on commit 98862a1 with BUILD=/work/bld/vsync. The table
-gives each target of the requirements, the figure measured and the make
-target that measured it.
+The runs were made with BUILD=/work/bld/vsync on the commits named in the
+table. The table gives each target of the requirements, the figure measured
+and the make target that measured it.
 
-===== ========================================== ============================================= ================
-Use   Target                                     Measured                                      Make target
-===== ========================================== ============================================= ================
-1     RMS timing error under 1/16 sample over    0.0811 samples at +20 ppm, fail, and 0.0101   run-top_uc1_pos,
+===== ========================================== ============================================= ================ =======
+Use   Target                                     Measured                                      Make target      Commit
+===== ========================================== ============================================= ================ =======
+1     RMS timing error under 1/16 sample over    0.0592 samples at +20 ppm and 0.0259          run-top_uc1_pos, cf9f604
       40 symbols after lock                      samples at -20 ppm, pass                      run-top_uc1_neg
-1     MER within 0.5 dB of the model             20.83 dB against 20.83 dB (+20 ppm) and       run-top_uc1_pos,
-                                                 20.81 dB against 20.85 dB (-20 ppm), pass     run-top_uc1_neg
-1     MER within 1.5 dB of the float receiver    -0.14 dB (+20 ppm) and -0.13 dB (-20 ppm),    run-top_uc1_pos,
+1     MER within 0.5 dB of the model             20.83 dB against 20.83 dB (+20 ppm) and       run-top_uc1_pos, cf9f604
+                                                 20.84 dB against 20.85 dB (-20 ppm), pass     run-top_uc1_neg
+1     MER within 1.5 dB of the float receiver    -0.14 dB (+20 ppm) and -0.12 dB (-20 ppm),    run-top_uc1_pos, cf9f604
       with perfect timing and frequency          pass                                          run-top_uc1_neg
-3     correct mode and guard and LOCKED within   66 of 72 trials (91.7%), fail                run-top_uc3
+3     correct mode and guard and LOCKED within   70 of 72 trials (97.2%), pass                 run-top_uc3      b5c7b80
       12 symbols in at least 95% of trials
-4     within one sample 10 symbols after a       5.76 samples from the ISI-free centre, fail   run-top_uc4
+4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4      cf9f604
       40-sample step
-4     overshoot under 25%                        0%, pass                                      run-top_uc4
-4     every symbol whose window or channel       transmitted symbols 30 and 31 unflagged,      run-top_uc4
-      jumped leaves flagged                      fail
-===== ========================================== ============================================= ================
+4     overshoot under 25%                        0.25%, pass                                   run-top_uc4      cf9f604
+4     every symbol whose window or channel       transmitted symbol 30 unflagged, fail         run-top_uc4      cf9f604
+      jumped leaves flagged
+===== ========================================== ============================================= ================ =======
 
-At +20 ppm the block locked at transmitted symbol 11 with an error of -0.240
-samples, which the Farrow rate estimate removed over the next 20 symbols
-(-0.114 at symbol 14, -0.032 at symbol 21, under 0.01 from symbol 31 on). The
-guard-centering offset r was still near zero at lock, so the window sat 31.7
-samples RMS from the centre of the ISI-free region over the 40 symbols. At
--20 ppm the block locked at symbol 20, after guard centering had settled,
-0.67 samples RMS from the centre.
+Use case 1 gave the same figures on 886405c. At +20 ppm the error is
+largest in the first symbols after lock, while the Farrow rate estimate still
+absorbs the drift, and the margin to 1/16 is small.
+On commit 98862a1 the same run locked earlier, at transmitted symbol 11 with
+-0.240 samples, and read 0.0811 samples RMS. The guard-centering offset r was
+still moving over the 40 symbols in both runs, so the window sat about 24
+samples RMS from the centre of the ISI-free region while staying inside it.
 
-In use case 4 the step was removed from the loop's point of view within three
-symbols, but r had reached +21.3 samples at the first window after the
-pull-in shifts of TRACK, although the channel has one path, and it decayed by
-1/16 per symbol. It was still 6.1 samples when the step came, so the window
-settled towards a set-point 5 to 6 samples from the centre. The symbols taken
-after the channel step and before the window moved left without the flag,
-and the four after the window moved were flagged. Design and model both put
-out the three symbols at the step near 0 dB, which brings the run MER to 8 dB
-in both.
+In use case 4 the window was within one sample of the new centre 7 symbols
+after the step (-0.630 samples) and overshot by 0.101 samples. Transmitted
+symbol 30, the first taken after the channel step, left without the
+discontinuity flag, because its packet starts before the loop's verdict on
+its own error record. Symbol 31 and the four after the window moved were
+flagged (on 886405c symbol 31 was not).
+Design and model both put out the three symbols at the step near 0 dB, which
+brings the run MER to 8 dB in both. On commit 98862a1 r had reached +21.3
+samples on this single-path channel after the pull-in of TRACK, and the
+window was still 5.76 samples from the centre 10 symbols after the step.
 
 Use case 3 misses
 =================
 
-Every trial found the correct mode and guard. The table lists the six trials
-that locked later than 12 symbols after the first sample, with the state of
-every window as the monitor recorded it. These figures come from trial files
-of 18 symbols. The trials now hold 14 symbols, which is enough for a lock
-within 12, so a later lock is reported as no lock.
+Every trial found the correct mode and guard. The table lists the trials
+that did not reach LOCKED within 12 symbols, with the state of every window
+as the monitor recorded it. The trial files hold 14 symbols, which is enough
+for a lock within 12, so a later lock shows as no lock.
 
 ========= ========== ============================================================
 Trial     Lock       State per window
 ========= ========== ============================================================
-m1g2_0    15.40      FREQ x8, TRACK x3, LOCKED
-m1g2_5    12.09      FREQ x3, TRACK x5, LOCKED
-m1g3_0    14.68      FREQ x6, TRACK x4, LOCKED
-m1g3_5    14.94      FREQ x6, TRACK x4, LOCKED
-m2g2_1    12.39      FREQ x4, TRACK x5, LOCKED
-m2g3_4    12.02      FREQ x3, TRACK x5, LOCKED
+m1g2_0    none       FREQ x6, TRACK x2
+m3g3_1    none       FREQ x6, TRACK x7
 ========= ========== ============================================================
 
-In four misses the block stayed in FREQ for four to eight windows, and in
-the other two TRACK took five windows. The FREQ windows were not traced
-further. The integer carrier-offset search misses its 9/8 margin in 3 of 14
-searches at 5 dB in the pilot unit tests and is then repeated, which would
-explain them.
+On commit 98862a1, with files of 18 symbols, 66 of 72 trials locked in time.
+Four of the six misses spent four to eight windows in FREQ, where the
+integer carrier-offset search is repeated when it misses its margin at 5 dB,
+and two spent five windows in TRACK. The misses locked after 12.02 to 15.40
+symbols.
 
 Run time
 ========
 
-The runs use one CPU each. The table gives the CPU time measured with three
-jobs in parallel on the shared machine.
+The runs use one CPU each. The table gives the time of each run, measured
+with three jobs in parallel on a machine shared with other work, so the
+figures are upper bounds.
 
-==================== ============== ==================
+==================== ============== ==================================
 Run                  Each           Total
-==================== ============== ==================
-top_uc1_pos, _neg    about 400 s    800 s
-top_uc3 trials       25 to 129 s    4,457 s (72 trials)
-top_uc4              282 s          282 s
-==================== ============== ==================
+==================== ============== ==================================
+top_uc1_pos, _neg    400 to 546 s   about 1,000 s
+top_uc3 trials       31 to 229 s    6,142 s (72 trials, 14 symbols)
+top_uc4              282 to 422 s   about 400 s
+==================== ============== ==================================
 
-The acceptance runs therefore need about 5,500 CPU seconds, or about 12
-minutes on eight cores if nothing else ran, and the longest single run is
-about 7 minutes. The whole make test was not timed on eight cores, because
-the machine is shared.
+The acceptance runs need at most about 7,500 CPU seconds, which is about 16
+minutes on eight cores if nothing else ran, and the longest single run takes
+about 9 minutes. With files of 18 symbols, on a less loaded machine, the 72
+trials took 4,457 s. The whole make test was not timed on eight cores,
+because the machine is shared.

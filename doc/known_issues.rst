@@ -17,64 +17,16 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_uc1_pos
-     - Use case 1 at +20 ppm: RMS timing error 0.0811 samples over the 40
-       symbols after lock against 1/16 (mean -0.042), measured by the window
-       timing monitor against the truth on commit 98862a1. The block locks at
-       transmitted symbol 11 with -0.240 samples, before the Farrow rate has
-       absorbed the drift, and the error falls under 0.01 samples only from
-       symbol 31 on. r is still near zero at lock, so the window sits 31.7
-       samples RMS from the centre of the ISI-free region. MER passes (20.83
-       dB, model 20.83 dB, perfect receiver 20.97 dB). top_uc1_neg passes
-       (0.0101 samples, locked at symbol 20 after guard centering settled).
-   * - make top-uc3
-     - Use case 3: 41 of 72 trials locked within 12 symbols against 95%, with
-       mode and guard correct in every trial (measured before the loop change
-       of this release, which left the lock time of three rerun trials
-       unchanged). The misses lock after 12.0 to 14.1 symbols, because
-       acquisition places the first window 10 to 150 samples off at 5 dB and
-       TRACK needs 4 or more windows where the loop budget allows 2. Trial
-       m1g3_2 locked in time but its MER was 2.4 dB below the model's. The
-       loop now takes the pattern phase from the integer-offset symbol and
-       removes the whole first error at one boundary, which gives LOCKED at
-       most 10 T to 11 T plus the record latency after the first sample
-       (acquisition timeline in loop.rst, loop_timeline). Rerun of the 48
-       trials of modes 1 and 2 on a copy of the working tree with that loop
-       and the pilot unit's offset and pattern margins: 42 of 48 in time
-       (median 8.9 symbols). Every miss spends 3 to 8 windows in FREQ because
-       the integer offset lacks its margin at 5 dB (trials 0 and 5 of mode 1
-       at guards 1/16 and 1/32, m2g2_1, m2g3_4), and m1g2_0 falls back to
-       SEARCH on the FREQ time-out (15.4 symbols). jcs_acq now places the first window from the averaged
-       peak positions of the confirming pulses, within 7 samples of Ng/2 into
-       the guard in all 72 trials of make acq-sweep at 5 dB (RMS 1.2 samples,
-       RMS 9.5 and worst 24 samples before). Use case 3 was not rerun with
-       that either.
-   * - make top-uc4
-     - Use case 4, after two attempts: the error is 1.01 samples 10 symbols
-       after a 40-sample step with the loop of this release (1.94 samples
-       before it). The step itself is removed in 2 symbols, but the pilot
-       store mixes symbols from before and after the step, the delay profile
-       shows false paths and guard centering moves r, and the window follows
-       it by about 10 samples before it settles. Guard centering should hold
-       while the pilot store spans a timing discontinuity. The symbols at the
-       step leave at low MER without a discontinuity flag. Guard centering
-       now holds for 8 boundaries after a jump of the error and after a TRACK
-       entry with an integer correction, and the answering command carries
-       ctl.timing_jump. Rerun of top_uc4 on a copy of the working tree with
-       that loop: the error is -0.63 sample 7 symbols after the step and
-       -0.015 after 10, overshoot 0.10 sample, r unchanged through the step.
-       It still fails because transmitted symbols 30 and 31, already past the
-       window generator when the jump is seen, leave without the
-       discontinuity flag. jcs_loop reports a verdict per record
-       (ctl.error_done, error_symbol, error_jump), and jcs_eq flags the P - 1
-       windows after a record that jumped. Rerun on ddfad64: only
-       transmitted symbol 30, whose own record first shows the jump, leaves
-       without the flag (stream.rst), r stays at 0 up to the step, and the
-       error is -0.015 sample 10 symbols after it. Run on commit 98862a1 against the
-       centre of the ISI-free region: r reaches +21.3 samples at the first
-       window after the pull-in shifts of TRACK although the channel has one
-       path, is still 6.1 samples at the step, and the window is 5.76 samples
-       from the centre 10 symbols after it. Overshoot 0%.
+   * - top_uc4
+     - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
+       overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
+       window taken after the channel step, leaves without the discontinuity
+       flag. Its packet starts before jcs_loop's verdict on its own error
+       record, and jcs_eq flags only the P - 1 windows after a record that
+       jumped (stream.rst). Flagging it would need the packet held until the
+       verdict. On 98862a1 the window was still 5.76 samples from the centre
+       10 symbols after the step, because a false profile path had moved r to
+       +21.3 samples on this single-path channel.
    * - top_d_uc1_low
      - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
        noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
@@ -223,6 +175,33 @@ Features not yet built or not tested
 Weaknesses
 ==========
 
+- Use case 1 at +20 ppm passes with a small margin: 0.0592 samples RMS
+  against 1/16 on 886405c (0.0811 on 98862a1), the error being largest in
+  the first symbols after lock while the Farrow rate still absorbs the
+  drift. Use case 3 passes with 70 of 72 trials on b5c7b80 (66 of 72 on
+  98862a1). Both depend on the loop details that changed during this
+  release (acceptance.rst).
+- The timing monitor takes the window instant from the down-converter's
+  rule (ADC sample 4 P + 55 of the run). The rule is checked against the
+  model's down-converter only on the first 20,000 Farrow outputs of the use
+  case 1 runs, before the first carrier correction, and in variant D only on
+  the lowest branch of each window.
+- The phase-slope reading that check_top.py still prints reads more than
+  one sample while r moves and is not a measurement of the timing error.
+- The model resolves the side of an ambiguous path at guard 1/4 from the
+  normalized guard correlation just before and just after the strongest
+  path's guard, not from the pulse extents of the specification, and at
+  guard 1/4 it holds LOCKED until a profile is used whether or not the
+  pulse shows a side.
+- The model's acquisition takes the specification's threshold rule (half the
+  largest last peak of all pairs) but places the first window from the
+  half-height centres of the confirming pulses, not from the averaged apex
+  positions, and its streak rule compares peaks only within each pair.
+- The model turns stored pilots and the previous continual pilots by the
+  movement of A + r, like the design, so a drift carried by phase steps
+  rather than by the Farrow rate is turned as if the channel had moved.
+- Use case 3 trials hold 14 symbols, so a trial that locks after 14 symbols
+  is reported as no lock, without its lock time.
 - SYNC_STATUS hides the sync fields for exactly one cycle after a soft
   restart, which matches the present lag of jcs_acq (pair cleared) behind
   jcs_loop (SEARCH). The register unit test emulates that lag, and no
