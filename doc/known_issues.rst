@@ -239,9 +239,17 @@ Weaknesses
   err.coherent shows it.
 - A branch whose block exponent is more than 3 above the lead branch's
   saturates its aligned magnitudes in jcs_pilot.
-- At 5 dB in mode 1, 3 of 14 integer-offset searches miss the 9/8 margin
-  (pilot_s_ioff, pilot_d_ioff) and are retried on the next symbol. The margins
-  9/8 and 5/4 have not been run against use case 3.
+- At 5 dB, 2 of 21 single-symbol integer-offset searches miss the 9/8 margin
+  (pilot_s_ioff). jcs_pilot now sums the offset scores over the FREQ symbols
+  of one attempt, and with residues up to 0.45 spacing 1 of 20 attempts still
+  has no offset after three symbols (pilot_s_ioff_sum, 3 of 20 in
+  pilot_d_ioff_sum). A residue near 0.5 spacing leaves two neighbouring
+  offsets equal, and summing cannot separate them. The pattern energies are
+  not summed. FREQ records never carry terr_ok, because the pilot positions
+  and signs of that symbol are known only after its last carrier.
+- The summed offset scores are 34 bits wide, so each of the 33 score adders is
+  wider than the 32-bit add per stage of the timing budget. No synthesis has
+  been run on it.
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.
