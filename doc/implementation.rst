@@ -62,26 +62,26 @@ ceil(DEPTH / 2048) rows and ceil(WIDTH / 39) columns. The upper address bits
 select the row through ce_in, and the row of the last read is registered to
 select the output. Smaller arrays stay in flip-flops.
 
-The flow's memory check passes in variant D, so no inferred memory is larger
-than 4,096 bits. The largest one left to Yosys is the 3,840-bit table of each
-jcs_ddc mixer, and the 140 inferred memories together hold 113,768 bits.
+The flow's memory check passes in variant S, where the largest array left to
+Yosys is the 3,840-bit table of the jcs_ddc mixer and the 152 inferred arrays
+hold 101,386 bits. It refuses variant D, where the entry FIFO of jcs_eq_est
+has 53 words of 85 bits (4,505 bits). This is listed in the known issues.
+The variant D figures below come from
+``make synth VARIANT=d SYNTH_MEMORY_MAX_BITS=4608``, which leaves that FIFO in
+flip-flops.
 
-The table gives the macros of each unit in the netlist of
-``make synth VARIANT=d``.
+The table gives the macros of each unit in the netlists of ``make synth``.
 
-=========== ======== =========================================================
-Unit        Macros   Arrays
-=========== ======== =========================================================
-jcs_acq     5        correlator delay line
-jcs_fft     20       five buffers of four 2048-word banks
-jcs_pilot   3        continual-pilot store (2), path scanner (1)
-jcs_eq      8        channel store (one per branch), output buffer (6)
-jcs_csr     3        continual-pilot table banks, 448 words of 13 bits each
-Total       39
-=========== ======== =========================================================
-
-Note that each continual-pilot bank of jcs_csr uses 7 % of the bits of its
-macro.
+=========== ==== ==== =========================================================
+Unit        S    D    Arrays
+=========== ==== ==== =========================================================
+jcs_acq     5    5    correlator delay line
+jcs_fft     12   20   2 * BRANCHES + 1 buffers of four 2048-word banks
+jcs_pilot   3    3    continual-pilot store (2), path scanner (1)
+jcs_eq      7    8    channel store (one per branch), output buffer (6)
+jcs_csr     1    1    continual-pilot tables
+Total       28   37
+=========== ==== ==== =========================================================
 
 ``make ram-map`` simulates the tiling against the flip-flop RAM with the
 testbench syn/jcs_ram_map_tb.sv and the macro model syn/fakeram7_2048x39.sv.
@@ -98,62 +98,62 @@ Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 Cells and area
 ==============
 
-The table gives the cells and area of each unit in variant D, measured by
-``make synth VARIANT=d``. Cells include buffers, inverters and macros, and the
-area is the Liberty area of the cells. A macro is 3,354 um\ :sup:`2`. The two
-jcs_ddc instances are counted together.
+The table gives the cells and area of each unit, measured by
+``make synth VARIANT=s`` and by the variant D run named above. Cells include
+buffers, inverters and macros, and the area is the Liberty area of the cells.
+A macro is 3,354 um\ :sup:`2`. The jcs_ddc figures of variant D count both
+instances.
 
-=========== ======== ======== =================
-Unit        Cells    Macros   Area (um\ :sup:`2`)
-=========== ======== ======== =================
-jcs_ddc     80,393   0        10,143
-jcs_acq     67,908   5        26,178
-jcs_fft     32,173   20       71,098
-jcs_pilot   62,436   3        18,552
-jcs_loop    18,885   0        2,451
-jcs_eq      61,939   8        35,189
-jcs_csr     17,087   3        12,373
-jcs_ofdm    340,821  39       175,985
-=========== ======== ======== =================
+=========== ========= ========= ================= =================
+Unit        Cells S   Cells D   Area S            Area D
+                                (um\ :sup:`2`)    (um\ :sup:`2`)
+=========== ========= ========= ================= =================
+jcs_ddc     39,901    80,474    5,036             10,153
+jcs_acq     70,961    71,412    26,561            26,620
+jcs_fft     34,028    36,606    44,624            71,721
+jcs_pilot   85,774    109,088   21,560            24,607
+jcs_loop    21,449    21,434    2,766             2,767
+jcs_eq      73,891    87,575    33,495            38,678
+jcs_csr     17,733    17,665    5,720             5,689
+jcs_ofdm    343,737   424,254   139,762           180,234
+=========== ========= ========= ================= =================
 
-The top level adds no cells of its own. The flow's own report (synth_stat.txt)
-gives the same total area.
+The top level adds no cells of its own.
 
 Timing at synthesis
 ===================
 
-The table gives the worst setup slack of each unit at the slow corner,
-measured by ``make synth VARIANT=d`` with a period of 2563 ps. A unit's slack
-counts the paths that start and end at one of its flip-flops or macros. The
-last three rows cover the whole design, the paths from input ports and the
-paths to output ports.
+The table gives the worst setup slack of each unit at the slow corner with a
+period of 2563 ps, from the same two runs, and the worst path of variant D. A
+unit's slack counts the paths that start and end at one of its flip-flops or
+macros. The last three rows cover the whole design, the paths from input ports
+and the paths to output ports.
 
-=========== ========== ========================================= ========================================
-Unit        Slack (ps) Worst path, start to end                  Logic on the path
-=========== ========== ========================================= ========================================
-jcs_ddc     1131       u_farrow horner to product                operand select, 18x17 multiply
-jcs_acq     921        u_corr dlt_pair to acc_pow                12-way accumulator select, 32-bit add
-jcs_fft     1267       u_datapath diff_im to part_low            difference by twiddle, low part
-jcs_pilot   920        u_vector stage_vec to stage_vec           two CORDIC iterations
-jcs_loop    1251       u_calc step_q to u_value                  state decode, product minus move
-jcs_eq      897        u_est out_h_i to u_comb s1_ii             channel by carrier multiply
-jcs_csr     1753       u_seq bank_shadow to table macro ce_in    commit check, bank select
-jcs_ofdm    897        the jcs_eq path above
-Inputs      1032       paddr to u_csr u_seq pending              address decode
-Outputs     1578       u_eq u_out tvalid_q to m_axis_tvalid      none
-=========== ========== ========================================= ========================================
+=========== ====== ====== ==============================================
+Unit        S (ps) D (ps) Worst path in variant D, start to end
+=========== ====== ====== ==============================================
+jcs_ddc     1054   1054   u_farrow horner to product
+jcs_acq     1009   1049   u_corr dlt_pair to acc_pow
+jcs_fft     1344   1186   u_datapath w_im to part_low
+jcs_pilot   906    827    u_slope end_sin to sin_sq
+jcs_loop    1252   1239   u_calc u_mul gain_q to part_hl
+jcs_eq      850    905    u_comb s14_shift to out_i
+jcs_csr     1758   1680   u_seq bank_shadow to shadow
+jcs_ofdm    850    827    the jcs_pilot path above
+Inputs      1020   1003   paddr to u_csr cfg
+Outputs     1577   1578   u_eq u_out tvalid_q to m_axis_tvalid
+=========== ====== ====== ==============================================
 
 No path has a negative setup slack, so no path was sent back for pipelining.
-The worst hold slack at the slow corner is 28.6 ps, from the pwrite port to the
-write enable of a continual-pilot table macro in jcs_csr. Layout
-adds wire delay, clock skew and the buffering of large nets, so these slacks
-are upper bounds.
+The worst hold slack at the slow corner is 22.3 ps in variant D, from the
+pwdata port to the restart flag of jcs_csr. Layout adds wire delay, clock
+skew and the buffering of large nets, so these slacks are upper bounds.
 
 Layout
 ======
 
 ``make pnr`` runs the flow through routing, but it was not run in this release.
-Variant D has 340,821 cells after synthesis, and at the flow's rate of about
+Variant D has 424,254 cells after synthesis, and at the flow's rate of about
 30,000 cells an hour a whole-design layout would take more than ten hours, so
 the layout must be made unit by unit or at reduced sizes. No placed or routed
 result, post-layout timing, hold repair at the fast corner or gate-level

@@ -165,7 +165,7 @@ Features not yet built or not tested
 - SymbiYosys proofs (make formal)
   exist only for the commit sequencer and the table engine of jcs_csr, and
   make formal is not yet included from the Makefile.
-- make pnr was not run. Variant D has 340,821 cells after synthesis, far past
+- make pnr was not run. Variant D has 424,254 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
   timing, fast-corner hold check or gate-level simulation exists. The timing
