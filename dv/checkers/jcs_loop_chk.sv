@@ -115,14 +115,16 @@ module jcs_loop_chk
   // ---------------------------------------------------------------------------
   // Actuators move only at a boundary, a confirmation or a return to SEARCH
   // ---------------------------------------------------------------------------
+  // A reset clears the actuators too. The disable clause does not cover the
+  // cycle after a one-cycle reset, where the cleared value first shows.
   a_rate_at_boundary :
-  assert property ($changed(rate) |-> $past(boundary || enter_search));
+  assert property ($changed(rate) |-> $past(boundary || enter_search || !rst_n));
 
   a_r_at_boundary :
-  assert property ($changed(r) |-> $past(boundary || enter_search));
+  assert property ($changed(r) |-> $past(boundary || enter_search || !rst_n));
 
   a_nco_at_boundary :
-  assert property ($changed(nco_corr) |-> $past(boundary || enter_search || confirmed));
+  assert property ($changed(nco_corr) |-> $past(boundary || enter_search || confirmed || !rst_n));
 
   a_r_range :
   assert property (r >= -r_limit && r <= r_limit);
