@@ -84,29 +84,20 @@ The table lists the tests and figures that miss the requirements.
        memory limit, and a FIFO cannot go on the single-port macro. Variant S
        (37 words) passes. The variant D figures of implementation.rst were
        measured with the limit raised to 4,608 bits for that run.
-   * - top_c_quarter_late, top_c_quarter_early
-     - Mode 3 guard 1/4 with a -6 dB path 1600 samples after, or 1131 before,
-       the strongest one (DR-15). With the loop committed up to d2cdcd7
-       neither channel locks: the side of the ambiguous path is resolved, but
-       TRACK reads every move of r as timing error and times out after 16
-       windows before r arrives (on the tree of 12:01, r moved once by half
-       its target and froze). On the working tree of 12:29 with the
-       uncommitted jcs_loop.sv change of that time both tests pass. LOCKED
-       comes 23.6 (early) and 24.9 (late) symbols after the first sample with
-       r = +564.8 and -799.6 samples, and every locked window starts inside
-       the ISI-free region. The model and the perfect receiver are not
-       usable at this spread (6.2 and -6.6 dB), so the tests judge lock and
-       the invariant only.
-   * - top_c_sweep_600, top_c_sweep_900
-     - Echo-delay sweep in mode 3 guard 1/8 at 25 dB with a -6 dB echo at 600
-       and 900 samples (DR-6). With the committed loop the block locks with r
-       = 0 before the first delay profile, because the profile wait applies
-       at guard 1/4 only, and the locked window starts 88 and 388 samples
-       before the ISI-free region (tree of 12:01). On the working tree of
-       12:29 with the uncommitted jcs_loop.sv change both pass, with MER 17.87
-       and 13.54 dB against 17.85 and 13.54 dB for the model and RMS timing
-       errors of 0.0098 and 0.0050 samples. top_c_sweep_300 passes on both
-       trees (20.66 dB against 20.64 dB, 0.0107 samples).
+   * - top_pair_m1g0, top_pair_m1g3
+     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
+       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
+       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
+       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
+       the record of window 6 and the compared symbols are later ones. There the
+       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
+       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
+       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
+       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
+       error is 0.008 samples, so the remaining gap is not the carrier
+       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
+       (m1g1 52.83 dB against 38.16). Neither test is yet in the KNOWN_FAIL
+       list of dv/tb/top.mk, so both fail make test.
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -120,26 +111,18 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
-- top_pair_m1g3 (a test that passed at the start of this release) reads
-  MER 40.47 dB against the model's 42.73 (margin 1 dB) on a clean snapshot of
-  HEAD d2cdcd7, after the carrier kick at the integer correction was removed
-  (30.05 dB before). LOCKED now comes about two symbols earlier, and the
-  first output symbols still carry the carrier loop's pull-in (cerr 148, 103,
-  102, 73 ... 2^-18 turn per symbol), which leaves the stored pilots up to
-  three symbols stale in phase. The design's MER rises 34.7 to 41.6 dB over
-  its first 8 output symbols, the model's 37 to 51 dB. Not fixed.
-- With multipath, lock is held off until guard centering has settled once a
-  delay profile has arrived. A lock reached before the first profile is held
-  back only at guard 1/4, when the latest guard-correlation pulse shows a
-  side (margin Ng/8, loop_waitprof). At shorter guards the pulse extents are
-  too noisy at 5 dB to tell an echo. In top_echo_m1g32 (mode 1 guard 1/32, echo at 57.6
-  of 64 samples) the pulse extents jump from one symbol to the next (lead
-  and trail 7/60, 39/42, 32/27, 35/40, 21/39, 51/54 at 30 dB), the latest
-  pulse before lock shows no side, and the block locks at half guard before
-  the first profile, outside the ISI-free region. That test passed at the
-  start of this release, when acquisition was slower and the first profile
-  came before lock. Waiting for a profile in every case would put use case 3
-  at 12 T plus the record latency for every trial with an integer offset.
+- LOCKED waits at every guard until guard centering has used a clean delay
+  profile since TRACK entry and has settled, so the first profile, which
+  comes with the record of window 5 (window 6 after an integer correction),
+  sets the lock time (acquisition timeline in loop.rst). On the 18 trials of
+  m1g2, m2g0 and m3g1 (make run-top_uc3_m1g2_0 to run-top_uc3_m3g1_5) the
+  block locked 10.49 to 12.32 symbols after the first sample (median 11.58)
+  on 1527a8c, against 7.49 to 10.69 (median 9.46) on the working tree just
+  before it. 16 of the 18 locked within 12 symbols against 17 of 18 before
+  (m1g2_0 at 12.32 symbols, which did not lock within its 14 symbols before,
+  and m3g1_4 at 12.03). The other 54 trials were not rerun. A profile from a
+  store that leaves out the landing window of an integer correction would
+  give back one symbol to those trials.
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
@@ -283,14 +266,18 @@ Weaknesses
   movement. If that turn is not exact (the drift case of the pilot-store
   entry below), a store across a large shift is mixed and r is not held.
   The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
-  record by at most two symbols, which was not measured at the top level.
+  record by at most two symbols. At the top level the profile of the record of
+  window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
+  top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
+  an integer correction (fifth record after the landing window) rests on that.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
   a branch near the coherence threshold can change the primary branch from
   one symbol to the next.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
-  and does not hold LOCKED back, so the window may stay off the ISI-free
-  centre until a side is seen.
+  and gives guard centering no profile, so TRACK does not lock and times out
+  after 32 windows until a pulse with a side comes (loop_ambiguous). A channel
+  whose pulse never shows a side is never locked.
 - In variant D, before jcs_loop has a coherence record, jcs_acq searches on
   branch 0 and moves to branch 1 only after 49,152 samples without a
   confirmation. A noise-only branch 0 therefore delays acquisition by 21
