@@ -198,7 +198,10 @@ Time           Event
 Only the first row meets the 12 symbols of use case 3. A trial with an integer
 offset misses by lambda, and one whose pattern decision lacks its margin on
 window 0 misses by T + lambda. That is the cost of never locking before guard
-centering has seen the channel, and it is listed as a known issue. The
+centering has seen the channel, and it is listed as a known issue. On the 18
+trials of mode 1 guard 1/16, mode 2 guard 1/4 and mode 3 guard 1/8 (make
+run-top_uc3_m1g2_0 to run-top_uc3_m3g1_5) LOCKED came 10.49 to 12.32 symbols
+after the first sample (median 11.58), and 16 of them within 12. The
 time-outs of FREQ and PHASE (4 and 5 windows) are only used when the signal is
 lost or a result never becomes confident, and a guard change is handled by
 acq.change in every state. After a guard change jcs_acq starts the windows of
@@ -220,6 +223,9 @@ below terr_thr, during the last two halvings. LOCKED therefore comes at most
 on the record of window 6 + 13 = 19, or 20 from PHASE, which is why TRACK may
 run 32 windows while the carrier and pattern detectors are locked. A lost
 signal unlocks the pattern detector, so it still ends TRACK after 16 windows.
+In top_c_quarter_late (r walks to -800 samples after an integer correction)
+LOCKED came on the record of window 19, and in top_c_sweep_600 (r to -300) on
+the record of window 14 (make run-top_c_quarter_late, run-top_c_sweep_600).
 
 Timing controller
 =================
