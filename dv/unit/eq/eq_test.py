@@ -100,10 +100,11 @@ class Scenario:
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
     def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None,
-                 acc=0, offset=0, error=0.0, generation=None, levels=None):
+                 acc=0, offset=0, error=0.0, generation=None, levels=None, exponent_step=0):
         """acc, offset: A and r of the descriptor and rotator, 1/4096 sample.
         error: timing error left on the rotated carriers, samples.
-        levels: per branch (signal amplitude, noise amplitude), default (1, 1)."""
+        levels: per branch (signal amplitude, noise amplitude), default (1, 1).
+        exponent_step: added to every block exponent, mantissas scaled down."""
         if generation is None:
             generation = self.generation
         sp = eq_ref.scattered(self.mode, symbol, self.spacing, self.shift, PHASE)
@@ -115,7 +116,7 @@ class Scenario:
         for b in range(self.branches):
             if not (present if beats_from is None else beats_from) >> b & 1:
                 continue
-            exponent = int(self.rng.integers(3, 6))
+            exponent = int(self.rng.integers(3, 6)) + exponent_step
             gain, noise_gain = (levels or {}).get(b, (1.0, 1.0))
             noise = noise_gain * noise_rms * (self.rng.standard_normal(self.count)
                                               + 1j * self.rng.standard_normal(self.count))
@@ -465,6 +466,22 @@ def scenario_verdict(seed):
     return s
 
 
+def scenario_exponent_rise(seed):
+    """Block exponent four higher from window 6 on the same channel, so the
+    grid transfer scales the older pilots down by a right shift. A delay of
+    three samples turns the channel through every quadrant, so negative
+    mantissas are shifted as well."""
+    s = Scenario(1, seed)
+    s.channel[0] = s.channel[0] * np.exp(2j * np.pi * s.offsets * 3 / s.n_fft)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    for n in range(12):
+        s.add_pass(n, 1, exponent_step=4 if n >= 6 else 0)
+        s.wait(5000 - s.count)
+    s.wait(4000)
+    return s
+
+
 SCENARIOS = {
     "eq_static": (scenario_static, 11),
     "eq_mrc": (scenario_mrc, 12),
@@ -483,6 +500,7 @@ SCENARIOS = {
     "eq_incoherent": (scenario_incoherent, 25),
     "eq_verdict": (scenario_verdict, 26),
     "eq_rejoin_step": (scenario_rejoin_step, 27),
+    "eq_exponent_rise": (scenario_exponent_rise, 28),
 }
 
 

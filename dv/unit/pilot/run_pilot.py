@@ -658,6 +658,34 @@ def test_profile(args):
                      "prof_ok sequence")
         check.expect(e[1]["prof_first"] == first and e[1]["prof_last"] == last,
                      f"case {number}: extents")
+
+    # Soft restart between two profiles. The first ends on its strongest bin,
+    # which the port still holds during the restart, and the second is weaker.
+    # Nothing of the first may reach the peak search of the second.
+    stim = ref.Stimulus(os.path.join(args.work, "profile_restart.stim"), pilots, threshold=40)
+    profiles = {0: profile_points(rng, [(2047, 1.0), (600, 0.5)]),
+                3: profile_points(rng, [(300, 0.6), (330, 0.3), (280, 0.25)])}
+    for s in range(6):
+        if s == 3:
+            stim.restart()
+        x = ref.transmit(pilots, mode, symbol + s, 0, rng)
+        y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
+        stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
+        if s in profiles:
+            stim.profile(*profiles[s])
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "profile_restart", args.seed)
+    e = [ref.err_dict(row) for row in err]
+    check.expect([x["prof_ok"] for x in e] == [0, 1, 0, 0, 1, 0],
+                 f"restart case: prof_ok {[x['prof_ok'] for x in e]}")
+    if len(e) == 6:
+        for number, s in ((1, 0), (4, 3)):
+            peak, first, last = ref.scan_ref(*profiles[s], 40, mode, pilots.shift)
+            print(f"restart case, record {number}: strongest bin {peak:4d}: "
+                  f"first {e[number]['prof_first']:+5d} last {e[number]['prof_last']:+5d} "
+                  f"(reference {first:+5d} {last:+5d})")
+            check.expect(e[number]["prof_first"] == first and e[number]["prof_last"] == last,
+                         f"restart case, record {number}: extents")
     return check.finish()
 
 
