@@ -162,7 +162,10 @@ Weaknesses
   against 1/16 on 886405c (0.0811 on 98862a1), the error being largest in
   the first symbols after lock while the Farrow rate still absorbs the
   drift. Use case 3 passes with 70 of 72 trials on b5c7b80 (66 of 72 on
-  98862a1). Both depend on the loop details that changed during this
+  98862a1). With the summed offset scores of cf9f604 on the RTL of 8c61c15,
+  all 48 trials of modes 1 and 2 lock in time (47 without it, m1g2_0 never
+  locking) and m3g3_1 still does not lock (make run-top_uc3_<trial>, the
+  other mode 3 trials not rerun). Both depend on the loop details that changed during this
   release (acceptance.rst).
 - The timing monitor takes the window instant from the down-converter's
   rule (ADC sample 4 P + 55 of the run). The rule is checked against the
@@ -230,6 +233,11 @@ Weaknesses
   offsets equal, and summing cannot separate them. The pattern energies are
   not summed. FREQ records never carry terr_ok, because the pilot positions
   and signs of that symbol are known only after its last carrier.
+- The delay profile shows false paths on a single-path channel at 5 dB
+  (first -1365, last +683 samples in top_uc3_m3g3_1), because the scanner
+  threshold is set for the SNR of tracking, and guard centering then moves r
+  by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
+  a false mode 1 confirmation that the offset search correctly rejects.
 - The summed offset scores are 34 bits wide, so each of the 33 score adders is
   wider than the 32-bit add per stage of the timing budget. No synthesis has
   been run on it.
