@@ -359,7 +359,9 @@ entry to TRACK had
 
 and TRACK passes to LOCKED only after guard centering has used a clean profile
 since the entry to TRACK and while it is settled, so a locked window starts
-inside the ISI-free region. Entry to TRACK clears both conditions. The rule
+inside the ISI-free region. Entry to TRACK clears both conditions. When r_k of
+the gain set in use is zero, firmware has stopped guard centering, and LOCKED
+does not wait for it (loop_states, top_static_m3g8). The rule
 holds at every guard, because neither the pulse extents of the guard
 correlation nor the timing error show an echo that the half-guard window
 still clears.

@@ -651,8 +651,10 @@ module jcs_loop
           if (calc_nco_ok) begin
             nco_next_q <= calc_nco;
           end
-          // LOCKED waits for guard centering to settle on a clean profile
-          if ((state_q == ST_TRACK) && (locked == 3'b111) && calc_prof_seen && !calc_guard_far) begin
+          // LOCKED waits for guard centering to settle on a clean profile,
+          // unless firmware has stopped guard centering with r_k at zero
+          if ((state_q == ST_TRACK) && (locked == 3'b111) &&
+              ((calc_prof_seen && !calc_guard_far) || (gains_q.r_k == '0))) begin
             state_q   <= ST_LOCKED;
             ev_lock_q <= 1'b1;
           end

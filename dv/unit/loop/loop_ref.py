@@ -332,7 +332,8 @@ class LoopRef:
         thr = lk["energy_thr"]
         self.det[2].update(e["energy"] >= thr, e["energy"] < thr - (thr >> 3),
                            lk["lock_count"], lk["loss_count"])
-        if self.state == TRACK and all(self.locks()) and not self.guard_far and self.prof_seen:
+        settled = (self.prof_seen and not self.guard_far) or gains["r_k"] == 0
+        if self.state == TRACK and all(self.locks()) and settled:
             self.state = LOCKED
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
@@ -638,6 +639,19 @@ def scenario_states(b, fails):
         states.append(r.state)
     check(states[-2] == TRACK and r.state == SEARCH,
           "no profile: TRACK time-out after %d windows" % TRACK_LIMIT_LONG, fails)
+    b.prof = (1, 0, 0)
+    # Guard centering stopped by firmware (r_k zero): no profile needed
+    saved = b.cfg.acq["r_k"]
+    b.cfg.acq["r_k"] = 0
+    b.config()
+    b.prof = (0, 0, 0)
+    b.acquire(0, 2, 0, 0, 0.0)
+    for _ in range(6):
+        b.symbol_step()
+    check(r.state == LOCKED, "r_k zero: LOCKED without a profile", fails)
+    b.cfg.acq["r_k"] = saved
+    b.config()
+    b.change()
     b.prof = (1, 0, 0)
     # Soft restart and disable from LOCKED; the carrier correction kept through
     # the returns to SEARCH above is right for this signal
