@@ -98,18 +98,13 @@ The table lists the tests and figures that miss the requirements.
        pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
        (m1g1 52.83 dB against 38.16). Neither test is yet in the KNOWN_FAIL
        list of dv/tb/top.mk, so both fail make test.
-   * - top_static_m3g8, top_pair_m3g0
-     - Mode 3 runs that passed at the start of this release fail on 1527a8c.
-       top_static_m3g8 never locks in its 20 symbols: every record from
-       window 5 on carries a profile with a path at +91 samples (prof 0/91,
-       integer offset 0), yet ctl.r stays 0 and the accumulated correction A
-       stays at 78 (Q.12) from window 3 on, so no timing update and no
-       guard-centering move follows the first one, and the lock rule, which
-       needs a used profile, is never met. The earlier rule locked there with
-       r = 0. The cause of the missing updates is not found (run with
-       +sync_trace by hand). top_pair_m3g0 locks and reads 34.93 dB against
-       the model's 41.45 dB (design 35.0, 34.4, 35.6 dB on transmitted symbols
-       15 to 17, model 40.7 to 42.1). Neither is in KNOWN_FAIL yet.
+   * - top_pair_m3g0
+     - Mode 3 guard 1/4 pair, which passed at the start of this release:
+       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
+       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). It is
+       not in KNOWN_FAIL yet. top_static_m3g8, which holds the window with
+       zero timing gains, did not lock with 1527a8c because guard centering
+       could not settle at r_k zero, and passes again on 17cdcae.
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
