@@ -163,24 +163,46 @@ every top-level test.
 Mutants
 =======
 
-The mutant table (dv/mutants/mutants.tsv) holds 30 one-line faults drawn once
-with shuf by scripts/draw_mutants across the units, half in control logic and
-half in the data path, each with an operator from a fixed list. These are
+The mutant table (dv/mutants/mutants.tsv) holds 30 one-line faults drawn with
+shuf by scripts/draw_mutants across the units, half in control logic and half
+in the data path, each with an operator from a fixed list. These are
 deliberate test bugs, applied only to copies of the repository by
-scripts/run_mutants (make mutants), and each copy runs its unit's tests in the
-order of dv/mutants/tests.txt until one fails. A survivor gets a new test, an
-equivalence proof (dv/mutants/equiv, SAT on the mutated expression against the
-original) or one of at most two waivers (dv/mutants/waived.txt). The test
+scripts/run_mutants (make mutants). Each copy runs its unit's tests in the
+order of dv/mutants/tests.txt until one fails. Every listed test must also
+pass on an unmutated copy, because a test that fails anyway would kill every
+fault. A copy that does not build is not a kill. A survivor gets a new test,
+an equivalence proof (dv/mutants/equiv, SAT on the mutated expression against
+the original) or one of at most two waivers (dv/mutants/waived.txt). The test
 column of the table names the test that killed each fault.
 
-In the run recorded for this release (make mutants), 26 faults were killed,
-three survivors were proved equal to their originals (M20, M24 and M29, where
-the mutated bits are cut away by the width of the destination) and one was
-waived (M18, an extra generate pass whose bank is indexed past the bank array).
-Two of the killed faults (M02 and M09, pipeline valid flags of jcs_acq left set
-after a reset or flush) survived the first run and are now caught by the flush
-checker jcs_acq_pipe_chk, and one (M19, the symbol number cut to 14 bits in the
-pattern phase of jcs_pilot) by the test pilot_s_patterns_high.
+A row leaves the table only when its line is gone from the RTL or its copy
+does not build. A later draw only appends, topping the table up to 30 rows
+with half in each class and starting with the units that hold the fewest
+rows. M13 (jcs_eq_est) and M19 (jcs_pilot_setup) were removed because their
+lines were rewritten, and M31 (jcs_pilot_scan) and M32 (jcs_eq_grid) were
+drawn in their place.
+
+The last run of make mutants with JOBS=4 on eight cores took 6 min 5 s and
+gave the outcomes below.
+
+================= ===== ========================================================
+Outcome           Rows  Faults
+================= ===== ========================================================
+Killed            26    every other row
+Proved equal      3     M20, M24 and M29, whose mutated bits are cut away by
+                        the width of the destination
+Waived            1     M18, an extra generate pass whose bank's read data is
+                        dropped
+Survived          0
+================= ===== ========================================================
+
+Four of the killed faults survived a first run. M02 and M09, pipeline valid
+flags of jcs_acq left set after a reset or flush, are caught by the flush
+checker jcs_acq_pipe_chk. M31, a valid flag of the profile scanner set in
+reset, is caught by the soft restart between two profiles in
+pilot_s_profile. M32, a logical instead of an arithmetic shift of the grid
+transfer, is caught by eq_exponent_rise, where the block exponent rises by
+four and older negative pilots are shifted right.
 
 Formal proofs
 =============
