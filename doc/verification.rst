@@ -171,9 +171,9 @@ scripts/run_mutants (make mutants). Each copy runs its unit's tests in the
 order of dv/mutants/tests.txt until one fails. Every listed test must also
 pass on an unmutated copy, because a test that fails anyway would kill every
 fault. A copy that does not build is not a kill. A survivor gets a new test,
-an equivalence proof (dv/mutants/equiv, SAT on the mutated expression against
-the original) or one of at most two waivers (dv/mutants/waived.txt). The test
-column of the table names the test that killed each fault.
+an equivalence proof (dv/mutants/equiv/prove) or one of at most two waivers
+(dv/mutants/waived.txt). The test column of the table names the test that
+killed each fault.
 
 A row leaves the table only when its line is gone from the RTL or its copy
 does not build. A later draw only appends, topping the table up to 30 rows
@@ -189,12 +189,18 @@ gave the outcomes below.
 Outcome           Rows  Faults
 ================= ===== ========================================================
 Killed            26    every other row
-Proved equal      3     M20, M24 and M29, whose mutated bits are cut away by
-                        the width of the destination
-Waived            1     M18, an extra generate pass whose bank's read data is
-                        dropped
+Proved equal      4     M18, M20, M24 and M29
+Waived            0
 Survived          0
 ================= ===== ========================================================
+
+M20, M24 and M29 are proved by SAT on the mutated expression beside its
+original, because the mutated bits are cut away by the width of the
+destination. M18, an extra generate pass that builds a bank whose read data
+is dropped, is proved on the whole jcs_fft_mem module with the fault applied
+from the table, by equiv_make, equiv_simple and equiv_induct. Slang rejects
+that mutated copy (index out of bounds) unless the check is lowered to a
+warning for the proof, and Verilator builds it.
 
 Four of the killed faults survived a first run. M02 and M09, pipeline valid
 flags of jcs_acq left set after a reset or flush, are caught by the flush
