@@ -35,6 +35,7 @@ all: lint elab test mutants
 -include dv/tb/top_corner.mk
 -include dv/model/model.mk
 -include dv/coverage.mk
+-include dv/formal/formal.mk
 
 # -----------------------------------------------------------------------------
 # Lint

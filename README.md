@@ -57,7 +57,7 @@ one source tree through the parameter BRANCHES of the top level jcs_ofdm.
 
 ## Build and test
 
-The test command is `make lint elab test mutants`, which .ci/run calls after
+The test command is `make lint elab test formal mutants`, which .ci/run calls after
 installing the Python packages. It needs Verilator 5.052, slang, Yosys with
 read_slang, GNU make, g++ and Python 3.11 with NumPy and SciPy.
 
