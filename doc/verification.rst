@@ -182,7 +182,7 @@ rows. M13 (jcs_eq_est) and M19 (jcs_pilot_setup) were removed because their
 lines were rewritten, and M31 (jcs_pilot_scan) and M32 (jcs_eq_grid) were
 drawn in their place.
 
-The last run of make mutants with JOBS=4 on eight cores took 6 min 5 s and
+The last run of make mutants with JOBS=4 on eight cores took 6 min 15 s and
 gave the outcomes below.
 
 ================= ===== ========================================================
