@@ -17,6 +17,34 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
+   * - top_uc3
+     - Use case 3: 57 of 72 trials (79.2%) reach LOCKED with the right mode and
+       guard within 12 symbols, against 95% (make test, run-top_uc3). Every
+       trial found the right pair. Thirteen misses lock after 12.03 to 13.14
+       symbols and m3g3_1 never locks in its 14 symbols (a false mode 1
+       confirmation first, then false profile paths at 5 dB that move r).
+       LOCKED waits at every guard until guard centering has settled on a
+       clean delay profile, because a lock taken at half guard before the
+       first profile breaks the ISI-free invariant with a long echo
+       (top_echo_m1g32, top_c_sweep_600 and top_c_sweep_900). The first clean
+       profile comes with the record of window 5, or 6 after an integer
+       correction, and sets the lock time. The best figure of this release,
+       70 of 72 (97.2%, run-top_uc3 on b5c7b80), was measured with the earlier
+       rule that let LOCKED come before the first profile below guard 1/4,
+       which failed those three echo tests. A profile from a partly refreshed
+       store, or a lock condition that tells an echo from noise at every
+       guard, would give the time back.
+   * - top_c_seeds_m2
+     - Blind acquisition of mode 2 with all three seed sets loaded locks on
+       the right pair with MER equal to the model (13.11 dB), but after 12.03
+       symbols against the 12 the test allows, for the reason given for
+       top_uc3. top_c_seeds_m1 passes.
+   * - top_reset_ports
+     - Reset and soft restart in mid-traffic with every port used in the first
+       cycle after each: the checks of the ports and the symbols pass, but the
+       run ends with 5 packets against the 6 the test asks for, because LOCKED
+       now comes later after each restart (top_uc3) and the stimulus ends
+       before the sixth packet. top_d_reset_ports passes.
    * - top_uc4
      - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
        overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
@@ -31,10 +59,10 @@ The table lists the tests and figures that miss the requirements.
      - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
        noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
        and 1.6 dB and the MER climbs to 21 dB only 25 symbols after lock, so
-       the 40 symbols after lock give 14.59 dB against the model's 18.86 dB.
-       From then on the design holds 21 dB, as with branch 0 alone, while the
-       model wanders between 16 and 21 dB, so the model's branch weighting
-       also needs a look.
+       the 40 symbols after lock give 14.59 dB against the model's 19.85 dB
+       (model of ef22601, rerun on 7c88778). From then on the design holds
+       21 dB, as with branch 0 alone. The residual on branch 0's FFT output
+       points to the carrier loop still pulling in after LOCKED.
    * - top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
        to full scale by its own gain control, so that it reaches the ADC at 5
@@ -50,23 +78,6 @@ The table lists the tests and figures that miss the requirements.
        transmitted carriers and the true channel with the linear phase ramp
        and the gain removed, so the climb arises before the equalizer,
        probably from a carrier-frequency error after lock.
-   * - top_d_rejoin_b0, top_d_rejoin_b1
-     - A branch whose strobes stopped and came back is enabled again and
-       joins out of time alignment: a locked window starts 134 ADC samples
-       before the ISI-free region after the return (Weaknesses). Run on
-       1445e72 and e9fcc3a. A rerun of top_d_rejoin_b1 on 57b937b with the
-       down-converter fill fix reads 7.4 to 19.7 dB on
-       symbols 25 to 27 and 29 to 33 against the model's 25 dB. The window
-       position read from the FFT output of branch 0 does not follow
-       desc.acc there (window 25: A +0.40 sample, position -0.04), so the
-       stored pilots are turned by a move the carriers did not make. The
-       cause is upstream of jcs_eq. top_d_uc2, which showed the same
-       dip, passes on d975702 (23.61 dB against the model's 23.60 dB).
-       After the acquisition fix 73fc7f9, both tests pass on b5c7b80, with
-       MER 22.63 dB (b0) and 23.42 dB (b1) against the model's 22.61 and
-       23.52 dB. On 8f21253 both fail again: the window that follows the
-       landing of the enable starts 112 samples early and the next one half a
-       symbol late, so a locked window leaves the ISI-free region.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes never
        acquires (no lock in 36 symbols in mode 1). Before any error record
@@ -78,12 +89,6 @@ The table lists the tests and figures that miss the requirements.
        cycles, 40.7% of the symbol, against the planned 40%. The drain after
        each stage cannot be overlapped. Every result is still ready before the
        next window ends.
-   * - make synth VARIANT=d
-     - The flow refuses variant D because the entry FIFO of jcs_eq_est holds
-       53 words of 85 bits (4,505 bits) there, over the flow's 4,096-bit
-       memory limit, and a FIFO cannot go on the single-port macro. Variant S
-       (37 words) passes. The variant D figures of implementation.rst were
-       measured with the limit raised to 4,608 bits for that run.
    * - top_pair_m1g0, top_pair_m1g3
      - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
        of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
@@ -96,13 +101,13 @@ The table lists the tests and figures that miss the requirements.
        148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
        error is 0.008 samples, so the remaining gap is not the carrier
        pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16). Neither test is yet in the KNOWN_FAIL
-       list of dv/tb/top.mk, so both fail make test.
+       (m1g1 52.83 dB against 38.16).
    * - top_pair_m3g0
      - Mode 3 guard 1/4 pair, which passed at the start of this release:
        34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). It is
-       not in KNOWN_FAIL yet. top_static_m3g8, which holds the window with
+       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
+       drift of the pair (5 ppm) left to phase steps while the Farrow rate
+       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
        zero timing gains, did not lock with 1527a8c because guard centering
        could not settle at r_k zero, and passes again on 17cdcae.
    * - top_c_drift_steps
@@ -118,18 +123,6 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
-- LOCKED waits at every guard until guard centering has used a clean delay
-  profile since TRACK entry and has settled, so the first profile, which
-  comes with the record of window 5 (window 6 after an integer correction),
-  sets the lock time (acquisition timeline in loop.rst). On the 18 trials of
-  m1g2, m2g0 and m3g1 (make run-top_uc3_m1g2_0 to run-top_uc3_m3g1_5) the
-  block locked 10.49 to 12.32 symbols after the first sample (median 11.58)
-  on 1527a8c, against 7.49 to 10.69 (median 9.46) on the working tree just
-  before it. 16 of the 18 locked within 12 symbols against 17 of 18 before
-  (m1g2_0 at 12.32 symbols, which did not lock within its 14 symbols before,
-  and m3g1_4 at 12.03). The other 54 trials were not rerun. A profile from a
-  store that leaves out the landing window of an integer correction would
-  give back one symbol to those trials.
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
@@ -152,10 +145,9 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- SymbiYosys proofs (make formal)
-  exist only for the commit sequencer and the table engine of jcs_csr, and
-  make formal is not yet included from the Makefile.
-- make pnr was not run. Variant D has 424,254 cells after synthesis, far past
+- SymbiYosys proofs (make formal, in the CI command) exist only for the
+  commit sequencer and the table engine of jcs_csr.
+- make pnr was not run. Variant D has 421,567 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
   timing, fast-corner hold check or gate-level simulation exists. The timing
@@ -165,15 +157,11 @@ Features not yet built or not tested
 Weaknesses
 ==========
 
-- Use case 1 at +20 ppm passes with a small margin: 0.0592 samples RMS
-  against 1/16 on 886405c (0.0811 on 98862a1), the error being largest in
-  the first symbols after lock while the Farrow rate still absorbs the
-  drift. Use case 3 passes with 70 of 72 trials on b5c7b80 (66 of 72 on
-  98862a1). With the summed offset scores of cf9f604 on the RTL of 8c61c15,
-  all 48 trials of modes 1 and 2 lock in time (47 without it, m1g2_0 never
-  locking) and m3g3_1 still does not lock (make run-top_uc3_<trial>, the
-  other mode 3 trials not rerun). Both depend on the loop details that changed during this
-  release (acceptance.rst).
+- Use case 1 at +20 ppm passed with a small margin during this release
+  (0.0592 samples RMS against 1/16 on 886405c, 0.0811 on 98862a1), the error
+  being largest in the first symbols after lock while the Farrow rate still
+  absorbs the drift. The figure depends on loop details that changed during
+  this release (acceptance.rst).
 - The timing monitor takes the window instant from the down-converter's
   rule (ADC sample 4 P + 55 of the run). The rule is checked against the
   model's down-converter only on the first 20,000 Farrow outputs of the use
