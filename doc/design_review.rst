@@ -33,8 +33,8 @@ The table lists the findings.
      - pilot_s_setpoint and pilot_d_setpoint (all twelve pairs, pass),
        pilot_s_pullin and pilot_d_pullin (+-90% of the range at every guard,
        pass), top_range_pos and top_range_neg (steps of +-153.6 samples in mode 2
-       guard 1/32, pass). Use case 3 at guards 1/4 and 1/16 (top-uc3, outside
-       CI) locks late, see the known-issues list.
+       guard 1/32, pass), top_uc3 (use case 3 at every guard, no pair wrong,
+       lock time missed, see the known-issues list).
    * - DR-2
      - After reset, firmware commits a distant IF word. Commits land only at a
        window end, and no window runs until acquisition confirms a pair, which
@@ -42,8 +42,8 @@ The table lists the findings.
      - high
      - A commit lands at once when no window is being collected.
      - csr_commit (landing at once while not collecting, and in the first
-       cycle after reset and soft restart, pass). The top-level run from a
-       distant IF to lock is not written yet.
+       cycle after reset and soft restart, pass), top_dr2 (reset, a distant IF
+       word committed, the right word committed, lock, pass).
    * - DR-3
      - Variant D, the primary branch's strobe stops mid-window. The old rule
        blamed the healthy branch, the window counter stopped with the master's
@@ -61,13 +61,12 @@ The table lists the findings.
        that carry out r, so the pilot store went stale at the band edges and
        the carrier loop saw false steps.
      - high
-     - The rotator removes Ng/2 + A(n) only, and r appears only in the
-       reference angle.
-     - pilot_s_rotator and pilot_d_rotator (ramp with a guard-centering offset,
-       pass); top_echo_m1g32 (mode 1 guard 1/32, echo at 90% of the guard, no
-       locked window outside the ISI-free region, MER within 0.5 dB of the
-       model, pass). The echo sweep in mode 3 at the top level is not written
-       yet.
+     - The rotator removed Ng/2 + A(n) only. This fix was replaced by that of
+       DR-13.
+     - top_echo_m1g32 (mode 1 guard 1/32, echo at 90% of the guard, no locked
+       window outside the ISI-free region, MER within 0.5 dB of the model,
+       pass) and top_c_sweep_300, top_c_sweep_600 and top_c_sweep_900 (mode 3
+       echo sweep, pass).
    * - DR-5
      - Mode 2 guard 1/32, error -153.6 samples: the shift is clipped to
        -Ng = -128, the remainder was carried, and the loop commanded it again,
@@ -78,8 +77,8 @@ The table lists the findings.
      - acq_shift (clip at -Ng, not carried, pass) and loop_clip (mode 2 at
        153.6 samples and mode 1 at 76.8 samples, no overshoot, pass),
        top_range_neg (-153.6 samples in mode 2 guard 1/32, within one sample
-       after 10 symbols, pass). The step in mode 1 at the top level is not
-       written yet.
+       after 10 symbols, pass), top_c_step_m1_pos and top_c_step_m1_neg
+       (+-76.8 samples in mode 1 guard 1/32, pass).
    * - DR-6
      - Equal weights on the wrapped differences telescope to the two edge
        pilots, so a -6 dB echo at 300 samples leaves the loop about 0.15
@@ -88,8 +87,10 @@ The table lists the findings.
      - Least-squares slope weights that fall to zero at both ends, normalized
        by the actual count of differences.
      - pilot_s_echo and pilot_d_echo (-6 dB echo from 16 to 1000 samples in
-       mode 3, error at most 0.018 samples, pass). Use case 1 (top-uc1,
-       outside CI) misses its timing target, see the known-issues list.
+       mode 3, error at most 0.018 samples, pass), top_c_sweep_300,
+       top_c_sweep_600 and top_c_sweep_900 (mode 3, -6 dB echo, RMS timing
+       error and MER against the model, pass), top_uc1_pos and top_uc1_neg
+       (0.0101 and 0.0087 samples RMS, pass).
    * - DR-7
      - A Farrow repeat delivers two samples 24 cycles apart. A correlator
        scheduled for 48 cycles per sample misses an update, and the recursive
@@ -109,16 +110,18 @@ The table lists the findings.
      - Three rotating banks, each holding all three modes' tables, and the
        carrier loop holds across a bank change or a discontinuity.
      - csr_tables (bank rotation and refresh, pass), pilot_s_rotator (carrier
-       error withheld across a bank change and a discontinuity, pass). The
-       table reload under traffic of use case 2 is not written yet.
+       error withheld across a bank change and a discontinuity, pass), top_uc2
+       and top_d_uc2 (pilot-table reloads, gain switches, IF retunes and branch
+       enables under random backpressure, pass).
    * - DR-9
      - The acceptance runs were planned as shortened tests, but a shortened
        use case 3 cannot show 95%. The full runs total about 255 million
        cycles.
      - medium
      - The acceptance runs are run in full as parallel fixed-seed jobs.
-     - top-acceptance holds the full runs, outside make test. Not met in this
-       release (see the known-issues list).
+     - make test runs use cases 1, 3 and 4 in full, one process per trial
+       (top_uc1_pos and top_uc1_neg pass; the 72 top_uc3 trials and top_uc4
+       are known failures).
    * - DR-10
      - Pilot shift 2 in mode 3 needs 2809 grid entries, more than the
        2048-word store and the 2048-point profile transform. Shift 1 needs more
@@ -126,10 +129,96 @@ The table lists the findings.
      - low
      - The sequencer refuses a shift below 3.
      - csr_commit (shift 2 refused with the error status and the interrupt,
-       pass).
+       pass), top_refuse (six refused configurations at the top level with
+       COMMIT_ERROR, the counter and the interrupt, pass).
 
 One finding was not taken. A budget reviewer read the corner case "90% of
 +-1/(2 dfSP), for example 170.62 samples either way in mode 2" as a test at
 +-170.62 samples, which is 0.05 samples from the estimator's wrap and cannot be
 resolved. The requirement asks for 90% of the range, and 170.62 is the range
 itself in mode 2 in the reference study, so the test runs at +-153.6 samples.
+
+Second review
+=============
+
+A later reading of the plan against the requirements found five more cases,
+which the table lists. The plan was fixed as the table states, and the fix of
+DR-13 replaces that of DR-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - Firmware loads one set of 13 segment seeds. The sign sequence runs
+       across the band, so its state at a segment start differs by mode, and a
+       mode 1 signal decoded with mode 3 seeds has the right signs only in
+       segment 0. Half the pilot differences are off by pi and the block never
+       locks. Tests with one seed set for every mode pass.
+     - high
+     - 13 seeds for each mode, 39 in all, selected by the mode of the
+       symbol's descriptor.
+     - pilot_s_seeds and pilot_d_seeds (three different seed sets loaded,
+       signs right in every segment of every mode), top_c_seeds_m1 and
+       top_c_seeds_m2 (blind acquisition of modes 1 and 2 with all three sets
+       loaded), top_uc3 (different sets per mode). All pass but
+       top_c_seeds_m2, which locks on the right pair 0.03 symbols after its
+       limit (known-issues list).
+   * - DR-12
+     - FREQ, PHASE and TRACK had only a success exit. A guard change, a false
+       confirmation or a wrong integer offset during acquisition held the
+       block there until firmware restarted it.
+     - high
+     - Each of these states leaves for SEARCH on a symbol time-out and when
+       jcs_acq confirms another pair.
+     - loop_exits (time-out and another pair in each of FREQ, PHASE and
+       TRACK), top_c_events_jump_freq, top_c_events_jump_track,
+       top_c_events_loss_freq and top_c_events_loss_track (guard change and
+       signal loss timed to the state, relock within 16 symbols), all pass.
+       PHASE is not
+       reached at the top level, because the pattern phase is decided in the
+       integer-offset symbol.
+   * - DR-13
+     - Mode 2, window 153.6 samples off. Once the loop has moved the window
+       onto the symbol, a rotator that removes A(n) leaves a 153.6-sample ramp
+       on every later symbol, and linear interpolation loses about 2 dB of MER
+       while the timing error reads zero. Sampling drift absorbed by phase
+       steps grows the same ramp.
+     - high
+     - The rotator removes Ng/2 + r only. A(n) + r is carried in the
+       descriptor and used only between symbols, to turn stored pilots and the
+       continual-pilot comparison by the movement since their symbol.
+     - pilot_s_rotator, pilot_d_rotator, eq_rotate and eq_drift (unit, pass),
+       top_c_pullin_pos and top_c_pullin_neg (MER within 1.5 dB of the perfect
+       receiver after the +-153.6-sample pull-in), top_c_drift (500 symbols at
+       +20 ppm) pass. top_c_drift_steps (drift left to phase steps) is a
+       known failure.
+   * - DR-14
+     - Variant D locked in mode 3 with antenna B disconnected while its ADC
+       strobes. Its random pilot phases give a timing estimate with about 10
+       samples RMS of noise, and a plain mean of the branches passes half of
+       it to the loop.
+     - high
+     - Each branch's estimates are weighted by its pilot coherence, with zero
+       weight below a threshold. An incoherent branch is left out of the
+       combination, and the primary branch is chosen by quality as well as by
+       its strobes.
+     - pilot_d_coherence, loop_quality, acq_branch_quality and eq_incoherent
+       (unit) and top_d_uc1_noise (branch B at noise only) pass. top_d_uc1_low
+       and top_d_uc1_agc (branch B 20 dB below A) are known failures.
+   * - DR-15
+     - Guard 1/4 in mode 3. The delay profile from every third carrier repeats
+       every 2731 samples, so an echo 1600 samples after the strongest path
+       looks like one 1131 samples before it. The two need window ranges that
+       do not overlap.
+     - medium
+     - The side of an ambiguous path is taken from the extent of the guard
+       correlation pulse before and after its peak, before r moves.
+     - acq_pulse_side and loop_ambiguous (unit), top_c_quarter_late and
+       top_c_quarter_early (both channels, no locked window outside the
+       ISI-free region), all pass.
