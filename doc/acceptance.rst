@@ -68,27 +68,32 @@ discontinuity flag.
 Results
 =======
 
-The runs were made with BUILD=/work/bld/vsync on the commits named in the
-table. The table gives each target of the requirements, the figure measured
-and the make target that measured it.
+The figures below come from one run of make test on the released sources,
+on eight cores. The table gives each target of the requirements, the figure
+measured and the make target that measured it.
 
-===== ========================================== ============================================= ================ =======
-Use   Target                                     Measured                                      Make target      Commit
-===== ========================================== ============================================= ================ =======
-1     RMS timing error under 1/16 sample over    0.0592 samples at +20 ppm and 0.0259          run-top_uc1_pos, cf9f604
+===== ========================================== ============================================= ================
+Use   Target                                     Measured                                      Make target
+===== ========================================== ============================================= ================
+1     RMS timing error under 1/16 sample over    0.0101 samples at +20 ppm and 0.0087          run-top_uc1_pos,
       40 symbols after lock                      samples at -20 ppm, pass                      run-top_uc1_neg
-1     MER within 0.5 dB of the model             20.83 dB against 20.83 dB (+20 ppm) and       run-top_uc1_pos, cf9f604
-                                                 20.84 dB against 20.85 dB (-20 ppm), pass     run-top_uc1_neg
-1     MER within 1.5 dB of the float receiver    -0.14 dB (+20 ppm) and -0.12 dB (-20 ppm),    run-top_uc1_pos, cf9f604
+1     MER within 0.5 dB of the model             20.87 dB against 20.84 dB (+20 ppm) and       run-top_uc1_pos,
+                                                 20.85 dB against 20.84 dB (-20 ppm), pass     run-top_uc1_neg
+1     MER within 1.5 dB of the float receiver    -0.09 dB (+20 ppm) and -0.09 dB (-20 ppm),    run-top_uc1_pos,
       with perfect timing and frequency          pass                                          run-top_uc1_neg
-3     correct mode and guard and LOCKED within   70 of 72 trials (97.2%), pass                 run-top_uc3      b5c7b80
-      12 symbols in at least 95% of trials
-4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4      cf9f604
+3     correct mode and guard and LOCKED within   57 of 72 trials (79.2%), mode and guard       run-top_uc3
+      12 symbols in at least 95% of trials       right in all, fail
+4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4
       40-sample step
-4     overshoot under 25%                        0.25%, pass                                   run-top_uc4      cf9f604
-4     every symbol whose window or channel       transmitted symbol 30 unflagged, fail         run-top_uc4      cf9f604
+4     overshoot under 25%                        0.25%, pass                                   run-top_uc4
+4     every symbol whose window or channel       transmitted symbol 30 unflagged, fail         run-top_uc4
       jumped leaves flagged
-===== ========================================== ============================================= ================ =======
+===== ========================================== ============================================= ================
+
+Use case 3 locked in 70 of 72 trials (97.2%) on b5c7b80, before LOCKED was
+made to wait for a clean delay profile at every guard. That rule keeps the
+window inside the ISI-free region with a long echo and costs about two
+symbols of lock time (known-issues list).
 
 Use case 1 gave the same figures on 886405c. At +20 ppm the error is
 largest in the first symbols after lock, while the Farrow rate estimate still
@@ -114,14 +119,26 @@ Use case 3 misses
 
 Every trial found the correct mode and guard. The table lists the trials
 that did not reach LOCKED within 12 symbols, with the state of every window
-as the monitor recorded it. The trial files hold 14 symbols, which is enough
-for a lock within 12, so a later lock shows as no lock.
+as the monitor recorded it, and the lock time in symbols from the first
+sample. A trial without a lock in its 14 symbols shows none.
 
 ========= ========== ============================================================
 Trial     Lock       State per window
 ========= ========== ============================================================
-m1g2_0    none       FREQ x6, TRACK x2
+m1g0_5    12.64      FREQ x2, TRACK x6, LOCKED
+m1g1_0    13.14      FREQ x4, TRACK x5
+m1g1_3    12.18      FREQ x3, TRACK x6
+m1g1_4    12.34      FREQ x3, TRACK x6
+m1g2_0    12.32      FREQ x3, TRACK x6
+m1g3_3    13.05      FREQ x3, TRACK x6
+m1g3_4    12.94      FREQ x3, TRACK x6
+m2g1_1    12.58      FREQ x3, TRACK x6
+m2g2_5    12.52      FREQ x3, TRACK x6
+m2g3_1    12.99      FREQ x3, TRACK x6
+m3g1_4    12.03      FREQ x2, TRACK x6, LOCKED
+m3g2_1    12.04      FREQ x2, TRACK x6, LOCKED
 m3g3_1    none       FREQ x6, TRACK x7
+m3g3_4    12.04      FREQ x2, TRACK x6, LOCKED
 ========= ========== ============================================================
 
 On commit 98862a1, with files of 18 symbols, 66 of 72 trials locked in time.

@@ -342,81 +342,84 @@ the reference's. The bound checker is active in
 every test. The table lists the tests, each run with make run-<test>, and the
 largest ratio of error to E that each measured.
 
-=============== ===== ==========================================================
-Test            Ratio Scenario
-=============== ===== ==========================================================
-eq_static       0.41  variant S, LOCKED, random TREADY (5/8 ready), random
-                      gaps in rot.valid (1/8), 10 symbols
-eq_mrc          0.40  variant D, branch B joins at symbol 2, both combined
-                      from symbol 6 (flag set on the branch-set change), then
-                      one pass without branch B and one without branch A
-                      while desc.branches lists both, each branch warming up
-                      again afterwards (symbol 11 output as zeros, 12 to 14
-                      dropped, B alone at 15, both from 16)
-eq_busy         0.35  TREADY held low for three symbol periods, three symbols
-                      dropped busy, the stalled packet sent intact afterwards
-eq_unlocked     0.40  TRACK and PHASE symbols dropped, warm-up restarted after
-                      PHASE, commit and lock bits of desc.disc on symbols
-                      that follow a packet
-eq_restart      0.40  soft restart mid-packet (packet completes), soft restart
-                      mid-symbol (flushed), reset mid-packet, a pass starting
-                      in the first cycle after the mid-packet restart and
-                      after the reset
-eq_mode3        0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
-                      2047/1024
-eq_mode2        0.33  variant D, mode 2 (K = 2809), pilot bank 1 with boost
-                      1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
-eq_pitch15      0.24  variant D, spacing 30 and shift 15 (P = 2), the largest
-                      shift, with carriers held above the last grid carrier
-eq_rotate       0.41  mode 2, window 153.6 samples late for six symbols, pulled
-                      in at one boundary with desc.disc.timing, then r moved by
-                      20.5 samples with the window following, then a step of
-                      0.3 samples
-eq_drift        0.40  mode 1, T starting 8191.7 samples and crossing its wrap,
-                      phase steps that correct 0.02 samples RMS of error and
-                      follow a drift of 1 ppm, then 20 ppm, one symbol late
-eq_csi          0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
-                      commit, a symbol of the old generation after a commit,
-                      desc.disc.timing held over P = 4 packets
-eq_grid_skip    0.39  grid.ready held low over two passes, which send no
-                      transfer, and the held transfer completed afterwards
-eq_loss         0.35  variant D, branch B missing from a pass listed in its
-                      descriptor, with no discontinuity from upstream (output
-                      from A, flag set by the unit), out of the
-                      branch set for two windows, then back and combined
-                      after P = 4 windows, the window moving by up to 6
-                      samples at every boundary (MER 29.4 to 29.6 dB
-                      combined, 26.3 to 26.7 dB from A alone)
-eq_turn_peak    0.35  pilots near full scale turned by window moves of +-37.3
-                      samples, 91 rotated entries taking one more exponent bit
-                      (counted by the testbench, at least one required)
-eq_verdict      0.40  loop verdicts after every pass, jumps on the records of
-                      symbols 5 and 10, desc.disc.timing on symbol 12 (flags
-                      on 6 to 8 and 11 to 15)
-eq_rejoin_step  0.34  variant D, branch B out for four windows and back, r
-                      moving by 0.59 sample per window with the window
-                      following, then A + r stepping by 0.4 sample at the
-                      second and third windows of B's warm-up
-eq_incoherent   0.44  variant D, branch B noise only and marked incoherent by
-                      ctl.branch_good, then 20 dB below A, coherent from
-                      symbol 8 and combined from 11 after its warm-up, then
-                      at full level with no branch coherent (both combined),
-                      then only B coherent (B alone, primary for the grid)
-=============== ===== ==========================================================
+================ ===== ==========================================================
+Test             Ratio Scenario
+================ ===== ==========================================================
+eq_static        0.41  variant S, LOCKED, random TREADY (5/8 ready), random
+                       gaps in rot.valid (1/8), 10 symbols
+eq_mrc           0.40  variant D, branch B joins at symbol 2, both combined
+                       from symbol 6 (flag set on the branch-set change), then
+                       one pass without branch B and one without branch A
+                       while desc.branches lists both, each branch warming up
+                       again afterwards (symbol 11 output as zeros, 12 to 14
+                       dropped, B alone at 15, both from 16)
+eq_busy          0.35  TREADY held low for three symbol periods, three symbols
+                       dropped busy, the stalled packet sent intact afterwards
+eq_unlocked      0.40  TRACK and PHASE symbols dropped, warm-up restarted after
+                       PHASE, commit and lock bits of desc.disc on symbols
+                       that follow a packet
+eq_restart       0.40  soft restart mid-packet (packet completes), soft restart
+                       mid-symbol (flushed), reset mid-packet, a pass starting
+                       in the first cycle after the mid-packet restart and
+                       after the reset
+eq_mode3         0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
+                       2047/1024
+eq_mode2         0.33  variant D, mode 2 (K = 2809), pilot bank 1 with boost
+                       1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
+eq_pitch15       0.24  variant D, spacing 30 and shift 15 (P = 2), the largest
+                       shift, with carriers held above the last grid carrier
+eq_rotate        0.41  mode 2, window 153.6 samples late for six symbols, pulled
+                       in at one boundary with desc.disc.timing, then r moved by
+                       20.5 samples with the window following, then a step of
+                       0.3 samples
+eq_drift         0.40  mode 1, T starting 8191.7 samples and crossing its wrap,
+                       phase steps that correct 0.02 samples RMS of error and
+                       follow a drift of 1 ppm, then 20 ppm, one symbol late
+eq_csi           0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+                       commit, a symbol of the old generation after a commit,
+                       desc.disc.timing held over P = 4 packets
+eq_grid_skip     0.39  grid.ready held low over two passes, which send no
+                       transfer, and the held transfer completed afterwards
+eq_loss          0.35  variant D, branch B missing from a pass listed in its
+                       descriptor, with no discontinuity from upstream (output
+                       from A, flag set by the unit), out of the
+                       branch set for two windows, then back and combined
+                       after P = 4 windows, the window moving by up to 6
+                       samples at every boundary (MER 29.4 to 29.6 dB
+                       combined, 26.3 to 26.7 dB from A alone)
+eq_turn_peak     0.35  pilots near full scale turned by window moves of +-37.3
+                       samples, 91 rotated entries taking one more exponent bit
+                       (counted by the testbench, at least one required)
+eq_exponent_rise 0.34  block exponent rising by four while the channel turns
+                       through every quadrant, so that older negative pilots
+                       of the grid transfer are shifted right
+eq_verdict       0.40  loop verdicts after every pass, jumps on the records of
+                       symbols 5 and 10, desc.disc.timing on symbol 12 (flags
+                       on 6 to 8 and 11 to 15)
+eq_rejoin_step   0.34  variant D, branch B out for four windows and back, r
+                       moving by 0.59 sample per window with the window
+                       following, then A + r stepping by 0.4 sample at the
+                       second and third windows of B's warm-up
+eq_incoherent    0.44  variant D, branch B noise only and marked incoherent by
+                       ctl.branch_good, then 20 dB below A, coherent from
+                       symbol 8 and combined from 11 after its warm-up, then
+                       at full level with no branch coherent (both combined),
+                       then only B coherent (B alone, primary for the grid)
+================ ===== ==========================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
 The table gives the MER of the design on the data carriers, at 30 dB SNR on a
 two-path channel, and that of the reference without the store rotation.
 
-================================= =============== ==========================
-Case                              MER (design)    MER (no store rotation)
-================================= =============== ==========================
-eq_rotate, symbols 6 to 8          26.3 to 26.4    -3.5 to -0.6
-eq_rotate, symbols 12 to 14        26.2 to 26.5    9.9 to 15.4
-eq_drift, 1 ppm, symbols 4 to 13   26.1 to 26.5    23.7 to 26.5
-eq_drift, 20 ppm, symbols 16 to 27 17.7 to 18.2    22.7 to 26.2
-eq_rejoin_step, symbols 13 to 15   26.1 to 26.5    2.9 to 7.5
-================================= =============== ==========================
+=================================== =============== ==========================
+Case                                MER (design)    MER (no store rotation)
+=================================== =============== ==========================
+eq_rotate, symbols 6 to 8           26.3 to 26.4    -3.5 to -0.6
+eq_rotate, symbols 12 to 14         26.2 to 26.5    9.9 to 15.4
+eq_drift, 1 ppm, symbols 4 to 13    26.1 to 26.5    23.7 to 26.5
+eq_drift, 20 ppm, symbols 16 to 27  17.7 to 18.2    22.7 to 26.2
+eq_rejoin_step, symbols 13 to 15    26.1 to 26.5    2.9 to 7.5
+=================================== =============== ==========================
 
 The store rotation removes the ramp of a window step, and its MER does not fall
 as T grows. When phase steps follow a drift that the Farrow rate has not

@@ -62,13 +62,9 @@ ceil(DEPTH / 2048) rows and ceil(WIDTH / 39) columns. The upper address bits
 select the row through ce_in, and the row of the last read is registered to
 select the output. Smaller arrays stay in flip-flops.
 
-The flow's memory check passes in variant S, where the largest array left to
-Yosys is the 3,840-bit table of the jcs_ddc mixer and the 152 inferred arrays
-hold 101,386 bits. It refuses variant D, where the entry FIFO of jcs_eq_est
-has 53 words of 85 bits (4,505 bits). This is listed in the known issues.
-The variant D figures below come from
-``make synth VARIANT=d SYNTH_MEMORY_MAX_BITS=4608``, which leaves that FIFO in
-flip-flops.
+The flow's memory check passes in both variants. In variant S the largest
+array left to Yosys is the 3,840-bit table of the jcs_ddc mixer, and in
+variant D the entry FIFO of jcs_eq_est with 3,869 bits.
 
 The table gives the macros of each unit in the netlists of ``make synth``.
 
@@ -99,7 +95,10 @@ Cells and area
 ==============
 
 The table gives the cells and area of each unit, measured by
-``make synth VARIANT=s`` and by the variant D run named above. Cells include
+``make synth VARIANT=s`` and ``make synth``. The variant S run was made earlier
+in this release, before the last changes to jcs_eq, jcs_pilot and jcs_loop.
+The variant D run was made on the released sources but for a six-line change
+of the jcs_loop lock condition. Cells include
 buffers, inverters and macros, and the area is the Liberty area of the cells.
 A macro is 3,354 um\ :sup:`2`. The jcs_ddc figures of variant D count both
 instances.
@@ -108,14 +107,14 @@ instances.
 Unit        Cells S   Cells D   Area S            Area D
                                 (um\ :sup:`2`)    (um\ :sup:`2`)
 =========== ========= ========= ================= =================
-jcs_ddc     39,901    80,474    5,036             10,153
-jcs_acq     70,961    71,412    26,561            26,620
-jcs_fft     34,028    36,606    44,624            71,721
-jcs_pilot   85,774    109,088   21,560            24,607
-jcs_loop    21,449    21,434    2,766             2,767
-jcs_eq      73,891    87,575    33,495            38,678
-jcs_csr     17,733    17,665    5,720             5,689
-jcs_ofdm    343,737   424,254   139,762           180,234
+jcs_ddc     39,901    80,172    5,036             10,124
+jcs_acq     70,961    70,806    26,561            26,571
+jcs_fft     34,028    36,761    44,624            71,739
+jcs_pilot   85,774    110,613   21,560            24,794
+jcs_loop    21,449    21,880    2,766             2,812
+jcs_eq      73,891    83,758    33,495            38,184
+jcs_csr     17,733    17,577    5,720             5,718
+jcs_ofdm    343,737   421,567   139,762           179,942
 =========== ========= ========= ================= =================
 
 The top level adds no cells of its own.
@@ -133,15 +132,15 @@ and the paths to output ports.
 Unit        S (ps) D (ps) Worst path in variant D, start to end
 =========== ====== ====== ==============================================
 jcs_ddc     1054   1054   u_farrow horner to product
-jcs_acq     1009   1049   u_corr dlt_pair to acc_pow
-jcs_fft     1344   1186   u_datapath w_im to part_low
-jcs_pilot   906    827    u_slope end_sin to sin_sq
-jcs_loop    1252   1239   u_calc u_mul gain_q to part_hl
-jcs_eq      850    905    u_comb s14_shift to out_i
-jcs_csr     1758   1680   u_seq bank_shadow to shadow
-jcs_ofdm    850    827    the jcs_pilot path above
-Inputs      1020   1003   paddr to u_csr cfg
-Outputs     1577   1578   u_eq u_out tvalid_q to m_axis_tvalid
+jcs_acq     1009   1005   u_metric u_cordic x to y
+jcs_fft     1344   1206   u_datapath diff_re to part_high
+jcs_pilot   906    826    u_vector stage_vec of one stage to the next
+jcs_loop    1252   1277   u_calc u_mul operand_q to part_hl
+jcs_eq      850    864    u_comb s14_shift to out_i
+jcs_csr     1758   1741   u_seq bank_shadow to cfg
+jcs_ofdm    850    826    the jcs_pilot path above
+Inputs      1020   1011   paddr to u_csr cfg
+Outputs     1577   1577   u_eq u_out tvalid_q to m_axis_tvalid
 =========== ====== ====== ==============================================
 
 No path has a negative setup slack, so no path was sent back for pipelining.
@@ -153,7 +152,7 @@ Layout
 ======
 
 ``make pnr`` runs the flow through routing, but it was not run in this release.
-Variant D has 424,254 cells after synthesis, and at the flow's rate of about
+Variant D has 421,567 cells after synthesis, and at the flow's rate of about
 30,000 cells an hour a whole-design layout would take more than ten hours, so
 the layout must be made unit by unit or at reduced sizes. No placed or routed
 result, post-layout timing, hold repair at the fast corner or gate-level

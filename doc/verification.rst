@@ -278,9 +278,10 @@ acq_rejoin failed as listed.
 Not run
 =======
 
-SymbiYosys proofs of units other than jcs_csr, the
-reconfiguration use case
-(use case 2) and gate-level simulation were not run for this release. The full
-acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs,
-one process per trial (acceptance.rst). Their misses are known failures and
-stand in the known-issues list.
+SymbiYosys proofs of units other than jcs_csr, layout (make pnr) and
+gate-level simulation of a synthesized netlist were not run for this release.
+make coverage runs outside the CI command because of its wall time. The full
+acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs, one
+process per trial (acceptance.rst), and use case 2 runs as top_uc2 and
+top_d_uc2. Their misses are known failures and stand in the known-issues
+list.
