@@ -62,12 +62,16 @@ The table lists the tests and figures that miss the requirements.
        the 40 symbols after lock give 14.59 dB against the model's 19.85 dB
        (model of ef22601, rerun on 7c88778). From then on the design holds
        21 dB, as with branch 0 alone. The residual on branch 0's FFT output
-       points to the carrier loop still pulling in after LOCKED.
+       points to the carrier loop still pulling in after LOCKED. With the
+       profile-settled lock of this release the run gives 19.48 dB against the
+       model's 20.80 dB on the symbols both put out (make test).
    * - top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
        to full scale by its own gain control, so that it reaches the ADC at 5
        dB SNR: MER 10.65 dB against 11.92 dB for the model of the same
-       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). The
+       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). In make
+       test of this release: 11.98 dB against 12.26 dB, with an RMS timing
+       error of 0.0630 samples against 1/16. The
        combination weighs each branch by its estimated channel power alone,
        which assumes one noise level on every branch, so the weak branch's
        noise enters at nearly full weight. With one noise floor

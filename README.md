@@ -29,18 +29,24 @@ whole block, including the APB4 register port and the stream.
 - Memory-based radix-2 FFT for 2K, 4K and 8K with one butterfly per cycle,
   block floating point and rotating buffers shared by both branches, plus the
   2048-point inverse transform of the delay profile (jcs_fft).
-- Scattered- and continual-pilot extraction from firmware tables, 18-bit
-  CORDIC, timing error from the pilot phase slope with least-squares weights,
-  integer carrier-offset search, pattern-phase detection, window-offset
-  rotation and the delay-profile scanner (jcs_pilot).
-- Synchronization state machine, timing controller with proportional,
+- Scattered- and continual-pilot extraction from firmware tables with a seed
+  set per mode, 18-bit CORDIC, timing error from the pilot phase slope with
+  least-squares weights, integer carrier-offset search summed over symbols
+  with a margin, pattern-phase detection, rotation by the window's intended
+  offset, branch weights from pilot coherence and the delay-profile scanner
+  (jcs_pilot).
+- Synchronization state machine with a time-out and a reacquisition exit in
+  every acquisition state, type 2 timing controller with proportional,
   differential and Smith-predictor terms, PI carrier loop, two gain sets with
-  bumpless switching, lock detectors and guard centering (jcs_loop).
-- Pilot store, time and frequency interpolation, one-tap equalizer by
-  reciprocal, CSI, maximal-ratio combining in variant D and a one-symbol output
-  buffer with whole-symbol drops (jcs_eq).
+  bumpless switching, lock detectors and guard centering with the side of
+  ambiguous paths taken from the guard correlation (jcs_loop).
+- Pilot store turned by the window movement since each entry, time and
+  frequency interpolation, one-tap equalizer by reciprocal, CSI with a
+  committed scale, maximal-ratio combining of the coherent branches in variant
+  D and a one-symbol output buffer with whole-symbol drops (jcs_eq).
 - APB4 registers with a shadow bank committed at symbol boundaries, a checking
-  sequencer, rotating pilot-table banks, counters and interrupts (jcs_csr).
+  sequencer, three rotating pilot-table banks packed in one macro, counters and
+  interrupts (jcs_csr).
 
 Variant S (rtl/jcs_s.f) has one branch and variant D (rtl/jcs_d.f) two, from
 one source tree through the parameter BRANCHES of the top level jcs_ofdm.
@@ -50,57 +56,72 @@ one source tree through the parameter BRANCHES of the top level jcs_ofdm.
 | Folder | Contents |
 | --- | --- |
 | rtl/ | package, interfaces, RAM wrappers, one folder per unit, top level, file lists, lint waivers |
-| dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), bound checkers (dv/checkers), NumPy model (dv/model), mutant table (dv/mutants), test inputs (dv/tests/cases) |
+| dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), bound checkers (dv/checkers), NumPy model (dv/model), proofs (dv/formal), mutant table (dv/mutants), test inputs (dv/tests/cases) |
 | doc/ | datasheet in reStructuredText, starting at doc/index.rst; interface.rst and registers.rst specify the ports and registers |
 | sw/ | C register header jcs_regs.h |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 |
 
 ## Build and test
 
-The test command is `make lint elab test formal mutants`, which .ci/run calls after
-installing the Python packages. It needs Verilator 5.052, slang, Yosys with
-read_slang, GNU make, g++ and Python 3.11 with NumPy and SciPy.
+The test command is `make lint elab test formal mutants`, which .ci/run calls
+after installing the Python packages. It needs Verilator 5.052, slang, Yosys
+with read_slang, SymbiYosys, GNU make, g++ and Python 3.11 with NumPy and
+SciPy.
 
 | Target | What it does |
 | --- | --- |
 | make lint | Verilator -Wall and slang on both variants; waivers in rtl/lint with their reasons |
 | make elab | Yosys read_slang on both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| make test | every unit and top-level test as parallel fixed-seed jobs; prints `N passed, N failed` |
+| make test | every unit and top-level test, the acceptance runs of use cases 1 to 4 included, as parallel fixed-seed jobs; prints `N passed, N failed` |
+| make formal | SymbiYosys proofs of the commit sequencer and the pilot-table engine |
 | make mutants | the mutant table's faults, each on a copy, against its unit's tests |
-| make top-acceptance | the full use-case runs (outside CI) |
-| make synth, make pnr | OpenROAD flow on ASAP7, VARIANT=s or d (outside CI) |
+| make coverage | line, branch and cover-point coverage per unit against 90% (outside CI, about 30 minutes) |
+| make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
+| make ram-map | macro tiling test of the RAM wrapper |
+| make pnr | the OpenROAD flow through routing (outside CI, not run) |
 
 ## Measured results
 
-The table gives the figures measured so far, each with the make target that
-measured it. Use case 3 was measured with make top-uc3 before the loop change
-of this release (doc/acceptance.rst). Use cases 1 and 4 were measured again
-after it with make run-top_uc1_pos, run-top_uc1_neg and run-top_uc4.
+The table gives the figures measured for this release, each with the make
+target that measured it. The use-case figures come from make test, and
+doc/acceptance.rst gives them in detail.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MER, mode 3 guard 1/8, window held, static two-path channel | the model's within 0.5 dB | 25.94 dB, model 25.94 dB, perfect receiver 25.95 dB | run-top_static_m3g8 |
-| Use case 1, MER against the model (+20 / -20 ppm) | within 0.5 dB | +0.02 / -0.05 dB | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, MER against the perfect receiver | within 1.5 dB | -0.10 / -0.15 dB | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, RMS timing error | under 1/16 sample | 0.27 / 1.29 samples (missed) | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 57% (41 of 72), mode and guard right in all (missed) | top-uc3 |
-| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols | 1.01 samples at 10 symbols (missed) | run-top_uc4 |
-| Echo at 90% of guard 1/32, mode 1 | no locked window outside the ISI-free region | none outside, MER 25.77 dB, model 25.76 dB | run-top_echo_m1g32 |
-| Step of 90% of the range, mode 2 guard 1/32 | within 1 sample in 10 symbols | pass both signs | run-top_range_pos, run-top_range_neg |
-| Blind detection in jcs_acq alone, 12 pairs x 6 seeds at 5 dB | | 72 of 72, confirmed after 4.0 symbols on average | acq-sweep |
-| First window of jcs_acq from Ng/2 into the guard, same trials | | mean -0.3, RMS 1.2, worst +7 samples | acq-sweep |
+| Use case 1, variant S, RMS timing error against the truth (+20 / -20 ppm) | under 1/16 sample | 0.0101 / 0.0087 samples | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant S, MER against the model / the perfect receiver | within 0.5 dB / 1.5 dB | 20.87 / 20.85 dB against the model's 20.84 / 20.84 dB and the perfect receiver's 20.96 / 20.94 dB | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant D (+20 / -20 ppm) | as variant S | 25.10 / 25.07 dB against the model's 24.89 / 24.88 dB, RMS 0.0090 / 0.0092 samples | run-top_d_uc1_pos, run-top_d_uc1_neg |
+| Use case 1, variant D, branch B noise only | as variant S | 20.83 dB, model 20.75 dB, perfect receiver 20.91 dB, RMS 0.0098 samples | run-top_d_uc1_noise |
+| Use case 1, variant D, branch B 20 dB below A | as variant S | 19.48 dB against the model's 20.80 dB on the symbols both put out (missed) | run-top_d_uc1_low |
+| Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings, each at the next boundary with its first symbol flagged; MER 21.17 / 23.59 dB, model 21.17 / 23.57 dB | run-top_uc2, run-top_d_uc2 |
+| Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 14.1 symbols | run-top_uc2_guard |
+| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 57 of 72 (79.2%), mode and guard right in all (missed) | run-top_uc3 |
+| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25%, jumped symbols flagged | -0.015 samples, overshoot 0.25%, first window after the step not flagged (missed) | run-top_uc4 |
+| Echo at 90% of guard 1/32, mode 1 | no locked window outside the ISI-free region | none outside, MER 25.59 dB, model 25.42 dB | run-top_echo_m1g32 |
+| Guard 1/4, mode 3, echo 1600 samples after / 1131 before the strongest path | no locked window outside the ISI-free region | none outside | run-top_c_quarter_late, run-top_c_quarter_early |
+| Steps of 90% of the range, mode 2 guard 1/32 and mode 1 | within 1 sample in 10 symbols | pass, both signs | run-top_range_pos, run-top_range_neg, run-top_c_step_m1_pos, run-top_c_step_m1_neg |
+| First window of jcs_acq from the strongest path, 72 trials at 5 dB | | mean -0.3, RMS 1.2, worst +7 samples | acq-sweep |
 | Decimator passband deviation, stopband attenuation | as doc/ddc.rst | 0.054 dB, 76.7 dB | run-ddc_mask |
-| FFT work per symbol, variant D, mode 1 guard 1/32 | 40% of the symbol | 40.7% (missed) | run-fft_d_b2b |
-| Worst register-to-register slack, slow corner, synthesis | 0 ps or more at 2563 ps | +890 ps (jcs_eq) | synth, then syn/unit_timing.sh |
-| Cells, variant S, synthesis | | 277,395 cells, 30 fakeram7_2048x39 macros | synth |
+| FFT work per symbol, variant D, mode 1 guard 1/32 | 40% of the symbol (plan) | 40.7% (missed), every result before the next window ends | run-fft_d_b2b |
+| Line / branch coverage, lowest unit | 90% | 93.8% (jcs_loop) / 94.0% (jcs_eq) | coverage |
+| Proofs | | commit sequencer and pilot-table engine proved, unbounded | formal |
+| Mutants | 30 rows, at most two waived | 26 killed, 4 proved equivalent, none waived | mutants |
+| Variant D synthesis: cells, area, macros | | 421,567 cells, 179,942 um2, 37 fakeram7_2048x39 | synth |
+| Variant D worst setup slack, slow corner | 0 ps or more at 2563 ps | +826 ps (jcs_pilot), hold +22.3 ps | synth |
+| Variant S synthesis | | 343,737 cells, 139,762 um2, 28 macros, +850 ps | synth VARIANT=s |
 
-The timing figure is from synthesis with ideal clocks and no wires. No layout
-has been completed.
+The synthesis figures are taken with ideal clocks and no wires. The variant S
+synthesis, the coverage run and the acquisition sweep were made earlier in
+this release, before the last changes to jcs_eq, jcs_pilot and jcs_loop. doc/implementation.rst gives the figures per unit. No layout has
+been made.
 
 ## Known issues
 
-The known-issues list is doc/known_issues.rst. In short, the closed loops do
-not yet meet the timing-accuracy, lock-time and step targets of use cases 1, 3
-and 4, the FFT's work per symbol in variant D is 40.7% against 40%, use case 2
-and several synchronization corner cases have no test, and coverage, formal
-proofs and layout were not run.
+The known-issues list is doc/known_issues.rst. In short, use case 3 misses its
+lock-time target because LOCKED waits for a clean delay profile so that the
+ISI-free invariant holds with long echoes, use case 4 leaves the first window
+after a channel step unflagged, three clean pair runs have lost MER against
+the model since the start of this release, variant D with a weak second branch
+misses the use case 1 MER, stored pilots are turned wrongly when phase steps
+carry an uncorrected drift, and layout, gate-level simulation and proofs of
+units other than jcs_csr were not run.
