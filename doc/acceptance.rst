@@ -162,8 +162,8 @@ top_uc3 trials       31 to 229 s    6,142 s (72 trials, 14 symbols)
 top_uc4              282 to 422 s   about 400 s
 ==================== ============== ==================================
 
-The acceptance runs need at most about 7,500 CPU seconds, which is about 16
-minutes on eight cores if nothing else ran, and the longest single run takes
-about 9 minutes. With files of 18 symbols, on a less loaded machine, the 72
-trials took 4,457 s. The whole make test was not timed on eight cores,
-because the machine is shared.
+The whole of .ci/run (lint, elaboration and make test with every unit,
+top-level, corner and acceptance run) took 34 min 41 s on eight cores, while
+a mutant run with four jobs shared the machine for part of that time. The
+longest single runs are the 500-symbol drift tests of the corner set (about
+6 min each) and the variant D use case 1 runs (about 7 min each).

@@ -84,7 +84,9 @@ SciPy.
 
 The table gives the figures measured for this release, each with the make
 target that measured it. The use-case figures come from make test, and
-doc/acceptance.rst gives them in detail.
+doc/acceptance.rst gives them in detail. .ci/run up to the end of make test
+took 34 minutes on eight cores, and make formal and make mutants add about
+9 minutes.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
