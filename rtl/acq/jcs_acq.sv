@@ -306,20 +306,22 @@ module jcs_acq
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      acq.confirmed <= 1'b0;
-      acq.change    <= 1'b0;
-      acq.mode      <= MODE_1;
-      acq.guard     <= GUARD_1_4;
-      acq.frac_word <= '0;
-      acq.metric    <= '0;
+      acq.confirmed   <= 1'b0;
+      acq.change      <= 1'b0;
+      acq.mode        <= MODE_1;
+      acq.guard       <= GUARD_1_4;
+      acq.frac_word   <= '0;
+      acq.metric      <= '0;
+      acq.peak_branch <= '0;
     end else begin
       acq.confirmed <= confirm_now;
       acq.change    <= change_now;
       if (confirm_now || change_now) begin
-        acq.mode      <= mode_e'(ev_pair[3:2]);
-        acq.guard     <= guard_e'(ev_pair[1:0]);
-        acq.frac_word <= ev_word;
-        acq.metric    <= ev_metric;
+        acq.mode        <= mode_e'(ev_pair[3:2]);
+        acq.guard       <= guard_e'(ev_pair[1:0]);
+        acq.frac_word   <= ev_word;
+        acq.metric      <= ev_metric;
+        acq.peak_branch <= prefer;
       end
     end
   end

@@ -14,6 +14,7 @@ interface jcs_acq_if;
   logic                        pulse_valid;  // pulse, extent of a pulse of the running pair
   logic [BIN_W-1:0]            pulse_lead;   // samples above threshold before the pulse peak
   logic [BIN_W-1:0]            pulse_trail;  // samples above threshold after the pulse peak
+  logic [BRANCH_W-1:0]         peak_branch;  // with confirmed or change, branch of larger correlation energy
 
   modport acq (
     output confirmed,
@@ -25,6 +26,7 @@ interface jcs_acq_if;
     output pulse_valid,
     output pulse_lead,
     output pulse_trail,
+    output peak_branch,
     input  reacquire
   );
 
@@ -38,6 +40,7 @@ interface jcs_acq_if;
     input  pulse_valid,
     input  pulse_lead,
     input  pulse_trail,
+    input  peak_branch,
     output reacquire
   );
 endinterface

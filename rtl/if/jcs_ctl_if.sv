@@ -15,6 +15,8 @@ interface jcs_ctl_if;
   logic                        sp_phase_ok;
   logic                        timing_jump;  // with cmd_valid, the command answers a jump of the error
   logic [MAX_BRANCHES-1:0]     branch_good;  // branch usable for synchronization
+  logic [BRANCH_W-1:0]         primary;      // branch taken first where one must be
+  logic [1:0]                  profile_symbols;  // newest symbols in the grid transfer, 0 for the whole store
   logic                        error_done;   // pulse, the error record of error_symbol was taken
   logic [SYM_W-1:0]            error_symbol;
   logic                        error_jump;   // with error_done, that record's error jumped
@@ -31,6 +33,8 @@ interface jcs_ctl_if;
     output sp_phase_ok,
     output timing_jump,
     output branch_good,
+    output primary,
+    output profile_symbols,
     output error_done,
     output error_symbol,
     output error_jump
@@ -48,6 +52,8 @@ interface jcs_ctl_if;
     input sp_phase_ok,
     input timing_jump,
     input branch_good,
+    input primary,
+    input profile_symbols,
     input error_done,
     input error_symbol,
     input error_jump

@@ -168,11 +168,11 @@ module jcs_loop
     timeout = 1'b0;
     if (sync.boundary) begin
       case (state_q)
-        ST_FREQ:  timeout = (windows_next >= FREQ_LIMIT);
+        ST_FREQ: timeout = (windows_next >= FREQ_LIMIT);
         ST_PHASE: timeout = (windows_next >= PHASE_LIMIT);
         ST_TRACK:
         timeout = (windows_next >= ((locked[2:1] == 2'b11) ? TRACK_LIMIT_LONG : TRACK_LIMIT));
-        default:  timeout = 1'b0;
+        default: timeout = 1'b0;
       endcase
     end
   end
@@ -354,15 +354,15 @@ module jcs_loop
   logic signed [SHIFT_W-1:0] prof_first_q;
   logic signed [SHIFT_W-1:0] prof_last_q;
 
-  assign side_margin     = PATH_W'(guard_len(mode_q, guard_q) >> 3);
+  assign side_margin = PATH_W'(guard_len(mode_q, guard_q) >> 3);
   assign ambiguous_limit = ambiguous_distance(mode_q);
   assign first_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_first_q) < -ambiguous_limit);
-  assign last_ambiguous  = (guard_q == GUARD_1_4) && (PATH_W'(err_last_q) > ambiguous_limit);
+  assign last_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_last_q) > ambiguous_limit);
 
   // The profile of a record comes from the store of the four windows before
   // it, so after an integer correction the first clean one is that of the
   // fifth record after the landing window
-  assign store_age       = err_symbol_q - land_symbol_q;
+  assign store_age = err_symbol_q - land_symbol_q;
   assign store_clean     = !store_wait_q ||
                            (!skip_pending_q && !store_age[SYM_W-1] && (store_age >= STORE_CLEAN));
 
@@ -589,7 +589,7 @@ module jcs_loop
                   store_wait_q   <= (err_ioff_q != '0);
                   // A timing error measured with this offset and phase is
                   // taken again in TRACK, after the datapath has been cleared.
-                  err_pending_q <= err_terr_ok_q;
+                  err_pending_q  <= err_terr_ok_q;
                 end else begin
                   state_q <= ST_PHASE;
                 end
@@ -739,6 +739,8 @@ module jcs_loop
   assign ctl.sp_phase_ok     = sp_phase_ok_q;
   assign ctl.timing_jump     = timing_jump_q;
   assign ctl.branch_good     = branch_good_q;
+  assign ctl.primary         = '0;
+  assign ctl.profile_symbols = '0;
   assign ctl.error_done      = error_done_q;
   assign ctl.error_symbol    = error_symbol_q;
   assign ctl.error_jump      = error_jump_q;
