@@ -26,9 +26,10 @@ step.
 .. code-block:: text
 
     rot --> input register --> jcs_eq_est ----------------> jcs_eq_comb --> jcs_eq_out --> m_axis_*
-             (pass rules)      pilot store[b], lookahead,     products, MRC,   buffer RAM,
+             (pass rules)      pilot store[b], lookahead,     weights, MRC,    buffer RAM,
                                interpolation                  1/P, scaling     stream FIFO
-                                   |
+                                   |          |                   ^
+                                   |          +--> jcs_eq_noise --+ (w per branch)
                                    +--> jcs_eq_grid --> grid (to jcs_fft)
 
 The table lists the ports. The AXI4-Stream port is specified in the interface
@@ -41,8 +42,8 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
                                cfg.csi_scale, cfg.generation
-ctl             jcs_ctl_if     state, branch_good, error_done, error_symbol,
-                               error_jump
+ctl             jcs_ctl_if     state, branch_good, primary, profile_symbols,
+                               error_done, error_symbol, error_jump
 rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
@@ -88,7 +89,8 @@ The pilot store of each branch holds one entry per grid carrier k = g * s,
 g = 0 .. G - 1 with G = floor((K - 1) / s) + 1. The pilot shift must be at
 least 3 in mode 3 and at most 15, so G never exceeds 2048. Every scattered
 pilot (rot.sp) overwrites the entry of its grid carrier with the pilot value,
-its sign removed (negated when rot.sp_sign is set). An entry holds a 16-bit
+its sign removed (negated when rot.sp_sign is set), once the old entry has
+been read and turned for the noise measurement. An entry holds a 16-bit
 mantissa per part and an exponent, as given in the table.
 
 ============= ======= ==========================================================
@@ -159,46 +161,119 @@ the spacing is that multiple of the shift and P = 4 otherwise. A soft restart
 and a reset clear every count, so the first P symbols after them are never
 output.
 
+Noise power
+-----------
+
+Each branch measures its noise power from its own scattered pilots. A pilot
+of pass n at grid carrier g replaces the observation O'(g) of the same grid
+carrier, written P symbols earlier and turned to the window of pass n as in
+section "Store rotation". With Y(g) the new observation (sign removed) and
+S(g) = O'(g), both in carrier units, the pass forms over its Np scattered
+pilots::
+
+    T = sum |Y(g)|^2 + sum |S(g)|^2
+    C = sum Y(g) * conj(S(g))
+    R = max(T - 2 |C|, 4^e)
+
+where e = rot.exponent + 2 is the store exponent of the pass, so the floor of
+R is one store LSB squared. T - 2|C| is the least-squares residual of the
+pilots against the old observations after one common phase is removed, so a
+phase change of the channel between the two symbols (a residual carrier
+offset) does not count as noise. Its expectation is close to 2 Np sigma^2,
+with sigma^2 the noise power of one carrier observation. Both observations
+are pilots, so the boost and the sign are already removed from the
+comparison, and sigma^2 is the noise power of a data carrier as well.
+
+R and Np are smoothed over the measuring passes of the branch by a first-order
+filter, and the noise power is their ratio::
+
+    first measurement:   Rs = R,                    Ns = Np
+    later measurements:  Rs = Rs + (R - Rs) / 8,    Ns = Ns + (Np - Ns) / 8
+
+    sigma_b^2 = Rs / (2 Ns),    w_b = 1 / sigma_b^2 = 2 Ns / Rs
+
+The ratio of the two smoothed sums is the mean residual per pilot over the
+recent passes, weighted by their pilot counts, and it needs one reciprocal
+per branch and pass and no division by Np.
+
+A pass measures branch b when all of the following hold: the pass starts in
+TRACK or LOCKED, the store of b is valid for the pass (section "Equalizer and
+combining"), the pass does not restart the warm-up count of b, b brought beats
+in the pass, and the pass is not cut by a restart. Every pilot of b in the pass
+then enters the sums, so every S(g) is an entry written within the branch's
+current warm-up. The branch has a measured noise power from the end of its
+first measuring pass. It loses it whenever its warm-up count is cleared or
+restarted, and the next measurement is then loaded directly. The weight of a
+branch is taken when the first beat of a pass is accepted, so a measurement
+is used from the next pass on. The update ends at most 400 cycles after the
+last beat of the measuring pass, and the next pass must not start earlier
+(the bound checker asserts it).
+
+The design forms the sums exactly on the store mantissas: S(g) is aligned to
+the exponent e of the pass (an arithmetic right shift, or a left shift
+saturated to 18 bits), the sums are kept in 48-bit accumulators, and |C|
+comes from a 26-iteration vectoring CORDIC on T and C normalized to 31 bits
+with its gain removed by a constant. Rs is kept as a 24-bit mantissa with an
+exponent, Ns with 8 fractional bits, and w_b as a 16-bit mantissa with a
+signed exponent. The weight is within 2^-12 of 2 Ns / Rs of the design's own
+sums. Against a floating-point reference of the equations above, which sees
+the FFT words unquantized and turns each stored pilot directly, w_b differs
+by the store truncation and the rotation error of S(g), which together stay
+below 3% of w_b at the test-signal conventions (section "Verification").
+
 Equalizer and combining
 =======================
 
-The set U of branches in use holds the branches with a valid store that
-ctl.branch_good marks coherent. ctl.branch_good is sampled when the first beat
-of the pass is accepted. It holds err.coherent of the newest error record that
+The set U of branches in use holds the usable branches that ctl.branch_good
+marks coherent, where a branch is usable when its store is valid and it has a
+measured noise power. ctl.branch_good is sampled when the first beat of the
+pass is accepted. It holds err.coherent of the newest error record that
 jcs_loop took in TRACK or LOCKED, and because the record of a window is formed
 only after its own pass, that is the record of the previous window in steady
-operation. When no branch with a valid store is coherent, U holds every branch
-with a valid store. A branch with random pilot phases, such as an antenna that
-is disconnected while its ADC still strobes, is thus left out. Its |H_b|^2 is
-the power of its noise, which can be of the order of the good branch's channel
-power, so it would otherwise take a full share of the sum. A weak but coherent
-branch is combined with the small weight that its own channel power gives it. A
-change of U is a change of the branch set for the discontinuity flag. The bound
-checker asserts that U holds only branches with a valid store and never an
-incoherent branch beside a coherent one.
+operation. When no usable branch is coherent, U holds every usable branch. A
+branch with random pilot phases, such as an antenna that is disconnected
+while its ADC still strobes, is thus left out. Its measured noise power is of
+the order of its |H_b|^2, so its weight is small, but its channel estimate is
+noise as well and would still add a term of the order of the good branch's.
+A weak but coherent branch is combined with the weight that its own SNR gives
+it. A change of U is a change of the branch set for the discontinuity flag.
+The warm-up restart of an incoherent branch looks at the branches with a
+valid store, whether or not they have measured their noise yet. The bound
+checker asserts that U holds only usable branches and never an incoherent
+branch beside a coherent one.
 
 For each carrier the output is computed over U::
 
-    Z = (boost / 1024) * sum over U of conj(H_b) * Y_b / sum over U of |H_b|^2
+    Z = (boost / 1024) * sum over U of w_b * conj(H_b) * Y_b / sum over U of w_b * |H_b|^2
 
-    P = sum over U of |H_b|^2
+    P = sum over U of w_b * |H_b|^2
 
-with Y_b the carrier value of branch b, H_b its estimate and boost the Q2.10
-pilot boost of the bank. H_b is the received pilot with its sign removed, so it
-includes the boost, and the factor boost / 1024 returns the equalized carriers
-to the scale of the transmitted constellation. Both H_b and Y_b are in carrier
-units (word times 2^exponent). The output fields are::
+with Y_b the carrier value of branch b, H_b its estimate, w_b its noise weight
+and boost the Q2.10 pilot boost of the bank. H_b is the received pilot with its
+sign removed, so it includes the boost, and the factor boost / 1024 returns
+the equalized carriers to the scale of the transmitted constellation. H_b,
+Y_b and sigma_b are in carrier units (word times 2^exponent). With equal
+noise powers the weights cancel from Z. P is the combined signal-to-noise
+ratio of the channel estimate, referred to the pilot amplitude, and the SNR
+of a data carrier is P (1024 / boost)^2. Variant S uses the same equations
+with its one branch, so CSI has the same meaning in both variants. The output
+fields are::
 
     I = sat16(floor(4096 * Re(Z) + 0.5)),  Q = sat16(floor(4096 * Im(Z) + 0.5))
 
-    CSI = min(4095, floor(P * S / 2^36))
+    CSI = min(4095, floor(P * S / 2^8))
 
 where S is the register CSI_SCALE of the symbol's configuration generation
 (desc.generation). The unit keeps the scale of the active generation and of
 the one before it, and a symbol of any older generation takes the latter.
-The reset value S = 256 gives P / 2^28. With P = 0 the carrier is
+The reset value S = 256 gives floor(P), so one CSI unit per unit of SNR, up to
+36.1 dB. P does not depend on the input level. With P = 0 the carrier is
 output as I = Q = CSI = 0, which is also the case on every carrier when no
 branch of U brought beats in the pass. In variant S, U holds the one branch.
+
+The weight enters as G_b = floor(H_b * m_b / 2^15) with m_b the weight's
+mantissa, and the combiner forms conj(G_b) * Y_b and Re(conj(G_b) * H_b), so
+its products stay within 17 x 18 bits.
 
 The reciprocal of P is taken from a normalized 16-bit mantissa m of P: a seed
 table indexed by m[14:8] holds round(2^31 / (m0 + 128)) for the interval
@@ -210,14 +285,20 @@ The pipeline is specified against a floating-point model of the equations
 above (dv/unit/eq/eq_ref.py). For every carrier, each of I and Q differs from
 the model's value by at most::
 
-    E = 2 + |Z_ref| * (24 / A + 2^-12)  LSB
+    E = 2 + |Z_ref| * (24 / A + 2^-12) + 2^-4 * max over U of |Z_b - Z_ref|  LSB
 
-with ``|Z_ref|`` the model's output magnitude in LSB and A the smallest, over the
-branches in use, of ``|H_b| / 2^x_b``, where x_b is the larger stored exponent of
-the two observations behind H_b. A is the estimate's magnitude in store
-mantissa LSB, so the bound follows the truncation of the store. CSI obeys the
-same bound with the model's CSI in place of ``|Z_ref|``. The table gives the
-largest ratio of error to bound measured by each test.
+with ``|Z_ref|`` the model's output magnitude in LSB, Z_b the model's output of
+branch b alone, and A the smallest, over the branches in use, of
+``|H_b| / 2^x_b``, where x_b is the larger stored exponent of the two
+observations behind H_b. A is the estimate's magnitude in store mantissa LSB,
+so the bound follows the truncation of the store. The last term covers a
+relative error of 2^-5 in each noise weight, which moves Z only where the
+branches disagree. Every weight is within 2^-5 of the model's. CSI obeys the
+bound::
+
+    E_CSI = 2 + CSI_ref * (24 / A + 2^-12 + 2^-5)
+
+The table gives the largest ratio of error to bound measured by each test.
 
 Symbol handling
 ===============
@@ -225,12 +306,20 @@ Symbol handling
 The fate of a symbol is decided when the first beat of its pass is accepted,
 in this order:
 
-1. If ctl.state is not LOCKED, or no branch has a valid store, the symbol is
-   dropped and ev_drop_unlocked pulses.
+1. If ctl.state is not LOCKED, or no branch is usable (a valid store and a
+   measured noise power), the symbol is dropped and ev_drop_unlocked pulses.
+   Output is therefore gated apart from LOCKED: after LOCKED, symbols are
+   dropped with this cause until a branch is usable, which takes P + 1
+   passes in TRACK or LOCKED from the start of the warm-up. The first packet
+   after such a drop is flagged (stream.rst).
 2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
    and ev_drop_busy pulses.
 3. Otherwise the symbol is written into the buffer and sent as one packet.
    ev_symbol_out pulses when the beat with TLAST is accepted.
+
+A branch that rejoins after a loss, a disable or a spell of incoherence is
+combined again only once it is usable. Until then the symbols are output from
+the other branch when it is usable, and dropped otherwise.
 
 The buffer is empty from the cycle after the TLAST beat of its packet is
 accepted. A soft restart while a written symbol is still being written
@@ -245,21 +334,29 @@ The discontinuity flag of a packet is defined in stream.rst.
 Grid channel
 ============
 
-The primary branch of a pass is the lowest-numbered branch of U, or the branch
-of the pass's first beat when U is empty, so the delay profile never comes from
-a branch left out for incoherence beside a coherent one. After the last beat of
-a pass that started in TRACK or LOCKED, if the primary branch brought beats in
-the pass, has a valid store including this pass and no grid transfer was in
-progress when the pass started, the unit sends the store of the primary branch
+The grid branch of a pass is ctl.primary, sampled when the first beat of the
+pass is accepted (the branch of jcs_loop's choice by correlation energy, then
+by pilot quality). In variant S it is branch 0. After the last beat of a pass
+that started in TRACK or LOCKED, if the grid branch brought beats in the
+pass, has a valid store including this pass and no grid transfer was in
+progress when the pass started, the unit sends the store of the grid branch
 on grid as 2048 beats, index 0 to 2047, last on index 2047. The store is then
-referred to the window of this pass.
-Beat g carries::
+referred to the window of this pass. ctl.profile_symbols, sampled at the same
+time, sets the span of the profile. With 0 the whole store is sent. With k = 1
+or 2 only the entries written by the newest k passes of the grid branch (this
+pass and, for k = 2, the pass before it) are sent, and the other entries are
+sent as zero. The entries of one pass are the grid carriers g with
+g mod P equal to the grid index of that pass's first pilot mod P, so one
+pass's pilots give a profile free of aliasing over N / 12 samples and two over
+N / 6 at spacing 12. A value of k at or above P sends the whole store. Beat g
+carries::
 
     word = sat18(mantissa(g) * 2^(exponent(g) - e_ref))
 
 for each part, with an arithmetic right shift (floor) when the exponent
-difference is negative, and zero for g > G - 1. Every beat carries
-grid.exponent = e_ref, the block exponent of the primary branch in this pass.
+difference is negative, and zero for g > G - 1 and for entries outside the
+span. Every beat carries grid.exponent = e_ref, the block exponent of the grid
+branch in this pass.
 The transfer starts once the last rotated entry of the pass has been written
 back. In eq_rotate the first grid beat was accepted 32 to 35 cycles after
 the last beat of the pass. The transfer uses store cycles the pass does not
