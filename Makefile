@@ -24,6 +24,7 @@ define vbuild
 endef
 
 TESTS      :=
+ACCEPTANCE :=
 KNOWN_FAIL :=
 
 .PHONY: all lint elab test mutants model clean
@@ -33,6 +34,7 @@ all: lint elab test mutants
 -include dv/tb/top.mk
 -include dv/tb/top_d.mk
 -include dv/tb/top_corner.mk
+-include dv/tb/top_sync.mk
 -include dv/model/model.mk
 -include dv/coverage.mk
 -include dv/formal/formal.mk
