@@ -29,6 +29,27 @@ equalizer, per symbol) and a second receiver that is given perfect timing and
 frequency. The second one sets the reference MER. Its self-check requires an
 MER above 35 dB on a clean signal.
 
+The model's equalizer follows eq.rst in both variants. Each branch keeps its
+own pilot store and warm-up count and measures its noise power from the
+residual of every pilot against the stored observation it replaces, after one
+common phase is removed, smoothed by 1/8 per measuring pass. The carriers of
+the branches in use are combined with weights of one over the noise power,
+and CSI is the combined signal-to-noise ratio times CSI_SCALE / 256. A symbol
+is output in LOCKED once a branch has a valid store and a measured noise
+power, which takes P + 1 passes from the start of the warm-up. The floor of
+one store LSB squared on the residual and the fixed-point widths are not
+modelled.
+
+The reference receiver (dv/model/jcsmodel/perfect.py) places every window at
+the centre of the ISI-free region and removes the true carrier and sampling
+offsets. Each branch has its own pilot store, and in variant D the branches
+are combined by maximal-ratio combining with weights of one over each
+branch's true noise power. That power is taken from the transmitted carriers:
+the channel of every carrier is its least-squares gain over the whole run,
+which holds for the static channels of these tests, and the noise power is
+the mean power of what remains. A branch at noise only thus takes part with
+a negligible weight.
+
 Testbenches
 ===========
 
@@ -95,18 +116,26 @@ The variant D model (dv/model/jcsmodel/combine.py) runs both branches on one
 corrected timeline with one NCO. Per symbol it measures each branch's timing
 and carrier errors, its pilot coherence and its phase variance, and combines
 the errors with the power-of-two weights of pilot.rst, section "Branch
-coherence and weights". Each branch has its own pilot store and warm-up count,
-and the carriers of the branches that the previous record found coherent are
-combined by maximal-ratio combining with the CSI of the combined power, as
-eq.rst specifies. Acquisition runs on a branch that carries signal. Branch
+coherence and weights". The branches that the previous record found coherent
+are combined with their noise weights as described in section "Method", and
+an incoherent branch beside a coherent one restarts its warm-up, as eq.rst
+specifies. Acquisition runs on a branch that carries signal. Branch
 loss, the return of a branch and branch enables follow the window rules of
 acq.rst. Committed changes (gain-set force, IF word, pilot and table reload,
 branch enables, CSI scale) land in the model at the boundary that follows the
 ADC sample at which the testbench writes them, which is placed 0.3 of a useful
 part into a symbol. Each landing starts a configuration generation, and the
 first symbol of a generation carries no carrier error. The reference
-receiver of a variant D test combines the branches that carry signal, with
-perfect timing and frequency.
+receiver of a variant D test is the ideal maximal-ratio receiver of section
+"Method".
+
+check_d.py also requires the discontinuity flag on the first packet of a run
+and on every packet that follows a gap in the symbol numbers. A scenario that
+sets judged (the variant D use case 1 runs and top_d_quiet_b0 and _b1) is held
+to the use case 1 figures over that many symbols from the first output symbol
+of the design and of the model: MER within 0.5 dB of the model's, within 1.5
+dB of the ideal receiver's on the same transmitted symbols, and an RMS timing
+error under 1/16 sample from the window monitor.
 
 The checks of these tests are made by the testbench include
 dv/tb/jcs_tb_extra.svh and by dv/model/check_d.py, in addition to the

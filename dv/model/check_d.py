@@ -10,7 +10,7 @@ import sys
 
 import numpy as np
 
-from check_top import map_symbols
+from check_top import map_symbols, read_timing, rms, true_timing
 from jcsmodel import ofdm
 
 # CSI is compared on carriers whose design value lies in this range, away from
@@ -21,6 +21,12 @@ CSI_HIGH = 4095
 # RMS spread of design CSI over the model's combined channel power, after one
 # common scale is removed. The two channel estimates differ only by noise.
 CSI_SPREAD_DB = 1.0
+
+# Use case 1 figures: MER against the model of the same algorithm and the
+# ideal maximal-ratio receiver, RMS timing error in Fs samples
+UC1_MODEL_DB = 0.5
+UC1_IDEAL_DB = 1.5
+UC1_RMS_TIMING = 1.0 / 16
 
 
 def read_beats(path):
@@ -33,6 +39,53 @@ def read_beats(path):
         packets[len(order)] = data[a:b]
         order.append(int(data[a, 0]))
     return packets, order
+
+
+def run_mer(pairs):
+    """MER over (received, transmitted) pairs of data carriers."""
+    signal = sum(np.sum(np.abs(sent) ** 2) for _, sent in pairs)
+    error = sum(np.sum(np.abs(got - sent) ** 2) for got, sent in pairs)
+    return 10 * np.log10(signal / error) if pairs and error > 0 else float("nan")
+
+
+def use_case_1(out, model, carriers, order, mapping, count, failures):
+    """Use case 1 figures over the first count output symbols of design and model."""
+    symbols = model["symbols"]
+    useful = np.array([r["useful_start"] for r in model["rows"]])
+    design_tx = [mapping[p] for p in range(len(order))][:count]
+    model_out = [(int(np.argmin(np.abs(useful - w.start_adc))), w)
+                 for w in model["windows"] if w.output][:count]
+    ideal = {r["index"]: r for r in model["ideal"]}
+    if len(design_tx) < count or len(model_out) < count:
+        failures.append(f"use case 1 needs {count} output symbols, the design has "
+                        f"{len(design_tx)} and the model {len(model_out)}")
+        return
+    data = [symbols[tx].kind == 0 for tx in design_tx]
+    design = run_mer([(carriers[p][d], symbols[tx].carriers[d])
+                      for p, (tx, d) in enumerate(zip(design_tx, data))])
+    reference = run_mer([(w.carriers[symbols[tx].kind == 0],
+                          symbols[tx].carriers[symbols[tx].kind == 0]) for tx, w in model_out])
+    missing = [tx for tx in design_tx if tx not in ideal]
+    best = run_mer([(ideal[tx]["carriers"][d], symbols[tx].carriers[d])
+                    for tx, d in zip(design_tx, data) if tx in ideal])
+    print(f"use case 1 over {count} symbols from the first output symbol: design "
+          f"{design:.2f} dB from transmitted symbol {design_tx[0]}, model {reference:.2f} dB "
+          f"from {model_out[0][0]}, ideal maximal-ratio receiver {best:.2f} dB")
+    if missing:
+        failures.append(f"ideal receiver has no result for transmitted symbols {missing}")
+    if not design >= reference - UC1_MODEL_DB:
+        failures.append(f"MER {design:.2f} dB more than {UC1_MODEL_DB} dB below the model")
+    if not design >= best - UC1_IDEAL_DB:
+        failures.append(f"MER {design:.2f} dB more than {UC1_IDEAL_DB} dB below the ideal "
+                        f"maximal-ratio receiver")
+
+    monitor = true_timing(read_timing(out / "timing.txt"), model["rows"], model["eps"])
+    errors = [monitor[tx]["loop"] for tx in design_tx if tx in monitor]
+    if len(errors) < count:
+        failures.append(f"window records for {len(errors)} of the {count} symbols")
+    print(f"use case 1 RMS timing error {rms(errors):.4f} samples over {len(errors)} symbols")
+    if not rms(errors) < UC1_RMS_TIMING:
+        failures.append(f"RMS timing error {rms(errors):.4f} samples, limit {UC1_RMS_TIMING}")
 
 
 def main():
@@ -81,6 +134,21 @@ def main():
               f"RMS over {ratio.size} carriers of {len(ratios)} symbols")
         if not spread < CSI_SPREAD_DB:
             failures.append(f"CSI spread {spread:.2f} dB, limit {CSI_SPREAD_DB} dB")
+
+    # The first packet, and every packet after a gap in the symbol numbers,
+    # follows a drop or a restart and carries the flag.
+    gaps = [p for p, n in enumerate(order) if p == 0 or n != (order[p - 1] + 1) & 0xFFFF]
+    for p in gaps:
+        if not beats[p][0, 6]:
+            failures.append(f"symbol {order[p]} follows a drop or starts the run and is not "
+                            f"flagged")
+    if order:
+        print(f"{len(gaps)} packets after a gap or at the start checked for the flag")
+
+    # Use case 1 figures over the symbols from the first output symbol
+    judged = getattr(model["scenario"], "judged", 0)
+    if judged:
+        use_case_1(out, model, carriers, order, mapping, judged, failures)
 
     # First symbol of every configuration generation of the model
     design_tx = {mapping[p]: rows for p, rows in beats.items()}

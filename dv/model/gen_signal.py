@@ -61,10 +61,7 @@ def main():
             model = sync.SyncModel(adc[0], settings=settings)
         windows = model.run()
         acquired = model.acquired
-        if dual and sc.branches > 1:
-            ideal = combine.perfect_receiver(adc, truth)
-        else:
-            ideal = perfect.perfect_receiver(adc[0], truth)
+        ideal = perfect.ideal_mrc(adc[:sc.branches], truth)
     by_symbol = model_by_symbol(windows, truth)
     write_expected(out / "expected.txt", truth, by_symbol, ideal)
 

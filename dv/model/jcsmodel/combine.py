@@ -5,11 +5,10 @@ import dataclasses
 
 import numpy as np
 
-from . import ddc
 from . import ofdm
 from . import signal
 from . import sync
-from .equalizer import BranchEqualizer, Equalizer, mer_db
+from .equalizer import BranchEqualizer
 
 COH_THRESHOLD = 0x40 / 256
 
@@ -34,6 +33,7 @@ class DualScenario(signal.Scenario):
     events: tuple = ()              # (ADC sample, branch, on), strobes stop or return
     changes: tuple = ()             # (transmitted symbol, kind, value), committed
     coh_threshold: float = COH_THRESHOLD
+    judged: int = 0                 # use case 1 figures over this many output symbols
 
 
 def branch_inputs(sc, adc):
@@ -200,8 +200,8 @@ class DualModel(sync.SyncModel):
         return stack
 
     def primary(self):
-        """Lowest branch combined, else the lowest in use."""
-        chosen = self.eq.used or self.present
+        """Lowest branch with a valid store, coherent first, else the lowest in use."""
+        chosen = self.eq.stored or self.present
         return chosen[0] if chosen else 0
 
     # Commits -------------------------------------------------------------------
@@ -306,55 +306,3 @@ class DualModel(sync.SyncModel):
 
     def measure_energy(self, carriers, cfg, mode, symbol, phase):
         return sync.energy_ratio(self.summed_magnitude(carriers), cfg, mode, symbol, phase)
-
-
-# -----------------------------------------------------------------------------
-# Perfect receiver with maximal-ratio combining
-# -----------------------------------------------------------------------------
-def perfect_receiver(adcs, truth, cfg=None):
-    """Windows at the centre of branch 0's ISI-free region, truth offsets, MRC.
-
-    A branch that carries noise only is left out, as a receiver that knows the
-    channel would do.
-    """
-    cfg = cfg or ofdm.default_pilot_config()
-    sc = truth["scenario"]
-    eps = truth["eps"]
-    z2s = []
-    adcs = [a for b, a in enumerate(adcs) if b not in getattr(sc, "noise_only", ())]
-    for adc in adcs:
-        z2 = ddc.mix_decimate(adc)
-        t = truth["t0"] + 4 * np.arange(z2.size) / (8 * (1 + eps))
-        z2s.append(z2 * np.exp(-2j * np.pi * truth["residual_fs"] * t))
-
-    results = []
-    stores = None
-    for row, sym in zip(truth["rows"], truth["symbols"]):
-        mode = sym.mode
-        n = ofdm.fft_size(mode)
-        if stores is None:
-            stores = [Equalizer(cfg, mode) for _ in adcs]
-        start = 0.5 * (row["isi_lo"] + row["isi_hi"])
-        position = (start + 8 * (1 + eps) * np.arange(n)) / 4
-        if position[0] < 16 or position[-1] > z2s[0].size - 16:
-            continue
-        delta = (start - row["useful_start"]) / (8 * (1 + eps))
-        ramp = np.exp(-2j * np.pi * ofdm.carrier_offsets(mode) * delta / n)
-        numerator = 0
-        power = 0
-        for z2, store in zip(z2s, stores):
-            window = ddc.interp_sinc(z2, position)
-            carriers = np.fft.fft(window)[ofdm.carrier_bins(mode)] / np.sqrt(sym.carriers.size)
-            carriers *= ramp
-            store.update(carriers, sc.first_symbol + sym.index, 0)
-            if store.ready:
-                h = store.channel()
-                numerator = numerator + np.conj(h) * carriers
-                power = power + np.abs(h) ** 2
-        if not all(store.ready for store in stores):
-            continue
-        out = numerator / np.maximum(power, 1e-30)
-        data = sym.kind == 0
-        results.append(dict(index=sym.index, carriers=out, csi=power,
-                            mer=mer_db(out[data], sym.carriers[data])))
-    return results

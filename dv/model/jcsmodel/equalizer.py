@@ -32,6 +32,10 @@ class Equalizer:
     def ready(self):
         return bool(self.seen.all())
 
+    @property
+    def profile_ready(self):
+        return self.ready
+
     def channel(self):
         position = self.k / self.cfg.shift
         return (np.interp(position, np.arange(self.grid.size), self.store.real)
@@ -50,7 +54,7 @@ def mer_db(received, ideal):
 
 
 # -----------------------------------------------------------------------------
-# Variant D: one store per branch, maximal-ratio combining
+# Noise power and maximal-ratio combining over the branches in use
 # -----------------------------------------------------------------------------
 def warm_up(cfg):
     """Passes a branch store needs before the branch is combined."""
@@ -58,14 +62,50 @@ def warm_up(cfg):
     return ratio if rest == 0 and 1 <= ratio <= 3 else 4
 
 
+class NoiseMeter:
+    """Pilot residual against the stored observations, smoothed over passes."""
+
+    SMOOTHING = 1 / 8
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.residual = None
+        self.pilots = None
+
+    @property
+    def measured(self):
+        return self.residual is not None
+
+    def update(self, new, old):
+        """new and old are the pilots of one pass and the entries they replace."""
+        total = np.sum(np.abs(new) ** 2) + np.sum(np.abs(old) ** 2)
+        cross = np.abs(np.sum(new * np.conj(old)))
+        residual = max(total - 2 * cross, 1e-30)
+        if self.residual is None:
+            self.residual, self.pilots = residual, float(new.size)
+        else:
+            self.residual += (residual - self.residual) * self.SMOOTHING
+            self.pilots += (new.size - self.pilots) * self.SMOOTHING
+
+    @property
+    def weight(self):
+        """1 / sigma^2, sigma^2 the noise power of one carrier."""
+        return 2 * self.pilots / self.residual
+
+
 class BranchEqualizer:
-    """Pilot store and warm-up count per branch, combined over the branches in use.
+    """Pilot store, warm-up count and noise power per branch, combined over U.
 
     The branches present in a pass come from present(), a callable of the
     owner, and the CSI scale of its generation relative to the reset value
-    from csi_scale(). Of the branches with a valid store, those good() marks
-    coherent are combined, and all of them when none is. A branch is combined once its count of consecutive passes before
-    this one reaches the warm-up, and a pass without it clears the count.
+    from csi_scale(). good() gives the branches the previous record found
+    coherent. A branch is usable when its count of consecutive passes before
+    this one reaches the warm-up and its noise has been measured, and U holds
+    the coherent usable branches, or every usable one when none is coherent.
+    An incoherent branch beside a coherent branch with a valid store restarts
+    its count at this pass. Variant S is the case of one branch.
     """
 
     def __init__(self, cfg, mode, branches, present, csi_scale=lambda: 1.0, primary=None,
@@ -76,22 +116,42 @@ class BranchEqualizer:
         self.choose = primary
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
+        self.meters = [NoiseMeter() for _ in range(branches)]
         self.count = [0] * branches
         self.present = present
         self.used = []
+        self.stored = []
+        self.weights = {}
         self.passes = []
 
     def update(self, carriers, symbol, phase):
+        carriers = np.atleast_2d(carriers)
         present = self.present()
+        good = self.good() if self.good is not None else present
         valid = [b for b in present if self.count[b] >= warm_up(self.cfg)]
-        good = self.good() if self.good is not None else valid
-        self.used = [b for b in valid if b in good] or valid
+        coherent = [b for b in valid if b in good]
+        restart = [b for b in present if b not in good and coherent]
+        valid = [b for b in valid if b not in restart]
+        for b in restart:
+            self.count[b] = 0
+            self.meters[b].clear()
+        usable = [b for b in valid if self.meters[b].measured]
+        self.used = [b for b in usable if b in good] or usable
+        self.stored = coherent or valid
+        self.weights = {b: self.meters[b].weight for b in self.used}
+
+        # Store, noise measurement and warm-up count of every branch
+        sp = ofdm.sp_mask(self.cfg, self.mode, symbol, phase)
+        slot = np.flatnonzero(sp) // self.cfg.shift
         for b, store in enumerate(self.stores):
             if b in present:
+                if b in valid:
+                    self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1
             else:
                 self.count[b] = 0
+                self.meters[b].clear()
         self.passes.append((symbol, tuple(present), tuple(self.used)))
 
     def turn(self, factor):
@@ -100,7 +160,13 @@ class BranchEqualizer:
 
     @property
     def ready(self):
+        """A symbol is output only with a usable branch."""
         return bool(self.used)
+
+    @property
+    def profile_ready(self):
+        """The grid branch's store holds this pass and the warm-up before it."""
+        return self.count[self.primary] >= warm_up(self.cfg)
 
     @property
     def primary(self):
@@ -114,10 +180,11 @@ class BranchEqualizer:
         return self.stores[self.primary].store
 
     def equalize(self, carriers):
+        carriers = np.atleast_2d(carriers)
         numerator = np.zeros(carriers.shape[-1], dtype=complex)
         power = np.zeros(carriers.shape[-1])
         for b in self.used:
             h = self.stores[b].channel()
-            numerator += np.conj(h) * carriers[b]
-            power += np.abs(h) ** 2
+            numerator += self.weights[b] * np.conj(h) * carriers[b]
+            power += self.weights[b] * np.abs(h) ** 2
         return numerator / np.maximum(power, 1e-30), power * self.csi_scale()

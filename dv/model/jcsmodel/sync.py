@@ -7,7 +7,7 @@ import numpy as np
 
 from . import ddc
 from . import ofdm
-from .equalizer import Equalizer
+from .equalizer import BranchEqualizer
 
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
@@ -294,7 +294,9 @@ class SyncModel:
     measure_pattern = staticmethod(pattern_energy)
     measure_energy = staticmethod(energy_ratio)
     measure_carrier = staticmethod(carrier_error)
-    make_equalizer = Equalizer
+
+    def make_equalizer(self, cfg, mode):
+        return BranchEqualizer(cfg, mode, 1, lambda: [0])
 
     def __init__(self, adc, cfg=None, settings=None):
         self.cfg = cfg or ofdm.default_pilot_config()
@@ -523,7 +525,7 @@ class SyncModel:
                     profile_used = True
                 eq.update(rotated, number, phase)
                 profile = None
-                if eq.ready and not mixed:
+                if eq.profile_ready and not mixed:
                     paths = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
                     guard_start = start + r_window - ng / 2
                     profile = resolve_sides(paths, self.out, guard_start, n, ng,
