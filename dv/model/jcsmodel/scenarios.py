@@ -59,10 +59,14 @@ def use_case_1(ppm):
     return sc, Settings()
 
 
+# Use case 3 trials run past the 12-symbol limit, so a late lock shows its time.
+UC3_SYMBOLS = 20
+
+
 def use_case_3(mode, guard, trial):
     """AWGN at 5 dB SNR, random start, carrier and sampling offsets."""
     seed = 1000 + 100 * (4 * mode + guard) + trial
-    sc = Scenario(mode=mode, guard=guard, symbols=14, snr_db=5.0,
+    sc = Scenario(mode=mode, guard=guard, symbols=UC3_SYMBOLS, snr_db=5.0,
                   ppm=(-1) ** trial * 10.0, cfo=-3.0 + 1.3 * trial, seed=seed)
     return sc, Settings()
 
@@ -85,6 +89,20 @@ def echo_m1g32():
     """Mode 1, guard 1/32, echo at 90% of the guard."""
     sc = Scenario(mode=0, guard=3, symbols=40, snr_db=30.0, ppm=-3.0, cfo=0.6,
                   paths=[Path(0.0, 0.0), Path(57.6, -6.0, 2.2)], seed=81)
+    return sc, Settings()
+
+
+def echo_m1g32_weak():
+    """Mode 1, guard 1/32, -10 dB echo at 90% of the guard, 5 dB SNR (DR-16)."""
+    sc = Scenario(mode=0, guard=3, symbols=30, snr_db=5.0, ppm=-3.0, cfo=0.6,
+                  paths=[Path(0.0, 0.0), Path(57.6, -10.0, 2.2)], seed=82)
+    return sc, Settings()
+
+
+def clean(mode):
+    """One path, no noise and no offsets, guard 1/8."""
+    sc = Scenario(mode=mode, guard=1, symbols=18, ppm=0.0, cfo=0.0,
+                  seed=130 + mode)
     return sc, Settings()
 
 
@@ -117,6 +135,10 @@ def lookup(name):
         return range_step(-1)
     if name == "echo_m1g32":
         return echo_m1g32()
+    if name == "echo_m1g32_weak":
+        return echo_m1g32_weak()
+    if name.startswith("clean_m"):
+        return clean(int(name[7]) - 1)
     if name == "uc4":
         return use_case_4()
     raise KeyError(name)

@@ -49,7 +49,7 @@ def use_case_1(ppm, weak=None):
     sc = DualScenario(mode=2, guard=1, symbols=90, snr_db=25.0, ppm=ppm, cfo=4.3,
                       branch_paths=[TWO_PATH, TWO_PATH_B], branch_snr_db=snr,
                       noise_only=noise_only, common_noise=weak == "low",
-                      seed=31 if ppm > 0 else 32)
+                      seed=31 if ppm > 0 else 32, judged=40)
     return sc, Settings()
 
 
@@ -104,15 +104,45 @@ def shift_commit():
     return sc, Settings()
 
 
-def quiet_primary():
-    """Branch 0 receives noise only while its ADC strobes, branch 1 the signal."""
-    sc = DualScenario(mode=0, guard=1, symbols=36, snr_db=25.0, ppm=6.0, cfo=-0.8,
-                      branch_paths=[PATHS_A, PATHS_B], noise_only=(0,), seed=64)
+def quiet(branch):
+    """One branch receives noise only while its ADC strobes, the other the signal."""
+    sc = DualScenario(mode=0, guard=1, symbols=58, snr_db=25.0, ppm=6.0, cfo=-0.8,
+                      branch_paths=[PATHS_A, PATHS_B], noise_only=(branch,),
+                      seed=64 + 2 * branch, judged=40)
+    return sc, Settings()
+
+
+# Acquisition set: one trial per pair, each branch on its own flat channel
+ACQ_SYMBOLS = 18
+
+
+def acquisition(mode, guard, quiet_branch=None):
+    """AWGN at 5 dB SNR on both branches, or one branch at noise only."""
+    pair = 4 * mode + guard
+    rng = np.random.default_rng(2000 + pair)
+    paths = [[Path(0.0, 0.0, float(rng.uniform(0, 2 * np.pi)))],
+             [Path(0.0, -1.0, float(rng.uniform(0, 2 * np.pi)))]]
+    noise_only = () if quiet_branch is None else (quiet_branch,)
+    sc = DualScenario(mode=mode, guard=guard, symbols=ACQ_SYMBOLS, snr_db=5.0,
+                      ppm=(-1) ** pair * 10.0, cfo=-3.0 + 0.5 * pair,
+                      branch_paths=paths, noise_only=noise_only,
+                      seed=2000 + 20 * pair + (0 if quiet_branch is None else 10))
+    return sc, Settings()
+
+
+def echo_other_branch():
+    """Mode 1, guard 1/32, echo at 90% of the guard, -25 dB on branch 0 and -3 dB on 1."""
+    paths = [[Path(0.0, 0.0), Path(57.6, -25.0, 1.3)],
+             [Path(0.0, -2.0, 0.4), Path(57.6, -5.0, 2.6)]]
+    sc = DualScenario(mode=0, guard=3, symbols=40, snr_db=25.0, ppm=-3.0, cfo=0.6,
+                      branch_paths=paths, isi_all_branches=True, seed=84)
     return sc, Settings()
 
 
 NAMES = {
-    "d_quiet_b0": quiet_primary,
+    "d_quiet_b0": lambda: quiet(0),
+    "d_quiet_b1": lambda: quiet(1),
+    "d_dr18": echo_other_branch,
     "uc2_shift": shift_commit,
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
@@ -133,4 +163,9 @@ NAMES = {
 
 
 def lookup(name):
+    if name.startswith("d_acq_"):
+        # d_acq_m<m>g<g>, or d_acq_quiet_m<m>g<g> with the quiet branch alternating
+        mode, guard = int(name[-3]) - 1, int(name[-1])
+        quiet_branch = (4 * mode + guard) % 2 if "quiet" in name else None
+        return acquisition(mode, guard, quiet_branch)
     return NAMES[name]()

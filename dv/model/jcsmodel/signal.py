@@ -38,6 +38,7 @@ class Scenario:
     first_symbol: int = 0      # transmitter symbol number of symbol 0
     backoff_db: float = 12.0   # IF rms below full scale
     gc_threshold: float = 0.0625  # significant path power relative to the strongest
+    isi_all_branches: bool = False  # ISI-free region of the paths of every branch
     seed: int = 1
 
 
@@ -185,6 +186,12 @@ def make_truth(sc, symbols, branch_paths, t0, eps, step_time):
         present = [p for p in branch_paths[0] if p.appears is None or sym.index >= p.appears]
         paths = significant(present, sc.gc_threshold)
         strongest = max(present, key=lambda p: p.gain_db)
+
+        # Each branch's paths are significant against its own strongest path.
+        if sc.isi_all_branches:
+            paths = [p for branch in branch_paths for p in significant(
+                [q for q in branch if q.appears is None or sym.index >= q.appears],
+                sc.gc_threshold)]
         n = ofdm.fft_size(sym.mode)
         ng = ofdm.guard_len(sym.mode, sym.guard)
         step = 0.0
