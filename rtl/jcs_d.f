@@ -58,6 +58,7 @@ rtl/eq/jcs_eq_grid.sv
 rtl/eq/jcs_eq_out.sv
 rtl/eq/jcs_eq_recip_rom.sv
 rtl/eq/jcs_eq_rotate.sv
+rtl/eq/jcs_eq_noise.sv
 rtl/csr/jcs_csr.sv
 rtl/csr/jcs_csr_events.sv
 rtl/csr/jcs_csr_seq.sv

@@ -16,6 +16,7 @@ module jcs_eq_chk
     input logic [  BANK_W-1:0] in_bank,
     input logic                est_busy,
     input logic                comb_busy,
+    input logic                noise_busy,
     input logic                sp_off_grid,
     input logic [PSHIFT_W-1:0] pilot_shift,
     input logic                grid_start,
@@ -126,7 +127,7 @@ module jcs_eq_chk
 
   a_pass_gap :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-    accept |-> !est_busy && !comb_busy)
+    accept |-> !est_busy && !comb_busy && !noise_busy)
   else $error("jcs_eq: a pass started while the previous one was in the pipeline");
 
   a_bank :
@@ -154,7 +155,7 @@ module jcs_eq_chk
   a_combine_ready :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
     accept |-> (combine_branches & ~ready_branches) == '0)
-  else $error("jcs_eq: branch combined without a valid store");
+  else $error("jcs_eq: branch combined without a valid store and a noise power");
 
   a_combine_coherent :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
@@ -194,6 +195,7 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .in_bank         (in_bank),
     .est_busy        (est_busy),
     .comb_busy       (comb_busy),
+    .noise_busy      (noise_busy),
     .sp_off_grid     (u_est.in_valid && u_est.in_sp && (u_est.beat_phase != '0)),
     .pilot_shift     (pilot_shift),
     .grid_start      (grid_start),
@@ -213,7 +215,7 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .grid_last       (grid.last),
     .grid_i          (grid.i),
     .grid_q          (grid.q),
-    .ready_branches  (ready_branches),
+    .ready_branches  (usable_branches),
     .combine_branches(combine_branches),
     .branch_good     (ctl.branch_good),
     .ev_drop_unlocked(stat.ev_drop_unlocked),

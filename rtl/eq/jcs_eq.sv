@@ -26,6 +26,8 @@ module jcs_eq
   localparam int PITCH_RECIP_W = 17;
   localparam int COUNT_W = 3;
   localparam int TURN_W = 32;
+  localparam int WM_W = 16;
+  localparam int WX_W = 10;
 
   // round(2^16 / pitch), the interpolation step per carrier
   function automatic logic [PITCH_RECIP_W-1:0] pitch_reciprocal(logic [PSHIFT_W-1:0] pitch);
@@ -130,7 +132,12 @@ module jcs_eq
   logic                                  grid_same;
   logic  [     COUNT_W-1:0]              period;
   logic  [MAX_BRANCHES-1:0]              ready_branches;
+  logic  [MAX_BRANCHES-1:0]              usable_branches;
   logic  [MAX_BRANCHES-1:0]              good_branches;
+  logic  [    BRANCHES-1:0]              measured;
+  logic  [    BRANCHES-1:0]              measure_next;
+  logic  [    BRANCHES-1:0]              noise_clear;
+  logic  [    BRANCHES-1:0]              pass_measure;
   logic  [MAX_BRANCHES-1:0]              combine_branches;
   logic  [    BRANCH_W-1:0]              primary;
   logic  [MAX_BRANCHES-1:0]              present;
@@ -167,10 +174,13 @@ module jcs_eq
   assign present       = in_branches & MAX_BRANCHES'((1 << BRANCHES) - 1);
 
   // A branch joins the combination once every grid carrier has been observed
+  // and its noise power has been measured
   always_comb begin
-    ready_branches = '0;
+    ready_branches  = '0;
+    usable_branches = '0;
     for (int b = 0; b < BRANCHES; b++) begin
-      ready_branches[b] = tracking && grid_same && present[b] && (warm[b] >= period);
+      ready_branches[b]  = tracking && grid_same && present[b] && (warm[b] >= period);
+      usable_branches[b] = ready_branches[b] && measured[b];
     end
   end
 
@@ -192,22 +202,30 @@ module jcs_eq
     end
   end
 
-  // Combination set and primary branch
-  // A branch marked incoherent by jcs_loop is left out, because a noise-only
-  // branch whose ADC still strobes has a pilot estimate of the order of the
-  // good branch's power and would take a full share of the sum. With no
-  // coherent branch ready, every ready branch is combined.
-  assign good_branches    = ready_branches & ctl.branch_good;
-  assign combine_branches = (good_branches != '0) ? good_branches : ready_branches;
-
+  // A pass measures the noise of a branch whose store is valid and whose
+  // warm-up goes on. The estimate is dropped whenever the warm-up restarts.
   always_comb begin
-    primary = in_branch;
-    for (int b = BRANCHES - 1; b >= 0; b--) begin
-      if (combine_branches[b]) begin
-        primary = BRANCH_W'(b);
+    for (int b = 0; b < BRANCHES; b++) begin
+      measure_next[b] = ready_branches[b] && (warm_next[b] > COUNT_W'(1));
+      noise_clear[b]  = accept && (warm_next[b] <= COUNT_W'(1));
+    end
+    if (beat && in_eos && !accept) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        if (!seen_now[b]) begin
+          noise_clear[b] = 1'b1;
+        end
       end
     end
   end
+
+  // Combination set
+  // A branch marked incoherent by jcs_loop is left out, because a noise-only
+  // branch whose ADC still strobes has a pilot estimate of the order of the
+  // good branch's and would take a share of the sum. With no coherent branch
+  // usable, every usable branch is combined.
+  assign good_branches    = usable_branches & ctl.branch_good;
+  assign combine_branches = (good_branches != '0) ? good_branches : usable_branches;
+  assign primary          = (BRANCHES > 1) ? ctl.primary : '0;
 
   // Loop verdicts on records already past the window generator
   // The record of a window reaches jcs_loop after that window's packet has
@@ -231,7 +249,7 @@ module jcs_eq
     end
   end
 
-  assign write_pass = locked && (ready_branches != '0) && buffer_empty;
+  assign write_pass = locked && (usable_branches != '0) && buffer_empty;
   assign disc = pending_disc || (|in_disc) || (combine_branches != last_use) || (timing_left != '0)
              || jump_near;
 
@@ -289,18 +307,23 @@ module jcs_eq
   // ---------------------------------------------------------------------------
   // Pass parameters
   // ---------------------------------------------------------------------------
-  logic [     PSHIFT_W-1:0] pass_pitch;
-  logic [PITCH_RECIP_W-1:0] pass_pitch_recip;
-  logic [        CAR_W-1:0] pass_last_carrier;
-  logic [      BOOST_W-1:0] pass_boost;
-  logic [ MAX_BRANCHES-1:0] pass_use;
-  logic [     BRANCH_W-1:0] pass_primary;
-  logic [        EXP_W-1:0] pass_exponent;
-  logic                     pass_grid;
-  logic [             15:0] pass_csi_scale;
-  logic [        GEN_W-1:0] scale_generation;
-  logic [             15:0] scale_now;
-  logic [             15:0] scale_before;
+  logic [     PSHIFT_W-1:0]           pass_pitch;
+  logic [PITCH_RECIP_W-1:0]           pass_pitch_recip;
+  logic [        CAR_W-1:0]           pass_last_carrier;
+  logic [      BOOST_W-1:0]           pass_boost;
+  logic [ MAX_BRANCHES-1:0]           pass_use;
+  logic [     BRANCH_W-1:0]           pass_primary;
+  logic [        EXP_W-1:0]           pass_exponent;
+  logic                               pass_grid;
+  logic [             15:0]           pass_csi_scale;
+  logic [ MAX_BRANCHES-1:0][WM_W-1:0] pass_weight;
+  logic [ MAX_BRANCHES-1:0][WX_W-1:0] pass_weight_exponent;
+  logic [     BRANCHES-1:0][WM_W-1:0] noise_weight;
+  logic [     BRANCHES-1:0][WX_W-1:0] noise_weight_exponent;
+  logic [              1:0]           pass_span;
+  logic [        GEN_W-1:0]           scale_generation;
+  logic [             15:0]           scale_now;
+  logic [             15:0]           scale_before;
 
   // CSI scale of the symbol's own generation, or of the one before it
   always_ff @(posedge clk) begin
@@ -317,15 +340,23 @@ module jcs_eq
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      pass_pitch        <= pilot_shift;
-      pass_pitch_recip  <= pitch_reciprocal(pilot_shift);
-      pass_last_carrier <= num_carriers(in_mode) - 1'b1;
-      pass_boost        <= pilot_boost;
-      pass_use          <= combine_branches;
-      pass_primary      <= primary;
-      pass_csi_scale    <= (in_generation == scale_generation) ? scale_now : scale_before;
-      last_pitch        <= pilot_shift;
-      last_mode         <= in_mode;
+      pass_pitch           <= pilot_shift;
+      pass_pitch_recip     <= pitch_reciprocal(pilot_shift);
+      pass_last_carrier    <= num_carriers(in_mode) - 1'b1;
+      pass_boost           <= pilot_boost;
+      pass_use             <= combine_branches;
+      pass_primary         <= primary;
+      pass_csi_scale       <= (in_generation == scale_generation) ? scale_now : scale_before;
+      pass_span            <= ctl.profile_symbols;
+      pass_measure         <= measure_next;
+      pass_weight          <= '0;
+      pass_weight_exponent <= '0;
+      for (int b = 0; b < BRANCHES; b++) begin
+        pass_weight[b]          <= noise_weight[b];
+        pass_weight_exponent[b] <= noise_weight_exponent[b];
+      end
+      last_pitch <= pilot_shift;
+      last_mode  <= in_mode;
     end
   end
 
@@ -438,17 +469,28 @@ module jcs_eq
   logic                       carrier_last;
   logic                       grid_start;
   logic                       grid_pending;
+  logic                       noise_pending;
+  logic                       pass_done;
   logic                       est_busy;
 
   assign release_beat = held_valid && (beat || held_eop);
   assign carrier_last = held_eop || (held_index != in_index);
 
+  // The pass is done once its last store entry has been written back
+  assign pass_done = noise_pending && !est_busy;
+
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
-      held_valid   <= 1'b0;
-      grid_start   <= 1'b0;
-      grid_pending <= 1'b0;
+      held_valid    <= 1'b0;
+      grid_start    <= 1'b0;
+      grid_pending  <= 1'b0;
+      noise_pending <= 1'b0;
     end else begin
+      if (release_beat && held_eop) begin
+        noise_pending <= 1'b1;
+      end else if (pass_done) begin
+        noise_pending <= 1'b0;
+      end
       if (beat) begin
         held_valid <= 1'b1;
       end else if (release_beat) begin
@@ -497,47 +539,92 @@ module jcs_eq
   logic signed [    HM_W-1:0] chan_h_i;
   logic signed [    HM_W-1:0] chan_h_q;
   logic        [  HEXP_W-1:0] chan_h_exponent;
+  logic                       pair_valid;
+  logic        [BRANCH_W-1:0] pair_branch;
+  logic signed [    HM_W-1:0] pair_new_i;
+  logic signed [    HM_W-1:0] pair_new_q;
+  logic        [  HEXP_W-1:0] pair_new_exponent;
+  logic signed [    HM_W-1:0] pair_old_i;
+  logic signed [    HM_W-1:0] pair_old_q;
+  logic        [  HEXP_W-1:0] pair_old_exponent;
 
   jcs_eq_est #(
       .BRANCHES(BRANCHES)
   ) u_est (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (cfg.restart),
-      .in_valid        (release_beat),
-      .in_sop          (held_sop),
-      .in_eop          (held_eop),
-      .in_carrier_last (carrier_last),
-      .in_branch       (held_branch),
-      .in_index        (held_index),
-      .in_i            (held_i),
-      .in_q            (held_q),
-      .in_exponent     (held_exponent),
-      .in_sp           (held_sp),
-      .in_sp_sign      (held_sp_sign),
-      .in_grid         (est_grid),
-      .pitch           (pass_pitch),
-      .pitch_recip     (pass_pitch_recip),
-      .last_carrier    (pass_last_carrier),
-      .turn_start      (turn_start),
-      .turn_step       (turn_step),
-      .grid_rd         (store_rd),
-      .grid_branch     (store_branch),
-      .grid_addr       (store_addr),
-      .grid_ack        (store_ack),
-      .grid_data       (store_data),
-      .out_valid       (chan_valid),
-      .out_eop         (chan_eop),
-      .out_carrier_last(chan_carrier_last),
-      .out_branch      (chan_branch),
-      .out_index       (chan_index),
-      .out_y_i         (chan_y_i),
-      .out_y_q         (chan_y_q),
-      .out_y_exponent  (chan_y_exponent),
-      .out_h_i         (chan_h_i),
-      .out_h_q         (chan_h_q),
-      .out_h_exponent  (chan_h_exponent),
-      .busy            (est_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (cfg.restart),
+      .in_valid         (release_beat),
+      .in_sop           (held_sop),
+      .in_eop           (held_eop),
+      .in_carrier_last  (carrier_last),
+      .in_branch        (held_branch),
+      .in_index         (held_index),
+      .in_i             (held_i),
+      .in_q             (held_q),
+      .in_exponent      (held_exponent),
+      .in_sp            (held_sp),
+      .in_sp_sign       (held_sp_sign),
+      .in_grid          (est_grid),
+      .pitch            (pass_pitch),
+      .pitch_recip      (pass_pitch_recip),
+      .last_carrier     (pass_last_carrier),
+      .turn_start       (turn_start),
+      .turn_step        (turn_step),
+      .grid_rd          (store_rd),
+      .grid_branch      (store_branch),
+      .grid_addr        (store_addr),
+      .grid_ack         (store_ack),
+      .grid_data        (store_data),
+      .out_valid        (chan_valid),
+      .out_eop          (chan_eop),
+      .out_carrier_last (chan_carrier_last),
+      .out_branch       (chan_branch),
+      .out_index        (chan_index),
+      .out_y_i          (chan_y_i),
+      .out_y_q          (chan_y_q),
+      .out_y_exponent   (chan_y_exponent),
+      .out_h_i          (chan_h_i),
+      .out_h_q          (chan_h_q),
+      .out_h_exponent   (chan_h_exponent),
+      .pair_valid       (pair_valid),
+      .pair_branch      (pair_branch),
+      .pair_new_i       (pair_new_i),
+      .pair_new_q       (pair_new_q),
+      .pair_new_exponent(pair_new_exponent),
+      .pair_old_i       (pair_old_i),
+      .pair_old_q       (pair_old_q),
+      .pair_old_exponent(pair_old_exponent),
+      .busy             (est_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Noise power and weight per branch
+  // ---------------------------------------------------------------------------
+  logic noise_busy;
+
+  jcs_eq_noise #(
+      .BRANCHES(BRANCHES)
+  ) u_noise (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (cfg.restart),
+      .pass_start       (accept),
+      .clear            (noise_clear),
+      .update           (pass_done),
+      .update_branches  (pass_measure & seen),
+      .pair_valid       (pair_valid),
+      .pair_branch      (pair_branch),
+      .pair_new_i       (pair_new_i),
+      .pair_new_q       (pair_new_q),
+      .pair_new_exponent(pair_new_exponent),
+      .pair_old_i       (pair_old_i),
+      .pair_old_q       (pair_old_q),
+      .pair_old_exponent(pair_old_exponent),
+      .weight_mantissa  (noise_weight),
+      .weight_exponent  (noise_weight_exponent),
+      .measured         (measured),
+      .busy             (noise_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -558,6 +645,8 @@ module jcs_eq
       .use_branches   (pass_use),
       .boost          (pass_boost),
       .csi_scale      (pass_csi_scale),
+      .weight_mantissa(pass_weight),
+      .weight_exponent(pass_weight_exponent),
       .in_valid       (chan_valid),
       .in_eop         (chan_eop),
       .in_carrier_last(chan_carrier_last),
@@ -614,6 +703,43 @@ module jcs_eq
   // Grid channel for the delay profile
   // ---------------------------------------------------------------------------
   logic [GRID_W-1:0] grid_last;
+  logic [BRANCHES-1:0] pilot_found;
+  logic [BRANCHES-1:0][1:0] residue_pass;
+  logic [BRANCHES-1:0][1:0] residue_last;
+  logic [BRANCHES-1:0][1:0] residue_before;
+  logic [COUNT_W-1:0] pass_period;
+
+  // Grid residue mod P of the first pilot of each branch's newest passes.
+  // The first pilot lies below one spacing, so its grid index is the residue.
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.restart) begin
+      pilot_found    <= '0;
+      residue_pass   <= '0;
+      residue_last   <= '0;
+      residue_before <= '0;
+    end else begin
+      if (accept) begin
+        pilot_found <= '0;
+      end else if (release_beat && held_sp && !pilot_found[held_branch]) begin
+        pilot_found[held_branch]  <= 1'b1;
+        residue_pass[held_branch] <= est_grid[1:0];
+      end
+      if (pass_done) begin
+        for (int b = 0; b < BRANCHES; b++) begin
+          if (seen[b]) begin
+            residue_last[b]   <= residue_pass[b];
+            residue_before[b] <= residue_last[b];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      pass_period <= period;
+    end
+  end
 
   // Grid index of the final carrier, known when the last beat enters
   always_ff @(posedge clk) begin
@@ -630,6 +756,10 @@ module jcs_eq
       .start_branch   (pass_primary),
       .start_last_grid(grid_last),
       .start_exponent (pass_exponent),
+      .start_span     (pass_span),
+      .start_period   (pass_period),
+      .start_newest   (residue_last[pass_primary]),
+      .start_previous (residue_before[pass_primary]),
       .busy           (grid_busy),
       .store_rd       (store_rd),
       .store_branch   (store_branch),
@@ -647,8 +777,8 @@ module jcs_eq
       stat.ev_drop_unlocked <= 1'b0;
       stat.ev_drop_busy     <= 1'b0;
     end else begin
-      stat.ev_drop_unlocked <= accept && !(locked && (ready_branches != '0));
-      stat.ev_drop_busy     <= accept && locked && (ready_branches != '0) && !buffer_empty;
+      stat.ev_drop_unlocked <= accept && !(locked && (usable_branches != '0));
+      stat.ev_drop_busy     <= accept && locked && (usable_branches != '0) && !buffer_empty;
     end
   end
 

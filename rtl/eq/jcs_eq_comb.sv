@@ -6,7 +6,9 @@ module jcs_eq_comb
 #(
     localparam int HEXP_W   = 6,
     localparam int HM_W     = 16,
-    localparam int CSCALE_W = 16
+    localparam int CSCALE_W = 16,
+    localparam int WM_W     = 16,
+    localparam int WX_W     = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +18,10 @@ module jcs_eq_comb
     input logic [MAX_BRANCHES-1:0] use_branches,
     input logic [     BOOST_W-1:0] boost,
     input logic [    CSCALE_W-1:0] csi_scale,
+
+    // Noise weight per branch, (mantissa / 2^15) * 2^exponent
+    input logic [MAX_BRANCHES-1:0][WM_W-1:0] weight_mantissa,
+    input logic [MAX_BRANCHES-1:0][WX_W-1:0] weight_exponent,
 
     // Beat in
     input logic                       in_valid,
@@ -40,19 +46,20 @@ module jcs_eq_comb
     output logic                    busy
 );
 
-  localparam int PROD_W = HM_W + FFT_W;  // conj(H) * Y term
+  localparam int G_W = HM_W + 1;  // weighted estimate G = w * H
+  localparam int PROD_W = G_W + FFT_W;  // conj(G) * Y term
   localparam int NUM_W = PROD_W + 1;  // one branch
   localparam int SUM_W = NUM_W + 1;  // both branches
-  localparam int POW_W = 2 * HM_W;  // |H|^2, one branch
+  localparam int POW_W = 2 * HM_W + 1;  // Re(conj(G) * H), one branch
   localparam int PSUM_W = POW_W + 1;
-  localparam int SCALE_W = 9;  // signed exponent arithmetic
+  localparam int SCALE_W = 12;  // signed exponent arithmetic
   localparam int NM_W = 18;  // normalized numerator
   localparam int M_W = 16;  // normalized power
   localparam int R_W = 17;  // reciprocal
   localparam int RB_W = 18;  // reciprocal times boost
   localparam int Z_W = NM_W + RB_W + 1;
   localparam int STAGES = 15;
-  localparam int CSI_FRAC = 36;  // CSI = P * csi_scale / 2^36
+  localparam int CSI_FRAC = 8;  // CSI = P * csi_scale / 2^8
   localparam int CPROD_W = M_W + CSCALE_W;
 
   typedef logic signed [SCALE_W-1:0] scale_t;
@@ -93,15 +100,15 @@ module jcs_eq_comb
   endfunction
 
   function automatic logic signed [NUM_W-1:0] shift_num(logic signed [NUM_W-1:0] value,
-                                                        logic [7:0] distance);
-    if (distance >= 8'(NUM_W)) begin
+                                                        scale_t distance);
+    if (distance >= scale_t'(NUM_W)) begin
       return value >>> (NUM_W - 1);
     end
     return value >>> distance;
   endfunction
 
-  function automatic logic [POW_W-1:0] shift_pow(logic [POW_W-1:0] value, logic [7:0] distance);
-    if (distance >= 8'(POW_W)) begin
+  function automatic logic [POW_W-1:0] shift_pow(logic [POW_W-1:0] value, scale_t distance);
+    if (distance >= scale_t'(POW_W)) begin
       return '0;
     end
     return value >> distance;
@@ -155,20 +162,62 @@ module jcs_eq_comb
   // Valid and tag pipeline
   // ---------------------------------------------------------------------------
   logic combine_out;
+  logic s0_valid;
+  tag_t s0_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
+      s0_valid    <= 1'b0;
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-1:3], combine_out, stage_valid[1], in_valid};
+      s0_valid    <= in_valid;
+      stage_valid <= {stage_valid[STAGES-1:3], combine_out, stage_valid[1], s0_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_tag[1] <= '{eop: in_eop, index: in_index};
+    s0_tag       <= '{eop: in_eop, index: in_index};
+    stage_tag[1] <= s0_tag;
     for (int s = 2; s <= STAGES; s++) begin
       stage_tag[s] <= stage_tag[s-1];
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0, weighted estimate G = floor(H * m / 2^15)
+  // ---------------------------------------------------------------------------
+  logic signed [HM_W+WM_W:0] weighted_i;
+  logic signed [HM_W+WM_W:0] weighted_q;
+  logic        [   WM_W-1:0] in_weight;
+  scale_t                    in_weight_exponent;
+
+  assign in_weight          = weight_mantissa[in_branch];
+  assign in_weight_exponent = scale_t'($signed(weight_exponent[in_branch]));
+  assign weighted_i         = in_h_i * $signed({1'b0, in_weight});
+  assign weighted_q         = in_h_q * $signed({1'b0, in_weight});
+
+  logic signed [  G_W-1:0] s0_g_i;
+  logic signed [  G_W-1:0] s0_g_q;
+  logic signed [ HM_W-1:0] s0_h_i;
+  logic signed [ HM_W-1:0] s0_h_q;
+  logic signed [FFT_W-1:0] s0_y_i;
+  logic signed [FFT_W-1:0] s0_y_q;
+  scale_t                  s0_num_exponent;
+  scale_t                  s0_pow_exponent;
+  logic                    s0_used;
+  logic                    s0_carrier_last;
+
+  always_ff @(posedge clk) begin
+    s0_g_i          <= G_W'(weighted_i >>> (WM_W - 1));
+    s0_g_q          <= G_W'(weighted_q >>> (WM_W - 1));
+    s0_h_i          <= in_h_i;
+    s0_h_q          <= in_h_q;
+    s0_y_i          <= in_y_i;
+    s0_y_q          <= in_y_q;
+    s0_num_exponent <= scale_t'(in_h_exponent) + scale_t'(in_y_exponent) + in_weight_exponent;
+    s0_pow_exponent <= scale_t'(in_h_exponent) + scale_t'(in_h_exponent) + in_weight_exponent;
+    s0_used         <= use_branches[in_branch];
+    s0_carrier_last <= in_carrier_last;
   end
 
   // ---------------------------------------------------------------------------
@@ -180,22 +229,22 @@ module jcs_eq_comb
   logic signed [PROD_W-1:0] s1_qi;
   logic        [ POW_W-1:0] s1_pow_i;
   logic        [ POW_W-1:0] s1_pow_q;
-  logic        [       7:0] s1_num_exponent;
-  logic        [       7:0] s1_pow_exponent;
+  scale_t                   s1_num_exponent;
+  scale_t                   s1_pow_exponent;
   logic                     s1_used;
   logic                     s1_carrier_last;
 
   always_ff @(posedge clk) begin
-    s1_ii           <= in_h_i * in_y_i;
-    s1_qq           <= in_h_q * in_y_q;
-    s1_iq           <= in_h_i * in_y_q;
-    s1_qi           <= in_h_q * in_y_i;
-    s1_pow_i        <= POW_W'(in_h_i * in_h_i);
-    s1_pow_q        <= POW_W'(in_h_q * in_h_q);
-    s1_num_exponent <= 8'(in_h_exponent) + 8'(in_y_exponent);
-    s1_pow_exponent <= 8'(in_h_exponent) << 1;
-    s1_used         <= use_branches[in_branch];
-    s1_carrier_last <= in_carrier_last;
+    s1_ii           <= s0_g_i * s0_y_i;
+    s1_qq           <= s0_g_q * s0_y_q;
+    s1_iq           <= s0_g_i * s0_y_q;
+    s1_qi           <= s0_g_q * s0_y_i;
+    s1_pow_i        <= POW_W'(s0_g_i * s0_h_i);
+    s1_pow_q        <= POW_W'(s0_g_q * s0_h_q);
+    s1_num_exponent <= s0_num_exponent;
+    s1_pow_exponent <= s0_pow_exponent;
+    s1_used         <= s0_used;
+    s1_carrier_last <= s0_carrier_last;
   end
 
   // ---------------------------------------------------------------------------
@@ -206,8 +255,8 @@ module jcs_eq_comb
     logic signed [NUM_W-1:0] num_i;
     logic signed [NUM_W-1:0] num_q;
     logic [POW_W-1:0]        pow;
-    logic [7:0]              num_exponent;
-    logic [7:0]              pow_exponent;
+    scale_t                  num_exponent;
+    scale_t                  pow_exponent;
   } term_t;
 
   term_t s2_term;
@@ -226,11 +275,11 @@ module jcs_eq_comb
   // ---------------------------------------------------------------------------
   // Stage 3, pair the branch terms of one carrier
   // ---------------------------------------------------------------------------
-  term_t       held;
-  logic        held_valid;
-  term_t       first_term;
-  logic  [7:0] num_max;
-  logic  [7:0] pow_max;
+  term_t  held;
+  logic   held_valid;
+  term_t  first_term;
+  scale_t num_max;
+  scale_t pow_max;
 
   assign combine_out = stage_valid[2] && s2_carrier_last;
   assign first_term  = (held_valid && held.used) ? held : '0;
@@ -268,10 +317,10 @@ module jcs_eq_comb
   logic signed [NUM_W-1:0] s3_num_i        [2];
   logic signed [NUM_W-1:0] s3_num_q        [2];
   logic        [POW_W-1:0] s3_pow          [2];
-  logic        [      7:0] s3_num_shift    [2];
-  logic        [      7:0] s3_pow_shift    [2];
-  logic        [      7:0] s3_num_exponent;
-  logic        [      7:0] s3_pow_exponent;
+  scale_t                  s3_num_shift    [2];
+  scale_t                  s3_pow_shift    [2];
+  scale_t                  s3_num_exponent;
+  scale_t                  s3_pow_exponent;
 
   always_ff @(posedge clk) begin
     s3_num_i[0]     <= first_term.num_i;
@@ -294,8 +343,8 @@ module jcs_eq_comb
   logic signed [NUM_W-1:0] s4_num_i        [2];
   logic signed [NUM_W-1:0] s4_num_q        [2];
   logic        [POW_W-1:0] s4_pow          [2];
-  logic        [      7:0] s4_num_exponent;
-  logic        [      7:0] s4_pow_exponent;
+  scale_t                  s4_num_exponent;
+  scale_t                  s4_pow_exponent;
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < 2; t++) begin
@@ -311,13 +360,13 @@ module jcs_eq_comb
   logic signed [ SUM_W-1:0] s5_num_q;
   logic        [PSUM_W-1:0] s5_pow;
   scale_t                   s5_exponent;
-  logic        [       7:0] s5_pow_exponent;
+  scale_t                   s5_pow_exponent;
 
   always_ff @(posedge clk) begin
     s5_num_i        <= SUM_W'(s4_num_i[0]) + SUM_W'(s4_num_i[1]);
     s5_num_q        <= SUM_W'(s4_num_q[0]) + SUM_W'(s4_num_q[1]);
     s5_pow          <= PSUM_W'(s4_pow[0]) + PSUM_W'(s4_pow[1]);
-    s5_exponent     <= scale_t'(s4_num_exponent) - scale_t'(s4_pow_exponent);
+    s5_exponent     <= s4_num_exponent - s4_pow_exponent;
     s5_pow_exponent <= s4_pow_exponent;
   end
 
@@ -330,7 +379,7 @@ module jcs_eq_comb
   logic        [       5:0] s6_num_lead;
   logic        [       5:0] s6_pow_lead;
   scale_t                   s6_exponent;
-  logic        [       7:0] s6_pow_exponent;
+  scale_t                   s6_pow_exponent;
   logic        [       5:0] lead_i;
   logic        [       5:0] lead_q;
 
@@ -360,7 +409,7 @@ module jcs_eq_comb
     s7_pow <= M_W'((s6_pow << s6_pow_lead) >> (PSUM_W - M_W));
     s7_shift     <= s6_exponent + scale_t'(SUM_W - NM_W) - scale_t'(s6_num_lead)
                   - scale_t'(PSUM_W - M_W) + scale_t'(s6_pow_lead) - scale_t'(18);
-    s7_csi_shift <= scale_t'(PSUM_W - M_W) - scale_t'(s6_pow_lead) + scale_t'(s6_pow_exponent)
+    s7_csi_shift <= scale_t'(PSUM_W - M_W) - scale_t'(s6_pow_lead) + s6_pow_exponent
                   - scale_t'(CSI_FRAC);
   end
 
@@ -466,6 +515,6 @@ module jcs_eq_comb
   assign out_valid = stage_valid[STAGES];
   assign out_eop   = stage_tag[STAGES].eop;
   assign out_index = stage_tag[STAGES].index;
-  assign busy      = |stage_valid;
+  assign busy      = s0_valid || (|stage_valid);
 
 endmodule

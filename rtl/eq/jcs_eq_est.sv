@@ -58,6 +58,16 @@ module jcs_eq_est
     output logic signed [    HM_W-1:0] out_h_i,
     output logic signed [    HM_W-1:0] out_h_q,
     output logic        [  HEXP_W-1:0] out_h_exponent,
+
+    // New pilot beside the stored entry it replaces, turned
+    output logic                       pair_valid,
+    output logic        [BRANCH_W-1:0] pair_branch,
+    output logic signed [    HM_W-1:0] pair_new_i,
+    output logic signed [    HM_W-1:0] pair_new_q,
+    output logic        [  HEXP_W-1:0] pair_new_exponent,
+    output logic signed [    HM_W-1:0] pair_old_i,
+    output logic signed [    HM_W-1:0] pair_old_q,
+    output logic        [  HEXP_W-1:0] pair_old_exponent,
     output logic                       busy
 );
 
@@ -144,7 +154,7 @@ module jcs_eq_est
   end
 
   // ---------------------------------------------------------------------------
-  // Pilot store, one access per grid carrier
+  // Pilot store, one read per grid carrier and one write-back
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [GRID_W-1:0] grid;
@@ -210,9 +220,9 @@ module jcs_eq_est
     ) u_store (
         .clk  (clk),
         .en   (pass_access || write_back || grid_access),
-        .we   ((pass_access && in_sp) || write_back),
+        .we   (write_back),
         .addr (address),
-        .wdata(pass_access ? pilot_value : write_back_head.value),
+        .wdata(write_back_head.value),
         .rdata(store_rdata[b])
     );
   end
@@ -258,8 +268,11 @@ module jcs_eq_est
   // ---------------------------------------------------------------------------
   // Stored entries turned to the current window
   // ---------------------------------------------------------------------------
-  // An entry whose turn is zero passes unchanged, with no write-back
+  // An entry whose turn is zero passes unchanged, with no write-back. A pilot
+  // replaces its entry through the write-back queue, because the old entry
+  // is read and turned first for the noise measurement.
   typedef struct packed {
+    logic                pilot;
     logic                keep;
     logic [BRANCH_W-1:0] branch;
     logic [GRID_W-1:0]   grid;
@@ -288,6 +301,7 @@ module jcs_eq_est
 
   always_ff @(posedge clk) begin
     fetch_write      <= event_write_q;
+    fetch_tag.pilot  <= event_write_q;
     fetch_tag.keep   <= event_write_q;
     fetch_tag.branch <= event_branch_q;
     fetch_tag.grid   <= event_grid_q;
@@ -334,11 +348,20 @@ module jcs_eq_est
 
   always_comb begin
     write_back_push = '0;
-    write_back_push[rotated_tag.branch] = rotated_valid && !rotated_tag.keep;
+    write_back_push[rotated_tag.branch] = rotated_valid && (!rotated_tag.keep || rotated_tag.pilot);
   end
 
   assign write_back_entry.grid  = rotated_tag.grid;
-  assign write_back_entry.value = rotated_value;
+  assign write_back_entry.value = rotated_tag.pilot ? rotated_tag.value : rotated_value;
+
+  assign pair_valid             = rotated_valid && rotated_tag.pilot;
+  assign pair_branch            = rotated_tag.branch;
+  assign pair_new_i             = rotated_tag.value.i;
+  assign pair_new_q             = rotated_tag.value.q;
+  assign pair_new_exponent      = rotated_tag.value.exponent;
+  assign pair_old_i             = rotated_value.i;
+  assign pair_old_q             = rotated_value.q;
+  assign pair_old_exponent      = rotated_value.exponent;
 
   always_ff @(posedge clk) begin
     if (rotated_valid) begin

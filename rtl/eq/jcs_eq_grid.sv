@@ -17,6 +17,10 @@ module jcs_eq_grid
     input  logic [BRANCH_W-1:0] start_branch,
     input  logic [  GRID_W-1:0] start_last_grid,
     input  logic [   EXP_W-1:0] start_exponent,
+    input  logic [         1:0] start_span,
+    input  logic [         2:0] start_period,
+    input  logic [         1:0] start_newest,
+    input  logic [         1:0] start_previous,
     output logic                busy,
 
     // Pilot store read port
@@ -77,6 +81,12 @@ module jcs_eq_grid
   logic        [ GRID_W-1:0] last_grid;
   logic        [  EXP_W-1:0] exponent;
   logic                      real_entry;
+  logic                      in_span;
+  logic        [        1:0] span;
+  logic        [        2:0] period;
+  logic        [        1:0] newest;
+  logic        [        1:0] previous;
+  logic        [        1:0] residue;
   logic                      can_issue;
   logic                      issued;
   logic                      read_q;
@@ -99,12 +109,15 @@ module jcs_eq_grid
   // ---------------------------------------------------------------------------
   // Read sequence, 2048 entries, zero beyond the grid
   // ---------------------------------------------------------------------------
-  assign in_flight  = COUNT_W'(read_q) + COUNT_W'(fetch_valid);
-  assign can_issue  = active && ((fifo_count + in_flight) < COUNT_W'(FIFO_DEPTH));
-  assign real_entry = (GRID_W'(index) <= last_grid);
-  assign store_rd   = can_issue && real_entry;
+  assign in_flight = COUNT_W'(read_q) + COUNT_W'(fetch_valid);
+  assign can_issue = active && ((fifo_count + in_flight) < COUNT_W'(FIFO_DEPTH));
+  // With a span of k symbols only the residues of the newest k passes are read
+  assign in_span    = (span == 2'd0) || ({1'b0, span} >= period) || (residue == newest)
+                   || ((span == 2'd2) && (residue == previous));
+  assign real_entry = (GRID_W'(index) <= last_grid) && in_span;
+  assign store_rd = can_issue && real_entry;
   assign store_addr = GRID_W'(index);
-  assign issued     = real_entry ? store_ack : can_issue;
+  assign issued = real_entry ? store_ack : can_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -119,11 +132,17 @@ module jcs_eq_grid
   always_ff @(posedge clk) begin
     if (start && !active) begin
       index        <= '0;
+      residue      <= '0;
       store_branch <= start_branch;
       last_grid    <= start_last_grid;
       exponent     <= start_exponent;
+      span         <= start_span;
+      period       <= start_period;
+      newest       <= start_newest;
+      previous     <= start_previous;
     end else if (issued) begin
-      index <= index + 1'b1;
+      index   <= index + 1'b1;
+      residue <= ({1'b0, residue} == period - 1'b1) ? '0 : residue + 1'b1;
     end
   end
 

@@ -6,6 +6,7 @@
 // Pipeline occupancy flags, observed only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'est_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'comb_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq.sv" -match "*'noise_busy'*"
 
 // FIFO pushes are bounded by credits or by the pass schedule, so full is
 // never needed; jcs_fifo_chk asserts that no push meets a full FIFO

@@ -16,7 +16,9 @@ OUT_ONE = 4096          # output LSB per unit amplitude, Q3.12
 OUT_MAX = 32767
 CSI_MAX = 4095
 CSI_SCALE = 256         # reset value of the CSI_SCALE register
-CSI_FRAC = 36
+CSI_FRAC = 8
+WEIGHT_TOLERANCE = 2.0 ** -5   # relative error of a noise weight
+SMOOTHING = 1.0 / 8
 TURN_ERROR = 3          # store mantissa LSB per part and rotation
 GRID_N = 2048
 FFT_MAX = (1 << 17) - 1
@@ -91,6 +93,23 @@ class Store:
         self.reference[grid] = reference
         self.turns[grid] = 0
 
+    def residual(self, carriers, pitch, reference, mode):
+        """Noise residual R and pilot count Np of a pass, before the pass
+        writes its pilots: T - 2|C| over the pilots and the entries they
+        replace, each entry turned to the window of this pass."""
+        count = num_carriers(mode)
+        idx = np.nonzero(carriers["sp"])[0]
+        grid = idx // pitch
+        sign = np.where(carriers["sign"][idx] != 0, -1, 1)
+        exponent = carriers["exponent"]
+        new = (carriers["y_i"][idx] + 1j * carriers["y_q"][idx]) * sign * 2.0 ** exponent
+        f = grid * pitch - (count - 1) // 2
+        movement = (reference - self.reference[grid]) / 4096.0
+        old = self.value[grid] * np.exp(2j * np.pi * f * movement / (2048 << mode))
+        total = np.sum(np.abs(new) ** 2) + np.sum(np.abs(old) ** 2)
+        cross = np.sum(new * np.conj(old))
+        return max(total - 2 * abs(cross), 4.0 ** (exponent + 2)), len(idx)
+
     def turn(self, mode, pitch):
         """Factor that refers every entry to the window of the last pass:
         exp(j 2 pi f D / N), f the carrier's offset from the band centre."""
@@ -138,30 +157,71 @@ class Store:
         return words, bound
 
 
-def equalize(branch_carriers, estimates, used, boost, csi_scale=CSI_SCALE):
-    """Expected I, Q (output LSB), CSI and the precision figure A per carrier.
+class Noise:
+    """Smoothed noise power of one branch: sigma^2 = Rs / (2 Ns)."""
 
-    branch_carriers[b]: carriers of branch b; estimates[b]: (H, exponent).
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.measured = False
+        self.smooth_residual = 0.0
+        self.smooth_count = 0.0
+
+    def measure(self, residual, count):
+        if count == 0:
+            return
+        if not self.measured:
+            self.smooth_residual = residual
+            self.smooth_count = float(count)
+        else:
+            self.smooth_residual += (residual - self.smooth_residual) * SMOOTHING
+            self.smooth_count += (count - self.smooth_count) * SMOOTHING
+        self.measured = True
+
+    def weight(self):
+        return 2.0 * self.smooth_count / self.smooth_residual
+
+
+def equalize(branch_carriers, estimates, used, boost, csi_scale=CSI_SCALE, weights=None):
+    """Expected I, Q (output LSB), CSI, the precision figure A and the
+    largest disagreement of one branch's own output with the combined one.
+
+    branch_carriers[b]: carriers of branch b; estimates[b]: (H, exponent);
+    weights[b]: 1 / sigma_b^2.
     """
     count = len(next(iter(branch_carriers.values()))["y_i"])
     numerator = np.zeros(count, dtype=complex)
     power = np.zeros(count)
     precision = np.full(count, np.inf)
+    singles = []
     for b in used:
         carriers = branch_carriers[b]
         y = (carriers["y_i"] + 1j * carriers["y_q"]) * 2.0 ** carriers["exponent"]
         channel, exponent = estimates[b]
-        numerator = numerator + np.conj(channel) * y
-        power = power + np.abs(channel) ** 2
+        weight = 1.0 if weights is None else weights[b]
+        numerator = numerator + weight * np.conj(channel) * y
+        power = power + weight * np.abs(channel) ** 2
         a = np.abs(channel) / 2.0 ** exponent
         precision = np.minimum(precision, a)
-    z = numerator / np.where(power > 0, power, 1) * (boost / 1024.0) * OUT_ONE
+        own = np.abs(channel) ** 2
+        singles.append(np.conj(channel) * y / np.where(own > 0, own, 1))
+    scale = (boost / 1024.0) * OUT_ONE
+    z = numerator / np.where(power > 0, power, 1) * scale
+    spread = np.zeros(count)
+    for single in singles:
+        spread = np.maximum(spread, np.abs(single * scale - z))
     z_i = np.clip(np.floor(z.real + 0.5), -OUT_MAX - 1, OUT_MAX)
     z_q = np.clip(np.floor(z.imag + 0.5), -OUT_MAX - 1, OUT_MAX)
     csi = np.minimum(np.floor(power * csi_scale / 2.0 ** CSI_FRAC), CSI_MAX)
-    return z_i, z_q, csi, z, precision
+    return z_i, z_q, csi, z, precision, spread
 
 
-def tolerance(reference, precision):
-    """Error bound of doc/eq.rst: 2 + |x| (24 / A + 2^-12)."""
-    return 2.0 + np.abs(reference) * (24.0 / precision + 2.0 ** -12)
+def tolerance(reference, precision, spread=0.0):
+    """Error bound of doc/eq.rst: 2 + |Z| (24 / A + 2^-12) + 2^-4 max |Z_b - Z|."""
+    return 2.0 + np.abs(reference) * (24.0 / precision + 2.0 ** -12) + 2.0 ** -4 * spread
+
+
+def tolerance_csi(reference, precision):
+    """CSI bound of doc/eq.rst: 2 + CSI (24 / A + 2^-12 + 2^-5)."""
+    return 2.0 + reference * (24.0 / precision + 2.0 ** -12 + WEIGHT_TOLERANCE)

@@ -83,6 +83,12 @@ class Scenario:
     def grid_hold(self, hold):
         self.commands.append(f"H {int(hold)}")
 
+    def primary(self, branch):
+        self.commands.append(f"Y {branch}")
+
+    def profile_symbols(self, span):
+        self.commands.append(f"Z {span}")
+
     def commit_scale(self, scale):
         """A commit that changes CSI_SCALE and the generation."""
         self.generation = (self.generation + 1) % 256
@@ -208,9 +214,38 @@ def scenario_incoherent(seed):
             s.branch_good(0)
         if n == 16:
             s.branch_good(2)
+            s.primary(1)
         levels = noise_only if n < 6 else weak if n < 14 else None
         s.add_pass(n, 3, levels=levels, shift_applied=(n % 5) - 2)
         s.wait(8000 - 2 * s.count)
+    s.wait(6000)
+    return s
+
+
+def scenario_noise_weight(seed):
+    """Branch B with 10 dB more noise than A: weights, carriers and CSI
+    against the reference. B leaves for two windows and rejoins behind the
+    gate. The grid follows ctl.primary and takes spans of one and two
+    symbols."""
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 180)
+    noisy = {1: (1.0, np.sqrt(10.0))}
+    for n in range(20):
+        if n == 6:
+            s.profile_symbols(1)
+        if n == 7:
+            s.primary(1)
+        if n == 8:
+            s.profile_symbols(2)
+        if n == 10:
+            s.primary(0)
+        if n == 16:
+            s.profile_symbols(0)
+        present = 1 if n in (10, 11) else 3
+        disc = DISC_BRANCH if n in (10, 12) else 0
+        s.add_pass(n, present, disc=disc, levels=noisy, shift_applied=(n % 5) - 2)
+        s.wait(8000 - s.count * bin(present).count("1"))
     s.wait(6000)
     return s
 
@@ -501,6 +536,7 @@ SCENARIOS = {
     "eq_verdict": (scenario_verdict, 26),
     "eq_rejoin_step": (scenario_rejoin_step, 27),
     "eq_exponent_rise": (scenario_exponent_rise, 28),
+    "eq_noise_weight": (scenario_noise_weight, 29),
 }
 
 
@@ -508,7 +544,8 @@ SCENARIOS = {
 # Log
 # -----------------------------------------------------------------------------
 def read_log(path):
-    log = {"B": [], "V": [], "G": [], "PS": [], "RS": [], "RR": [], "EJ": [], "END": None}
+    log = {"B": [], "V": [], "G": [], "PS": [], "RS": [], "RR": [], "EJ": [], "NW": [],
+           "END": None}
     with open(path) as handle:
         for line in handle:
             f = line.split()
@@ -524,6 +561,8 @@ def read_log(path):
                 log["PS"].append((int(f[1]), int(f[2])))
             elif f[0] in ("RS", "RR"):
                 log[f[0]].append(int(f[1]))
+            elif f[0] == "NW":
+                log["NW"].append(tuple(int(v) for v in f[1:]))
             elif f[0] == "EJ":
                 log["EJ"].append((int(f[1]), int(f[2]), int(f[3])))
             elif f[0] == "END":
@@ -587,6 +626,11 @@ class Checker:
         counts = {"out": 0, "unlocked": 0, "busy": 0, "flush": 0}
         states = self.timeline("ST", 0)
         goods = self.timeline("BG", (1 << s.branches) - 1)
+        primaries = self.timeline("PR", 0)
+        spans = self.timeline("SP", 0)
+        noises = [eq_ref.Noise() for _ in range(s.branches)]
+        residues = [[] for _ in range(s.branches)]
+        self.pass_weights = []
 
         jump = None             # window whose record jumped, while it still flags
         events = [(c, 0, "RS", None) for c in self.log["RS"]]
@@ -621,6 +665,9 @@ class Checker:
                 pending = True
                 last_use = 0
                 timing_left = 0
+                for noise in noises:
+                    noise.clear()
+                residues = [[] for _ in range(s.branches)]
                 continue
 
             rec["start"] = cycle
@@ -632,9 +679,17 @@ class Checker:
             for b in range(s.branches):
                 if tracking and grid_known and present >> b & 1 and warm[b] >= period:
                     ready |= 1 << b
-            # Coherent ready branches are combined, or every ready one if none
-            good = ready & goods(cycle)
-            combine = good if good else ready
+            # Usable branches have a valid store and a measured noise power.
+            # Coherent usable branches are combined, or every usable one if none.
+            usable = 0
+            for b in range(s.branches):
+                if ready >> b & 1 and noises[b].measured:
+                    usable |= 1 << b
+            good = usable & goods(cycle)
+            combine = good if good else usable
+            rec["weights"] = {b: noises[b].weight() for b in range(s.branches)
+                              if noises[b].measured}
+            self.pass_weights.append(rec["weights"])
             # An incoherent branch beside a coherent one warms up again
             for b in range(s.branches):
                 stale = good and not goods(cycle) >> b & 1
@@ -642,6 +697,10 @@ class Checker:
                     warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale else 1
                 else:
                     warm_next[b] = 0
+            measure = [bool(ready >> b & 1) and warm_next[b] > 1 for b in range(s.branches)]
+            for b in range(s.branches):
+                if warm_next[b] <= 1:
+                    noises[b].clear()
 
             # Buffer empty when the previous packet's last beat was accepted
             busy = False
@@ -653,7 +712,7 @@ class Checker:
                     self.error(f"symbol {rec['symbol']}: buffer release too close to pass start")
 
             locked = state == ST_LOCKED
-            if not locked or ready == 0:
+            if not locked or usable == 0:
                 fate = "unlocked"
             elif busy:
                 fate = "busy"
@@ -683,16 +742,14 @@ class Checker:
                 pending = True
                 counts[fate] += 1
 
-            if rec["use"]:
-                primary = rec["use"][0]
-            else:
-                primary = min(rec["carriers"]) if rec["carriers"] else 0
+            primary = primaries(cycle) if s.branches > 1 else 0
             rec["primary"] = primary
             send_grid = tracking and warm_next[primary] >= period and primary in rec["carriers"]
             # A branch that brings no carriers starts its warm-up again
             for b in range(s.branches):
                 if b not in rec["carriers"] and rec["cut"] < 0:
                     warm_next[b] = 0
+                    noises[b].clear()
             warm = warm_next
             grid_known = tracking
 
@@ -700,19 +757,36 @@ class Checker:
                 continue
 
             for b, carriers in rec["carriers"].items():
+                if measure[b]:
+                    residual = stores[b].residual(carriers, s.shift, rec["reference"], s.mode)
                 stores[b].update(carriers, s.shift, rec["reference"])
                 self.plain[b].update(carriers, s.shift)
+                if measure[b]:
+                    noises[b].measure(*residual)
+                first = np.nonzero(carriers["sp"])[0]
+                residues[b].append(int(first[0]) // s.shift if len(first) else 0)
             if fate == "write":
                 rec["expected"] = self.expected_values(rec, stores)
                 rec["plain"] = self.expected_values(rec, self.plain)[3]
                 rec["all_ready"] = self.expected_values(rec, stores, rec["ready"])[3]
+                if len(rec["use"]) > 1:
+                    equal = dict(rec, weights={})
+                    rec["equal"] = self.expected_values(equal, stores)[3]
             if send_grid:
                 last_grid = (s.count - 1) // s.shift
                 reference = rec["carriers"][primary]["exponent"]
-                expected_grid.append((rec, stores[primary].grid_words(last_grid, reference,
-                                                                      s.mode, s.shift)))
+                words, bound = stores[primary].grid_words(last_grid, reference, s.mode, s.shift)
+                span = spans(cycle)
+                if 0 < span < period:
+                    kept = set(residues[primary][-span:])
+                    outside = np.array([g % period not in kept for g in range(eq_ref.GRID_N)])
+                    words[outside] = 0
+                    bound[outside] = 0
+                    rec["span"] = span
+                expected_grid.append((rec, (words, bound)))
 
         counts["out"] = len(self.packets)
+        self.check_weights()
         self.check_packets(expected_packets)
         self.check_events(counts)
         self.check_grid(expected_grid)
@@ -740,7 +814,37 @@ class Checker:
     def expected_values(self, rec, stores, branches=None):
         used = [b for b in (rec["use"] if branches is None else branches) if b in rec["carriers"]]
         estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode) for b in used}
-        return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"])
+        weights = rec["weights"] if all(b in rec["weights"] for b in used) else None
+        return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"],
+                               weights)
+
+    def check_weights(self):
+        """The noise weight each pass took, against the reference's."""
+        groups = [self.log["NW"][n:n + self.s.branches]
+                  for n in range(0, len(self.log["NW"]), self.s.branches)]
+        if len(groups) != len(self.pass_weights):
+            self.error(f"{len(groups)} passes logged weights, {len(self.pass_weights)} expected")
+            return
+        worst = 0.0
+        checked = 0
+        for number, (group, weights) in enumerate(zip(groups, self.pass_weights)):
+            for _, b, mantissa, exponent, measured in group:
+                if bool(measured) != (b in weights):
+                    self.error(f"pass {number} branch {b}: measured {measured}, "
+                               f"expected {int(b in weights)}")
+                    continue
+                if not measured:
+                    continue
+                got = mantissa / 2.0 ** 15 * 2.0 ** exponent
+                error = abs(got / weights[b] - 1)
+                worst = max(worst, error)
+                checked += 1
+                if error > eq_ref.WEIGHT_TOLERANCE:
+                    self.error(f"pass {number} branch {b}: weight {got:.4e}, "
+                               f"expected {weights[b]:.4e}")
+        self.weight_worst = worst
+        print(f"noise weights checked: {checked}, worst relative error: {worst:.5f} "
+              f"(bound {eq_ref.WEIGHT_TOLERANCE:.5f})")
 
     # -------------------------------------------------------------------------
     def check_packets(self, expected):
@@ -765,6 +869,17 @@ class Checker:
                 print("MER in dB with a ready branch left out (symbol: design, reference "
                       "combining every ready branch):")
                 print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f}" for n, a, b in left_out))
+            equal = [(rec["symbol"], rec["mer"], mer_db(rec["equal"][rec["data"]],
+                                                        rec["sent"][rec["data"]] * eq_ref.OUT_ONE))
+                     for rec in expected if "mer" in rec and "equal" in rec]
+            if equal:
+                print("MER in dB of combined symbols (symbol: design, reference with equal "
+                      "weights):")
+                print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f}" for n, a, b in equal))
+            ratios = [rec["weights"][0] / rec["weights"][1] for rec in expected
+                      if len(rec.get("weights", {})) > 1]
+            if ratios:
+                print(f"reference weight ratio A / B: {min(ratios):.2f} to {max(ratios):.2f}")
             low = min(m[1] for m in mer)
             print(f"lowest MER of the design: {low:.2f} dB")
 
@@ -797,7 +912,7 @@ class Checker:
         out_i = np.array([signed16(d & 0xFFFF) for d in tdata], dtype=float)
         out_q = np.array([signed16((d >> 16) & 0xFFFF) for d in tdata], dtype=float)
         csi = np.array([(d >> 32) & 0xFFF for d in tdata], dtype=float)
-        z_i, z_q, csi_ref, z, precision = rec["expected"]
+        z_i, z_q, csi_ref, z, precision, spread = rec["expected"]
         ideal = rec["sent"] * eq_ref.OUT_ONE
         data = rec["data"]
         rec["mer"] = mer_db(out_i[data] + 1j * out_q[data], ideal[data])
@@ -806,8 +921,8 @@ class Checker:
         rec["mer_all"] = mer_db(rec["all_ready"][data], ideal[data])
         if rec["mer"] < rec["mer_ref"] - 0.2:
             self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
-        bound = eq_ref.tolerance(np.abs(z), precision)
-        bound_csi = eq_ref.tolerance(csi_ref, precision)
+        bound = eq_ref.tolerance(np.abs(z), precision, spread)
+        bound_csi = eq_ref.tolerance_csi(csi_ref, precision)
         ratio = np.maximum.reduce([np.abs(out_i - z_i) / bound, np.abs(out_q - z_q) / bound,
                                    np.abs(csi - csi_ref) / bound_csi])
         rec["worst"] = float(ratio.max())

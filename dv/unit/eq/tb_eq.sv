@@ -105,6 +105,16 @@ module tb_eq;
     end
   end
 
+  // Noise weights taken by each pass
+  always_ff @(posedge clk) begin
+    if (rst_n && u_dut.accept) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        $fdisplay(fd_out, "NW %0d %0d %0d %0d %0d", cycle, b, u_dut.noise_weight[b],
+                  $signed(u_dut.noise_weight_exponent[b]), u_dut.measured[b]);
+      end
+    end
+  end
+
   // Rotated store entries that needed one more exponent bit
   int raises = 0;
 
@@ -234,34 +244,36 @@ module tb_eq;
     int value_c;
     int value_d;
     pilot_cfg_t bank_cfg;
-    tready_mode          = 2;
-    tready_prob          = 255;
-    rst_n                = 1'b0;
-    cfg_if.cfg           = '0;
-    cfg_if.pilot         = '0;
-    cfg_if.land          = 1'b0;
-    cfg_if.restart       = 1'b0;
-    ctl_if.state         = ST_SEARCH;
-    ctl_if.nco_corr      = '0;
-    ctl_if.rate          = '0;
-    ctl_if.cmd_valid     = 1'b0;
-    ctl_if.shift         = '0;
-    ctl_if.step          = '0;
-    ctl_if.r             = '0;
-    ctl_if.sp_phase      = '0;
-    ctl_if.sp_phase_ok   = 1'b0;
-    ctl_if.timing_jump   = 1'b0;
-    ctl_if.branch_good   = '1;
-    ctl_if.error_done    = 1'b0;
-    ctl_if.error_symbol  = '0;
-    ctl_if.error_jump    = 1'b0;
-    rot_if.branch        = '0;
-    rot_if.index         = '0;
-    rot_if.i             = '0;
-    rot_if.q             = '0;
-    rot_if.exponent      = '0;
-    rot_if.desc          = '0;
-    cfg_if.cfg.csi_scale = 16'h0100;
+    tready_mode            = 2;
+    tready_prob            = 255;
+    rst_n                  = 1'b0;
+    cfg_if.cfg             = '0;
+    cfg_if.pilot           = '0;
+    cfg_if.land            = 1'b0;
+    cfg_if.restart         = 1'b0;
+    ctl_if.state           = ST_SEARCH;
+    ctl_if.nco_corr        = '0;
+    ctl_if.rate            = '0;
+    ctl_if.cmd_valid       = 1'b0;
+    ctl_if.shift           = '0;
+    ctl_if.step            = '0;
+    ctl_if.r               = '0;
+    ctl_if.sp_phase        = '0;
+    ctl_if.sp_phase_ok     = 1'b0;
+    ctl_if.timing_jump     = 1'b0;
+    ctl_if.branch_good     = '1;
+    ctl_if.primary         = '0;
+    ctl_if.profile_symbols = '0;
+    ctl_if.error_done      = 1'b0;
+    ctl_if.error_symbol    = '0;
+    ctl_if.error_jump      = 1'b0;
+    rot_if.branch          = '0;
+    rot_if.index           = '0;
+    rot_if.i               = '0;
+    rot_if.q               = '0;
+    rot_if.exponent        = '0;
+    rot_if.desc            = '0;
+    cfg_if.cfg.csi_scale   = 16'h0100;
     idle_rot();
     if (!$value$plusargs("stim=%s", path)) begin
       $fatal(1, "no +stim");
@@ -299,6 +311,16 @@ module tb_eq;
           void'($fscanf(fd_in, "%d", value_a));
           ctl_if.branch_good <= MAX_BRANCHES'(value_a);
           $fdisplay(fd_out, "BG %0d %0d", cycle, value_a);
+        end
+        "Y": begin
+          void'($fscanf(fd_in, "%d", value_a));
+          ctl_if.primary <= BRANCH_W'(value_a);
+          $fdisplay(fd_out, "PR %0d %0d", cycle, value_a);
+        end
+        "Z": begin
+          void'($fscanf(fd_in, "%d", value_a));
+          ctl_if.profile_symbols <= 2'(value_a);
+          $fdisplay(fd_out, "SP %0d %0d", cycle, value_a);
         end
         "J": begin
           void'($fscanf(fd_in, "%d %d", value_a, value_b));

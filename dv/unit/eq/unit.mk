@@ -1,7 +1,7 @@
 # =============================================================================
 # unit.mk : jcs_eq unit tests
 # =============================================================================
-EQ_RTL := rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rotate.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv \
+EQ_RTL := rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rotate.sv rtl/eq/jcs_eq_noise.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv \
           rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv rtl/eq/jcs_eq.sv
 EQ_SRC := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv $(EQ_RTL) \
           dv/unit/eq/tb_eq.sv
@@ -15,7 +15,7 @@ $(BUILD)/eq/d/Vtb_eq: $(EQ_SRC)
 
 EQ_TESTS_S := eq_static eq_busy eq_unlocked eq_restart eq_mode3 eq_rotate eq_drift eq_csi \
               eq_grid_skip eq_turn_peak eq_verdict eq_exponent_rise
-EQ_TESTS_D := eq_mrc eq_mode2 eq_pitch15 eq_loss eq_incoherent eq_rejoin_step
+EQ_TESTS_D := eq_mrc eq_mode2 eq_pitch15 eq_loss eq_incoherent eq_rejoin_step eq_noise_weight
 TESTS      += $(EQ_TESTS_S) $(EQ_TESTS_D)
 
 $(addprefix run-,$(EQ_TESTS_S)): run-%: $(BUILD)/eq/s/Vtb_eq
