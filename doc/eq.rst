@@ -386,8 +386,10 @@ jcs_eq                input register, pass rules, warm-up counts, events
 jcs_eq_est            grid counters, pilot store, store rotation and write-back,
                       lookahead FIFO, interpolation
 jcs_eq_rotate         CORDIC rotation of store entries
-jcs_eq_comb           products, branch alignment and sum, normalization,
-                      reciprocal, output and CSI scaling
+jcs_eq_noise          pilot residual sums, weight update (vectoring CORDIC,
+                      smoothing, reciprocal), one branch at a time
+jcs_eq_comb           noise weighting, products, branch alignment and sum,
+                      normalization, reciprocal, output and CSI scaling
 jcs_eq_recip_rom      seed table, generated
 jcs_eq_out            output buffer, packet fields, stream FIFO and register
 jcs_eq_grid           grid read sequence, exponent alignment, grid register
@@ -402,11 +404,13 @@ Pilot store      BRANCHES x 2048 x 38   one per branch
 Output buffer    5617 x 44              six (three rows of two)
 ================ ====================== ==========================================
 
-Each branch's pilot store takes one access per grid carrier of its pass, a
-write for a pilot and a read otherwise, and one write-back for every entry it
-turned. A write-back waits in a four-entry queue for a cycle the pass leaves
-free, which comes within two cycles because the pilot shift is at least 3
-(the bound checker asserts it). The grid transfer uses the remaining cycles. The output buffer is written only while it is filling and
+Each branch's pilot store takes one read per grid carrier of its pass and one
+write-back for every entry it turned or replaced by a pilot. A pilot is
+written back after the old entry has been turned, so the noise measurement
+sees the entry it replaces. A write-back waits in a four-entry queue for a
+cycle the pass leaves free, which comes within two cycles because the pilot
+shift is at least 3 (the bound checker asserts it). The grid transfer uses
+the remaining cycles. The output buffer is written only while it is filling and
 read only while its packet is sent, so one port serves both. The lookahead
 FIFO holds 16 * BRANCHES + 21 beats, which covers a pilot shift of 15 and the
 13 cycles of the rotation, and its front beat waits in a register of its own
@@ -415,94 +419,121 @@ because it carries the position within the grid step (4 bits) instead of the
 16-bit interpolation fraction, which is formed after the head register. The
 FIFO is thus 3,869 bits in variant D, below the 4,096 bits above which an
 array must map to a RAM macro. The interpolation takes 6
-stages after that register and the combiner 15 stages.
+stages after that register and the combiner 16 stages.
+
+The noise unit forms the pilot terms in four stages (alignment, eight
+products of at most 18 x 18 bits, two sums) and adds them into 48-bit
+accumulators as two 24-bit halves in consecutive cycles, which is possible
+because the pilots of one branch are at least three cycles apart. The weight
+update runs after the last write-back of the pass, one step per cycle and one
+branch after the other: normalization of T and C, 26 vectoring iterations,
+the gain 2 / K as 12 signed shifts and adds, the residual, the smoothing, a
+seed lookup and one Newton step, and the weight product. It takes 54 cycles
+per branch (52 for a first measurement). In the unit tests the update ended at
+most 163 cycles after the last beat of its pass (eq_pitch15, two branches).
+Every step is one add of at most 32 bits or one product of at
+most 17 x 17 bits.
 
 Verification
 ============
 
 The unit testbench (dv/unit/eq/tb_eq.sv) drives passes from a command file,
-holds ctl.state, ctl.branch_good, the loop verdicts (ctl.error_done) and
-cfg.restart as scripted, and logs every stream beat, grid
-beat and event pulse. dv/unit/eq/eq_test.py writes the passes following the
+holds ctl.state, ctl.branch_good, ctl.primary, ctl.profile_symbols, the loop
+verdicts (ctl.error_done) and cfg.restart as scripted, and logs every stream
+beat, grid beat, event pulse and the noise weights each pass takes. dv/unit/eq/eq_test.py writes the passes following the
 test-signal conventions (mode 1 unless stated, spacing 12, shift 3, boost 4/3,
 a static two-path channel per branch, 30 dB SNR, QPSK to 64QAM, block exponents
 drawn per symbol and branch from 3 to 5), runs the simulation and checks the
 log against eq_ref.py and the rules above: packet order and symbol numbers,
 carrier indices, TLAST, window shift, discontinuity flag, I, Q and CSI within
-E, event counts, and every grid word, exactly for entries never turned and
-within 3 n 2^d + 1 per part otherwise (n turns since the entry was written, d
-its exponent minus the grid exponent). eq_ref.py turns each stored pilot
-directly by the T difference to its own symbol, not pass by pass as the
-design does. Every test also computes the MER of the data carriers against the
+E, every noise weight within 2^-5 and whether it exists, event counts, and
+every grid word, exactly for entries never turned and within 3 n 2^d + 1 per
+part otherwise (n turns since the entry was written, d its exponent minus the
+grid exponent), and zero outside the profile span. eq_ref.py turns each
+stored pilot directly by the T difference to its own symbol, not pass by pass
+as the design does, and computes the noise residual in floating point from
+the unquantized pilots. Every test also computes the MER of the data carriers against the
 transmitted symbols and fails when the design's MER is more than 0.2 dB below
 the reference's. The bound checker is active in
-every test. The table lists the tests, each run with make run-<test>, and the
-largest ratio of error to E that each measured.
+every test. The table lists the tests, each run with make run-<test>, the
+largest ratio of error to E that each measured and the largest relative
+error of a noise weight.
 
-================ ===== ==========================================================
-Test             Ratio Scenario
-================ ===== ==========================================================
-eq_static        0.41  variant S, LOCKED, random TREADY (5/8 ready), random
-                       gaps in rot.valid (1/8), 10 symbols
-eq_mrc           0.40  variant D, branch B joins at symbol 2, both combined
-                       from symbol 6 (flag set on the branch-set change), then
-                       one pass without branch B and one without branch A
-                       while desc.branches lists both, each branch warming up
-                       again afterwards (symbol 11 output as zeros, 12 to 14
-                       dropped, B alone at 15, both from 16)
-eq_busy          0.35  TREADY held low for three symbol periods, three symbols
-                       dropped busy, the stalled packet sent intact afterwards
-eq_unlocked      0.40  TRACK and PHASE symbols dropped, warm-up restarted after
-                       PHASE, commit and lock bits of desc.disc on symbols
-                       that follow a packet
-eq_restart       0.40  soft restart mid-packet (packet completes), soft restart
-                       mid-symbol (flushed), reset mid-packet, a pass starting
-                       in the first cycle after the mid-packet restart and
-                       after the reset
-eq_mode3         0.37  mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
-                       2047/1024
-eq_mode2         0.33  variant D, mode 2 (K = 2809), pilot bank 1 with boost
-                       1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
-eq_pitch15       0.24  variant D, spacing 30 and shift 15 (P = 2), the largest
-                       shift, with carriers held above the last grid carrier
-eq_rotate        0.41  mode 2, window 153.6 samples late for six symbols, pulled
-                       in at one boundary with desc.disc.timing, then r moved by
-                       20.5 samples with the window following, then a step of
-                       0.3 samples
-eq_drift         0.40  mode 1, T starting 8191.7 samples and crossing its wrap,
-                       phase steps that correct 0.02 samples RMS of error and
-                       follow a drift of 1 ppm, then 20 ppm, one symbol late
-eq_csi           0.47  CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
-                       commit, a symbol of the old generation after a commit,
-                       desc.disc.timing held over P = 4 packets
-eq_grid_skip     0.39  grid.ready held low over two passes, which send no
-                       transfer, and the held transfer completed afterwards
-eq_loss          0.35  variant D, branch B missing from a pass listed in its
-                       descriptor, with no discontinuity from upstream (output
-                       from A, flag set by the unit), out of the
-                       branch set for two windows, then back and combined
-                       after P = 4 windows, the window moving by up to 6
-                       samples at every boundary (MER 29.4 to 29.6 dB
-                       combined, 26.3 to 26.7 dB from A alone)
-eq_turn_peak     0.35  pilots near full scale turned by window moves of +-37.3
-                       samples, 91 rotated entries taking one more exponent bit
-                       (counted by the testbench, at least one required)
-eq_exponent_rise 0.34  block exponent rising by four while the channel turns
-                       through every quadrant, so that older negative pilots
-                       of the grid transfer are shifted right
-eq_verdict       0.40  loop verdicts after every pass, jumps on the records of
-                       symbols 5 and 10, desc.disc.timing on symbol 12 (flags
-                       on 6 to 8 and 11 to 15)
-eq_rejoin_step   0.34  variant D, branch B out for four windows and back, r
-                       moving by 0.59 sample per window with the window
-                       following, then A + r stepping by 0.4 sample at the
-                       second and third windows of B's warm-up
-eq_incoherent    0.44  variant D, branch B noise only and marked incoherent by
-                       ctl.branch_good, then 20 dB below A, coherent from
-                       symbol 8 and combined from 11 after its warm-up, then
-                       at full level with no branch coherent (both combined),
-                       then only B coherent (B alone, primary for the grid)
-================ ===== ==========================================================
+================ ===== ====== ===================================================
+Test             Ratio Weight Scenario
+================ ===== ====== ===================================================
+eq_static        0.20  0.0008 variant S, LOCKED, random TREADY (5/8 ready), random
+                              gaps in rot.valid (1/8), 10 symbols
+eq_mrc           0.17  0.0007 variant D, branch B joins at symbol 2, both combined
+                              from symbol 7 after B's first noise measurement
+                              (flag set on the branch-set change), then one pass
+                              without branch B and one without branch A while
+                              desc.branches lists both, each branch warming up
+                              again afterwards (symbol 11 output as zeros, 12 to
+                              15 dropped, B alone at 16, both from 17)
+eq_busy          0.20  0.0010 TREADY held low for three symbol periods, three symbols
+                              dropped busy, the stalled packet sent intact afterwards
+eq_unlocked      0.27  0.0016 TRACK and PHASE symbols dropped, warm-up restarted after
+                              PHASE, commit and lock bits of desc.disc on symbols
+                              that follow a packet
+eq_restart       0.21  0.0026 soft restart mid-packet (packet completes), soft restart
+                              mid-symbol (flushed), reset mid-packet, a pass starting
+                              in the first cycle after the mid-packet restart and
+                              after the reset
+eq_mode3         0.14  0.0000 mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
+                              2047/1024
+eq_mode2         0.12  0.0003 variant D, mode 2 (K = 2809), pilot bank 1 with boost
+                              1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
+eq_pitch15       0.09  0.0004 variant D, spacing 30 and shift 15 (P = 2), the largest
+                              shift, with carriers held above the last grid carrier
+eq_rotate        0.28  0.0009 mode 2, window 153.6 samples late for six symbols, pulled
+                              in at one boundary with desc.disc.timing, then r moved by
+                              20.5 samples with the window following, then a step of
+                              0.3 samples
+eq_drift         0.42  0.0009 mode 1, T starting 8191.7 samples and crossing its wrap,
+                              phase steps that correct 0.02 samples RMS of error and
+                              follow a drift of 1 ppm, then 20 ppm, one symbol late
+eq_csi           0.48  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+                              commit, a symbol of the old generation after a commit,
+                              desc.disc.timing held over P = 4 packets
+eq_grid_skip     0.18  0.0005 grid.ready held low over two passes, which send no
+                              transfer, and the held transfer completed afterwards
+eq_loss          0.17  0.0020 variant D, branch B missing from a pass listed in its
+                              descriptor, with no discontinuity from upstream (output
+                              from A, flag set by the unit), out of the
+                              branch set for two windows, then back and combined
+                              after P = 4 windows and its first noise
+                              measurement, the window moving by up to 6
+                              samples at every boundary (MER 29.4 to 29.6 dB
+                              combined, 26.3 to 26.7 dB from A alone)
+eq_turn_peak     0.35  0.0012 pilots near full scale turned by window moves of +-37.3
+                              samples, 91 rotated entries taking one more exponent bit
+                              (counted by the testbench, at least one required)
+eq_exponent_rise 0.20  0.0012 block exponent rising by four while the channel turns
+                              through every quadrant, so that older negative pilots
+                              of the grid transfer are shifted right
+eq_verdict       0.21  0.0014 loop verdicts after every pass, jumps on the records of
+                              symbols 5 and 10, desc.disc.timing on symbol 12 (flags
+                              on 6 to 8 and 11 to 15)
+eq_rejoin_step   0.20  0.0010 variant D, branch B out for four windows and back, r
+                              moving by 0.59 sample per window with the window
+                              following, then A + r stepping by 0.4 sample at the
+                              second and third windows of B's warm-up
+eq_incoherent    0.50  0.0014 variant D, branch B noise only and marked incoherent by
+                              ctl.branch_good, then 20 dB below A, coherent from
+                              symbol 8 and combined from 12 after its warm-up
+                              and noise measurement, then
+                              at full level with no branch coherent (both combined),
+                              then only B coherent (B alone, primary for the grid)
+eq_noise_weight  0.27  0.0003 variant D, branch B with 10 dB more noise than A
+                              (weight ratio 8.7 to 10.4 in the reference),
+                              B out for two windows and combined again after
+                              its warm-up and measurement (symbol 16 from A
+                              alone), grid branch from ctl.primary and profile
+                              spans of one and two symbols. MER 26.2 to 27.2
+                              dB combined, against 22.5 to 23.1 dB for the
+                              reference with equal weights
+================ ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
 The table gives the MER of the design on the data carriers, at 30 dB SNR on a
@@ -525,14 +556,16 @@ channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
 against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
-In eq_incoherent the noise-only branch has a valid store only at symbol 4, and
-its count restarts at every pass after that. There the design's MER with the
-branch left out was 26.6 dB, where the reference that combines every branch
-with a valid store gives 6.6 dB. With B 20 dB below A and combined (symbols 11
-to 13), the MER was 26.1 to 26.6 dB, as with A alone. The design without the
-warm-up restart, which kept the count of an incoherent branch, fails this test
-at symbol 8 (15.9 dB against 26.4 dB) because it combines B with entries
-written while B carried noise.
+In eq_incoherent the noise-only branch has a valid store at symbol 4, where
+it measures its noise, and its count restarts at every pass after that. The
+design's MER with the branch left out was 26.5 dB at symbol 5, and the
+reference that combines every usable branch by its noise weight gives the same
+26.5 dB, because the weight of a branch with 28 dB more noise is small. With B
+20 dB below A and combined (symbols 12 and 13), the MER was 26.4 to 26.6 dB,
+as with A alone. At symbol 14 the signal of B rises by 20 dB while its store
+still holds the weak pilots, so its estimate is wrong for P symbols, and the
+design and the reference both read 15.0 dB there and about -7 to -9 dB at
+symbol 16, where B is combined alone.
 
 The seventeen tests took 15 s of CPU time in one measured run, not counting
 the two Verilator builds.

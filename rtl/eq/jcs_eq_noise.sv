@@ -360,10 +360,12 @@ module jcs_eq_noise
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      step      <= IDLE;
-      todo      <= '0;
-      measured  <= '0;
-      iteration <= '0;
+      step            <= IDLE;
+      todo            <= '0;
+      measured        <= '0;
+      iteration       <= '0;
+      weight_mantissa <= '0;
+      weight_exponent <= '0;
     end else begin
       measured <= measured & ~clear;
       case (step)

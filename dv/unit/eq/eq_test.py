@@ -25,6 +25,7 @@ SEEDS = [0x5A3, 0x1F0, 0x3C7, 0x0B9, 0x6E2, 0x24D, 0x7A1, 0x193, 0x4F6, 0x2B8, 0
 PHASE = 1
 LEVEL = 2.0 ** 18       # absolute carrier amplitude of a unit symbol on a unit channel
 SNR_DB = 30.0
+NOISE_LATENCY_MAX = 400  # cycles from the last beat of a pass, doc/eq.rst
 
 
 # -----------------------------------------------------------------------------
@@ -1056,6 +1057,14 @@ def main():
         checker.error(f"{raises[0]} rotator exponent raises, the test needs some")
     else:
         print(f"rotator exponent raises: {raises[0]}")
+    latency = [int(line.split()[-1]) for line in run.stdout.splitlines()
+               if line.startswith("noise update latency")]
+    if not latency:
+        checker.error("no noise update latency in the simulation output")
+    elif latency[0] > NOISE_LATENCY_MAX:
+        checker.error(f"noise update ended {latency[0]} cycles after the last beat")
+    else:
+        print(f"noise update latency: {latency[0]} cycles (limit {NOISE_LATENCY_MAX})")
     if checker.errors:
         print(f"ERROR: {len(checker.errors)} errors")
         return 1

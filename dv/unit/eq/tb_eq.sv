@@ -115,6 +115,23 @@ module tb_eq;
     end
   end
 
+  // Cycles from the last beat of a pass to the end of its weight update
+  longint last_eos = 0;
+  longint noise_latency = 0;
+  logic   pass_gap = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rot_if.valid && rot_if.eos) begin
+      last_eos <= cycle;
+      pass_gap <= 1'b1;
+    end else if (rot_if.valid && rot_if.sos) begin
+      pass_gap <= 1'b0;
+    end
+    if (rst_n && pass_gap && u_dut.noise_busy && (cycle - last_eos > noise_latency)) begin
+      noise_latency <= cycle - last_eos;
+    end
+  end
+
   // Rotated store entries that needed one more exponent bit
   int raises = 0;
 
@@ -376,6 +393,7 @@ module tb_eq;
       $fatal(1, "testbench errors");
     end
     $display("rotator exponent raises: %0d", raises);
+    $display("noise update latency: %0d", noise_latency);
     $display("simulation done at cycle %0d", cycle);
     $finish;
   end
