@@ -212,8 +212,9 @@ last beat of the measuring pass, and the next pass must not start earlier
 The design forms the sums exactly on the store mantissas: S(g) is aligned to
 the exponent e of the pass (an arithmetic right shift, or a left shift
 saturated to 18 bits), the sums are kept in 48-bit accumulators, and |C|
-comes from a 26-iteration vectoring CORDIC on T and C normalized to 31 bits
-with its gain removed by a constant. Rs is kept as a 24-bit mantissa with an
+comes from a 26-iteration vectoring CORDIC on C, after T and C are shifted
+right together until T is below 2^29, with two guard bits and its gain
+removed by a constant. Rs is kept as a 24-bit mantissa with an
 exponent, Ns with 8 fractional bits, and w_b as a 16-bit mantissa with a
 signed exponent. The weight is within 2^-12 of 2 Ns / Rs of the design's own
 sums. Against a floating-point reference of the equations above, which sees
@@ -428,11 +429,11 @@ because the pilots of one branch are at least three cycles apart. The weight
 update runs after the last write-back of the pass, one step per cycle and one
 branch after the other: normalization of T and C, 26 vectoring iterations,
 the gain 2 / K as 12 signed shifts and adds, the residual, the smoothing, a
-seed lookup and one Newton step, and the weight product. It takes 54 cycles
-per branch (52 for a first measurement). In the unit tests the update ended at
+seed lookup and one Newton step, and the weight product. It takes 55 cycles
+per branch (53 for a first measurement). In the unit tests the update ended at
 most 163 cycles after the last beat of its pass (eq_pitch15, two branches).
 Every step is one add of at most 32 bits or one product of at
-most 17 x 17 bits.
+most 18 x 18 bits.
 
 Verification
 ============

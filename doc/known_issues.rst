@@ -312,13 +312,18 @@ Weaknesses
 - A branch whose error record is incoherent once, beside a coherent branch,
   restarts its warm-up, so it stays out of the combination for P symbols
   after it recovers, even if the record was a single miss near the threshold.
-- The combination weights each branch by |H_b|^2, which is maximal-ratio
-  combining only when both branches have the same noise power in carrier
-  units. A branch behind its own gain control, 20 dB below the other and
-  brought to full scale, enters with a weight close to the good branch's
-  (top_d_uc1_agc, 10.65 dB against the perfect receiver's 21 dB). A per-branch
-  noise estimate, which no unit provides yet, is needed for true maximal-ratio
-  weights.
+- jcs_eq measures a branch's noise from the change of each pilot over the P
+  symbols between two observations, after one common phase is removed. A
+  channel that changes within P symbols (Doppler, or a step of the channel
+  such as the one of use case 4) counts as noise, so that branch's weight
+  falls until the smoothing (weight 1/8) has forgotten the change. The unit
+  tests use static channels only.
+- jcs_eq puts a symbol out only when a branch has a measured noise power,
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
+  more than the store alone. A branch that rejoins is combined one symbol
+  later than before for the same reason (eq_mrc, eq_loss).
+- At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
+  dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would

@@ -175,27 +175,30 @@ module jcs_eq_noise
   end
 
   // Stage 3, |Y|^2, |S|^2 and Y conj(S)
-  logic [2*HM_W:0] s3_new_power;
-  logic [2*OLD_W:0] s3_old_power;
-  logic signed [WIDE_W-1:0] s3_cross_re;
-  logic signed [WIDE_W-1:0] s3_cross_im;
+  localparam int CROSS_W = HM_W + OLD_W + 1;
+  localparam int TOTAL_W = 2 * OLD_W + 2;
+
+  logic        [   2*HM_W:0] s3_new_power;
+  logic        [  2*OLD_W:0] s3_old_power;
+  logic signed [CROSS_W-1:0] s3_cross_re;
+  logic signed [CROSS_W-1:0] s3_cross_im;
 
   always_ff @(posedge clk) begin
     s3_new_power <= (2 * HM_W + 1)'(s2_new_ii) + (2 * HM_W + 1)'(s2_new_qq);
     s3_old_power <= (2 * OLD_W + 1)'(s2_old_ii) + (2 * OLD_W + 1)'(s2_old_qq);
-    s3_cross_re  <= WIDE_W'(s2_cross_ii) + WIDE_W'(s2_cross_qq);
-    s3_cross_im  <= WIDE_W'(s2_cross_qi) - WIDE_W'(s2_cross_iq);
+    s3_cross_re  <= CROSS_W'(s2_cross_ii) + CROSS_W'(s2_cross_qq);
+    s3_cross_im  <= CROSS_W'(s2_cross_qi) - CROSS_W'(s2_cross_iq);
   end
 
-  // Stage 4, pilot term of T
-  logic [WIDE_W-1:0] s4_total;
+  // Stage 4, pilot term of T, everything widened to the accumulator
+  logic        [WIDE_W-1:0] s4_total;
   logic signed [WIDE_W-1:0] s4_cross_re;
   logic signed [WIDE_W-1:0] s4_cross_im;
 
   always_ff @(posedge clk) begin
-    s4_total    <= WIDE_W'(s3_new_power) + WIDE_W'(s3_old_power);
-    s4_cross_re <= s3_cross_re;
-    s4_cross_im <= s3_cross_im;
+    s4_total    <= WIDE_W'(TOTAL_W'(s3_new_power) + TOTAL_W'(s3_old_power));
+    s4_cross_re <= WIDE_W'(s3_cross_re);
+    s4_cross_im <= WIDE_W'(s3_cross_im);
   end
 
   // ---------------------------------------------------------------------------
@@ -271,6 +274,7 @@ module jcs_eq_noise
     PICK,
     NORMALIZE,
     SHIFT,
+    HALF_PLANE,
     VECTOR,
     GAIN,
     RESIDUAL,
@@ -396,18 +400,20 @@ module jcs_eq_noise
         end
         SHIFT: begin
           total_norm <= TN_W'(total >> norm_shift);
-          // C is turned into the right half-plane first, which keeps |C|
-          if (cross_re[WIDE_W-1]) begin
-            vec_x <= vec_t'((-cross_re) >>> norm_shift) <<< GUARD;
-            vec_y <= vec_t'((-cross_im) >>> norm_shift) <<< GUARD;
-          end else begin
-            vec_x <= vec_t'(cross_re >>> norm_shift) <<< GUARD;
-            vec_y <= vec_t'(cross_im >>> norm_shift) <<< GUARD;
-          end
+          vec_x <= vec_t'(cross_re >>> norm_shift) <<< GUARD;
+          vec_y <= vec_t'(cross_im >>> norm_shift) <<< GUARD;
           base_exponent <= rexp_t'(pilot_exponent) + rexp_t'(pilot_exponent) + rexp_t'(norm_shift)
                          - rexp_t'(GUARD);
+          step <= HALF_PLANE;
+        end
+        // C is turned into the right half-plane first, which keeps |C|
+        HALF_PLANE: begin
+          if (vec_x[V_W-1]) begin
+            vec_x <= -vec_x;
+            vec_y <= -vec_y;
+          end
           iteration <= '0;
-          step <= VECTOR;
+          step      <= VECTOR;
         end
         VECTOR: begin
           if (!vec_y[V_W-1]) begin
