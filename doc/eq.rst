@@ -239,7 +239,8 @@ noise as well and would still add a term of the order of the good branch's.
 A weak but coherent branch is combined with the weight that its own SNR gives
 it. A change of U is a change of the branch set for the discontinuity flag.
 The warm-up restart of an incoherent branch looks at the branches with a
-valid store, whether or not they have measured their noise yet. The bound
+valid store, whether or not they have measured their noise yet, and a branch
+whose warm-up restarts in a pass is not usable in that pass. The bound
 checker asserts that U holds only usable branches and never an incoherent
 branch beside a coherent one.
 
@@ -431,7 +432,7 @@ branch after the other: normalization of T and C, 26 vectoring iterations,
 the gain 2 / K as 12 signed shifts and adds, the residual, the smoothing, a
 seed lookup and one Newton step, and the weight product. It takes 55 cycles
 per branch (53 for a first measurement). In the unit tests the update ended at
-most 163 cycles after the last beat of its pass (eq_pitch15, two branches).
+most 165 cycles after the last beat of its pass (eq_pitch15, two branches).
 Every step is one add of at most 32 bits or one product of at
 most 18 x 18 bits.
 

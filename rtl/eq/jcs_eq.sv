@@ -134,6 +134,8 @@ module jcs_eq
   logic  [MAX_BRANCHES-1:0]              ready_branches;
   logic  [MAX_BRANCHES-1:0]              usable_branches;
   logic  [MAX_BRANCHES-1:0]              good_branches;
+  logic  [MAX_BRANCHES-1:0]              coherent_branches;
+  logic  [MAX_BRANCHES-1:0]              stale_branches;
   logic  [    BRANCHES-1:0]              measured;
   logic  [    BRANCHES-1:0]              measure_next;
   logic  [    BRANCHES-1:0]              noise_clear;
@@ -162,16 +164,29 @@ module jcs_eq
   logic  [       SYM_W-1:0]              jump_distance;
   logic                                  jump_near;
 
-  assign pilot_spacing = cfg.pilot[in_bank].spacing;
-  assign pilot_shift   = cfg.pilot[in_bank].shift;
-  assign pilot_boost   = cfg.pilot[in_bank].boost;
-  assign accept        = in_valid && in_sos && !in_pass && !cfg.restart;
-  assign beat          = in_valid && (in_pass || accept) && !cfg.restart;
-  assign tracking      = (ctl.state == ST_TRACK) || (ctl.state == ST_LOCKED);
-  assign locked        = (ctl.state == ST_LOCKED);
-  assign grid_same     = grid_known && (pilot_shift == last_pitch) && (in_mode == last_mode);
-  assign period        = pattern_period(pilot_spacing, pilot_shift);
-  assign present       = in_branches & MAX_BRANCHES'((1 << BRANCHES) - 1);
+  assign pilot_spacing     = cfg.pilot[in_bank].spacing;
+  assign pilot_shift       = cfg.pilot[in_bank].shift;
+  assign pilot_boost       = cfg.pilot[in_bank].boost;
+  assign accept            = in_valid && in_sos && !in_pass && !cfg.restart;
+  assign beat              = in_valid && (in_pass || accept) && !cfg.restart;
+  assign tracking          = (ctl.state == ST_TRACK) || (ctl.state == ST_LOCKED);
+  assign locked            = (ctl.state == ST_LOCKED);
+  assign grid_same         = grid_known && (pilot_shift == last_pitch) && (in_mode == last_mode);
+  assign period            = pattern_period(pilot_spacing, pilot_shift);
+  assign present           = in_branches & MAX_BRANCHES'((1 << BRANCHES) - 1);
+
+  // A branch that the previous record found incoherent, beside a coherent
+  // one with a valid store, counts its warm-up again from this pass. Its
+  // older entries were written while it carried noise, and they must not be
+  // combined once it turns coherent.
+  assign coherent_branches = ready_branches & ctl.branch_good;
+
+  always_comb begin
+    stale_branches = '0;
+    for (int b = 0; b < BRANCHES; b++) begin
+      stale_branches[b] = (coherent_branches != '0) && !ctl.branch_good[b];
+    end
+  end
 
   // A branch joins the combination once every grid carrier has been observed
   // and its noise power has been measured
@@ -180,18 +195,14 @@ module jcs_eq
     usable_branches = '0;
     for (int b = 0; b < BRANCHES; b++) begin
       ready_branches[b]  = tracking && grid_same && present[b] && (warm[b] >= period);
-      usable_branches[b] = ready_branches[b] && measured[b];
+      usable_branches[b] = ready_branches[b] && measured[b] && !stale_branches[b];
     end
   end
 
-  // A branch that the previous record found incoherent, beside a coherent
-  // one, counts its warm-up again from this pass. Its older entries were
-  // written while it carried noise, and they must not be combined once it
-  // turns coherent.
   always_comb begin
     for (int b = 0; b < BRANCHES; b++) begin
       if (present[b] && tracking) begin
-        if (grid_same && !((good_branches != '0) && !ctl.branch_good[b])) begin
+        if (grid_same && !stale_branches[b]) begin
           warm_next[b] = (warm[b] == '1) ? warm[b] : warm[b] + 1'b1;
         end else begin
           warm_next[b] = COUNT_W'(1);

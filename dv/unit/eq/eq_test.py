@@ -682,9 +682,11 @@ class Checker:
                     ready |= 1 << b
             # Usable branches have a valid store and a measured noise power.
             # Coherent usable branches are combined, or every usable one if none.
+            coherent = ready & goods(cycle)
+            stale = [bool(coherent) and not goods(cycle) >> b & 1 for b in range(s.branches)]
             usable = 0
             for b in range(s.branches):
-                if ready >> b & 1 and noises[b].measured:
+                if ready >> b & 1 and noises[b].measured and not stale[b]:
                     usable |= 1 << b
             good = usable & goods(cycle)
             combine = good if good else usable
@@ -693,9 +695,8 @@ class Checker:
             self.pass_weights.append(rec["weights"])
             # An incoherent branch beside a coherent one warms up again
             for b in range(s.branches):
-                stale = good and not goods(cycle) >> b & 1
                 if present >> b & 1 and tracking:
-                    warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale else 1
+                    warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale[b] else 1
                 else:
                     warm_next[b] = 0
             measure = [bool(ready >> b & 1) and warm_next[b] > 1 for b in range(s.branches)]
