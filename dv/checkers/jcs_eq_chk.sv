@@ -17,6 +17,8 @@ module jcs_eq_chk
     input logic                est_busy,
     input logic                comb_busy,
     input logic                noise_busy,
+    input logic                noise_measured,
+    input logic                noise_weight_top,
     input logic                sp_off_grid,
     input logic [PSHIFT_W-1:0] pilot_shift,
     input logic                grid_start,
@@ -130,6 +132,12 @@ module jcs_eq_chk
     accept |-> !est_busy && !comb_busy && !noise_busy)
   else $error("jcs_eq: a pass started while the previous one was in the pipeline");
 
+  // The weight of a measured branch is a normalized mantissa
+  a_weight_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    noise_measured |-> noise_weight_top)
+  else $error("jcs_eq: noise weight of branch 0 not normalized");
+
   a_bank :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> in_bank < BANK_W'(NUM_BANKS))
   else $error("jcs_eq: descriptor bank %0d out of range", in_bank);
@@ -196,6 +204,8 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .est_busy        (est_busy),
     .comb_busy       (comb_busy),
     .noise_busy      (noise_busy),
+    .noise_measured  (u_noise.measured[0]),
+    .noise_weight_top(u_noise.weight_mantissa[0][15]),
     .sp_off_grid     (u_est.in_valid && u_est.in_sp && (u_est.beat_phase != '0)),
     .pilot_shift     (pilot_shift),
     .grid_start      (grid_start),
