@@ -19,7 +19,16 @@ module jcs_ddc_chk
     input logic                     farrow_input,
     input logic        [       2:0] farrow_wait,
     input logic                     farrow_settled,
-    input logic signed [STEP_W+1:0] farrow_pending
+    input logic signed [STEP_W+1:0] farrow_pending,
+    input logic                     restart,
+    input logic                     land,
+    input logic        [ NCO_W-1:0] if_word,
+    input logic signed [ NCO_W-1:0] correction,
+    input logic                     boundary,
+    input logic                     collecting,
+    input logic        [ NCO_W-1:0] nco_word,
+    input logic                     phase_valid,
+    input logic        [ NCO_W-1:0] phase
 );
 
   localparam int MIN_GAP = 24;
@@ -80,6 +89,83 @@ module jcs_ddc_chk
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !fs_valid && !fs_lost)
   else $error("jcs_ddc: output strobe in the cycle after reset");
 
+  // ---------------------------------------------------------------------------
+  // NCO word and phase
+  // ---------------------------------------------------------------------------
+  // The word is recomputed in the cycle after a boundary and while no window is
+  // collected, from the nominal word (the landing value in a landing cycle) and
+  // the loop's correction, and it applies from the next cycle on. The phase is
+  // cleared only by reset and soft restart and otherwise adds the word in force
+  // at every accepted sample.
+  localparam logic [NCO_W-1:0] IF_RESET = 32'h3000_0000;
+
+  logic [NCO_W-1:0] nominal;
+  logic [NCO_W-1:0] nominal_next;
+  logic [NCO_W-1:0] word;
+  logic [NCO_W-1:0] phase_due;
+  logic             boundary_late;
+  logic             recompute;
+  logic             retune_due;
+  logic [NCO_W-1:0] retune_word;
+  logic             retune_check;
+  logic [NCO_W-1:0] retune_expect;
+
+  assign nominal_next = land ? if_word : nominal;
+  assign recompute    = boundary_late || !collecting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nominal       <= IF_RESET;
+      word          <= IF_RESET;
+      boundary_late <= 1'b0;
+    end else begin
+      boundary_late <= boundary;
+      nominal       <= nominal_next;
+      if (recompute) word <= nominal_next + correction;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) phase_due <= '0;
+    else if (accept) phase_due <= phase_due + word;
+  end
+
+  // Retune landing against the correction in force at the landing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retune_due   <= 1'b0;
+      retune_check <= 1'b0;
+    end else begin
+      retune_check <= 1'b0;
+      if (land) begin
+        retune_due  <= !recompute;
+        retune_word <= if_word;
+      end
+      if ((land || retune_due) && recompute) begin
+        retune_due    <= 1'b0;
+        retune_check  <= 1'b1;
+        retune_expect <= (land ? if_word : retune_word) + correction;
+      end
+    end
+  end
+
+  a_nco_word :
+  assert property (nco_word == word)
+  else $error("jcs_ddc: NCO word 0x%08h, the nominal word and correction give 0x%08h", nco_word,
+              word);
+
+  a_nco_phase :
+  assert property (accept && !restart |=> restart || (phase_valid && phase == $past(phase_due)))
+  else
+    $error("jcs_ddc: NCO phase 0x%08h where the accumulated words give 0x%08h", phase,
+           $past(phase_due));
+
+  a_retune_keeps_correction :
+  assert property (retune_check |-> nco_word == retune_expect)
+  else
+    $error("jcs_ddc: word 0x%08h after an IF retune, new IF word plus correction give 0x%08h",
+           nco_word, retune_expect);
+
 endmodule
 
 bind jcs_ddc jcs_ddc_chk u_ddc_chk (
@@ -98,5 +184,14 @@ bind jcs_ddc jcs_ddc_chk u_ddc_chk (
     .farrow_input  (u_farrow.in_valid),
     .farrow_wait   (u_farrow.wait_count),
     .farrow_settled(u_farrow.update[1:0] == 2'b00),
-    .farrow_pending(u_farrow.pending)
+    .farrow_pending(u_farrow.pending),
+    .restart       (cfg.restart),
+    .land          (cfg.land),
+    .if_word       (cfg.cfg.if_word),
+    .correction    (ctl.nco_corr),
+    .boundary      (sync.boundary),
+    .collecting    (sync.collecting),
+    .nco_word      (u_nco.word),
+    .phase_valid   (phase_valid),
+    .phase         (phase)
 );

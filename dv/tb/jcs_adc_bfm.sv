@@ -47,6 +47,10 @@ module jcs_adc_bfm
     muted = strobes;
   endtask
 
+  task automatic stop();
+    done = 1'b1;
+  endtask
+
   function automatic int unsigned position();
     return next;
   endfunction

@@ -443,6 +443,50 @@ module tb_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // End of the stimulus
+  // ---------------------------------------------------------------------------
+  // +end_after_lock=<n> stops the ADC files at the n-th window after LOCKED and
+  // ends the run as soon as every window taken has left the stream, so a lock
+  // time test costs no more than its lock. Without it the whole file is played
+  // and the pipeline drains for three symbol periods.
+  int     end_after_lock;
+  longint locked_windows;
+
+  always @(posedge clk) begin
+    if (!rst_n) locked_windows <= 0;
+    else if (dut.ctl_bus.state == ST_LOCKED && dut.win_bus.valid && dut.win_bus.first
+             && dut.win_bus.branch == 0)
+      locked_windows <= locked_windows + 1;
+  end
+
+  function automatic bit drained();
+    return dut.u_top_chk.entered == dut.u_top_chk.delivered + dut.u_top_chk.dropped
+        && !m_axis_tvalid;
+  endfunction
+
+  task automatic run_stimulus();
+    if (end_after_lock <= 0) begin
+      wait (g_adc[0].u_adc.done);
+      repeat (int'(drain)) @(posedge clk);
+      return;
+    end
+    wait (g_adc[0].u_adc.done || locked_windows >= longint'(end_after_lock));
+    if (!g_adc[0].u_adc.done) begin
+      $display("tb: ADC files stopped %0d windows after LOCKED at cycle %0d", end_after_lock,
+               cycles);
+      for (int b = 0; b < BRANCHES; b++) begin
+        if (b == 0) g_adc[0].u_adc.stop();
+        else g_adc[BRANCHES-1].u_adc.stop();
+      end
+    end
+
+    // Samples still in the down-converter may complete one more window
+    repeat (48 * 256) @(posedge clk);
+    for (longint waited = 0; waited < drain && !drained(); waited += 100)
+      repeat (100) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   string       test_name;
@@ -476,6 +520,7 @@ module tb_top
     if (!$value$plusargs("hold_low_at=%d", hold_low_at)) hold_low_at = 2;
     if (!$value$plusargs("min_packets=%d", min_packets)) min_packets = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if (!$value$plusargs("end_after_lock=%d", end_after_lock)) end_after_lock = 0;
     drain = 3 * 48 *
         (longint'(fft_size(mode_e'(mode))) + longint'(guard_len(mode_e'(mode), guard_e'(guard))));
 
@@ -526,8 +571,7 @@ module tb_top
       state_event();
     join_none
     extra_sequences();
-    wait (g_adc[0].u_adc.done);
-    repeat (int'(drain)) @(posedge clk);
+    run_stimulus();
 
     // Checks
     u_score.report(min_packets);
