@@ -109,6 +109,7 @@ module jcs_ddc_chk
   logic [NCO_W-1:0] retune_word;
   logic             retune_check;
   logic [NCO_W-1:0] retune_expect;
+  int unsigned      landings_checked;
 
   assign nominal_next = land ? if_word : nominal;
   assign recompute    = boundary_late || !collecting;
@@ -136,6 +137,7 @@ module jcs_ddc_chk
       retune_due   <= 1'b0;
       retune_check <= 1'b0;
     end else begin
+      if (retune_check) landings_checked <= landings_checked + 1;
       retune_check <= 1'b0;
       if (land) begin
         retune_due  <= !recompute;
@@ -148,6 +150,12 @@ module jcs_ddc_chk
       end
     end
   end
+
+  initial landings_checked = 0;
+
+  final
+    if (landings_checked > 0)
+      $display("jcs_ddc: NCO word checked after %0d landings", landings_checked);
 
   a_nco_word :
   assert property (nco_word == word)
