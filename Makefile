@@ -27,7 +27,7 @@ TESTS      :=
 ACCEPTANCE :=
 KNOWN_FAIL :=
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test acceptance mutants model clean
 all: lint elab test mutants
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -71,6 +71,13 @@ test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TESTS)) || true
 	@scripts/summary $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+# Sweeps, corners and the repeated runs of the other variant, outside CI
+acceptance:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@cd $(BUILD)/results && rm -f $(ACCEPTANCE)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(ACCEPTANCE)) || true
+	@scripts/summary $(BUILD)/results "$(ACCEPTANCE)" "$(KNOWN_FAIL)"
 
 # -----------------------------------------------------------------------------
 # Mutants of the units listed in dv/mutants/units.txt

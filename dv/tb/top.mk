@@ -22,20 +22,23 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC) $(wildcard $(TB_DIR)/*.
 # -----------------------------------------------------------------------------
 # CI tests
 # -----------------------------------------------------------------------------
+# Feature runs end a few windows after LOCKED (+end_after_lock), so they cost
+# little more than their lock. The use cases run at full size.
 TOP_PAIRS := $(foreach m,1 2,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
 M3_PAIRS  := $(foreach g,0 1 2 3,top_pair_m3g$(g))
 TOP_TESTS := top_static_m3g8 top_stream top_reset top_echo_m1g32 $(TOP_PAIRS) $(M3_PAIRS) \
-             top_range_pos top_range_neg
+             top_range_pos
 TESTS     += $(TOP_TESTS)
+ACCEPTANCE += top_range_neg
 ifeq ($(TOP_LIST),)
-KNOWN_FAIL += $(TOP_TESTS)
+KNOWN_FAIL += $(TOP_TESTS) top_range_neg
 endif
 
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +verilator+seed+11 \
-	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=7 \
+	  +verilator+seed+11 -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
 run-top_stream: $(TOP_SIM)
 	@scripts/run_test top_stream $(TOP_RUN) top_stream stream $< \
@@ -49,13 +52,13 @@ run-top_reset: $(TOP_SIM)
 
 run-top_echo_m1g32: $(TOP_SIM)
 	@scripts/run_test top_echo_m1g32 $(TOP_RUN) top_echo_m1g32 echo_m1g32 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +verilator+seed+81 \
-	  -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +end_after_lock=10 \
+	  +verilator+seed+81 -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
 
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 +verilator+seed+3 \
-	  -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 \
+	  +end_after_lock=4 +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, one process per trial
@@ -95,22 +98,25 @@ top-uc1 top-uc3 top-uc4:
 
 # The timing error is measured on the window starts against the truth. The
 # Farrow samples of the first symbols also check the instant rule of the
-# monitor against the model's down-converter.
+# monitor against the model's down-converter. The first 40 output symbols are
+# measured, so the run ends 44 windows after LOCKED.
 run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=40 +sampledump_count=20000 \
-	  +verilator+seed+31 \
+	  +end_after_lock=44 +verilator+seed+31 \
 	  -- --scale $(TOP_SCALE) --after-lock 40 --model-margin 0.5 --perfect-margin 1.5 \
 	  --rms-timing 0.0625 --instant 0.01
 
 run-top_uc3: $(addprefix run-,$(UC3_TRIALS))
 	@scripts/run_test top_uc3 $(PYTHON) dv/model/uc3_summary.py $(BUILD) "$(UC3_TRIALS)"
 
-# The lock must come within 12 symbols, so each trial file holds 14.
+# The lock must come within 12 symbols. A trial file holds more, so a late
+# lock is reported with its time, and the run ends two windows after LOCKED.
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=0 +model_margin_db=100 \
-	  +verilator+seed+7 -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
+	  +end_after_lock=2 +verilator+seed+7 \
+	  -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
 
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \

@@ -10,7 +10,7 @@ C_TESTS     := top_c_echo_appear $(C_SWEEP) top_c_step_m1_pos top_c_step_m1_neg 
                top_c_quarter_late top_c_quarter_early top_c_gchange_pos top_c_gchange_neg \
                $(C_EVENTS) top_c_seeds_m1 top_c_seeds_m2 top_c_pullin_pos top_c_pullin_neg \
                top_c_drift top_c_drift_steps
-TESTS       += $(C_TESTS)
+ACCEPTANCE  += $(C_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
 KNOWN_FAIL  += top_c_drift_steps top_c_seeds_m2

@@ -28,24 +28,31 @@ endef
 # top_d_static_m3g8 plays one file on both branches, so the combination equals
 # the single-branch model. Every other test has independent channels and noise
 # and is compared with the variant D model.
+# make test keeps the combining figures (top_d_mrc, top_d_uc1_pos, top_d_uc2)
+# and one run of each branch event. The weak-branch use case 1 runs and the
+# repeats on the other branch or sign are acceptance runs.
 TOP_D_DROP  := $(foreach b,0 1,top_d_drop_b$(b) top_d_rejoin_b$(b))
 TOP_D_UC1   := top_d_uc1_pos top_d_uc1_neg top_d_uc1_low top_d_uc1_noise top_d_uc1_agc
 TOP_UC2     := top_uc2 top_d_uc2 top_uc2_guard top_shift_commit
 TOP_CTL     := top_reset_ports top_d_reset_ports top_dr2 top_refuse
 TOP_D_TESTS := top_d_branch_drop top_d_static_m3g8 top_d_mrc top_d_quiet_b0 $(TOP_D_DROP) \
                $(TOP_D_UC1) $(TOP_UC2) $(TOP_CTL)
-TESTS       += $(TOP_D_TESTS)
+TOP_D_ACC   := top_d_drop_b0 top_d_rejoin_b1 top_d_uc1_neg top_d_uc1_low top_d_uc1_noise \
+               top_d_uc1_agc top_d_quiet_b0 top_d_reset_ports
+TESTS       += $(filter-out $(TOP_D_ACC),$(TOP_D_TESTS))
+ACCEPTANCE  += $(TOP_D_ACC)
 ifeq ($(TOP_LIST_D),)
 KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0 top_reset_ports
+KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
 	  +adc1=$(BUILD)/tb/top_d_static_m3g8/adc_b0.hex \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +verilator+seed+11 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=7 \
+	  +verilator+seed+11 \
 	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
 run-top_d_branch_drop: $(TOP_SIM_D)
@@ -68,7 +75,7 @@ run-top_d_quiet_b0: $(TOP_SIM_D)
 # on a common noise floor or brought to full scale by its own gain control, and
 # noise only while its ADC strobes (DR-14)
 $(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)
-	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +end_after_lock=44 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
 # Use case 2: changes committed at random points of random symbols, from the
 # scenario, under random backpressure. The model lands each one at the same
@@ -89,9 +96,11 @@ run-top_shift_commit: $(TOP_SIM)
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset
 # (DR-2); five refused configurations in operation. The model never resets, so
-# the reset tests compare no symbol with it.
+# the reset tests compare no symbol with it. The variant S reset file holds 64
+# symbols, so that three acquisitions and their packets fit whatever the lock
+# time.
 run-top_reset_ports: $(TOP_SIM)
-	$(call top_d_run,top_reset_ports,ctl_s,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
+	$(call top_d_run,top_reset_ports,ctl_s_reset,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
 
 run-top_d_reset_ports: $(TOP_SIM_D)
 	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)

@@ -89,9 +89,10 @@ def guard_change():
     return sc, Settings()
 
 
-def control(branches):
+def control(branches, symbols=None):
     """Long mode 1 run for resets, restarts, refusals and the distant IF word."""
-    sc = DualScenario(mode=0, guard=1, symbols=46 if branches == 1 else 64, snr_db=25.0,
+    count = symbols or (46 if branches == 1 else 64)
+    sc = DualScenario(mode=0, guard=1, symbols=count, snr_db=25.0,
                       ppm=4.0, cfo=1.2, branches=branches,
                       branch_paths=[PATHS_A, PATHS_B][:branches], seed=52 + branches)
     return sc, Settings()
@@ -116,6 +117,7 @@ NAMES = {
     "uc2_shift": shift_commit,
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
+    "ctl_s_reset": lambda: control(1, 64),
     "uc2_s": lambda: use_case_2(1),
     "uc2_d": lambda: use_case_2(2),
     "uc2_guard": guard_change,
