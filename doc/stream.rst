@@ -73,8 +73,14 @@ with TREADY held high.
 Discontinuity flag
 ------------------
 
-TUSER[41] is set on the packet of a symbol when at least one of the following
-holds:
+The flag marks every symbol that follows the block's own verdict of a
+discontinuity: a window moved by whole samples, a pilot store that spans a
+jump of the window or of the channel, the first symbol of a commit, the symbol
+after a drop, a restart and a change of the branch set. A jump of the channel
+that nothing announces is seen only in the error record of the first window
+taken after it, and that window leaves unflagged (see the end of this
+section). TUSER[41] is set on the packet of a symbol when at least one of the
+following holds:
 
 - any bit of the symbol's desc.disc is set (first symbol after lock, a symbol
   dropped upstream, a restart or reacquisition, a commit, a change of the
@@ -114,7 +120,18 @@ the P - 1 after it are flagged as well. Window m could be flagged only by
 holding its packet until the verdict, which the stream does not do. In
 top_uc4 (mode 3, P = 4) the jump is first seen in the record of transmitted
 symbol 30, so 31 to 33 are flagged by the verdict and 32 to 35 by the window
-move, while 30 is not.
+move, while 30 is not. top_uc4 checks this rule: every symbol from 31 on whose
+store spans the step or whose window moved must carry the flag, and 30 may
+leave without it.
+
+Output gate
+-----------
+
+After LOCKED, a symbol is output only from usable branches, each with a full
+pilot store and a measured noise power, and it is dropped while no branch is
+usable (eq.rst, section "Symbol handling"). These drops are counted in
+CNT_DROP_UNLOCK, and the first packet after them is flagged. A branch that
+rejoins is combined only once it is usable.
 
 Reset and soft restart
 ----------------------

@@ -317,6 +317,52 @@ def window_moved(monitor, rows, eps):
     return (monitor[last]["start"] - monitor[first]["start"] - nominal) / 8.0, last - first
 
 
+def window_moves(out, rows, eps, tolerance, failures):
+    """Window shift on the stream and window movement against the truth.
+
+    Every packet must carry the shift of its own window. Between consecutive
+    tracked windows, the start instant of the truth must move by one symbol
+    period plus the change of A(n), so no sample is lost or repeated.
+    """
+    shifts, accs, order = {}, {}, []
+    for line in (out / "windows.txt").read_text().split("\n"):
+        f = line.split()
+        if len(f) >= 6:
+            shifts[int(f[0])] = int(f[3])
+            accs[int(f[0])] = (int(f[1]), int(f[4]))
+            order.append(int(f[0]))
+    starts = {s: (state, start) for s, state, start, _ in read_timing(out / "timing.txt")}
+    data = np.loadtxt(out / "stream.txt", dtype=np.int64, ndmin=2)
+    wrong = 0
+    if data.size:
+        for row in data[data[:, 1] == 0]:
+            shift = int(row[5]) - (1 << 12 if row[5] >= 1 << 11 else 0)
+            if shifts.get(int(row[0])) != shift:
+                wrong += 1
+                failures.append(f"symbol {row[0]} carries window shift {shift}, its window "
+                                f"{shifts.get(int(row[0]))}")
+    useful = np.array([r["useful_start"] for r in rows])
+    scale = 8.0 * (1.0 + eps)
+    worst, pairs, moves = 0.0, 0, 0
+    for a, b in zip(order, order[1:]):
+        if b != a + 1 or a not in starts or b not in starts or accs[a][0] < 3 or accs[b][0] < 3:
+            continue
+        row = rows[int(np.argmin(np.abs(useful - starts[b][1])))]
+        moved = (starts[b][1] - starts[a][1]) / scale - (row["n"] + row["ng"])
+        delta = ((accs[b][1] - accs[a][1] + (1 << 24)) % (1 << 25) - (1 << 24)) / 4096.0
+        pairs += 1
+        moves += abs(delta) > 0.1
+        if abs(moved - delta) > abs(worst):
+            worst = moved - delta
+        if abs(moved - delta) > tolerance:
+            failures.append(f"window {b} moved {moved:+.3f} samples against the truth, "
+                            f"A(n) by {delta:+.3f}")
+    print(f"window moves: {pairs} consecutive tracked windows, {moves} moved by A(n), worst "
+          f"difference from the truth {worst:+.4f} samples; {wrong} packets with a wrong shift")
+    if pairs == 0:
+        failures.append("no consecutive tracked windows to compare")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -345,6 +391,8 @@ def main():
                         help="symbols from a stimulus event or guard change to LOCKED")
     parser.add_argument("--flag-jumps", action="store_true",
                         help="symbols whose window or channel jumped must be flagged")
+    parser.add_argument("--step-window-free", action="store_true",
+                        help="the first window after the channel step may leave unflagged")
     parser.add_argument("--mer-from", type=int, default=None,
                         help="first transmitted symbol of the MER comparison")
     parser.add_argument("--no-loss", action="store_true", help="lock must never be lost")
@@ -352,6 +400,8 @@ def main():
                         help="largest offset of the sample instants, Fs samples")
     parser.add_argument("--via-search", action="store_true",
                         help="the event must return the block to SEARCH")
+    parser.add_argument("--window-moves", type=float, default=None,
+                        help="largest difference of window moves from the truth, Fs samples")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
     args = parser.parse_args()
@@ -530,10 +580,18 @@ def main():
             if not abs(result[0]) > args.moved:
                 failures.append(f"window moved {result[0]:+.2f} samples, {args.moved} needed")
 
+    # Window shift on the stream and window moves against the truth
+    if args.window_moves is not None:
+        window_moves(out, rows, model["eps"], args.window_moves, failures)
+
     # Discontinuity flags of the symbols whose window or channel jumped
     if args.flag_jumps:
         flags = read_flags(out / "stream.txt")
         due = jumped_symbols(monitor, rows, sc, model["eps"])
+        if args.step_window_free and sc.delay_step is not None:
+            due.discard(sc.delay_step[0])
+            print(f"transmitted symbol {sc.delay_step[0]}, the first window after the "
+                  f"unannounced channel step, is not required to be flagged")
         print(f"symbols whose window or channel jumped within the store span: {sorted(due)}")
         for position, number in enumerate(order):
             tx = mapping[position]

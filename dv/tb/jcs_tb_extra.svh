@@ -501,6 +501,81 @@ task automatic shift_commit_sequence();
 endtask
 
 // -----------------------------------------------------------------------------
+// Farrow skip or repeat while a commit is pending
+// -----------------------------------------------------------------------------
+// With +commit_on_cross=1 (skip) or -1 (repeat), a commit is requested as soon
+// as the loop holds a phase step of that sign which, from the present Farrow
+// fraction of branch 0, carries the position across a whole 2 Fs sample. Step
+// and commit then act at the same boundary. A skip or repeat of the aimed kind
+// must follow among the first eight fs strobes after that boundary, and the
+// commit must land there (tracked_commit). Every skip and repeat is printed.
+int          cross_sign;
+int unsigned cross_commits;
+int unsigned cross_hits;
+int unsigned cross_skips;
+int unsigned cross_repeats;
+bit          cross_due;
+bit          cross_watch;
+int unsigned cross_strobes;
+longint      fs_last;
+
+always @(posedge clk) begin
+  if (!rst_n || dut.cfg_bus.restart) begin
+    fs_last     <= 0;
+    cross_watch <= 1'b0;
+  end else begin
+    if (cross_due && dut.sync_bus.boundary) begin
+      cross_due     <= 1'b0;
+      cross_watch   <= 1'b1;
+      cross_strobes <= 0;
+      $display("tb: boundary after window %0d with shift %0d and step %0d applied, cycle %0d",
+               dut.sync_bus.symbol, dut.sync_bus.shift_applied, dut.sync_bus.step_applied, cycles);
+    end
+    if (farrow_out_valid[0]) begin
+      fs_last <= cycles;
+      if (fs_last != 0 && cycles - fs_last > 60) cross_skips++;
+      if (fs_last != 0 && cycles - fs_last < 36) cross_repeats++;
+      if (fs_last != 0 && (cycles - fs_last > 60 || cycles - fs_last < 36))
+        $display("tb: Farrow %s at cycle %0d, window %0d", cycles - fs_last > 60 ? "skip" : "repeat",
+                 cycles, window_symbol);
+      if (cross_watch) begin
+        cross_strobes <= cross_strobes + 1;
+        if (cross_strobes >= 8) begin
+          cross_watch <= 1'b0;
+        end else if (cross_sign > 0 ? cycles - fs_last > 60 : cycles - fs_last < 36) begin
+          cross_watch <= 1'b0;
+          cross_hits++;
+          $display("tb: aimed %s in the window where the commit landed",
+                   cross_sign > 0 ? "skip" : "repeat");
+        end
+      end
+    end
+  end
+end
+
+function automatic bit step_crosses(input int step);
+  longint position;
+  position = longint'(farrow_mu[0]) + 32 * longint'(step);
+  return cross_sign > 0 ? position >= 65536 : position < 0;
+endfunction
+
+task automatic cross_commit_sequence();
+  if (!$value$plusargs("commit_on_cross=%d", cross_sign)) return;
+  wait (u_sink.packets >= 2);
+  forever begin
+    @(posedge clk iff (dut.ctl_bus.cmd_valid && dut.ctl_bus.state == ST_LOCKED && !cross_due
+                       && !commit_pending && dut.ctl_bus.step != 0
+                       && step_crosses(int'(dut.ctl_bus.step))));
+    cross_due = 1'b1;
+    cross_commits++;
+    $display("tb: commit requested with step %0d pending at Farrow fraction %0d, cycle %0d",
+             dut.ctl_bus.step, farrow_mu[0], cycles);
+    tracked_commit(2);
+    wait (!cross_due && !commit_pending);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Per-symbol trace of the pilot measurements (+trace_err)
 // -----------------------------------------------------------------------------
 bit trace_err;
@@ -538,6 +613,13 @@ initial begin
   shift_commit_due    = 1'b0;
   shift_commits       = 0;
   shift_landings      = 0;
+  cross_sign          = 0;
+  cross_commits       = 0;
+  cross_hits          = 0;
+  cross_skips         = 0;
+  cross_repeats       = 0;
+  cross_due           = 1'b0;
+  cross_watch         = 1'b0;
 end
 
 // -----------------------------------------------------------------------------
@@ -549,6 +631,7 @@ task automatic extra_sequences();
     port_reset_sequence();
     refuse_sequence();
     shift_commit_sequence();
+    cross_commit_sequence();
   join_none
   distant_if_sequence();
   if (BRANCHES > 1) begin
@@ -559,7 +642,49 @@ task automatic extra_sequences();
   end
 endtask
 
+// -----------------------------------------------------------------------------
+// Symbol counters against the stream (+check_counters)
+// -----------------------------------------------------------------------------
+// After the drain every window counted by CNT_WINDOWS has left as one packet or
+// one counted drop, and CNT_SYMBOLS equals the packets the sink accepted since
+// the last reset. +expect_busy_drops asks for at least one busy drop.
+localparam logic [PADDR_W-1:0] REG_CNT_SYMBOLS = 12'h304;
+localparam logic [PADDR_W-1:0] REG_CNT_DROP_UNLOCK = 12'h308;
+localparam logic [PADDR_W-1:0] REG_CNT_DROP_BUSY = 12'h30C;
+localparam logic [PADDR_W-1:0] REG_CNT_DROP_FLUSH = 12'h310;
+
+task automatic counter_check();
+  logic [PDATA_W-1:0] windows;
+  logic [PDATA_W-1:0] symbols;
+  logic [PDATA_W-1:0] unlocked;
+  logic [PDATA_W-1:0] busy;
+  logic [PDATA_W-1:0] flushed;
+  if (!$test$plusargs("check_counters")) return;
+  u_apb.read(REG_CNT_WINDOWS, windows);
+  u_apb.read(REG_CNT_SYMBOLS, symbols);
+  u_apb.read(REG_CNT_DROP_UNLOCK, unlocked);
+  u_apb.read(REG_CNT_DROP_BUSY, busy);
+  u_apb.read(REG_CNT_DROP_FLUSH, flushed);
+  $display("tb: counters: %0d windows, %0d symbols, drops %0d unlocked, %0d busy, %0d flushed",
+           windows, symbols, unlocked, busy, flushed);
+  $display("tb: sink: %0d packets", u_sink.packets);
+  if (windows != symbols + unlocked + busy + flushed) begin
+    $display("tb: ERROR %0d windows counted against %0d symbols and drops", windows,
+             symbols + unlocked + busy + flushed);
+    extra_errors++;
+  end
+  if (longint'(symbols) != u_sink.packets) begin
+    $display("tb: ERROR CNT_SYMBOLS %0d, the sink accepted %0d packets", symbols, u_sink.packets);
+    extra_errors++;
+  end
+  if ($test$plusargs("expect_busy_drops") && busy == 0) begin
+    $display("tb: ERROR TREADY held low without a busy drop");
+    extra_errors++;
+  end
+endtask
+
 task automatic extra_report();
+  counter_check();
   if (drops_locked > 0 && flag_seen == 0) begin
     $display("tb: ERROR the symbol in progress at a branch loss while locked never left");
     extra_errors++;
@@ -569,6 +694,16 @@ task automatic extra_report();
              shift_commits, shift_landings);
     if (shift_landings == 0) begin
       $display("tb: ERROR no commit landed together with a window shift");
+      extra_errors++;
+    end
+  end
+  if (cross_sign != 0) begin
+    $display("tb: %0d commits aimed at a %s, %0d hit, %0d skips and %0d repeats in the run",
+             cross_commits, cross_sign > 0 ? "skip" : "repeat", cross_hits, cross_skips,
+             cross_repeats);
+    if (cross_hits == 0) begin
+      $display("tb: ERROR no commit landed in a window with the aimed Farrow %s",
+               cross_sign > 0 ? "skip" : "repeat");
       extra_errors++;
     end
   end

@@ -560,7 +560,12 @@ module tb_top
       begin
         if (hold_low > 0) begin
           wait (u_sink.packets >= longint'(hold_low_at));
-          $display("tb: TREADY held low for %0d cycles", hold_low);
+          if ($test$plusargs("hold_low_mid")) begin
+            wait (m_axis_tvalid);
+            repeat ($urandom_range(1000, 100)) @(posedge clk);
+          end
+          $display("tb: TREADY held low for %0d cycles from cycle %0d, packet %0d %s", hold_low,
+                   cycles, u_sink.packets, m_axis_tvalid ? "in progress" : "not started");
           u_sink.hold_low(hold_low);
         end
       end

@@ -69,7 +69,7 @@ RANGE_TESTS := top_range_pos top_range_neg
 TESTS      += $(UC_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
-KNOWN_FAIL += top_uc3 top_uc4 top_pair_m1g0 top_pair_m1g3 top_pair_m3g0
+KNOWN_FAIL += top_uc3 top_pair_m1g0 top_pair_m1g3 top_pair_m3g0
 
 .PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
 top-acceptance: top-uc1 top-uc3 top-uc4
@@ -118,8 +118,11 @@ $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
 	  +end_after_lock=2 +verilator+seed+7 \
 	  -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
 
+# The flag rule of the stream specification: every symbol after the block's own
+# verdict of a jump is flagged, the first window after the unannounced channel
+# step need not be.
 run-top_uc4: $(TOP_SIM)
 	@scripts/run_test top_uc4 $(TOP_RUN) top_uc4 uc4 $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
 	  +isi_exempt_from=30 +isi_exempt_count=10 \
-	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40 --flag-jumps
+	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40 --flag-jumps --step-window-free

@@ -86,12 +86,42 @@ run-top_uc2: $(TOP_SIM)
 run-top_d_uc2: $(TOP_SIM_D)
 	$(call top_d_run,top_d_uc2,uc2_d,+min_packets=20 +ready_percent=50 +verilator+seed+92,--min-symbols 20 --model-margin 0.5)
 
+# The symbols after the guard change are compared with the model.
 run-top_uc2_guard: $(TOP_SIM)
-	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --no-mer,--guard-within 16,$(TOP_SIM))
+	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --mer-from 21 --model-margin 0.5,--guard-within 16,$(TOP_SIM))
 
 # A window shift and a commit landing at the same boundary (corner case)
 run-top_shift_commit: $(TOP_SIM)
 	$(call top_d_run,top_shift_commit,uc2_shift,+commit_on_shift +min_packets=10 +isi_exempt_from=18 +isi_exempt_count=10 +verilator+seed+97,--min-symbols 10 --model-margin 0.5,,$(TOP_SIM))
+
+# A phase step that carries the Farrow across a whole 2 Fs sample (a skip, or
+# a repeat) in the window whose boundary lands a pending commit, in both
+# variants. The shift on the stream and every window move are checked against
+# the truth.
+TOP_CROSS := $(foreach v,s d,$(foreach k,skip repeat,top_cross_$(v)_$(k)))
+TESTS     += top_cross_s_skip top_cross_s_repeat
+ACCEPTANCE += top_cross_d_skip top_cross_d_repeat
+CROSS_SIGN_skip   := 1
+CROSS_SIGN_repeat := -1
+
+CROSS_ARGS = +commit_on_cross=$(CROSS_SIGN_$(1)) +min_packets=10 +isi_exempt_from=18 +isi_exempt_count=10 +verilator+seed+98
+
+run-top_cross_s_skip run-top_cross_s_repeat: run-top_cross_s_%: $(TOP_SIM)
+	$(call top_d_run,top_cross_s_$*,uc2_cross_s_$*,$(call CROSS_ARGS,$*),--min-symbols 10 --model-margin 0.5 --window-moves 0.25,,$(TOP_SIM))
+
+run-top_cross_d_skip run-top_cross_d_repeat: run-top_cross_d_%: $(TOP_SIM_D)
+	$(call top_d_run,top_cross_d_$*,uc2_cross_d_$*,$(call CROSS_ARGS,$*),--min-symbols 10 --model-margin 0.5 --window-moves 0.25)
+
+# TREADY held low for more than a symbol, from the middle of a packet, in
+# variant D at mode 1 and mode 3. The drop counters are read over APB.
+TESTS      += top_d_hold_m1
+ACCEPTANCE += top_d_hold_m3
+
+run-top_d_hold_m1: $(TOP_SIM_D)
+	$(call top_d_run,top_d_hold_m1,d_mrc,+hold_low=250000 +hold_low_at=3 +hold_low_mid +check_counters +expect_busy_drops +min_packets=8 +verilator+seed+65,--min-symbols 8 --model-margin 0.5)
+
+run-top_d_hold_m3: $(TOP_SIM_D)
+	$(call top_d_run,top_d_hold_m3,d_uc1_pos,+hold_low=1000000 +hold_low_at=2 +hold_low_mid +check_counters +expect_busy_drops +end_after_lock=10 +min_packets=5 +verilator+seed+66,--min-symbols 5 --model-margin 0.5)
 
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset

@@ -105,6 +105,14 @@ def shift_commit():
     return sc, Settings()
 
 
+def cross(branches, delay):
+    """A delay step answered by phase steps that cross whole 2 Fs samples."""
+    sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
+                      branches=branches, branch_paths=[PATHS_A, PATHS_B][:branches],
+                      delay_step=(18, delay), seed=98 + branches)
+    return sc, Settings()
+
+
 def quiet_primary():
     """Branch 0 receives noise only while its ADC strobes, branch 1 the signal."""
     sc = DualScenario(mode=0, guard=1, symbols=36, snr_db=25.0, ppm=6.0, cfo=-0.8,
@@ -118,6 +126,10 @@ NAMES = {
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
     "ctl_s_reset": lambda: control(1, 64),
+    "uc2_cross_s_skip": lambda: cross(1, 3.3),
+    "uc2_cross_s_repeat": lambda: cross(1, -3.3),
+    "uc2_cross_d_skip": lambda: cross(2, 3.3),
+    "uc2_cross_d_repeat": lambda: cross(2, -3.3),
     "uc2_s": lambda: use_case_2(1),
     "uc2_d": lambda: use_case_2(2),
     "uc2_guard": guard_change,
