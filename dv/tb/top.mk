@@ -37,7 +37,7 @@ endif
 
 run-top_static_m3g8: $(TOP_SIM)
 	@scripts/run_test top_static_m3g8 $(TOP_RUN) top_static_m3g8 static_m3g8 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=7 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=10 \
 	  +verilator+seed+11 -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
 run-top_stream: $(TOP_SIM)
@@ -52,13 +52,13 @@ run-top_reset: $(TOP_SIM)
 
 run-top_echo_m1g32: $(TOP_SIM)
 	@scripts/run_test top_echo_m1g32 $(TOP_RUN) top_echo_m1g32 echo_m1g32 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +end_after_lock=10 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +end_after_lock=14 \
 	  +verilator+seed+81 -- --scale $(TOP_SCALE) --min-symbols 8 --model-margin 0.5
 
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 \
-	  +end_after_lock=4 +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
+	  +end_after_lock=6 +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, one process per trial
@@ -99,11 +99,11 @@ top-uc1 top-uc3 top-uc4:
 # The timing error is measured on the window starts against the truth. The
 # Farrow samples of the first symbols also check the instant rule of the
 # monitor against the model's down-converter. The first 40 output symbols are
-# measured, so the run ends 44 windows after LOCKED.
+# measured, so the run ends 48 windows after LOCKED.
 run-top_uc1_pos run-top_uc1_neg: run-top_uc1_%: $(TOP_SIM)
 	@scripts/run_test top_uc1_$* $(TOP_RUN) top_uc1_$* uc1_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=40 +sampledump_count=20000 \
-	  +end_after_lock=44 +verilator+seed+31 \
+	  +end_after_lock=48 +verilator+seed+31 \
 	  -- --scale $(TOP_SCALE) --after-lock 40 --model-margin 0.5 --perfect-margin 1.5 \
 	  --rms-timing 0.0625 --instant 0.01
 

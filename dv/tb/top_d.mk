@@ -51,7 +51,7 @@ KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
 	  +adc1=$(BUILD)/tb/top_d_static_m3g8/adc_b0.hex \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=7 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=10 \
 	  +verilator+seed+11 \
 	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
@@ -75,7 +75,7 @@ run-top_d_quiet_b0: $(TOP_SIM_D)
 # on a common noise floor or brought to full scale by its own gain control, and
 # noise only while its ADC strobes (DR-14)
 $(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)
-	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +end_after_lock=44 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +end_after_lock=48 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
 # Use case 2: changes committed at random points of random symbols, from the
 # scenario, under random backpressure. The model lands each one at the same
@@ -121,7 +121,7 @@ run-top_d_hold_m1: $(TOP_SIM_D)
 	$(call top_d_run,top_d_hold_m1,d_mrc,+hold_low=250000 +hold_low_at=3 +hold_low_mid +check_counters +expect_busy_drops +min_packets=8 +verilator+seed+65,--min-symbols 8 --model-margin 0.5)
 
 run-top_d_hold_m3: $(TOP_SIM_D)
-	$(call top_d_run,top_d_hold_m3,d_uc1_pos,+hold_low=1000000 +hold_low_at=2 +hold_low_mid +check_counters +expect_busy_drops +end_after_lock=10 +min_packets=5 +verilator+seed+66,--min-symbols 5 --model-margin 0.5)
+	$(call top_d_run,top_d_hold_m3,d_uc1_pos,+hold_low=1000000 +hold_low_at=2 +hold_low_mid +check_counters +expect_busy_drops +end_after_lock=16 +min_packets=5 +verilator+seed+66,--min-symbols 5 --model-margin 0.5)
 
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset
