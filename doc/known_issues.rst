@@ -39,12 +39,6 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_reset_ports
-     - Reset and soft restart in mid-traffic with every port used in the first
-       cycle after each: the checks of the ports and the symbols pass, but the
-       run ends with 5 packets against the 6 the test asks for, because LOCKED
-       now comes later after each restart (top_uc3) and the stimulus ends
-       before the sixth packet. top_d_reset_ports passes.
    * - top_uc4
      - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
        overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
@@ -88,11 +82,6 @@ The table lists the tests and figures that miss the requirements.
        the primary branch is branch 0 by activity, and only the primary is
        correlated, so no window and no coherence ever arrive to change it.
        The model acquires on the branch with signal and gives 20.25 dB.
-   * - fft_d_b2b
-     - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
-       cycles, 40.7% of the symbol, against the planned 40%. The drain after
-       each stage cannot be overlapped. Every result is still ready before the
-       next window ends.
    * - top_pair_m1g0, top_pair_m1g3
      - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
        of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
@@ -134,11 +123,6 @@ Features not yet built or not tested
 - top_uc2_guard measures the reacquisition after the broadcaster's guard
   change from the design's lock messages against the truth. Its symbols are
   not compared with the model after the change.
-- NCO phase continuity across gain switches is checked through the carrier
-  correction at the first update after each switch and through the symbols
-  against the model (top_uc2, top_d_uc2). The NCO phase itself is not on any
-  port or interface and is not observed, and neither is the phase kept by an
-  IF retune.
 - top_shift_commit lands a commit together with an integer window shift. A
   Farrow phase step that crosses a whole sample (skip or repeat) while a
   commit is pending is not aimed at by any test.
