@@ -322,7 +322,8 @@ def window_moves(out, rows, eps, tolerance, failures):
 
     Every packet must carry the shift of its own window. Between consecutive
     tracked windows, the start instant of the truth must move by one symbol
-    period plus the change of A(n), so no sample is lost or repeated.
+    period plus the change of A(n), so no sample is lost or repeated. A(n) is
+    kept modulo the FFT size.
     """
     shifts, accs, order = {}, {}, []
     for line in (out / "windows.txt").read_text().split("\n"):
@@ -349,7 +350,8 @@ def window_moves(out, rows, eps, tolerance, failures):
             continue
         row = rows[int(np.argmin(np.abs(useful - starts[b][1])))]
         moved = (starts[b][1] - starts[a][1]) / scale - (row["n"] + row["ng"])
-        delta = ((accs[b][1] - accs[a][1] + (1 << 24)) % (1 << 25) - (1 << 24)) / 4096.0
+        wrap = 4096 * int(row["n"])
+        delta = ((accs[b][1] - accs[a][1] + wrap // 2) % wrap - wrap // 2) / 4096.0
         pairs += 1
         moves += abs(delta) > 0.1
         if abs(moved - delta) > abs(worst):

@@ -535,9 +535,10 @@ always @(posedge clk) begin
       fs_last <= cycles;
       if (fs_last != 0 && cycles - fs_last > 60) cross_skips++;
       if (fs_last != 0 && cycles - fs_last < 36) cross_repeats++;
-      if (fs_last != 0 && (cycles - fs_last > 60 || cycles - fs_last < 36))
-        $display("tb: Farrow %s at cycle %0d, window %0d", cycles - fs_last > 60 ? "skip" : "repeat",
-                 cycles, window_symbol);
+      if (fs_last != 0 && cycles - fs_last > 60)
+        $display("tb: Farrow skip at cycle %0d, window %0d", cycles, window_symbol);
+      if (fs_last != 0 && cycles - fs_last < 36)
+        $display("tb: Farrow repeat at cycle %0d, window %0d", cycles, window_symbol);
       if (cross_watch) begin
         cross_strobes <= cross_strobes + 1;
         if (cross_strobes >= 8) begin
@@ -545,13 +546,17 @@ always @(posedge clk) begin
         end else if (cross_sign > 0 ? cycles - fs_last > 60 : cycles - fs_last < 36) begin
           cross_watch <= 1'b0;
           cross_hits++;
-          $display("tb: aimed %s in the window where the commit landed",
-                   cross_sign > 0 ? "skip" : "repeat");
+          $display("tb: aimed %0s in the window where the commit landed", cross_name());
         end
       end
     end
   end
 end
+
+function automatic string cross_name();
+  if (cross_sign > 0) return "skip";
+  return "repeat";
+endfunction
 
 function automatic bit step_crosses(input int step);
   longint position;
@@ -698,12 +703,10 @@ task automatic extra_report();
     end
   end
   if (cross_sign != 0) begin
-    $display("tb: %0d commits aimed at a %s, %0d hit, %0d skips and %0d repeats in the run",
-             cross_commits, cross_sign > 0 ? "skip" : "repeat", cross_hits, cross_skips,
-             cross_repeats);
+    $display("tb: %0d commits aimed at a %0s, %0d hit, %0d skips and %0d repeats in the run",
+             cross_commits, cross_name(), cross_hits, cross_skips, cross_repeats);
     if (cross_hits == 0) begin
-      $display("tb: ERROR no commit landed in a window with the aimed Farrow %s",
-               cross_sign > 0 ? "skip" : "repeat");
+      $display("tb: ERROR no commit landed in a window with the aimed Farrow %0s", cross_name());
       extra_errors++;
     end
   end
