@@ -123,9 +123,6 @@ Features not yet built or not tested
 - top_uc2_guard measures the reacquisition after the broadcaster's guard
   change from the design's lock messages against the truth. Its symbols are
   not compared with the model after the change.
-- top_shift_commit lands a commit together with an integer window shift. A
-  Farrow phase step that crosses a whole sample (skip or repeat) while a
-  commit is pending is not aimed at by any test.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase

@@ -72,13 +72,36 @@ SciPy.
 | --- | --- |
 | make lint | Verilator -Wall and slang on both variants; waivers in rtl/lint with their reasons |
 | make elab | Yosys read_slang on both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| make test | every unit and top-level test, the acceptance runs of use cases 1 to 4 included, as parallel fixed-seed jobs; prints `N passed, N failed` |
+| make test | every unit test, the use-case figures at full size and every other top-level feature at a short size, as parallel fixed-seed jobs; prints `N passed, N failed` |
+| make acceptance | the corner set, the echo-delay sweep and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
 | make formal | SymbiYosys proofs of the commit sequencer and the pilot-table engine |
 | make mutants | the mutant table's faults, each on a copy, against its unit's tests |
-| make coverage | line, branch and cover-point coverage per unit against 90% (outside CI, about 30 minutes) |
+| make coverage | line, branch and cover-point coverage per unit against 90% (outside CI) |
 | make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
 | make ram-map | macro tiling test of the RAM wrapper |
 | make pnr | the OpenROAD flow through routing (outside CI, not run) |
+
+make test runs the use-case figures at full size in variant S: use case 1 at
++20 and -20 ppm (top_uc1_pos, top_uc1_neg), the 72 trials of use case 3
+(top_uc3), use case 2 with the broadcaster's guard change (top_uc2,
+top_uc2_guard) and use case 4 (top_uc4). It also runs the combining figures of
+variant D at full size (top_d_mrc, top_d_uc1_pos, top_d_uc2). A run that
+measures over a fixed number of symbols after LOCKED stops its ADC files a few
+windows after that number (+end_after_lock), so a use case 3 trial ends two
+windows after its lock. The other top-level tests check one feature or
+invariant each on a short file, in variant S or D, and the requirements'
+corner cases that are not part of the corner set run there too (top_range_pos,
+top_shift_commit, top_cross_s_skip, top_cross_s_repeat, top_echo_m1g32,
+top_stream, top_d_hold_m1, top_d_branch_drop).
+
+make acceptance runs what CI leaves out: the synchronization corner set and
+the echo-delay sweep (dv/tb/top_corner.mk), the variant D use case 1 runs at
+-20 ppm and with a weak or noise-only second branch, the branch events and
+reset test on the other branch or variant, top_range_neg, top_cross_d_skip,
+top_cross_d_repeat and top_d_hold_m3. Both targets write their results to the
+same folder, and a test of the known-issues list fails without failing the
+target. CI runs neither make acceptance nor make coverage, make synth, make
+pnr or make model.
 
 ## Measured results
 
