@@ -222,3 +222,30 @@ DR-13 replaces that of DR-4.
      - acq_pulse_side and loop_ambiguous (unit), top_c_quarter_late and
        top_c_quarter_early (both channels, no locked window outside the
        ISI-free region), all pass.
+   * - DR-19
+     - Time sharing sized at exactly 48 cycles per sample falls one sample
+       behind at every extra sample of +20 ppm (about every 5.4 symbols in
+       mode 3) and at every Farrow repeat, and a carrier path shared at the
+       stream's average rate cannot finish a symbol before the next boundary
+       in variant D.
+     - medium
+     - A unit on the sample path finishes each sample within 24 cycles (12 per
+       branch sample in D) or holds a FIFO and averages at most 47 (23), and
+       the carrier work fits the cycle budget of the FFT datasheet.
+     - top_uc1_pos and top_d_uc1_pos (+20 ppm) and top_cross_s_repeat (a
+       Farrow repeat aimed at a pending commit, fs strobes 24 cycles apart)
+       run with the bound checkers' schedule and FIFO overflow assertions on;
+       fft_d_b2b requires every result before the next window ends. Outcomes
+       in the README's run.
+   * - DR-20
+     - Moving the full use-case runs out of CI undoes DR-9: a short use case 3
+       of 12 trials passes at a true rate of 85% one time in seven, so a
+       regression lands unseen.
+     - medium
+     - make test keeps every use-case figure at full size in variant S and
+       the combining figures of variant D. Only sweeps, corners and repeated
+       runs move to make acceptance, and runs that measure after LOCKED end a
+       few windows after their measurement instead of at the end of the file.
+     - make test reports the four use-case figures (top_uc1_pos, top_uc1_neg,
+       top_uc2, top_uc3, top_uc4). The CI wall time on two jobs is stated in
+       the README.
