@@ -15,7 +15,11 @@ default gains and lock thresholds, and it loads a different invented seed set
 for each of the three modes. Every run is one simulator process with a fixed
 seed. make test starts all of them as parallel jobs together with the unit
 tests, and each use case can also be run alone (make top-uc1, top-uc3 and
-top-uc4).
+top-uc4). A use case 1 run stops its ADC file 48 windows after LOCKED, once
+the 40 measured symbols are out, and a use case 3 trial two windows after
+LOCKED, so a trial costs little more than its lock time and a late lock is
+still reported with its time. The corner set and the repeated runs are in
+make acceptance.
 
 The table lists the runs.
 
