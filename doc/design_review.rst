@@ -222,6 +222,19 @@ DR-13 replaces that of DR-4.
      - acq_pulse_side and loop_ambiguous (unit), top_c_quarter_late and
        top_c_quarter_early (both channels, no locked window outside the
        ISI-free region), all pass.
+   * - DR-18
+     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples (90% of the guard)
+       at -25 dB on the primary branch and -3 dB on the other. Guard centering
+       from the primary branch's profile alone places the shared window near
+       32 samples, 25 samples before the ISI-free region of the other branch,
+       whose ISI then enters every combined carrier.
+     - high
+     - Guard centering takes the paths of both branches, by a profile of each
+       branch every symbol or by alternating branches and keeping the union
+       of their path extents. Not built in this release.
+     - top_d_dr18 (this channel, the checker's ISI-free region taken over the
+       significant paths of both branches) fails as a known failure: the
+       first locked window starts 25.5 samples before the region.
    * - DR-19
      - Time sharing sized at exactly 48 cycles per sample falls one sample
        behind at every extra sample of +20 ppm (about every 5.4 symbols in

@@ -49,33 +49,29 @@ The table lists the tests and figures that miss the requirements.
        verdict. On 98862a1 the window was still 5.76 samples from the centre
        10 symbols after the step, because a false profile path had moved r to
        +21.3 samples on this single-path channel.
-   * - top_d_uc1_low
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
-       noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
-       and 1.6 dB and the MER climbs to 21 dB only 25 symbols after lock, so
-       the 40 symbols after lock give 14.59 dB against the model's 19.85 dB
-       (model of ef22601, rerun on 7c88778). From then on the design holds
-       21 dB, as with branch 0 alone. The residual on branch 0's FFT output
-       points to the carrier loop still pulling in after LOCKED. With the
-       profile-settled lock of this release the run gives 19.48 dB against the
-       model's 20.80 dB on the symbols both put out (make test).
-   * - top_d_uc1_agc
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
-       to full scale by its own gain control, so that it reaches the ADC at 5
-       dB SNR: MER 10.65 dB against 11.92 dB for the model of the same
-       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). In make
-       test of this release: 11.98 dB against 12.26 dB, with an RMS timing
-       error of 0.0630 samples against 1/16. The
-       combination weighs each branch by its estimated channel power alone,
-       which assumes one noise level on every branch, so the weak branch's
-       noise enters at nearly full weight. With one noise floor
-       (top_d_uc1_low) the weight follows the signal level. A run of this
-       stimulus on 67c3d3f shows the slow climb after lock as well (0.4 to
-       7.8 dB over symbols 5 to 15). There branch 0's FFT output, before
-       jcs_eq, reads -12.0 to 5.2 dB over windows 5 to 11 against the
-       transmitted carriers and the true channel with the linear phase ramp
-       and the gain removed, so the climb arises before the equalizer,
-       probably from a carrier-frequency error after lock.
+   * - top_d_uc1_low, top_d_uc1_agc
+     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+       noise floor (low) or brought to full scale by its own gain control
+       (agc). The model of the noise-weighted combining of eq.rst gives
+       15.67 dB over the 40 symbols from its first output symbol in both runs,
+       against 21.05 dB for the ideal maximal-ratio receiver, so the 1.5 dB
+       figure cannot be met by a design that follows the specification
+       (gen_signal.py d_uc1_agc and d_uc1_low). The noise residual of the
+       strong branch reads 14 to 66 times its true noise power in TRACK and
+       in the first 15 LOCKED symbols (0 ppm, more at 20 ppm), while the loops
+       still move the window and the carrier, and the 1/8 smoothing, loaded
+       with the first measurement, carries that excess for about 30 passes.
+       The weak branch then enters at nearly equal weight. With the smoothing
+       restarted at LOCKED, the same model gives 20.74 dB. Until the
+       noise-weighted equalizer is in the design, the design weighs by
+       channel power alone (11.98 dB against 12.26 dB in agc, make test of
+       the previous release).
+   * - top_d_dr18
+     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
+       branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
+       25.5 samples before the ISI-free region of the two branches' paths,
+       because guard centering uses the profile of the primary branch alone.
+       Guard centering from both branches is not built.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes never
        acquires (no lock in 36 symbols in mode 1). Before any error record
@@ -166,8 +162,12 @@ Weaknesses
 - The model turns stored pilots and the previous continual pilots by the
   movement of A + r, like the design, so a drift carried by phase steps
   rather than by the Farrow rate is turned as if the channel had moved.
-- Use case 3 trials hold 14 symbols, so a trial that locks after 14 symbols
+- Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
+- The model takes the delay profile from the whole pilot store at every
+  guard. The span of one or two symbols that ctl.profile_symbols selects
+  (eq.rst, section "Grid channel") is not modelled, so the model's lock
+  timeline can lag the design's.
 - SYNC_STATUS hides the sync fields for exactly one cycle after a soft
   restart, which matches the present lag of jcs_acq (pair cleared) behind
   jcs_loop (SEARCH). The register unit test emulates that lag, and no

@@ -29,7 +29,7 @@ top-d-acq:
 # check_d.py holds both runs to the use case 1 figures over the 40 symbols from
 # the first output symbol, because their scenarios carry judged = 40.
 run-top_d_quiet_b1: $(TOP_SIM_D)
-	$(call top_d_run,top_d_quiet_b1,d_quiet_b1,+min_packets=40 +verilator+seed+66,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
+	$(call top_d_run,top_d_quiet_b1,d_quiet_b1,+min_packets=40 +end_after_lock=50 +verilator+seed+66,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
 # -----------------------------------------------------------------------------
 # Weak echo at 90% of guard 1/32 in mode 1 at 5 dB (DR-16)
@@ -39,7 +39,7 @@ run-top_d_quiet_b1: $(TOP_SIM_D)
 run-top_echo_m1g32_weak: $(TOP_SIM)
 	@scripts/run_test top_echo_m1g32_weak $(TOP_RUN) top_echo_m1g32_weak echo_m1g32_weak $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=8 +model_margin_db=100 \
-	  +verilator+seed+82 -- --scale $(TOP_SCALE) --min-symbols 8 --no-mer
+	  +end_after_lock=14 +verilator+seed+82 -- --scale $(TOP_SCALE) --min-symbols 8 --no-mer
 
 # -----------------------------------------------------------------------------
 # Strong echo on the other branch only (DR-18)
@@ -47,7 +47,7 @@ run-top_echo_m1g32_weak: $(TOP_SIM)
 # The truth of this scenario holds the ISI-free region of the significant
 # paths of both branches, so the checker's invariant covers both.
 run-top_d_dr18: $(TOP_SIM_D)
-	$(call top_d_run,top_d_dr18,d_dr18,+min_packets=8 +verilator+seed+84,--min-symbols 8 --model-margin 0.5)
+	$(call top_d_run,top_d_dr18,d_dr18,+min_packets=8 +end_after_lock=14 +verilator+seed+84,--min-symbols 8 --model-margin 0.5)
 
 # -----------------------------------------------------------------------------
 # Clean channel per mode
@@ -57,7 +57,7 @@ run-top_d_dr18: $(TOP_SIM_D)
 $(addprefix run-,$(CLEAN_TESTS)): run-top_clean_%: $(TOP_SIM)
 	@scripts/run_test top_clean_$* $(TOP_RUN) top_clean_$* clean_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=4 +model_margin_db=1.0 \
-	  +verilator+seed+13 -- --scale $(TOP_SCALE) --min-symbols 4 --model-margin 1.0
+	  +end_after_lock=8 +verilator+seed+13 -- --scale $(TOP_SCALE) --min-symbols 4 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
 # Variant D acquisition set, one trial per pair (make acceptance)
@@ -73,4 +73,4 @@ run-top_d_acq_quiet: $(addprefix run-,$(D_QUIET_TRIALS))
 $(addprefix run-,$(D_ACQ_TRIALS) $(D_QUIET_TRIALS)): run-top_d_acq_%: $(TOP_SIM_D)
 	@scripts/run_test top_d_acq_$* $(TOP_RUN) top_d_acq_$* d_acq_$* $(TOP_SIM_D) \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=0 +model_margin_db=100 \
-	  +verilator+seed+8 -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
+	  +end_after_lock=2 +verilator+seed+8 -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
