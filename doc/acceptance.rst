@@ -29,7 +29,7 @@ Test           Stimulus                                                         
 top_uc1_pos    mode 3 guard 1/8, paths at 0 and 90 samples (0 and -6 dB),       66
                25 dB SNR, +20 ppm, carrier offset 4.3 spacings
 top_uc1_neg    as top_uc1_pos at -20 ppm                                        66
-top_uc3        72 trials, six per mode and guard pair, AWGN at 5 dB SNR,        18 per trial
+top_uc3        72 trials, six per mode and guard pair, AWGN at 5 dB SNR,        20 per trial
                +10 or -10 ppm, carrier offsets from -3 to +3.5 spacings
 top_uc4        mode 3 guard 1/8, one path, 30 dB SNR, +3 ppm, every path        46
                40 samples later from transmitted symbol 30

@@ -72,6 +72,31 @@ The table lists the tests and figures that miss the requirements.
        25.5 samples before the ISI-free region of the two branches' paths,
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
+   * - top_d_quiet_b1
+     - Variant D with branch 1 at noise only while its ADC strobes: the run
+       meets the use case 1 figures (21.82 dB against 21.79 dB for the model
+       and 21.85 dB for the ideal receiver, RMS timing error 0.0091 samples),
+       but its CSI departs from the model's by 3.82 dB RMS after one common
+       scale (limit 1 dB). The design's CSI starts at 2 on the first output
+       symbol, where the model of eq.rst gives 293, and grows by about 8/7 per
+       symbol to 234 after 39 symbols (model 506), as if the first noise
+       measurement had compared the pilots with uncorrelated stored values. In
+       top_d_mrc the design's CSI rises from 4 to 27 over 15 symbols against
+       478 to 851 (the test passes because CSI below 16 is not compared).
+   * - top_d_rejoin_b1
+     - Since the noise-weighted equalizer, branch 1 is not combined again
+       after its strobes return and firmware enables it: the design stays at
+       branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
+       the model combines both from symbol 33 (about 25 dB), so the run gives
+       22.28 dB against the model's 23.17 dB. It passed before.
+   * - top_clean_m2
+     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
+       against the model's 50.03 dB on the five symbols both put out, against
+       the 1 dB margin of the pair tests, because no implementation floor per
+       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
+       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
+       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
+       46.33 dB) pass.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes never
        acquires (no lock in 36 symbols in mode 1). Before any error record

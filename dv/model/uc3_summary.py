@@ -23,11 +23,15 @@ def read_truth(path):
 
 
 def symbol_states(run, rows):
-    """State of the window taken on each transmitted symbol, SEARCH without one."""
+    """State of the window taken on each transmitted symbol up to the last window.
+
+    A symbol without a window is in SEARCH. The run ends after the last one.
+    """
     states = ["SEARCH"] * len(rows)
     path = run / "timing.txt"
     if not path.exists() or not rows:
         return states
+    last = -1
     for line in path.read_text().split("\n"):
         fields = line.split()
         if len(fields) < 3:
@@ -37,7 +41,8 @@ def symbol_states(run, rows):
         if abs(rows[tx][0] - start) < 0.5 * rows[tx][1]:
             state = int(fields[1])
             states[tx] = STATES[state] if state < len(STATES) else fields[1]
-    return states
+            last = max(last, tx)
+    return states[:last + 1] if last >= 0 else states
 
 
 def runs(states):
