@@ -197,13 +197,18 @@ recent passes, weighted by their pilot counts, and it needs one reciprocal
 per branch and pass and no division by Np.
 
 A pass measures branch b when all of the following hold: the pass starts in
-TRACK or LOCKED, the store of b is valid for the pass (section "Equalizer and
+LOCKED, the store of b is valid for the pass (section "Equalizer and
 combining"), the pass does not restart the warm-up count of b, b brought beats
 in the pass, and the pass is not cut by a restart. Every pilot of b in the pass
 then enters the sums, so every S(g) is an entry written within the branch's
 current warm-up. The branch has a measured noise power from the end of its
-first measuring pass. It loses it whenever its warm-up count is cleared or
-restarted, and the next measurement is then loaded directly. The weight of a
+first measuring pass. It loses it at every pass that starts outside LOCKED
+and whenever its warm-up count is cleared or restarted, and the next
+measurement is then loaded directly. In TRACK the loops still move the window
+and the carrier, and the residual of a strong branch reads many times its
+noise power then. Loaded into the filter, such a value would hold the strong
+branch's weight down for about 30 passes, so the measurement waits for
+LOCKED. The weight of a
 branch is taken when the first beat of a pass is accepted, so a measurement
 is used from the next pass on. The update ends at most 400 cycles after the
 last beat of the measuring pass, and the next pass must not start earlier
@@ -312,7 +317,8 @@ in this order:
    measured noise power), the symbol is dropped and ev_drop_unlocked pulses.
    Output is therefore gated apart from LOCKED: after LOCKED, symbols are
    dropped with this cause until a branch is usable, which takes P + 1
-   passes in TRACK or LOCKED from the start of the warm-up. The first packet
+   passes in TRACK or LOCKED from the start of the warm-up, and at least one
+   pass in LOCKED, whose symbol is dropped, for the first measurement. The first packet
    after such a drop is flagged (stream.rst).
 2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
    and ev_drop_busy pulses.

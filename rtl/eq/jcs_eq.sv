@@ -213,12 +213,14 @@ module jcs_eq
     end
   end
 
-  // A pass measures the noise of a branch whose store is valid and whose
-  // warm-up goes on. The estimate is dropped whenever the warm-up restarts.
+  // A pass in LOCKED measures the noise of a branch whose store is valid and
+  // whose warm-up goes on. Before LOCKED the loops still move the window and
+  // the carrier, which the residual would take for noise for many passes, so
+  // the estimate is dropped outside LOCKED and whenever the warm-up restarts.
   always_comb begin
     for (int b = 0; b < BRANCHES; b++) begin
-      measure_next[b] = ready_branches[b] && (warm_next[b] > COUNT_W'(1));
-      noise_clear[b]  = accept && (warm_next[b] <= COUNT_W'(1));
+      measure_next[b] = locked && ready_branches[b] && (warm_next[b] > COUNT_W'(1));
+      noise_clear[b]  = accept && (!locked || (warm_next[b] <= COUNT_W'(1)));
     end
     if (beat && in_eos && !accept) begin
       for (int b = 0; b < BRANCHES; b++) begin

@@ -699,9 +699,11 @@ class Checker:
                     warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale[b] else 1
                 else:
                     warm_next[b] = 0
-            measure = [bool(ready >> b & 1) and warm_next[b] > 1 for b in range(s.branches)]
+            locked = state == ST_LOCKED
+            measure = [locked and bool(ready >> b & 1) and warm_next[b] > 1
+                       for b in range(s.branches)]
             for b in range(s.branches):
-                if warm_next[b] <= 1:
+                if not locked or warm_next[b] <= 1:
                     noises[b].clear()
 
             # Buffer empty when the previous packet's last beat was accepted
