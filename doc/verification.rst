@@ -32,11 +32,13 @@ MER above 35 dB on a clean signal.
 The model's equalizer follows eq.rst in both variants. Each branch keeps its
 own pilot store and warm-up count and measures its noise power from the
 residual of every pilot against the stored observation it replaces, after one
-common phase is removed, smoothed by 1/8 per measuring pass. The carriers of
+common phase is removed, smoothed by 1/8 per measuring pass. It measures only
+on passes that start in LOCKED and drops the measurement on any other pass.
+The carriers of
 the branches in use are combined with weights of one over the noise power,
 and CSI is the combined signal-to-noise ratio times CSI_SCALE / 256. A symbol
-is output in LOCKED once a branch has a valid store and a measured noise
-power, which takes P + 1 passes from the start of the warm-up. The floor of
+is output in LOCKED once a branch has a valid store and a noise power
+measured on an earlier pass in LOCKED. The floor of
 one store LSB squared on the residual and the fixed-point widths are not
 modelled.
 

@@ -102,8 +102,9 @@ class BranchEqualizer:
     owner, and the CSI scale of its generation relative to the reset value
     from csi_scale(). good() gives the branches the previous record found
     coherent. A branch is usable when its count of consecutive passes before
-    this one reaches the warm-up and its noise has been measured, and U holds
-    the coherent usable branches, or every usable one when none is coherent.
+    this one reaches the warm-up and its noise has been measured in LOCKED, and
+    U holds the coherent usable branches, or every usable one when none is
+    coherent.
     An incoherent branch beside a coherent branch with a valid store restarts
     its count at this pass. Variant S is the case of one branch.
     """
@@ -124,7 +125,8 @@ class BranchEqualizer:
         self.weights = {}
         self.passes = []
 
-    def update(self, carriers, symbol, phase):
+    def update(self, carriers, symbol, phase, locked=True):
+        """One pass, locked when it starts in LOCKED."""
         carriers = np.atleast_2d(carriers)
         present = self.present()
         good = self.good() if self.good is not None else present
@@ -135,6 +137,12 @@ class BranchEqualizer:
         for b in restart:
             self.count[b] = 0
             self.meters[b].clear()
+
+        # Outside LOCKED the loops still move the window and the carrier, so
+        # no branch keeps or takes a noise measurement.
+        if not locked:
+            for meter in self.meters:
+                meter.clear()
         usable = [b for b in valid if self.meters[b].measured]
         self.used = [b for b in usable if b in good] or usable
         self.stored = coherent or valid
@@ -145,7 +153,7 @@ class BranchEqualizer:
         slot = np.flatnonzero(sp) // self.cfg.shift
         for b, store in enumerate(self.stores):
             if b in present:
-                if b in valid:
+                if b in valid and locked:
                     self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1

@@ -523,7 +523,7 @@ class SyncModel:
                     r_new = float(np.clip(r + move, -ng / 2, ng / 2))
                     self.trace.append((number, first, last, r_new))
                     profile_used = True
-                eq.update(rotated, number, phase)
+                eq.update(rotated, number, phase, record.state == LOCKED)
                 profile = None
                 if eq.profile_ready and not mixed:
                     paths = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
