@@ -151,6 +151,55 @@ integer carrier-offset search is repeated when it misses its margin at 5 dB,
 and two spent five windows in TRACK. The misses locked after 12.02 to 15.40
 symbols.
 
+Variant D acquisition and synchronization tests
+===============================================
+
+The variant D acquisition sets repeat the blind acquisition of use case 3 on
+the two-branch top level, one trial per mode and guard pair. In top_d_acq both
+branches carry the signal at 5 dB SNR, each on a flat channel with its own
+phase (branch 1 1 dB below branch 0) and its own noise. In top_d_acq_quiet one
+branch receives noise only while its ADC strobes, branch 0 on the even pairs
+(m1g0, m1g2, ...) and branch 1 on the odd ones. A trial passes when LOCKED
+comes within 12 symbols of the first sample on the right mode and guard, and
+a set passes at 95% of its trials, which for 12 trials means every trial.
+Each trial file holds 18 symbols and the run ends two windows after LOCKED.
+Both sets are in make acceptance (make top-d-acq runs them alone).
+
+The table gives the lock time of every trial in symbols from the first
+sample.
+
+ACQ_TABLE
+
+The misses are printed by the summary of each set with the state of every
+symbol. MISSES_TEXT
+
+The other synchronization and combining tests of dv/tb/top_sync.mk run in make
+test. The table lists them with the outcome of their last run.
+
+===================== ======================================================= ====================
+Test                  Stimulus and checks                                     Outcome
+===================== ======================================================= ====================
+top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pass, 21.82 dB
+                      guard 1/8, 25 dB, use case 1 figures over 40 symbols    against 21.79 (model)
+                      from the first output symbol, CSI against the model     and 21.84 (ideal),
+                                                                              0.0089 samples RMS
+top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pass, LOCKED after
+                      -10 dB, 5 dB SNR, every locked window inside the        15.27 symbols, no
+                      ISI-free region of both paths (DR-16)                   window outside
+top_d_dr18            echo at 57.6 samples, -25 dB on branch 0 and -3 dB on   fail (known), first
+                      branch 1, ISI-free region of both branches' paths       locked window 25.5
+                      (DR-18)                                                 samples early
+top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       m1 54.81 against
+_m3                   within 1 dB of the model (the margin of the pair        43.15 dB, m3 54.57
+                      tests, because no implementation floor per mode is      against 46.33 dB,
+                      stated)                                                 m2 fail (known)
+===================== ======================================================= ====================
+
+The use case 3 trials now hold 20 symbols and end two windows after LOCKED,
+so every late lock is printed with its time. The 72 trials were not rerun
+with these files for this release, and the figures of section "Use case 3
+misses" come from the earlier files.
+
 Run time
 ========
 

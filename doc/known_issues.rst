@@ -52,43 +52,30 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst gives
-       15.67 dB over the 40 symbols from its first output symbol in both runs,
-       against 21.05 dB for the ideal maximal-ratio receiver, so the 1.5 dB
-       figure cannot be met by a design that follows the specification
-       (gen_signal.py d_uc1_agc and d_uc1_low). The noise residual of the
-       strong branch reads 14 to 66 times its true noise power in TRACK and
-       in the first 15 LOCKED symbols (0 ppm, more at 20 ppm), while the loops
-       still move the window and the carrier, and the 1/8 smoothing, loaded
-       with the first measurement, carries that excess for about 30 passes.
-       The weak branch then enters at nearly equal weight. With the smoothing
-       restarted at LOCKED, the same model gives 20.74 dB. Until the
-       noise-weighted equalizer is in the design, the design weighs by
-       channel power alone (11.98 dB against 12.26 dB in agc, make test of
-       the previous release).
+       (agc). The model of the noise-weighted combining of eq.rst, with the
+       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
+       its first output symbol in agc, against 21.05 dB for the ideal
+       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
+       met. With the noise measured from TRACK on, as first specified, the
+       model gave 15.67 dB in both runs, because the residual of the strong
+       branch reads 14 to 66 times its noise power while the loops pull in.
+       Neither run was repeated on the design with the noise-weighted
+       equalizer in this release. Before it the design weighed by channel
+       power alone (11.98 dB against 12.26 dB in agc).
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
        25.5 samples before the ISI-free region of the two branches' paths,
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
-   * - top_d_quiet_b1
-     - Variant D with branch 1 at noise only while its ADC strobes: the run
-       meets the use case 1 figures (21.82 dB against 21.79 dB for the model
-       and 21.85 dB for the ideal receiver, RMS timing error 0.0091 samples),
-       but its CSI departs from the model's by 3.82 dB RMS after one common
-       scale (limit 1 dB). The design's CSI starts at 2 on the first output
-       symbol, where the model of eq.rst gives 293, and grows by about 8/7 per
-       symbol to 234 after 39 symbols (model 506), as if the first noise
-       measurement had compared the pilots with uncorrelated stored values. In
-       top_d_mrc the design's CSI rises from 4 to 27 over 15 symbols against
-       478 to 851 (the test passes because CSI below 16 is not compared).
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
        branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
        the model combines both from symbol 33 (about 25 dB), so the run gives
-       22.28 dB against the model's 23.17 dB. It passed before.
+       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
+       passed before. It was not rerun with the noise measured only in
+       LOCKED (3840158).
    * - top_clean_m2
      - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
        against the model's 50.03 dB on the five symbols both put out, against
