@@ -39,12 +39,6 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_reset_ports
-     - Reset and soft restart in mid-traffic with every port used in the first
-       cycle after each: the checks of the ports and the symbols pass, but the
-       run ends with 5 packets against the 6 the test asks for, because LOCKED
-       now comes later after each restart (top_uc3) and the stimulus ends
-       before the sixth packet. top_d_reset_ports passes.
    * - top_uc4
      - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
        overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
@@ -88,11 +82,6 @@ The table lists the tests and figures that miss the requirements.
        the primary branch is branch 0 by activity, and only the primary is
        correlated, so no window and no coherence ever arrive to change it.
        The model acquires on the branch with signal and gives 20.25 dB.
-   * - fft_d_b2b
-     - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
-       cycles, 40.7% of the symbol, against the planned 40%. The drain after
-       each stage cannot be overlapped. Every result is still ready before the
-       next window ends.
    * - top_pair_m1g0, top_pair_m1g3
      - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
        of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
@@ -134,14 +123,6 @@ Features not yet built or not tested
 - top_uc2_guard measures the reacquisition after the broadcaster's guard
   change from the design's lock messages against the truth. Its symbols are
   not compared with the model after the change.
-- NCO phase continuity across gain switches is checked through the carrier
-  correction at the first update after each switch and through the symbols
-  against the model (top_uc2, top_d_uc2). The NCO phase itself is not on any
-  port or interface and is not observed, and neither is the phase kept by an
-  IF retune.
-- top_shift_commit lands a commit together with an integer window shift. A
-  Farrow phase step that crosses a whole sample (skip or repeat) while a
-  commit is pending is not aimed at by any test.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase
@@ -312,13 +293,18 @@ Weaknesses
 - A branch whose error record is incoherent once, beside a coherent branch,
   restarts its warm-up, so it stays out of the combination for P symbols
   after it recovers, even if the record was a single miss near the threshold.
-- The combination weights each branch by |H_b|^2, which is maximal-ratio
-  combining only when both branches have the same noise power in carrier
-  units. A branch behind its own gain control, 20 dB below the other and
-  brought to full scale, enters with a weight close to the good branch's
-  (top_d_uc1_agc, 10.65 dB against the perfect receiver's 21 dB). A per-branch
-  noise estimate, which no unit provides yet, is needed for true maximal-ratio
-  weights.
+- jcs_eq measures a branch's noise from the change of each pilot over the P
+  symbols between two observations, after one common phase is removed. A
+  channel that changes within P symbols (Doppler, or a step of the channel
+  such as the one of use case 4) counts as noise, so that branch's weight
+  falls until the smoothing (weight 1/8) has forgotten the change. The unit
+  tests use static channels only.
+- jcs_eq puts a symbol out only when a branch has a measured noise power,
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
+  more than the store alone. A branch that rejoins is combined one symbol
+  later than before for the same reason (eq_mrc, eq_loss).
+- At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
+  dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would

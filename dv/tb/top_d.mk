@@ -28,24 +28,31 @@ endef
 # top_d_static_m3g8 plays one file on both branches, so the combination equals
 # the single-branch model. Every other test has independent channels and noise
 # and is compared with the variant D model.
+# make test keeps the combining figures (top_d_mrc, top_d_uc1_pos, top_d_uc2)
+# and one run of each branch event. The weak-branch use case 1 runs and the
+# repeats on the other branch or sign are acceptance runs.
 TOP_D_DROP  := $(foreach b,0 1,top_d_drop_b$(b) top_d_rejoin_b$(b))
 TOP_D_UC1   := top_d_uc1_pos top_d_uc1_neg top_d_uc1_low top_d_uc1_noise top_d_uc1_agc
 TOP_UC2     := top_uc2 top_d_uc2 top_uc2_guard top_shift_commit
 TOP_CTL     := top_reset_ports top_d_reset_ports top_dr2 top_refuse
 TOP_D_TESTS := top_d_branch_drop top_d_static_m3g8 top_d_mrc top_d_quiet_b0 $(TOP_D_DROP) \
                $(TOP_D_UC1) $(TOP_UC2) $(TOP_CTL)
-TESTS       += $(TOP_D_TESTS)
+TOP_D_ACC   := top_d_drop_b0 top_d_rejoin_b1 top_d_uc1_neg top_d_uc1_low top_d_uc1_noise \
+               top_d_uc1_agc top_d_quiet_b0 top_d_reset_ports
+TESTS       += $(filter-out $(TOP_D_ACC),$(TOP_D_TESTS))
+ACCEPTANCE  += $(TOP_D_ACC)
 ifeq ($(TOP_LIST_D),)
 KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0 top_reset_ports
+KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
 	  +adc1=$(BUILD)/tb/top_d_static_m3g8/adc_b0.hex \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +verilator+seed+11 \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=5 +end_after_lock=10 \
+	  +verilator+seed+11 \
 	  -- --scale $(TOP_SCALE) --min-symbols 5 --model-margin 0.5
 
 run-top_d_branch_drop: $(TOP_SIM_D)
@@ -68,7 +75,7 @@ run-top_d_quiet_b0: $(TOP_SIM_D)
 # on a common noise floor or brought to full scale by its own gain control, and
 # noise only while its ADC strobes (DR-14)
 $(addprefix run-,$(TOP_D_UC1)): run-%: $(TOP_SIM_D)
-	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=40 +end_after_lock=48 +verilator+seed+31,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
 # Use case 2: changes committed at random points of random symbols, from the
 # scenario, under random backpressure. The model lands each one at the same
@@ -79,19 +86,51 @@ run-top_uc2: $(TOP_SIM)
 run-top_d_uc2: $(TOP_SIM_D)
 	$(call top_d_run,top_d_uc2,uc2_d,+min_packets=20 +ready_percent=50 +verilator+seed+92,--min-symbols 20 --model-margin 0.5)
 
+# The symbols after the guard change are compared with the model.
 run-top_uc2_guard: $(TOP_SIM)
-	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --no-mer,--guard-within 16,$(TOP_SIM))
+	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --mer-from 21 --model-margin 0.5,--guard-within 16,$(TOP_SIM))
 
 # A window shift and a commit landing at the same boundary (corner case)
 run-top_shift_commit: $(TOP_SIM)
 	$(call top_d_run,top_shift_commit,uc2_shift,+commit_on_shift +min_packets=10 +isi_exempt_from=18 +isi_exempt_count=10 +verilator+seed+97,--min-symbols 10 --model-margin 0.5,,$(TOP_SIM))
 
+# A phase step that carries the Farrow across a whole 2 Fs sample (a skip, or
+# a repeat) in the window whose boundary lands a pending commit, in both
+# variants. The shift on the stream and every window move are checked against
+# the truth.
+TOP_CROSS := $(foreach v,s d,$(foreach k,skip repeat,top_cross_$(v)_$(k)))
+TESTS     += top_cross_s_skip top_cross_s_repeat
+ACCEPTANCE += top_cross_d_skip top_cross_d_repeat
+CROSS_SIGN_skip   := 1
+CROSS_SIGN_repeat := -1
+
+CROSS_ARGS = +commit_on_cross=$(CROSS_SIGN_$(1)) +min_packets=10 +isi_exempt_from=18 +isi_exempt_count=10 +verilator+seed+98
+
+run-top_cross_s_skip run-top_cross_s_repeat: run-top_cross_s_%: $(TOP_SIM)
+	$(call top_d_run,top_cross_s_$*,uc2_cross_s_$*,$(call CROSS_ARGS,$*),--min-symbols 10 --model-margin 0.5 --window-moves 0.25,,$(TOP_SIM))
+
+run-top_cross_d_skip run-top_cross_d_repeat: run-top_cross_d_%: $(TOP_SIM_D)
+	$(call top_d_run,top_cross_d_$*,uc2_cross_d_$*,$(call CROSS_ARGS,$*),--min-symbols 10 --model-margin 0.5 --window-moves 0.25)
+
+# TREADY held low for more than a symbol, from the middle of a packet, in
+# variant D at mode 1 and mode 3. The drop counters are read over APB.
+TESTS      += top_d_hold_m1
+ACCEPTANCE += top_d_hold_m3
+
+run-top_d_hold_m1: $(TOP_SIM_D)
+	$(call top_d_run,top_d_hold_m1,d_mrc,+hold_low=250000 +hold_low_at=3 +hold_low_mid +check_counters +expect_busy_drops +min_packets=8 +verilator+seed+65,--min-symbols 8 --model-margin 0.5)
+
+run-top_d_hold_m3: $(TOP_SIM_D)
+	$(call top_d_run,top_d_hold_m3,d_uc1_pos,+hold_low=1000000 +hold_low_at=2 +hold_low_mid +check_counters +expect_busy_drops +end_after_lock=16 +min_packets=5 +verilator+seed+66,--min-symbols 5 --model-margin 0.5)
+
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset
 # (DR-2); five refused configurations in operation. The model never resets, so
-# the reset tests compare no symbol with it.
+# the reset tests compare no symbol with it. The variant S reset file holds 64
+# symbols, so that three acquisitions and their packets fit whatever the lock
+# time.
 run-top_reset_ports: $(TOP_SIM)
-	$(call top_d_run,top_reset_ports,ctl_s,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
+	$(call top_d_run,top_reset_ports,ctl_s_reset,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
 
 run-top_d_reset_ports: $(TOP_SIM_D)
 	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
