@@ -214,28 +214,117 @@ Formal proofs
 =============
 
 make formal runs the SymbiYosys proofs of dv/formal (included from
-dv/formal/formal.mk) and fails when a proof fails or is undecided. The proof
-of the commit sequencer (csr_seq) takes jcs_csr_seq with free inputs for the
-requests, boundaries, collection, table state and every shadow field checked,
-and a drain interval shortened to 5 cycles. It shows with abc pdr, without a
-depth bound, that no commit lands inside a window except at its boundary, that
-a landing without a boundary waits until the symbols of the bank it overwrites
-have drained or a restart has occurred, that
-no commit lands during a table job, that a configuration failing the shadow
-checks (written apart from the RTL) never lands and never becomes active, that
-a request is held until it is decided and a boundary decides it, that the
-error status follows each decision, and that the bank roles stay a
-permutation. The proof of the continual-pilot table engine (csr_tables) takes
-jcs_csr_tables with two words per bank and free landings, APB table accesses
-and pilot reads, constrained only as jcs_csr and jcs_pilot behave (no landing
-during a table job, one APB read at a time, no pilot read of the shadow bank
-or during the clear). Against reference contents of every bank and word, it
-shows with abc pdr, without a depth bound, that every pilot read returns its
-own bank's word whatever the engine is doing, that every APB read returns the
-shadow word as of its grant, and that no table access is granted during a job
-or a landing. Each property of both proofs is also a concurrent assertion of
-jcs_csr_chk, run in every register unit test and every top-level test, where
-the reference contents have the full 448 words.
+dv/formal/formal.mk) and fails when a proof fails, is undecided or its file
+is missing. Each harness holds the unit, or the part of it named below, with
+free inputs and reset in the first cycle. Submodules that only compute data
+are cut out with read_slang --blackboxed-module and cutpoint -blackbox, so
+their outputs are free in every cycle and the proof holds for any value they
+could produce. Each property is also a concurrent assertion of a checker in
+dv/checkers, bound to the unit and run in every top-level test, and there the
+environment assumptions of the proof are assertions too.
+
+The table lists the proofs. A k-induction proof (smtbmc yices) is unbounded.
+The depth given is the induction length, and the harness states the
+strengthening invariants that make the property inductive. The times are
+those of one make formal run on the shared machine (section 6.4).
+
+============== ========== ========================================== ============ ======== ======
+Proof          Unit       Property                                   Engine       Depth    Time
+============== ========== ========================================== ============ ======== ======
+csr_seq        jcs_csr    commit landing rules                       abc pdr      none     T_SEQ
+csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     T_TAB
+ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     T_FAR
+acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        T_WIN
+eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        T_EQ
+loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        T_LOOP
+pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       T_PIL
+============== ========== ========================================== ============ ======== ======
+
+Commit sequencer and table engine
+---------------------------------
+
+The proof of the commit sequencer (csr_seq) takes jcs_csr_seq with free inputs
+for the requests, boundaries, collection, table state and every shadow field
+checked, and a drain interval shortened to 5 cycles. It shows that no commit
+lands inside a window except at its boundary, that a landing without a
+boundary waits until the symbols of the bank it overwrites have drained or a
+restart has occurred, that no commit lands during a table job, that a
+configuration failing the shadow checks (written apart from the RTL) never
+lands and never becomes active, that a request is held until it is decided
+and a boundary decides it, that the error status follows each decision, and
+that the bank roles stay a permutation. The proof of the continual-pilot table
+engine (csr_tables) takes jcs_csr_tables with two words per bank and free
+landings, APB table accesses and pilot reads, constrained only as jcs_csr and
+jcs_pilot behave (no landing during a table job, one APB read at a time, no
+pilot read of the shadow bank or during the clear). Against reference contents
+of every bank and word, it shows that every pilot read returns its own bank's
+word whatever the engine is doing, that every APB read returns the shadow word
+as of its grant, and that no table access is granted during a job or a
+landing. Each property of both proofs is also a concurrent assertion of
+jcs_csr_chk, where the reference contents have the full 448 words.
+
+Farrow interpolator
+-------------------
+
+ddc_farrow takes jcs_ddc_farrow at full size, with 2 Fs input strobes at
+least 24 cycles apart, the cadence of the second decimator. It shows that
+every output consumes one, two or three input samples (a repeat, the nominal
+step or a skip, never two of them at one output) for any rate word and phase
+step, that every trigger gives exactly one output strobe 11 cycles later, that
+output strobes are never closer than 24 cycles and that the pending phase step
+stays within three samples. The checker is jcs_ddc_farrow_chk, which also
+asserts the input cadence.
+
+Window generator
+----------------
+
+acq_win takes jcs_acq_win with one branch and a timeline of 8 bits (TIME_W),
+free ticks at least three cycles apart (the Farrow stage gives at least 24),
+free starts, stops, flushes, branch losses and loop commands, and legal modes.
+It shows that a window never starts inside the previous one, that a window
+takes exactly N consecutive samples with its sample index in order and ends
+at a boundary, and that the gap after a boundary is the guard length plus the
+applied shift, never negative, with no tick lost between a window and its
+gap. The checker is jcs_acq_win_chk.
+
+Equalizer stream and accounting
+-------------------------------
+
+eq_stream takes jcs_eq of variant S. The channel estimator, the noise unit,
+the combiner and every RAM are cut out, so the carriers written into the
+output buffer and the words read from it are free, and every interface input
+is free. It shows that TVALID, TDATA, TUSER and TLAST are held until the
+handshake, that the beats of a packet leave only while the buffer sends, in
+carrier order from 0 with TLAST exactly on the last carrier of the symbol
+and the symbol number of the fill, and that every pass taken by the
+equalizer is either in the output buffer or on its way to exactly one of the
+events symbol out, drop while unlocked, drop while busy or drop by a flush,
+so at most two are held at once. The checker is jcs_eq_stream_chk. The data
+of the beats is not part of the proof because the buffer RAM is cut out.
+
+Loop actuators
+--------------
+
+loop_actuators takes jcs_loop with the loop arithmetic (jcs_loop_calc) cut
+out and every interface input free except the error records, which come at
+most once between two boundaries and never while the previous record is still
+in the controller (records come a symbol apart). It shows that the Farrow
+rate, the guard-centering offset and the NCO correction change only in the
+cycle after a boundary, a return to SEARCH or, for the NCO, a confirmation,
+that a window command is held unchanged until the boundary that applies it and
+is cleared there, and that commands exist only in TRACK and LOCKED. The
+checker is jcs_loop_act_chk, which also asserts the two assumptions on the
+error records.
+
+Pilot unit carrier order
+------------------------
+
+pilot_order takes jcs_pilot of variant S with the measurement blocks (slope,
+continual-pilot difference, offset search, scanner, finish, CORDIC vectoring,
+symbol setup and table reader) cut out. It shows that every carrier taken
+from the first start of symbol after a reset or soft restart leaves on the
+rotated-carrier port exactly once, 21 cycles later, in order, with its index
+and its start and end of symbol flags. The checker is jcs_pilot_order_chk.
 
 Coverage
 ========

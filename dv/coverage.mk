@@ -16,6 +16,7 @@ COV_TESTS      = $(filter-out top_% model_% drift_%,$(TESTS)) $(COV_TOP_TESTS)
 # build that does not list them already (a bind to an absent unit is ignored)
 COV_EXTRA := dv/checkers/jcs_ddc_farrow_chk.sv dv/checkers/jcs_acq_win_chk.sv \
              dv/checkers/jcs_eq_stream_chk.sv dv/checkers/jcs_loop_act_chk.sv dv/checkers/jcs_pilot_order_chk.sv \
+             dv/checkers/jcs_fft_collect_chk.sv \
              dv/checkers/jcs_loop_cover.sv dv/checkers/jcs_csr_cover.sv dv/checkers/jcs_top_cover.sv
 
 # -----------------------------------------------------------------------------
