@@ -130,8 +130,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- SymbiYosys proofs (make formal, in the CI command) exist only for the
-  commit sequencer and the table engine of jcs_csr.
+- The accounting of jcs_fft is proved for its collector only (fft_collect,
+  variant S): every window taken becomes one job, one counted overrun or,
+  cut short by an abort, nothing. That every job leaves the engine as one
+  output symbol is not proved. A proof of the whole unit with the buffer
+  memory cut out ran for 25 minutes under abc pdr without converging and is
+  not part of make formal.
+- The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
+  only. eq_stream proves the order, framing and accounting of the output
+  beats but not their data, because the buffer RAM is cut out.
+- loop_actuators assumes that jcs_pilot delivers at most one error record
+  between two boundaries and none while the controller still works on the
+  previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
+  proved at the top level.
 - make pnr was not run. Variant D has 421,567 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
@@ -258,6 +269,12 @@ Weaknesses
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
   top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
   an integer correction (fifth record after the landing window) rests on that.
+- A new error record clears err_late_q in jcs_loop. If it arrived while the
+  previous record was still being computed after its boundary, that late
+  record would issue its window command in the next interval and the new
+  record would then replace it before the boundary. Records come a symbol
+  apart and the controller needs far less, so the loop proof assumes it
+  away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
   a branch near the coherence threshold can change the primary branch from
   one symbol to the next.

@@ -225,19 +225,22 @@ environment assumptions of the proof are assertions too.
 
 The table lists the proofs. A k-induction proof (smtbmc yices) is unbounded.
 The depth given is the induction length, and the harness states the
-strengthening invariants that make the property inductive. The times are
-those of one make formal run on the shared machine (section 6.4).
+strengthening invariants that make the property inductive. The times are the
+wall times of one make formal run on a machine shared with other jobs at a
+load average near 40. That run took 23 min 50 s of wall time and 4 min 44 s
+of CPU time, of which csr_tables took most.
 
 ============== ========== ========================================== ============ ======== ======
 Proof          Unit       Property                                   Engine       Depth    Time
 ============== ========== ========================================== ============ ======== ======
-csr_seq        jcs_csr    commit landing rules                       abc pdr      none     T_SEQ
-csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     T_TAB
-ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     T_FAR
-acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        T_WIN
-eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        T_EQ
-loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        T_LOOP
-pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       T_PIL
+csr_seq        jcs_csr    commit landing rules                       abc pdr      none     5 s
+csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     1250 s
+ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     77 s
+acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        8 s
+fft_collect    jcs_fft    window accounting of the collector         smtbmc yices 6        13 s
+eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        37 s
+loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        10 s
+pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       30 s
 ============== ========== ========================================== ============ ======== ======
 
 Commit sequencer and table engine
@@ -286,6 +289,20 @@ takes exactly N consecutive samples with its sample index in order and ends
 at a boundary, and that the gap after a boundary is the guard length plus the
 applied shift, never negative, with no tick lost between a window and its
 gap. The checker is jcs_acq_win_chk.
+
+FFT collector
+-------------
+
+fft_collect takes jcs_fft_collect of variant S with free windows, aborts,
+soft restarts, job pops and buffer releases, constrained as jcs_acq and the
+engine behave: every window opens with a first beat and ends with its last
+beat or an abort, the engine pops only a waiting job and releases only
+buffers it owns. It shows that every window taken becomes exactly one queued
+job, one counted overrun or, when an abort cuts it short, nothing, that at
+most two windows are open in the collector at once, and that the job queue
+never overflows. The checker is jcs_fft_collect_chk, which also asserts the
+engine's side of the environment in both variants. The engine's part of the
+accounting, from a job to one output symbol, is not proved (see Known issues).
 
 Equalizer stream and accounting
 -------------------------------
