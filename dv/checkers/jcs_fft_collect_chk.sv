@@ -3,7 +3,6 @@
 // =============================================================================
 module jcs_fft_collect_chk
   import jcs_pkg::*;
-  import jcs_fft_pkg::*;
 #(
     parameter int BRANCHES = 1,
     parameter int NUM_BUF  = 3,
@@ -29,6 +28,7 @@ module jcs_fft_collect_chk
 );
 
   localparam logic [1:0] COL_BUSY = 2'd1;
+  localparam logic [1:0] OWN_ENGINE = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
