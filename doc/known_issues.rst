@@ -120,9 +120,14 @@ Features not yet built or not tested
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
   printed beside it.
-- top_uc2_guard measures the reacquisition after the broadcaster's guard
-  change from the design's lock messages against the truth. Its symbols are
-  not compared with the model after the change.
+- The model does not reacquire after the broadcaster's guard change in
+  top_uc2_guard (guard 1/8 to 1/16 at transmitted symbol 20). It keeps the
+  old guard and puts out symbols 20 to 36 at -3 to -23 dB, and nothing after
+  36. The design relocks 14.1 symbols after the change and gives 21.75 dB on
+  its 10 symbols from transmitted symbol 24 on, against 21.79 dB of the
+  perfect receiver. So the symbols after the change are compared with the
+  perfect receiver (limit 1.5 dB), and the comparison with the model is
+  one-sided there.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase

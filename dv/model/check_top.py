@@ -402,6 +402,9 @@ def main():
                         help="largest offset of the sample instants, Fs samples")
     parser.add_argument("--via-search", action="store_true",
                         help="the event must return the block to SEARCH")
+    parser.add_argument("--perfect-from", type=int, default=None,
+                        help="transmitted symbol from which every output symbol is compared "
+                        "with the perfect receiver alone, within --perfect-margin")
     parser.add_argument("--window-moves", type=float, default=None,
                         help="largest difference of window moves from the truth, Fs samples")
     parser.add_argument("--moved", type=float, default=None,
@@ -477,6 +480,41 @@ def main():
                 not mer["design"] >= mer["perfect"] - args.perfect_margin:
             failures.append(f"MER {mer['design']:.2f} dB more than {args.perfect_margin} dB "
                             f"below the perfect receiver")
+
+    # Symbols after an event against the perfect receiver, with or without a
+    # model symbol beside them
+    if args.perfect_from is not None:
+        late = {"design": [0.0, 0.0], "perfect": [0.0, 0.0], "model": [0.0, 0.0]}
+        count, with_model = 0, 0
+        for position in range(len(order)):
+            tx = mapping[position]
+            if tx < args.perfect_from or tx >= len(symbols) or tx not in ideal_by_tx:
+                continue
+            sym = symbols[tx]
+            got = packets[position]
+            if got.size != sym.carriers.size:
+                continue
+            data = sym.kind == 0
+            count += 1
+            pairs = [("design", got), ("perfect", ideal_by_tx[tx]["carriers"])]
+            if tx in model_by_tx:
+                with_model += 1
+                pairs.append(("model", model_by_tx[tx].carriers))
+            for key, value in pairs:
+                late[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
+                late[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+        level = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan")
+                 for k, v in late.items()}
+        print(f"from transmitted symbol {args.perfect_from}: {count} output symbols, MER design "
+              f"{level['design']:.2f} dB, perfect receiver {level['perfect']:.2f} dB; "
+              f"{with_model} of them with a model symbol, model {level['model']:.2f} dB")
+        margin = args.perfect_margin if args.perfect_margin is not None else 1.5
+        if count == 0:
+            failures.append(f"no output symbol from transmitted symbol {args.perfect_from}")
+        elif not level["design"] >= level["perfect"] - margin:
+            failures.append(f"MER {level['design']:.2f} dB from transmitted symbol "
+                            f"{args.perfect_from}, more than {margin} dB below the perfect "
+                            f"receiver")
 
     # Timing error of the locked windows, from the monitor and the truth
     rows = model["rows"]

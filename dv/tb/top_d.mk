@@ -86,9 +86,11 @@ run-top_uc2: $(TOP_SIM)
 run-top_d_uc2: $(TOP_SIM_D)
 	$(call top_d_run,top_d_uc2,uc2_d,+min_packets=20 +ready_percent=50 +verilator+seed+92,--min-symbols 20 --model-margin 0.5)
 
-# The symbols after the guard change are compared with the model.
+# Every symbol is compared with the model. The model does not reacquire on the
+# new guard, so the symbols from transmitted symbol 24 on are also compared
+# with the perfect receiver.
 run-top_uc2_guard: $(TOP_SIM)
-	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --mer-from 21 --model-margin 0.5,--guard-within 16,$(TOP_SIM))
+	$(call top_d_run,top_uc2_guard,uc2_guard,+min_packets=10 +ready_percent=70 +isi_exempt_from=20 +isi_exempt_count=16 +verilator+seed+95,--min-symbols 10 --model-margin 0.5 --perfect-from 24,--guard-within 16,$(TOP_SIM))
 
 # A window shift and a commit landing at the same boundary (corner case)
 run-top_shift_commit: $(TOP_SIM)
