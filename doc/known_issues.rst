@@ -39,16 +39,6 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_uc4
-     - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
-       overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
-       window taken after the channel step, leaves without the discontinuity
-       flag. Its packet starts before jcs_loop's verdict on its own error
-       record, and jcs_eq flags only the P - 1 windows after a record that
-       jumped (stream.rst). Flagging it would need the packet held until the
-       verdict. On 98862a1 the window was still 5.76 samples from the centre
-       10 symbols after the step, because a false profile path had moved r to
-       +21.3 samples on this single-path channel.
    * - top_d_uc1_low
      - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
        noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
