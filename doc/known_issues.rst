@@ -39,33 +39,54 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_d_uc1_low
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
-       noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
-       and 1.6 dB and the MER climbs to 21 dB only 25 symbols after lock, so
-       the 40 symbols after lock give 14.59 dB against the model's 19.85 dB
-       (model of ef22601, rerun on 7c88778). From then on the design holds
-       21 dB, as with branch 0 alone. The residual on branch 0's FFT output
-       points to the carrier loop still pulling in after LOCKED. With the
-       profile-settled lock of this release the run gives 19.48 dB against the
-       model's 20.80 dB on the symbols both put out (make test).
-   * - top_d_uc1_agc
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
-       to full scale by its own gain control, so that it reaches the ADC at 5
-       dB SNR: MER 10.65 dB against 11.92 dB for the model of the same
-       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). In make
-       test of this release: 11.98 dB against 12.26 dB, with an RMS timing
-       error of 0.0630 samples against 1/16. The
-       combination weighs each branch by its estimated channel power alone,
-       which assumes one noise level on every branch, so the weak branch's
-       noise enters at nearly full weight. With one noise floor
-       (top_d_uc1_low) the weight follows the signal level. A run of this
-       stimulus on 67c3d3f shows the slow climb after lock as well (0.4 to
-       7.8 dB over symbols 5 to 15). There branch 0's FFT output, before
-       jcs_eq, reads -12.0 to 5.2 dB over windows 5 to 11 against the
-       transmitted carriers and the true channel with the linear phase ramp
-       and the gain removed, so the climb arises before the equalizer,
-       probably from a carrier-frequency error after lock.
+   * - top_d_uc1_low, top_d_uc1_agc
+     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+       noise floor (low) or brought to full scale by its own gain control
+       (agc). The model of the noise-weighted combining of eq.rst gives
+       15.67 dB over the 40 symbols from its first output symbol in both runs,
+       against 21.05 dB for the ideal maximal-ratio receiver, so the 1.5 dB
+       figure cannot be met by a design that follows the specification
+       (gen_signal.py d_uc1_agc and d_uc1_low). The noise residual of the
+       strong branch reads 14 to 66 times its true noise power in TRACK and
+       in the first 15 LOCKED symbols (0 ppm, more at 20 ppm), while the loops
+       still move the window and the carrier, and the 1/8 smoothing, loaded
+       with the first measurement, carries that excess for about 30 passes.
+       The weak branch then enters at nearly equal weight. With the smoothing
+       restarted at LOCKED, the same model gives 20.74 dB. Until the
+       noise-weighted equalizer is in the design, the design weighs by
+       channel power alone (11.98 dB against 12.26 dB in agc, make test of
+       the previous release).
+   * - top_d_dr18
+     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
+       branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
+       25.5 samples before the ISI-free region of the two branches' paths,
+       because guard centering uses the profile of the primary branch alone.
+       Guard centering from both branches is not built.
+   * - top_d_quiet_b1
+     - Variant D with branch 1 at noise only while its ADC strobes: the run
+       meets the use case 1 figures (21.82 dB against 21.79 dB for the model
+       and 21.85 dB for the ideal receiver, RMS timing error 0.0091 samples),
+       but its CSI departs from the model's by 3.82 dB RMS after one common
+       scale (limit 1 dB). The design's CSI starts at 2 on the first output
+       symbol, where the model of eq.rst gives 293, and grows by about 8/7 per
+       symbol to 234 after 39 symbols (model 506), as if the first noise
+       measurement had compared the pilots with uncorrelated stored values. In
+       top_d_mrc the design's CSI rises from 4 to 27 over 15 symbols against
+       478 to 851 (the test passes because CSI below 16 is not compared).
+   * - top_d_rejoin_b1
+     - Since the noise-weighted equalizer, branch 1 is not combined again
+       after its strobes return and firmware enables it: the design stays at
+       branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
+       the model combines both from symbol 33 (about 25 dB), so the run gives
+       22.28 dB against the model's 23.17 dB. It passed before.
+   * - top_clean_m2
+     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
+       against the model's 50.03 dB on the five symbols both put out, against
+       the 1 dB margin of the pair tests, because no implementation floor per
+       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
+       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
+       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
+       46.33 dB) pass.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes never
        acquires (no lock in 36 symbols in mode 1). Before any error record
@@ -161,8 +182,12 @@ Weaknesses
 - The model turns stored pilots and the previous continual pilots by the
   movement of A + r, like the design, so a drift carried by phase steps
   rather than by the Farrow rate is turned as if the channel had moved.
-- Use case 3 trials hold 14 symbols, so a trial that locks after 14 symbols
+- Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
+- The model takes the delay profile from the whole pilot store at every
+  guard. The span of one or two symbols that ctl.profile_symbols selects
+  (eq.rst, section "Grid channel") is not modelled, so the model's lock
+  timeline can lag the design's.
 - SYNC_STATUS hides the sync fields for exactly one cycle after a soft
   restart, which matches the present lag of jcs_acq (pair cleared) behind
   jcs_loop (SEARCH). The register unit test emulates that lag, and no
@@ -288,13 +313,18 @@ Weaknesses
 - A branch whose error record is incoherent once, beside a coherent branch,
   restarts its warm-up, so it stays out of the combination for P symbols
   after it recovers, even if the record was a single miss near the threshold.
-- The combination weights each branch by |H_b|^2, which is maximal-ratio
-  combining only when both branches have the same noise power in carrier
-  units. A branch behind its own gain control, 20 dB below the other and
-  brought to full scale, enters with a weight close to the good branch's
-  (top_d_uc1_agc, 10.65 dB against the perfect receiver's 21 dB). A per-branch
-  noise estimate, which no unit provides yet, is needed for true maximal-ratio
-  weights.
+- jcs_eq measures a branch's noise from the change of each pilot over the P
+  symbols between two observations, after one common phase is removed. A
+  channel that changes within P symbols (Doppler, or a step of the channel
+  such as the one of use case 4) counts as noise, so that branch's weight
+  falls until the smoothing (weight 1/8) has forgotten the change. The unit
+  tests use static channels only.
+- jcs_eq puts a symbol out only when a branch has a measured noise power,
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
+  more than the store alone. A branch that rejoins is combined one symbol
+  later than before for the same reason (eq_mrc, eq_loss).
+- At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
+  dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would
