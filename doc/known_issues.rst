@@ -39,16 +39,6 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_uc4
-     - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
-       overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
-       window taken after the channel step, leaves without the discontinuity
-       flag. Its packet starts before jcs_loop's verdict on its own error
-       record, and jcs_eq flags only the P - 1 windows after a record that
-       jumped (stream.rst). Flagging it would need the packet held until the
-       verdict. On 98862a1 the window was still 5.76 samples from the centre
-       10 symbols after the step, because a false profile path had moved r to
-       +21.3 samples on this single-path channel.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
@@ -128,9 +118,14 @@ Features not yet built or not tested
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
   printed beside it.
-- top_uc2_guard measures the reacquisition after the broadcaster's guard
-  change from the design's lock messages against the truth. Its symbols are
-  not compared with the model after the change.
+- The model does not reacquire after the broadcaster's guard change in
+  top_uc2_guard (guard 1/8 to 1/16 at transmitted symbol 20). It keeps the
+  old guard and puts out symbols 20 to 36 at -3 to -23 dB, and nothing after
+  36. The design relocks 14.1 symbols after the change and gives 21.75 dB on
+  its 10 symbols from transmitted symbol 24 on, against 21.79 dB of the
+  perfect receiver. So the symbols after the change are compared with the
+  perfect receiver (limit 1.5 dB), and the comparison with the model is
+  one-sided there.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase
@@ -138,8 +133,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- SymbiYosys proofs (make formal, in the CI command) exist only for the
-  commit sequencer and the table engine of jcs_csr.
+- The accounting of jcs_fft is proved for its collector only (fft_collect,
+  variant S): every window taken becomes one job, one counted overrun or,
+  cut short by an abort, nothing. That every job leaves the engine as one
+  output symbol is not proved. A proof of the whole unit with the buffer
+  memory cut out ran for 25 minutes under abc pdr without converging and is
+  not part of make formal.
+- The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
+  only. eq_stream proves the order, framing and accounting of the output
+  beats but not their data, because the buffer RAM is cut out.
+- loop_actuators assumes that jcs_pilot delivers at most one error record
+  between two boundaries and none while the controller still works on the
+  previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
+  proved at the top level.
 - make pnr was not run. Variant D has 421,567 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
@@ -270,6 +276,12 @@ Weaknesses
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
   top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
   an integer correction (fifth record after the landing window) rests on that.
+- A new error record clears err_late_q in jcs_loop. If it arrived while the
+  previous record was still being computed after its boundary, that late
+  record would issue its window command in the next interval and the new
+  record would then replace it before the boundary. Records come a symbol
+  apart and the controller needs far less, so the loop proof assumes it
+  away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
   a branch near the coherence threshold can change the primary branch from
   one symbol to the next.
