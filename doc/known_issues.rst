@@ -58,6 +58,14 @@ The table lists the tests and figures that miss the requirements.
        25.5 samples before the ISI-free region of the two branches' paths,
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
+   * - top_d_acq, top_d_acq_quiet
+     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
+       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
+       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
+       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
+       timeline that makes top_uc3 miss. The other trials and the set with
+       one branch at noise only were not finished in this release
+       (acceptance.rst).
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
