@@ -104,9 +104,8 @@ class BranchEqualizer:
     coherent. A branch is usable when its count of consecutive passes before
     this one reaches the warm-up and its noise has been measured in LOCKED, and
     U holds the coherent usable branches, or every usable one when none is
-    coherent.
-    An incoherent branch beside a coherent branch with a valid store restarts
-    its count at this pass. Variant S is the case of one branch.
+    coherent. An incoherent branch beside a coherent branch with a valid store
+    restarts its count at this pass. Variant S is the case of one branch.
     """
 
     def __init__(self, cfg, mode, branches, present, csi_scale=lambda: 1.0, primary=None,
