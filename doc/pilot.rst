@@ -40,7 +40,7 @@ cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, cfg.coh_thres
                                continual-pilot table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
 ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r
 car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not used)
-rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r)
+rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r + W(n))
 prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
 err             jcs_err_if     one error record per symbol, to jcs_loop
 =============== ============== ===============================================================
@@ -63,6 +63,7 @@ jcs_pilot_cpdiff     continual-pilot angle store and phase change between symbol
 jcs_pilot_search     exponent alignment, integer offset search, pattern energies, margins
 jcs_pilot_div        serial restoring divider, one quotient bit per cycle
 jcs_pilot_finish     per-symbol divisions and the error record
+jcs_pilot_drift      window drift W(n) from consecutive timing errors
 jcs_pilot_scan       delay-profile store, strongest bin, sweep, conversion to samples
 jcs_pilot_delay      fixed delay line
 ==================== =================================================================
@@ -288,28 +289,61 @@ descriptor with one field changed:
 
 .. math::
 
-   \mathrm{rot.desc.acc} = (A(n) + r) \bmod 2^{25}
+   \mathrm{rot.desc.acc} = (A(n) + r + W(n)) \bmod 2^{25}
 
-in 1/4096 sample. The residual ramp of rotated symbol n is 2 pi f (A(n)/4096 +
-r + c) / N for a constant c, so jcs_eq turns a pilot stored from symbol m by
-exp(j 2 pi f (acc_n - acc_m) / (4096 N)) to refer it to symbol n, with f = k -
-(K - 1)/2.
+in 1/4096 sample, where W(n) is the window drift of the next section. The
+residual ramp of rotated symbol n is 2 pi f (A(n)/4096 + r + W(n)/4096 + c) / N
+for a constant c, so jcs_eq turns a pilot stored from symbol m by exp(j 2 pi f
+(acc_n - acc_m) / (4096 N)) to refer it to symbol n, with f = k - (K - 1)/2.
+
+Window drift
+============
+
+A(n) counts the shifts and phase steps that the loop applies, but the window
+also moves against the signal by the sampling drift that the Farrow rate does
+not cancel. While the rate settles, the phase steps carry that remainder, so
+A(n) moves although the window stays on the channel, and a pilot store turned
+by A(n) alone goes stale by the drift of every symbol it spans. W(n) adds the
+drift that the timing error shows and A(n) + r does not explain.
+
+For two consecutive records n - 1 and n in ST_TRACK or ST_LOCKED, with
+terr_ok on both, the same mode and no desc.disc.restart on n, the unexplained
+change in 1/4096 sample is
+
+.. math::
+
+   u(n) = \mathrm{terr}(n) - \mathrm{terr}(n-1) - \mathrm{wrap}_{25}\big(A(n) + r(n) - A(n-1) - r(n-1)\big)
+
+A change of more than half a sample is a channel step, a clipped shift or a
+wrapped reading and is left out. Otherwise the estimate e, kept with four
+fraction bits, follows half of it:
+
+.. math::
+
+   e \leftarrow e + \lfloor (16\,u(n) - e) / 2 \rfloor
+
+Every record in ST_TRACK or ST_LOCKED then advances the sum by the estimate,
+W \leftarrow (W + \lfloor (e + 8) / 16 \rfloor) \bmod 2^{25}, and the next symbol
+latches W at its first carrier. A record in another state, after a restart or
+in another mode sets e to 0. W and e are cleared by rst_n and cfg.restart only.
+With the Farrow rate settled, e stays within the noise of the timing error,
+a few thousandths of a sample at 25 dB.
 
 Carrier error
 =============
 
 For every continual pilot of every branch the unit stores its angle after a
 second ramp, a + psi_k rounded to 18 bits, in one of two 256 x 36 stores that
-alternate between symbols. The second ramp uses Ng/2 - A(n)/4096 in place of
-Ng/2 + r,
+alternate between symbols. The second ramp uses Ng/2 - (A(n) + W(n))/4096 in
+place of Ng/2 + r,
 
 .. math::
 
-   \psi_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 - A(n)/4096}{N}
+   \psi_k = 2\pi \left(k - \frac{K-1}{2}\right) \frac{N_g/2 - (A(n) + W(n))/4096}{N}
 
-and is built like the rotator's, with 2^{20+m-g} - A(n) in the step. The
-change between two symbols therefore has the window movement A(n) - A(n-1)
-removed, as the study "Closed-loop OFDM time and frequency synchronization for
+and is built like the rotator's, with 2^{20+m-g} - A(n) - W(n) in the step.
+The change between two symbols therefore has the window movement removed, as
+the study "Closed-loop OFDM time and frequency synchronization for
 ISDB-T" does with the output of its timing controller (section 6.2.4.2,
 equation 6.26). The carrier error is the weighted mean change
 over the pilots and the branches used for the timing error, with the same
@@ -527,9 +561,10 @@ ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an
                       attempt after a gap in the window count, one noise-only     right when set, no flag on noise
                       attempt per mode
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
-                      and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc = A(n) + r, flags exact,
-                      disc, bank, mode, branch set, a soft restart and a reset    cerr within 4 LSB of the reference, cerr_ok rules
-                      in the middle of a symbol
+                      and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc within 24 LSB of A(n) + r +
+                      disc, bank, mode, branch set, a soft restart and a reset    W(n) of the reference, flags exact, cerr within
+                      in the middle of a symbol, eight mode 1 symbols whose       4 LSB of the reference, cerr_ok rules
+                      window drifts 0.037 samples per symbol against A(n)
 phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
                       energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
 profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence

@@ -39,6 +39,7 @@ rtl/pilot/jcs_pilot_cpdiff.sv
 rtl/pilot/jcs_pilot_cptab.sv
 rtl/pilot/jcs_pilot_delay.sv
 rtl/pilot/jcs_pilot_div.sv
+rtl/pilot/jcs_pilot_drift.sv
 rtl/pilot/jcs_pilot_finish.sv
 rtl/pilot/jcs_pilot_pos.sv
 rtl/pilot/jcs_pilot_rotate.sv

@@ -92,6 +92,7 @@ module jcs_pilot
   // ---------------------------------------------------------------------------
   sym_t             sym;
   logic             sym_start;
+  logic [ACC_W-1:0] drift;
   logic             head_valid;
   logic [CAR_W-1:0] head;
   logic             head_pop;
@@ -110,6 +111,7 @@ module jcs_pilot
       .sp_phase_ok  (c1_sp_phase_ok),
       .r            (c1_r),
       .coh_threshold(c1_coh_threshold),
+      .drift        (drift),
       .sym          (sym)
   );
 
@@ -247,7 +249,7 @@ module jcs_pilot
   assign rot.i        = rot_i;
   assign rot.q        = rot_q;
   assign rot.exponent = rot_rec.exponent;
-  // rot.desc.acc carries A(n) + r, the offset the rotated carriers are
+  // rot.desc.acc carries A(n) + r + W(n), the offset the rotated carriers are
   // referred to, so jcs_eq turns stored pilots by its change between symbols
   always_comb begin
     rot.desc     = sym.desc;
@@ -456,6 +458,17 @@ module jcs_pilot
       .err_prof_first(err.prof_first),
       .err_prof_last (err.prof_last),
       .err_coherent  (err.coherent)
+  );
+
+  // Window drift left to the phase steps, from consecutive timing errors
+  jcs_pilot_drift u_drift (
+      .clk    (clk),
+      .rst_n  (unit_rst_n),
+      .sym    (sym),
+      .record (err.valid),
+      .terr   (err.terr),
+      .terr_ok(err.terr_ok),
+      .drift  (drift)
   );
 
 endmodule

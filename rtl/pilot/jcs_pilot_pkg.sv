@@ -70,7 +70,8 @@ package jcs_pilot_pkg;
     logic [RAMP_W-1:0]                   ramp_start;
     logic [RAMP_W-1:0]                   cp_step;
     logic [RAMP_W-1:0]                   cp_start;
-    logic [ACC_W-1:0]                    rot_acc;        // A(n) + r
+    logic [ACC_W-1:0]                    rot_acc;        // A(n) + r + W(n)
+    logic [ACC_W-1:0]                    moved;          // A(n) + r
     logic [7:0]                          coh_threshold;
   } sym_t;
 

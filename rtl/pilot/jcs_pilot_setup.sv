@@ -15,6 +15,7 @@ module jcs_pilot_setup
     input  logic                     sp_phase_ok,
     input  logic signed [TERR_W-1:0] r,
     input  logic        [       7:0] coh_threshold,
+    input  logic        [ ACC_W-1:0] drift,
     output sym_t                     sym
 );
 
@@ -43,6 +44,7 @@ module jcs_pilot_setup
   logic                     held_phase_ok;
   logic signed [TERR_W-1:0] held_r;
   logic        [       7:0] held_coh;
+  logic        [ ACC_W-1:0] held_drift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -61,6 +63,7 @@ module jcs_pilot_setup
       held_phase <= sp_phase;
       held_r     <= r;
       held_coh   <= coh_threshold;
+      held_drift <= drift;
     end
   end
 
@@ -74,6 +77,8 @@ module jcs_pilot_setup
   logic        [  RAMP_W-1:0] ramp_step;
   logic        [  RAMP_W-1:0] cp_step;
   logic        [   ACC_W-1:0] rot_acc;
+  logic        [   ACC_W-1:0] moved;
+  logic        [   ACC_W-1:0] position;
   logic        [  RAMP_W-1:0] guard_term;
   logic        [PSHIFT_W+1:0] shift_x2;
   logic        [PSHIFT_W+1:0] shift_x3;
@@ -96,16 +101,20 @@ module jcs_pilot_setup
   end
 
   // The rotator removes the intended offset Ng/2 + r. The continual-pilot
-  // angles take Ng/2 - A(n) instead, so the change between two symbols has the
-  // window movement between them removed.
+  // angles take Ng/2 - A(n) - W(n) instead, so the change between two symbols
+  // has the window movement between them removed, including the drift W that
+  // the phase steps in A(n) only cancel.
+  assign position = held_desc.acc + held_drift;
+
   always_ff @(posedge clk) begin
     period      <= period_next;
     pattern_mod <= mod_period(3'(held_desc.pattern) + 3'(held_phase), period_next);
     window_mod  <= mod_period(3'(held_desc.pattern), period_next);
     reference   <= REF_W'(guard_term) + REF_W'(held_r);
     ramp_step   <= (guard_term + RAMP_W'(held_r)) << (2 - int'(held_desc.mode));
-    cp_step     <= (guard_term - held_desc.acc) << (2 - int'(held_desc.mode));
-    rot_acc     <= held_desc.acc + ACC_W'(held_r);
+    cp_step     <= (guard_term - position) << (2 - int'(held_desc.mode));
+    rot_acc     <= position + ACC_W'(held_r);
+    moved       <= held_desc.acc + ACC_W'(held_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -166,6 +175,7 @@ module jcs_pilot_setup
     sym.cp_step       = cp_step;
     sym.cp_start      = cp_start;
     sym.rot_acc       = rot_acc;
+    sym.moved         = moved;
     sym.coh_threshold = held_coh;
   end
 

@@ -315,6 +315,38 @@ def cp_terms(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
     return result
 
 
+class DriftRef:
+    """Window drift D(n) that A(n) + r does not carry, from consecutive timing
+    errors: the estimate follows half of each unexplained change within half a
+    sample, and D advances by the rounded estimate at every tracked record, so
+    the value after symbol n applies to symbol n + 1."""
+
+    LIMIT = 2048
+    FRAC = 4
+
+    def __init__(self):
+        self.estimate = 0
+        self.drift = 0
+        self.prev = None
+
+    def record(self, symbol, mode, moved, terr_lsb, tracked=True, restart=False):
+        if not tracked:
+            self.estimate = 0
+            self.prev = None
+            return
+        fresh = restart or (self.prev is not None and self.prev[1] != mode)
+        if fresh:
+            self.estimate = 0
+        elif self.prev is not None and self.prev[0] + 1 == symbol:
+            change = (moved - self.prev[2] + (1 << 24)) % (1 << 25) - (1 << 24)
+            unexplained = terr_lsb - self.prev[3] - change
+            if abs(unexplained) <= self.LIMIT:
+                self.estimate += ((unexplained << self.FRAC) - self.estimate) >> 1
+        rounded = (self.estimate + (1 << (self.FRAC - 1))) >> self.FRAC
+        self.drift = (self.drift + rounded) % (1 << 25)
+        self.prev = (symbol, mode, moved, terr_lsb)
+
+
 def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard, weights=None):
     """Mean continual-pilot phase change in ANG LSB, with the window movement
     between the two symbols, A(n) - A(n-1), removed."""

@@ -426,24 +426,33 @@ def test_phase(args):
 # -----------------------------------------------------------------------------
 # Rotator, pilot flags and carrier error
 # -----------------------------------------------------------------------------
+# The drift D(n) follows timing errors, so the reference's own readings leave it
+# a few LSB (1/4096 sample) from the unit's
+ACC_TOLERANCE = 24
+
+
 def test_rotator(args):
     pilots = ref.PilotSet()
     stim = ref.Stimulus(os.path.join(args.work, "rotator.stim"), pilots, gap_prob=0.05)
     rng = np.random.default_rng(16)
+    drift = ref.DriftRef()
     plan = []
     symbol = 300
     step = 0.0021
-    tau = 2.3
-    sequences = [(0, 1, 6), (1, 3, 3), (2, 0, 3)]
-    for mode, guard, length in sequences:
+    # The last sequence drifts against A(n) as phase steps that only cancel a
+    # sampling drift would, and its window moves by a few samples only, so the
+    # timing error never wraps there.
+    sequences = [(0, 1, 6, 40, 0.0), (1, 3, 3, 40, 0.0), (2, 0, 3, 40, 0.0), (0, 1, 8, 2, 0.037)]
+    for mode, guard, length, reach, creep in sequences:
         n = ref.fft_size(mode)
-        acc = int(rng.integers(0, n * 4096))
+        acc = int(rng.integers(0, n * 4096)) if reach > 2 else n * 2048
+        tau = 2.3
         common = rng.uniform(0, 6.3)
         prev = None
         for number in range(length):
             phase = int(rng.integers(0, pilots.period))
-            disc = 1 if (mode == 0 and number == 3) else 0
-            bank = 1 if (mode == 0 and number == 4) else 0
+            disc = 1 if (mode == 0 and reach > 2 and number == 3) else 0
+            bank = 1 if (mode == 0 and reach > 2 and number == 4) else 0
             start = -ref.guard_len(mode, guard) / 2 + acc / 4096 + tau
             parts = []
             for b in range(args.branches):
@@ -451,27 +460,37 @@ def test_rotator(args):
                 y = ref.receive(x, mode, start, paths=((0.0, 1.0 - 0.3 * b),), snr_db=30,
                                 common=common + 0.7 * b, rng=rng)
                 parts.append(ref.quantize(y))
-            r_q12 = int(rng.integers(-64 * 4096, 64 * 4096))
+            r_q12 = int(rng.integers(-64 * 4096, 64 * 4096)) if reach > 2 else 0
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, acc=acc,
                         bank=bank, disc=disc, phase=phase, r_q12=r_q12)
+            position_now = (acc + drift.drift) % (1 << 25)
             cerr = None
             continuous = prev is not None and disc == 0 and prev[3] == bank
+            terr, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
+                                               phase, r_q12 / 4096, detail=True)
             if continuous:
                 cp_sets = ref.cp_terms(complex_of(prev[0]), complex_of(parts), pilots, mode,
-                                       prev[1], acc, guard)
-                _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                                phase, r_q12 / 4096, detail=True, cp_sets=cp_sets)
+                                       prev[1], position_now, guard)
+                terr, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard,
+                                                   symbol, phase, r_q12 / 4096, detail=True,
+                                                   cp_sets=cp_sets)
                 cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
-                                    prev[1], acc, guard, weights)
-            plan.append((symbol, mode, guard, acc, phase, parts, cerr, r_q12))
-            prev = (parts, acc, symbol, bank)
+                                    prev[1], position_now, guard, weights)
+            want_acc = (position_now + r_q12) % (1 << 25)
+            plan.append((symbol, mode, guard, want_acc, phase, parts, cerr, r_q12))
+            drift.record(symbol, mode, (acc + r_q12) % (1 << 25), int(round(terr * 4096)))
+            prev = (parts, position_now, symbol, bank)
             symbol += 1
-            move = int(rng.integers(-40, 40)) * 4096 + int(rng.integers(-4096, 4096))
+            move = int(rng.integers(-reach, reach)) * 4096 + int(rng.integers(-4096, 4096))
             acc = (acc + move) % (n * 4096)
+            tau += creep
             common += step * 2 * math.pi
     # In D, a symbol read from branch A alone although its descriptor names
     # both branches is measured from A; the carrier error needs two symbols of
-    # the same branch set.
+    # the same branch set. A skipped symbol number keeps the first of them apart
+    # from the drifting sequence, which is in the same mode.
+    print(f"drift D after the drifting sequence: {drift.drift} / 4096 samples")
+    symbol += 1
     if args.branches == 2:
         mode, guard = 0, 1
         common = 0.4
@@ -485,12 +504,15 @@ def test_rotator(args):
                 y = ref.receive(x, mode, start, snr_db=30, common=common + b, rng=rng)
                 parts.append(ref.quantize(y))
             stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc, mask=3)
+            position_now = (acc + drift.drift) % (1 << 25)
             cerr = None
             if number == 2:
-                cerr = ref.cerr_ref(complex_of(prev), complex_of(parts), pilots, mode, acc, acc,
-                                    guard)
-            plan.append((symbol, mode, guard, acc, 0, parts, cerr, 0))
-            prev = parts
+                cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
+                                    prev[1], position_now, guard)
+            plan.append((symbol, mode, guard, position_now, 0, parts, cerr, 0))
+            terr = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, 0, 0.0)
+            drift.record(symbol, mode, acc, int(round(terr * 4096)))
+            prev = (parts, position_now)
             symbol += 1
             common += step * 2 * math.pi
 
@@ -510,6 +532,7 @@ def test_rotator(args):
         if number % 2 == 0:
             cut_symbols.append(symbol)
         else:
+            # The restart before this symbol cleared the drift
             plan.append((symbol, mode, guard, 0, 0, parts, None, 0))
         symbol += 1
     cut_rows = (cut + 1) * args.branches
@@ -520,7 +543,7 @@ def test_rotator(args):
     position = 0
     worst = 0.0
     total = 0
-    for number, (symbol, mode, guard, acc, phase, parts, cerr, r_q12) in enumerate(plan):
+    for number, (symbol, mode, guard, want_acc, phase, parts, cerr, r_q12) in enumerate(plan):
         if symbol - 1 in cut_symbols:
             # carriers accepted before the restart may leave the pipeline or not
             left = [row for row in rot[position:] if row[10] == symbol - 1]
@@ -551,8 +574,10 @@ def test_rotator(args):
             check.expect(mine[0, 7] == int(b == 0) and mine[-1, 8] == int(b == len(parts) - 1),
                          "sos and eos")
             check.expect(np.all(mine[:, 10] == symbol), "descriptor symbol")
-            check.expect(np.all(mine[:, 11] == (acc + r_q12) % (1 << 25)),
-                         f"symbol {symbol}: rot.desc.acc {mine[0, 11]} for A(n) + r")
+            gap = (int(mine[0, 11]) - want_acc + (1 << 24)) % (1 << 25) - (1 << 24)
+            check.expect(np.all(mine[:, 11] == mine[0, 11]) and abs(gap) <= ACC_TOLERANCE,
+                         f"symbol {symbol}: rot.desc.acc {mine[0, 11]} for A(n) + r + D(n) "
+                         f"{want_acc}")
         e = ref.err_dict(err[number]) if number < len(err) else {}
         if cerr is None:
             print(f"symbol {symbol} mode {mode + 1}: cerr_ok {e.get('cerr_ok')} (no reference)")
@@ -830,6 +855,7 @@ def test_coherence(args):
     # consecutive symbols of one mode, so the unit takes every symbol after the
     # first as continuous with the one before, also across the cases
     last = None
+    drift = ref.DriftRef()
     for name, level in cases:
         base = int(rng.integers(0, n * 4096))
         acc = base
@@ -860,21 +886,25 @@ def test_coherence(args):
             stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc,
                         exponents=exps, disc=int(number == 0))
             comp = complex_of(parts)
+            position = (acc + drift.drift) % (1 << 25)
             cp_sets = None
             if number > 0:
-                cp_sets = ref.cp_terms(last[0], comp, pilots, mode, last[1], acc, guard)
+                cp_sets = ref.cp_terms(last[0], comp, pilots, mode, last[1], position, guard)
             combined, coherent, weights, alone = ref.terr_ref(comp, pilots, mode, guard, symbol,
                                                               0, 0.0, detail=True, cp_sets=cp_sets)
-            last = (comp, acc)
+            drift.record(symbol, mode, acc, int(round(combined * Q12)))
+            last = (comp, position)
             cerr = cerr_a = None
             if prev is not None:
-                cerr = ref.cerr_ref(prev[0], comp, pilots, mode, prev[1], acc, guard, weights)
-                cerr_a = ref.cerr_ref(prev[0][:1], comp[:1], pilots, mode, prev[1], acc, guard)
+                cerr = ref.cerr_ref(prev[0], comp, pilots, mode, prev[1], position, guard,
+                                    weights)
+                cerr_a = ref.cerr_ref(prev[0][:1], comp[:1], pilots, mode, prev[1], position,
+                                      guard)
             aligned = [y * 2.0 ** (e - exps[0]) for y, e in zip(comp, exps)]
             energy = ref.energy_ref(aligned, pilots, mode, symbol, 0, weights)
             plan.append((name, symbol, combined, coherent, weights, alone, cerr, cerr_a, energy,
                          number))
-            prev = (comp, acc)
+            prev = (comp, position)
             symbol += 1
             acc = (acc + int(rng.integers(-3, 4)) * 4096 + int(rng.integers(-900, 900))) % \
                 (n * 4096)
