@@ -91,8 +91,11 @@ def compare(label, mantissa, exponent, reference, stages, size, input_exponent, 
         status = "BOUND"
     if not exact:
         status += " MODEL"
+    signal = float(np.mean(np.abs(reference) ** 2)) / 4.0 ** exponent
+    sqnr = 10 * np.log10(signal / max(rms ** 2, 1e-30))
     print(f"{label}: exponent {exponent} (model {model_exponent}), error rms {rms:.2f} "
-          f"<= {limit_rms:.2f}, max {peak:.2f} <= {limit_max:.2f} LSB, {status}")
+          f"<= {limit_rms:.2f}, max {peak:.2f} <= {limit_max:.2f} LSB, SQNR {sqnr:.1f} dB, "
+          f"{status}")
     if status != "ok":
         failures.append(label)
     return exponent
