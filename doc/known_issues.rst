@@ -82,27 +82,6 @@ The table lists the tests and figures that miss the requirements.
        the primary branch is branch 0 by activity, and only the primary is
        correlated, so no window and no coherence ever arrive to change it.
        The model acquires on the branch with signal and gives 20.25 dB.
-   * - top_pair_m1g0, top_pair_m1g3
-     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
-       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
-       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
-       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
-       the record of window 6 and the compared symbols are later ones. There the
-       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
-       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
-       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
-       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
-       error is 0.008 samples, so the remaining gap is not the carrier
-       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16).
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 pair, which passed at the start of this release:
-       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
-       drift of the pair (5 ppm) left to phase steps while the Farrow rate
-       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
-       zero timing gains, did not lock with 1527a8c because guard centering
-       could not settle at r_k zero, and passes again on 17cdcae.
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -164,8 +143,10 @@ Weaknesses
   half-height centres of the confirming pulses, not from the averaged apex
   positions, and its streak rule compares peaks only within each pair.
 - The model turns stored pilots and the previous continual pilots by the
-  movement of A + r, like the design, so a drift carried by phase steps
-  rather than by the Farrow rate is turned as if the channel had moved.
+  movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
+  drift carried by phase steps rather than by the Farrow rate is turned in
+  the model as if the channel had moved, and the design reads above the
+  model while the rate settles (top_pair_m1g3: 49.41 dB against 42.73 dB).
 - Use case 3 trials hold 14 symbols, so a trial that locks after 14 symbols
   is reported as no lock, without its lock time.
 - SYNC_STATUS hides the sync fields for exactly one cycle after a soft
@@ -179,12 +160,13 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
-  the reference study does. When phase steps follow a sampling drift that the
-  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
-  the drift per symbol left to the steps, f_cp the mean carrier offset of the
-  table entries from the band centre), the same mechanism as the pilot-store
-  entry below. It is not measured.
+- jcs_pilot takes the window drift W(n) for the next symbol from the last
+  change of the timing error that A(n) + r does not explain (pilot.rst,
+  section "Window drift"), so W(n) is one symbol late when that change moves,
+  as in the first tracked symbols of a mode 3 pull-in while the Farrow rate
+  jumps. A change of more than half a sample per symbol is not followed, and
+  a channel whose delay moves by itself is followed like a drift, which is
+  what the pilot store needs.
 - jcs_pilot adds the branches in use without coherence weights in the offset
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D

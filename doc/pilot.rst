@@ -315,19 +315,15 @@ change in 1/4096 sample is
    u(n) = \mathrm{terr}(n) - \mathrm{terr}(n-1) - \mathrm{wrap}_{25}\big(A(n) + r(n) - A(n-1) - r(n-1)\big)
 
 A change of more than half a sample is a channel step, a clipped shift or a
-wrapped reading and is left out. Otherwise the estimate e, kept with four
-fraction bits, follows half of it:
+wrapped reading and is left out. Otherwise it becomes the estimate e for the
+next symbol. The last change is taken rather than an average because the
+remainder that the steps carry shrinks within a few symbols once the Farrow
+rate moves, and the timing error is precise enough (a few thousandths of a
+sample at 25 dB) that averaging buys little.
 
-.. math::
-
-   e \leftarrow e + \lfloor (16\,u(n) - e) / 2 \rfloor
-
-Every record in ST_TRACK or ST_LOCKED then advances the sum by the estimate,
-W \leftarrow (W + \lfloor (e + 8) / 16 \rfloor) \bmod 2^{25}, and the next symbol
-latches W at its first carrier. A record in another state, after a restart or
-in another mode sets e to 0. W and e are cleared by rst_n and cfg.restart only.
-With the Farrow rate settled, e stays within the noise of the timing error,
-a few thousandths of a sample at 25 dB.
+Every record in ST_TRACK or ST_LOCKED then adds the estimate to W, modulo
+2^25, and the next symbol latches W at its first carrier. A record in another state, after a restart or in another mode sets e
+to 0. W and e are cleared by rst_n and cfg.restart only.
 
 Carrier error
 =============
@@ -522,6 +518,39 @@ car to rot, every carrier          21             make run-pilot_s_rotator
 car.eos to err.valid               227 to 235     every pilot unit test
 prof.last to scan result           2,087          make run-pilot_s_profile
 ================================== ============== ================================
+
+Implementation floor
+====================
+
+On a clean channel the output MER is set by the block's arithmetic and the
+algorithm rather than by noise. The clean pair runs (one path, no noise, 5 ppm
+sampling offset and a carrier offset of 1.6 spacings) measure it. The table
+gives the MER over the symbols that the design and the model both put out,
+for the design, the model of the same algorithm in floating point and the
+perfect receiver, and the design's last two symbols alone.
+
+========== ============================ ======== ======== ========= ================
+Pair       Make target                  Design   Model    Perfect   Last two symbols
+========== ============================ ======== ======== ========= ================
+m1g0       run-top_pair_m1g0            45.68 dB 43.25 dB 48.22 dB  49.1, 49.8 dB
+m1g3       run-top_pair_m1g3            49.41 dB 42.73 dB 58.71 dB  52.2, 52.2 dB
+m3g0       run-top_pair_m3g0            45.19 dB 41.45 dB 58.23 dB  46.3, 44.9 dB
+========== ============================ ======== ======== ========= ================
+
+The transform adds noise 77 to 80 dB below the signal (fft.rst, section
+"Accuracy"), and the timing and carrier errors of the unit equal the model's
+estimators applied to the design's own FFT output within one LSB (records 2
+to 12 of the m1g3 run, an offline comparison). The word widths therefore do
+not set the floor in any mode. What is left to the perfect receiver belongs to
+the algorithm, which the model shares: the cubic Farrow interpolator, the
+linear interpolation between grid carriers and pilots up to three symbols old.
+
+Before W(n) was added, the floor was 42 to 43.5 dB in mode 1 and 35 dB in
+mode 3. The phase steps were cancelling the part of the 5 ppm drift that the
+Farrow rate had not yet taken (about 14/4096 sample per symbol in m1g3), so
+A(n) moved while the window stayed on the channel, and jcs_eq turned every
+stored pilot by that movement. The error of an equalized carrier was a phase
+ramp across the band that grew with the age of its pilots.
 
 Verification
 ============

@@ -14,10 +14,9 @@ module jcs_pilot_drift
     output logic        [ ACC_W-1:0] drift
 );
 
-  localparam int FRAC = 4;  // fraction bits of the drift estimate
   localparam int U_W = TERR_W + 2;
-  localparam int EST_W = U_W + FRAC;
   localparam int U_LIMIT = 2048;  // half a sample, in 1/4096 sample
+  localparam int EST_W = 13;
 
   // ---------------------------------------------------------------------------
   // Previous record
@@ -55,16 +54,14 @@ module jcs_pilot_drift
   // ---------------------------------------------------------------------------
   // Movement of the error not explained by A(n) + r
   // ---------------------------------------------------------------------------
-  logic        [      2:0] take;
-  logic        [      3:0] advance;
-  logic        [      2:0] clear;
+  logic        [      1:0] take;
+  logic        [      2:0] advance;
+  logic        [      1:0] clear;
   logic signed [  U_W-1:0] terr_change;
   logic signed [  U_W-1:0] moved_change;
   logic signed [  U_W-1:0] unexplained;
-  logic signed [EST_W-1:0] deviation;
   logic                    in_range;
   logic signed [EST_W-1:0] estimate;
-  logic        [ACC_W-1:0] estimate_round;
 
   // Every tracked record advances the sum, and a record that follows the
   // previous one also updates the estimate first. A record outside tracking,
@@ -75,9 +72,9 @@ module jcs_pilot_drift
       advance <= '0;
       clear   <= '0;
     end else begin
-      take    <= {take[1:0], record && follows};
-      advance <= {advance[2:0], record && tracking};
-      clear   <= {clear[1:0], record && fresh};
+      take    <= {take[0], record && follows};
+      advance <= {advance[1:0], record && tracking};
+      clear   <= {clear[0], record && fresh};
     end
   end
 
@@ -87,29 +84,29 @@ module jcs_pilot_drift
     terr_change  <= U_W'(terr) - U_W'(prev_terr);
     moved_change <= U_W'($signed(sym.moved - prev_moved));
     unexplained  <= terr_change - moved_change;
-    deviation    <= (EST_W'(unexplained) <<< FRAC) - estimate;
-    in_range     <= (unexplained <= U_W'(U_LIMIT)) && (unexplained >= -U_W'(U_LIMIT));
   end
+
+  assign in_range = (unexplained <= U_W'(U_LIMIT)) && (unexplained >= -U_W'(U_LIMIT));
 
   // ---------------------------------------------------------------------------
   // Drift estimate and its sum
   // ---------------------------------------------------------------------------
-  // A change beyond half a sample is a jump of the channel or a wrapped
-  // reading, not drift, so it is left out of the estimate.
-  assign estimate_round = ACC_W'((estimate + EST_W'(1 << (FRAC - 1))) >>> FRAC);
-
+  // The last change is the estimate, because the remainder that the steps
+  // carry shrinks quickly while the Farrow rate settles. A change beyond half
+  // a sample is a jump of the channel or a wrapped reading, not drift, and is
+  // left out.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       estimate <= '0;
       drift    <= '0;
     end else begin
-      if (clear[2]) begin
+      if (clear[1]) begin
         estimate <= '0;
-      end else if (take[2] && in_range) begin
-        estimate <= estimate + (deviation >>> 1);
+      end else if (take[1] && in_range) begin
+        estimate <= EST_W'(unexplained);
       end
-      if (advance[3]) begin
-        drift <= drift + estimate_round;
+      if (advance[2]) begin
+        drift <= drift + ACC_W'(estimate);
       end
     end
   end

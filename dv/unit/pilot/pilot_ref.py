@@ -316,13 +316,12 @@ def cp_terms(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
 
 
 class DriftRef:
-    """Window drift D(n) that A(n) + r does not carry, from consecutive timing
-    errors: the estimate follows half of each unexplained change within half a
-    sample, and D advances by the rounded estimate at every tracked record, so
-    the value after symbol n applies to symbol n + 1."""
+    """Window drift W(n) that A(n) + r does not carry, from consecutive timing
+    errors: the last unexplained change within half a sample is the estimate,
+    and W advances by it at every tracked record, so the value after symbol n
+    applies to symbol n + 1."""
 
     LIMIT = 2048
-    FRAC = 4
 
     def __init__(self):
         self.estimate = 0
@@ -341,9 +340,8 @@ class DriftRef:
             change = (moved - self.prev[2] + (1 << 24)) % (1 << 25) - (1 << 24)
             unexplained = terr_lsb - self.prev[3] - change
             if abs(unexplained) <= self.LIMIT:
-                self.estimate += ((unexplained << self.FRAC) - self.estimate) >> 1
-        rounded = (self.estimate + (1 << (self.FRAC - 1))) >> self.FRAC
-        self.drift = (self.drift + rounded) % (1 << 25)
+                self.estimate = unexplained
+        self.drift = (self.drift + self.estimate) % (1 << 25)
         self.prev = (symbol, mode, moved, terr_lsb)
 
 

@@ -489,7 +489,7 @@ def test_rotator(args):
     # both branches is measured from A; the carrier error needs two symbols of
     # the same branch set. A skipped symbol number keeps the first of them apart
     # from the drifting sequence, which is in the same mode.
-    print(f"drift D after the drifting sequence: {drift.drift} / 4096 samples")
+    print(f"drift W after the drifting sequence: {drift.drift} / 4096 samples")
     symbol += 1
     if args.branches == 2:
         mode, guard = 0, 1
