@@ -79,14 +79,6 @@ The table lists the tests and figures that miss the requirements.
        branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
        the model combines both from symbol 33 (about 25 dB), so the run gives
        22.28 dB against the model's 23.17 dB. It passed before.
-   * - top_clean_m2
-     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
-       against the model's 50.03 dB on the five symbols both put out, against
-       the 1 dB margin of the pair tests, because no implementation floor per
-       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
-       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
-       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
-       46.33 dB) pass.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes never
        acquires (no lock in 36 symbols in mode 1). Before any error record
@@ -162,7 +154,7 @@ Weaknesses
   movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
   drift carried by phase steps rather than by the Farrow rate is turned in
   the model as if the channel had moved, and the design reads above the
-  model while the rate settles (top_pair_m1g3: 50.82 dB against 42.73 dB).
+  model while the rate settles (top_pair_m1g3: 52.54 dB against 47.65 dB).
 - Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
 - The model takes the delay profile from the whole pilot store at every

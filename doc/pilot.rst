@@ -523,27 +523,34 @@ Implementation floor
 ====================
 
 On a clean channel the output MER is set by the block's arithmetic and the
-algorithm rather than by noise. The clean pair runs (one path, no noise, 5 ppm
-sampling offset and a carrier offset of 1.6 spacings) measure it. The table
-gives the MER over the symbols that the design and the model both put out,
-for the design, the model of the same algorithm in floating point and the
-perfect receiver, and the design's last two symbols alone.
+algorithm rather than by noise. The table gives the MER of the design over
+the symbols that it and the model both put out, the model of the same
+algorithm in floating point, the perfect receiver, and the design's last two
+symbols alone. The pairs have one path, no noise, a 5 ppm sampling offset and
+a carrier offset of 1.6 spacings. The clean runs have no offsets.
 
-========== ============================ ======== ======== ========= ================
-Pair       Make target                  Design   Model    Perfect   Last two symbols
-========== ============================ ======== ======== ========= ================
-m1g0       run-top_pair_m1g0            45.68 dB 43.25 dB 48.22 dB  49.1, 49.8 dB
-m1g3       run-top_pair_m1g3            49.41 dB 42.73 dB 58.71 dB  52.2, 52.2 dB
-m3g0       run-top_pair_m3g0            45.19 dB 41.45 dB 58.23 dB  46.3, 44.9 dB
-========== ============================ ======== ======== ========= ================
+================= ======== ======== ========= ================
+Make target       Design   Model    Perfect   Last two symbols
+================= ======== ======== ========= ================
+run-top_pair_m1g3 52.54 dB 47.65 dB 60.56 dB  54.0, 52.8 dB
+run-top_pair_m3g0 43.27 dB 40.69 dB 56.35 dB  44.4, 43.3 dB
+run-top_clean_m2  51.99 dB 50.03 dB 59.35 dB  53.5, 55.3 dB
+================= ======== ======== ========= ================
 
-The transform adds noise 77 to 80 dB below the signal (fft.rst, section
-"Accuracy"), and the timing and carrier errors of the unit equal the model's
-estimators applied to the design's own FFT output within one LSB (records 2
-to 12 of the m1g3 run, an offline comparison). The word widths therefore do
-not set the floor in any mode. What is left to the perfect receiver belongs to
-the algorithm, which the model shares: the cubic Farrow interpolator, the
-linear interpolation between grid carriers and pilots up to three symbols old.
+The floor lies ahead of the FFT. The transform adds noise 77 to 80 dB below
+the signal (fft.rst, section "Accuracy"). The timing and carrier errors of
+the unit equal the model's estimators applied to the design's own FFT output
+within one LSB (records 2 to 12 of the m1g3 run, compared offline), and the
+FFT output of that run already carries noise 50 to 54 dB below the carriers
+after its static response is removed. The down-converter's Farrow output lies
+54.6 to 61 dB from the ideal interpolation of the same samples (acceptance.rst).
+The floor of about 52 to 55 dB in modes 1 and 2 therefore comes from the front
+end and the algorithm, not from the word widths of jcs_fft and jcs_pilot.
+Without offsets mode 3 reaches the same level (54.57 dB from make
+run-top_clean_m3 before W(n) was added). With the 5 ppm offset the m3g0 run
+ends while the Farrow rate still settles, and its pilots, up to three symbols
+of 10,240 samples old, see the error of W(n), which follows the changing
+remainder one symbol late (section "Window drift").
 
 Before W(n) was added, the floor was 42 to 43.5 dB in mode 1 and 35 dB in
 mode 3. The phase steps were cancelling the part of the 5 ppm drift that the
