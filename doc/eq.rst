@@ -482,8 +482,10 @@ eq_mrc           0.17  0.0007 variant D, branch B joins at symbol 2, both combin
 eq_busy          0.20  0.0010 TREADY held low for three symbol periods, three symbols
                               dropped busy, the stalled packet sent intact afterwards
 eq_unlocked      0.27  0.0016 TRACK and PHASE symbols dropped, warm-up restarted after
-                              PHASE, commit and lock bits of desc.disc on symbols
-                              that follow a packet
+                              PHASE, the noise measured again by the first LOCKED
+                              pass after each (symbols 9 and 16 dropped for it),
+                              commit and lock bits of desc.disc on symbols that
+                              follow a packet
 eq_restart       0.21  0.0026 soft restart mid-packet (packet completes), soft restart
                               mid-symbol (flushed), reset mid-packet, a pass starting
                               in the first cycle after the mid-packet restart and
@@ -575,7 +577,7 @@ still holds the weak pilots, so its estimate is wrong for P symbols, and the
 design and the reference both read 15.0 dB there and about -7 to -9 dB at
 symbol 16, where B is combined alone.
 
-The seventeen tests took 15 s of CPU time in one measured run, not counting
+The nineteen tests took about 20 s of CPU time in one measured run, not counting
 the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
