@@ -338,6 +338,11 @@ module jcs_eq_noise
 
   assign acc_busy = |acc_valid;
 
+  // One store LSB squared in the units of the residual
+  vec_t residual_floor;
+
+  assign residual_floor = (norm_shift >= 6'(GUARD)) ? vec_t'(1) : vec_t'(1) <<< (6'(GUARD) - norm_shift);
+
   always_comb begin
     next_branch = '0;
     for (int b = BRANCHES - 1; b >= 0; b--) begin
@@ -447,7 +452,7 @@ module jcs_eq_noise
         end
         RESIDUAL_NORM: begin
           // R is at least one store LSB squared
-          if (residual <= 0) begin
+          if (residual < residual_floor) begin
             res_mantissa <= RM_W'(1) << (RM_W - 1);
             res_exponent <= rexp_t'(pilot_exponent) + rexp_t'(pilot_exponent) - rexp_t'(RM_W - 1);
           end else if (residual_length >= 6'(RM_W)) begin
