@@ -581,4 +581,7 @@ The nineteen tests took about 20 s of CPU time in one measured run, not counting
 the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
-without that branch is driven), and timing at 390.1 MHz, which no make target of this unit measures.
+without that branch is driven), the residual floor of the noise measurement
+(pilots without noise), a channel that changes between two observations of a
+pilot, profile spans with P other than 4, and timing at 390.1 MHz, which no
+make target of this unit measures.
