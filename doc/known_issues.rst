@@ -318,11 +318,21 @@ Weaknesses
   channel that changes within P symbols (Doppler, or a step of the channel
   such as the one of use case 4) counts as noise, so that branch's weight
   falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only.
+  tests use static channels only. The same holds for a phase ramp across
+  the band while the loops still settle after LOCKED. In top_d_uc1_low
+  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
+  branch's weight is held down and the MER climbs from 10.2 dB at the first
+  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
+  against 20.75 dB for the model. Once settled the design holds 21 dB, the
+  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
+  where the model that combined by channel power alone read 12.3 dB.
+  Removing a phase slope as well as the common phase, or a smoothing that
+  follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
-  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
-  more than the store alone. A branch that rejoins is combined one symbol
-  later than before for the same reason (eq_mrc, eq_loss).
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
+  one of them in LOCKED, one more than the store alone. A branch that
+  rejoins is combined one symbol later than before for the same reason
+  (eq_mrc, eq_loss).
 - At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
   dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
