@@ -20,8 +20,6 @@ module jcs_acq
   localparam int TIME_W = 24;
   localparam int WARM_W = 6;
   localparam int WARM = 32;  // Fs samples, longer than the down-converter's filter span
-  localparam int SEARCH_W = 16;
-  localparam int SEARCH_SAMPLES = 49152;  // 4.8 symbols of mode 3 guard 1/4
 
   typedef enum logic {
     ACQ_SEARCH = 1'b0,
@@ -105,42 +103,20 @@ module jcs_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Corrected timeline and primary branch
+  // Corrected timeline and correlated branches
   // ---------------------------------------------------------------------------
-  logic                       tick;
-  logic        [  TIME_W-1:0] tick_time;
-  logic        [BRANCHES-1:0] good_use;
-  logic                       primary_valid;
-  logic signed [   SMP_W-1:0] primary_i;
-  logic signed [   SMP_W-1:0] primary_q;
+  // Every branch in use is correlated, except those that jcs_loop has found
+  // incoherent while another one is coherent.
+  logic                tick;
+  logic [  TIME_W-1:0] tick_time;
+  logic [BRANCHES-1:0] good_use;
+  logic [BRANCHES-1:0] correlated;
+  logic [BRANCHES-1:0] lane_on;
 
-  logic        [BRANCHES-1:0] choice;
-  logic        [BRANCH_W-1:0] prefer;
-
-  assign tick     = tick_set != '0;
-  assign good_use = in_use & ctl.branch_good[BRANCHES-1:0];
-  assign choice   = (good_use != '0) ? good_use : in_use;
-
-  // Preferred branch if it is a choice, else the lowest choice
-  always_comb begin
-    primary_valid = 1'b0;
-    primary_i     = fs_i[0];
-    primary_q     = fs_q[0];
-    for (int b = BRANCHES - 1; b >= 0; b--) begin
-      if (choice[b]) begin
-        primary_valid = fs_valid[b];
-        primary_i     = fs_i[b];
-        primary_q     = fs_q[b];
-      end
-    end
-    for (int b = 0; b < BRANCHES; b++) begin
-      if (choice[b] && BRANCH_W'(b) == prefer) begin
-        primary_valid = fs_valid[b];
-        primary_i     = fs_i[b];
-        primary_q     = fs_q[b];
-      end
-    end
-  end
+  assign tick       = tick_set != '0;
+  assign good_use   = in_use & ctl.branch_good[BRANCHES-1:0];
+  assign correlated = (good_use != '0) ? good_use : in_use;
+  assign lane_on    = tick_set & correlated;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -162,22 +138,26 @@ module jcs_acq
   logic signed [        31:0] sum_re;
   logic signed [        31:0] sum_im;
   logic        [        31:0] sum_energy;
+  logic signed [        31:0] sum1_re;
+  logic signed [        31:0] sum1_im;
   logic                       met_valid;
   logic        [         3:0] met_pair;
   logic        [  TIME_W-1:0] met_time;
   logic        [METRIC_W-1:0] met_rho;
   logic signed [   ANG_W-1:0] met_angle;
+  logic                       met_branch;
   logic                       ev_valid;
   logic        [         3:0] ev_pair;
   logic        [  TIME_W-1:0] ev_start;
   logic signed [   ANG_W-1:0] ev_angle;
   logic        [METRIC_W-1:0] ev_metric;
+  logic                       ev_branch;
   logic                       pk_valid;
   logic        [         3:0] pk_pair;
   logic        [   BIN_W-1:0] pk_lead;
   logic        [   BIN_W-1:0] pk_trail;
 
-  assign corr_sample = tick && primary_valid;
+  assign corr_sample = tick;
 
   // NCO correction in force for the angle bookkeeping of the trackers
   logic signed [NCO_W-1:0] nco_corr;
@@ -191,14 +171,16 @@ module jcs_acq
   end
 
   jcs_acq_corr #(
+      .LANES (BRANCHES),
       .TIME_W(TIME_W)
   ) u_corr (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
       .sample_valid(corr_sample),
-      .sample_i    (primary_i),
-      .sample_q    (primary_q),
+      .sample_on   (lane_on),
+      .sample_i    (fs_i),
+      .sample_q    (fs_q),
       .sample_time (tick_time),
       .busy        (corr_busy),
       .sum_valid   (sum_valid),
@@ -207,10 +189,13 @@ module jcs_acq
       .sum_time    (sum_time),
       .sum_re      (sum_re),
       .sum_im      (sum_im),
-      .sum_energy  (sum_energy)
+      .sum_energy  (sum_energy),
+      .sum1_re     (sum1_re),
+      .sum1_im     (sum1_im)
   );
 
   jcs_acq_metric #(
+      .LANES (BRANCHES),
       .TIME_W(TIME_W)
   ) u_metric (
       .clk       (clk),
@@ -223,35 +208,40 @@ module jcs_acq
       .sum_re    (sum_re),
       .sum_im    (sum_im),
       .sum_energy(sum_energy),
+      .sum1_re   (sum1_re),
+      .sum1_im   (sum1_im),
       .met_valid (met_valid),
       .met_pair  (met_pair),
       .met_time  (met_time),
       .met_rho   (met_rho),
-      .met_angle (met_angle)
+      .met_angle (met_angle),
+      .met_branch(met_branch)
   );
 
   jcs_acq_peak #(
       .TIME_W(TIME_W)
   ) u_peak (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .acq_cfg  (cfg.cfg.acq),
-      .nco_corr (nco_corr),
-      .met_valid(met_valid),
-      .met_pair (met_pair),
-      .met_time (met_time),
-      .met_rho  (met_rho),
-      .met_angle(met_angle),
-      .ev_valid (ev_valid),
-      .ev_pair  (ev_pair),
-      .ev_start (ev_start),
-      .ev_angle (ev_angle),
-      .ev_metric(ev_metric),
-      .pk_valid (pk_valid),
-      .pk_pair  (pk_pair),
-      .pk_lead  (pk_lead),
-      .pk_trail (pk_trail)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .acq_cfg   (cfg.cfg.acq),
+      .nco_corr  (nco_corr),
+      .met_valid (met_valid),
+      .met_pair  (met_pair),
+      .met_time  (met_time),
+      .met_rho   (met_rho),
+      .met_angle (met_angle),
+      .met_branch(met_branch),
+      .ev_valid  (ev_valid),
+      .ev_pair   (ev_pair),
+      .ev_start  (ev_start),
+      .ev_angle  (ev_angle),
+      .ev_metric (ev_metric),
+      .ev_branch (ev_branch),
+      .pk_valid  (pk_valid),
+      .pk_pair   (pk_pair),
+      .pk_lead   (pk_lead),
+      .pk_trail  (pk_trail)
   );
 
   // ---------------------------------------------------------------------------
@@ -321,33 +311,7 @@ module jcs_acq
         acq.guard       <= guard_e'(ev_pair[1:0]);
         acq.frac_word   <= ev_word;
         acq.metric      <= ev_metric;
-        acq.peak_branch <= prefer;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Search on the other branch
-  // ---------------------------------------------------------------------------
-  // Before jcs_loop has a coherence record every branch counts as good, so a
-  // branch with noise only would be searched for good. After SEARCH_SAMPLES
-  // samples without a confirmation the search moves to the next branch.
-  logic [SEARCH_W-1:0] search_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      search_count <= '0;
-      prefer       <= '0;
-    end else if (state != ACQ_SEARCH || acq.reacquire) begin
-      search_count <= '0;
-    end else if (corr_sample) begin
-      if (search_count == SEARCH_W'(SEARCH_SAMPLES - 1)) begin
-        search_count <= '0;
-        if (BRANCHES > 1) begin
-          prefer <= prefer + 1'b1;
-        end
-      end else begin
-        search_count <= search_count + 1'b1;
+        acq.peak_branch <= BRANCH_W'(ev_branch);
       end
     end
   end

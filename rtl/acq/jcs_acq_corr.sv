@@ -4,16 +4,18 @@
 module jcs_acq_corr
   import jcs_pkg::*;
 #(
+    parameter int LANES  = 1,
     parameter int TIME_W = 24
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
-    // Primary branch samples
+    // Samples of every branch, a lane that is off enters as zero
     input  logic                     sample_valid,
-    input  logic signed [ SMP_W-1:0] sample_i,
-    input  logic signed [ SMP_W-1:0] sample_q,
+    input  logic        [ LANES-1:0] sample_on,
+    input  logic signed [ SMP_W-1:0] sample_i    [LANES],
+    input  logic signed [ SMP_W-1:0] sample_q    [LANES],
     input  logic        [TIME_W-1:0] sample_time,
     output logic                     busy,
 
@@ -24,7 +26,9 @@ module jcs_acq_corr
     output logic        [TIME_W-1:0] sum_time,
     output logic signed [      31:0] sum_re,
     output logic signed [      31:0] sum_im,
-    output logic        [      31:0] sum_energy
+    output logic        [      31:0] sum_energy,
+    output logic signed [      31:0] sum1_re,     // correlation of branch 1 alone
+    output logic signed [      31:0] sum1_im
 );
 
   // ---------------------------------------------------------------------------
@@ -32,11 +36,17 @@ module jcs_acq_corr
   // ---------------------------------------------------------------------------
   localparam int DEPTH = 10240;
   localparam int ADDR_W = 14;
-  localparam int CORR_W = 12;
+  // Variant S stores the fs samples whole and truncates them to 12 bits on
+  // every read. Variant D rounds both branches to 9 bits before the write, so
+  // one word of 36 bits holds a sample of each and the products stay exact.
+  localparam int CORR_W = (LANES == 1) ? 12 : 9;
   localparam int CORR_SHIFT = SMP_W - CORR_W;
-  localparam int PROD_SHIFT = 4;
+  localparam int CORR_MAX = 2 ** (CORR_W - 1) - 1;
+  localparam int LANE_W = 2 * CORR_W;
+  localparam int WORD_W = (LANES == 1) ? 2 * SMP_W : LANES * LANE_W;
+  localparam int PROD_SHIFT = (LANES == 1) ? 4 : 0;
   localparam int PROD_W = 2 * CORR_W;
-  localparam int TERM_W = PROD_W + 1 - PROD_SHIFT;
+  localparam int TERM_W = 21;
   localparam int NUM_PAIRS = 12;
   localparam int SLOT_W = 5;
   localparam int WRITE_SLOT = 20;
@@ -44,6 +54,33 @@ module jcs_acq_corr
   localparam int READ_LAT = 3;
 
   typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Round half up and saturate to +-CORR_MAX
+  function automatic corr_t reduce(logic signed [SMP_W-1:0] value);
+    logic signed [SMP_W:0] rounded;
+    rounded = ((SMP_W + 1)'(value) + (SMP_W + 1)'(2 ** (CORR_SHIFT - 1))) >>> CORR_SHIFT;
+    if (rounded > (SMP_W + 1)'(CORR_MAX)) begin
+      return corr_t'(CORR_MAX);
+    end else if (rounded < -(SMP_W + 1)'(CORR_MAX)) begin
+      return corr_t'(-CORR_MAX);
+    end
+    return corr_t'(rounded);
+  endfunction
+
+  function automatic corr_t lane_i(word_t word, int lane);
+    if (LANES == 1) begin
+      return corr_t'(signed'(word[2*SMP_W-1:SMP_W]) >>> CORR_SHIFT);
+    end
+    return corr_t'(word[lane*LANE_W+CORR_W+:CORR_W]);
+  endfunction
+
+  function automatic corr_t lane_q(word_t word, int lane);
+    if (LANES == 1) begin
+      return corr_t'(signed'(word[SMP_W-1:0]) >>> CORR_SHIFT);
+    end
+    return corr_t'(word[lane*LANE_W+:CORR_W]);
+  endfunction
 
   // Sample age read in each slot. Slots 0-4 fetch x[n-Ng] for Ng = 64 .. 1024,
   // slots 5-7 the lagged samples x[n-N], slots 8-19 x[n-Ng-N] for each pair.
@@ -75,15 +112,27 @@ module jcs_acq_corr
   // ---------------------------------------------------------------------------
   // Slot sequencer
   // ---------------------------------------------------------------------------
-  logic        [SLOT_W-1:0] slot;
-  logic                     active;
-  logic        [ADDR_W-1:0] wr_ptr;
-  logic        [  ADDR_W:0] count;
-  logic        [TIME_W-1:0] cur_time;
-  logic signed [ SMP_W-1:0] cur_i;
-  logic signed [ SMP_W-1:0] cur_q;
+  logic  [SLOT_W-1:0] slot;
+  logic               active;
+  logic  [ADDR_W-1:0] wr_ptr;
+  logic  [  ADDR_W:0] count;
+  logic  [TIME_W-1:0] cur_time;
+  word_t              cur_word;
+  word_t              in_word;
 
   assign busy = active;
+
+  // Delay-memory word of the arriving sample
+  always_comb begin
+    in_word = '0;
+    for (int b = 0; b < LANES; b++) begin
+      if (sample_on[b] && LANES == 1) begin
+        in_word = word_t'({sample_i[b], sample_q[b]});
+      end else if (sample_on[b]) begin
+        in_word[b*LANE_W+:LANE_W] = {reduce(sample_i[b]), reduce(sample_q[b])};
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -92,15 +141,13 @@ module jcs_acq_corr
       wr_ptr   <= '0;
       count    <= '0;
       cur_time <= '0;
-      cur_i    <= '0;
-      cur_q    <= '0;
+      cur_word <= '0;
     end else begin
       if (sample_valid && !active) begin
         active   <= 1'b1;
         slot     <= '0;
         cur_time <= sample_time;
-        cur_i    <= sample_i;
-        cur_q    <= sample_q;
+        cur_word <= in_word;
       end else if (active) begin
         if (slot == SLOT_W'(WRITE_SLOT)) begin
           active <= 1'b0;
@@ -117,14 +164,14 @@ module jcs_acq_corr
   // ---------------------------------------------------------------------------
   // Delay memory
   // ---------------------------------------------------------------------------
-  logic        [ ADDR_W-1:0] age;
-  logic signed [   ADDR_W:0] rd_diff;
-  logic                      ram_en;
-  logic                      ram_we;
-  logic        [ ADDR_W-1:0] ram_addr;
-  logic        [2*SMP_W-1:0] ram_wdata;
-  logic        [2*SMP_W-1:0] ram_rdata;
-  logic        [2*SMP_W-1:0] ram_rdata_q;
+  logic        [ADDR_W-1:0] age;
+  logic signed [  ADDR_W:0] rd_diff;
+  logic                     ram_en;
+  logic                     ram_we;
+  logic        [ADDR_W-1:0] ram_addr;
+  word_t                    ram_wdata;
+  word_t                    ram_rdata;
+  word_t                    ram_rdata_q;
 
   assign age     = slot_age(slot);
   assign rd_diff = signed'({1'b0, wr_ptr}) - signed'({1'b0, age});
@@ -147,12 +194,12 @@ module jcs_acq_corr
     end else begin
       ram_addr <= ADDR_W'(rd_diff);
     end
-    ram_wdata <= {cur_i, cur_q};
+    ram_wdata <= cur_word;
   end
 
   jcs_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(2 * SMP_W)
+      .WIDTH(WORD_W)
   ) u_delay (
       .clk  (clk),
       .en   (ram_en),
@@ -176,10 +223,10 @@ module jcs_acq_corr
   logic  [READ_LAT-1:0]             rd_live;
   logic  [  SLOT_W-1:0]             got_slot;
   logic                             got_valid;
-  corr_t                            got_i;
-  corr_t                            got_q;
-  corr_t                            now_i;
-  corr_t                            now_q;
+  corr_t                            got_i     [LANES];
+  corr_t                            got_q     [LANES];
+  corr_t                            now_i     [LANES];
+  corr_t                            now_q     [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -195,32 +242,37 @@ module jcs_acq_corr
   end
 
   assign got_valid = rd_valid[READ_LAT-1];
-  assign got_slot = rd_slot[READ_LAT-1];
-  assign got_i     = rd_live[READ_LAT-1] ? corr_t'(signed'(ram_rdata_q[2*SMP_W-1:SMP_W]) >>> CORR_SHIFT) : '0;
-  assign got_q = rd_live[READ_LAT-1] ? corr_t'(signed'(ram_rdata_q[SMP_W-1:0]) >>> CORR_SHIFT) : '0;
-  assign now_i = corr_t'(cur_i >>> CORR_SHIFT);
-  assign now_q = corr_t'(cur_q >>> CORR_SHIFT);
+  assign got_slot  = rd_slot[READ_LAT-1];
+
+  for (genvar b = 0; b < LANES; b++) begin : g_lane_read
+    assign got_i[b] = rd_live[READ_LAT-1] ? lane_i(ram_rdata_q, b) : '0;
+    assign got_q[b] = rd_live[READ_LAT-1] ? lane_q(ram_rdata_q, b) : '0;
+    assign now_i[b] = lane_i(cur_word, b);
+    assign now_q[b] = lane_q(cur_word, b);
+  end
 
   // ---------------------------------------------------------------------------
   // Term pairs
   // ---------------------------------------------------------------------------
-  corr_t       guard_i    [6];
-  corr_t       guard_q    [6];
+  corr_t       guard_i    [LANES] [6];
+  corr_t       guard_q    [LANES] [6];
   logic        term_valid;
   logic        term_enter;
   logic  [3:0] term_pair;
-  corr_t       term_ai;
-  corr_t       term_aq;
-  corr_t       term_bi;
-  corr_t       term_bq;
+  corr_t       term_ai    [LANES];
+  corr_t       term_aq    [LANES];
+  corr_t       term_bi    [LANES];
+  corr_t       term_bq    [LANES];
   logic  [3:0] got_pair;
 
   assign got_pair = 4'(got_slot - SLOT_W'(FIRST_PAIR_SLOT));
 
   always_ff @(posedge clk) begin
     if (got_valid && got_slot <= SLOT_W'(5)) begin
-      guard_i[3'(got_slot)] <= got_i;
-      guard_q[3'(got_slot)] <= got_q;
+      for (int b = 0; b < LANES; b++) begin
+        guard_i[b][3'(got_slot)] <= got_i[b];
+        guard_q[b][3'(got_slot)] <= got_q[b];
+      end
     end
   end
 
@@ -233,18 +285,18 @@ module jcs_acq_corr
   end
 
   always_ff @(posedge clk) begin
-    term_bi <= got_i;
-    term_bq <= got_q;
-    if (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) begin
-      term_enter <= 1'b1;
-      term_pair  <= {2'(got_slot - SLOT_W'(5)), 2'b00};
-      term_ai    <= now_i;
-      term_aq    <= now_q;
-    end else begin
-      term_enter <= 1'b0;
-      term_pair  <= got_pair;
-      term_ai    <= guard_i[pair_guard_reg(got_pair)];
-      term_aq    <= guard_q[pair_guard_reg(got_pair)];
+    term_enter <= got_slot < SLOT_W'(FIRST_PAIR_SLOT);
+    term_pair  <= (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) ? {2'(got_slot - SLOT_W'(5)), 2'b00} : got_pair;
+    for (int b = 0; b < LANES; b++) begin
+      term_bi[b] <= got_i[b];
+      term_bq[b] <= got_q[b];
+      if (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) begin
+        term_ai[b] <= now_i[b];
+        term_aq[b] <= now_q[b];
+      end else begin
+        term_ai[b] <= guard_i[b][pair_guard_reg(got_pair)];
+        term_aq[b] <= guard_q[b][pair_guard_reg(got_pair)];
+      end
     end
   end
 
@@ -254,14 +306,14 @@ module jcs_acq_corr
   logic                     mul_valid;
   logic                     mul_enter;
   logic        [       3:0] mul_pair;
-  logic signed [PROD_W-1:0] mul_ii;
-  logic signed [PROD_W-1:0] mul_qq;
-  logic signed [PROD_W-1:0] mul_qi;
-  logic signed [PROD_W-1:0] mul_iq;
-  logic        [PROD_W-1:0] mul_ai2;
-  logic        [PROD_W-1:0] mul_aq2;
-  logic        [PROD_W-1:0] mul_bi2;
-  logic        [PROD_W-1:0] mul_bq2;
+  logic signed [PROD_W-1:0] mul_ii    [LANES];
+  logic signed [PROD_W-1:0] mul_qq    [LANES];
+  logic signed [PROD_W-1:0] mul_qi    [LANES];
+  logic signed [PROD_W-1:0] mul_iq    [LANES];
+  logic        [PROD_W-1:0] mul_ai2   [LANES];
+  logic        [PROD_W-1:0] mul_aq2   [LANES];
+  logic        [PROD_W-1:0] mul_bi2   [LANES];
+  logic        [PROD_W-1:0] mul_bq2   [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -274,23 +326,25 @@ module jcs_acq_corr
   always_ff @(posedge clk) begin
     mul_enter <= term_enter;
     mul_pair  <= term_pair;
-    mul_ii    <= term_ai * term_bi;
-    mul_qq    <= term_aq * term_bq;
-    mul_qi    <= term_aq * term_bi;
-    mul_iq    <= term_ai * term_bq;
-    mul_ai2   <= PROD_W'(term_ai * term_ai);
-    mul_aq2   <= PROD_W'(term_aq * term_aq);
-    mul_bi2   <= PROD_W'(term_bi * term_bi);
-    mul_bq2   <= PROD_W'(term_bq * term_bq);
+    for (int b = 0; b < LANES; b++) begin
+      mul_ii[b]  <= term_ai[b] * term_bi[b];
+      mul_qq[b]  <= term_aq[b] * term_bq[b];
+      mul_qi[b]  <= term_aq[b] * term_bi[b];
+      mul_iq[b]  <= term_ai[b] * term_bq[b];
+      mul_ai2[b] <= PROD_W'(term_ai[b] * term_ai[b]);
+      mul_aq2[b] <= PROD_W'(term_aq[b] * term_aq[b]);
+      mul_bi2[b] <= PROD_W'(term_bi[b] * term_bi[b]);
+      mul_bq2[b] <= PROD_W'(term_bq[b] * term_bq[b]);
+    end
   end
 
   logic                   add_valid;
   logic                   add_enter;
   logic        [     3:0] add_pair;
-  logic signed [PROD_W:0] add_re;
-  logic signed [PROD_W:0] add_im;
-  logic        [PROD_W:0] add_pa;
-  logic        [PROD_W:0] add_pb;
+  logic signed [PROD_W:0] add_re    [LANES];
+  logic signed [PROD_W:0] add_im    [LANES];
+  logic        [PROD_W:0] add_pa    [LANES];
+  logic        [PROD_W:0] add_pb    [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -303,36 +357,91 @@ module jcs_acq_corr
   always_ff @(posedge clk) begin
     add_enter <= mul_enter;
     add_pair  <= mul_pair;
-    add_re    <= (PROD_W + 1)'(mul_ii) + (PROD_W + 1)'(mul_qq);
-    add_im    <= (PROD_W + 1)'(mul_qi) - (PROD_W + 1)'(mul_iq);
-    add_pa    <= (PROD_W + 1)'(mul_ai2) + (PROD_W + 1)'(mul_aq2);
-    add_pb    <= (PROD_W + 1)'(mul_bi2) + (PROD_W + 1)'(mul_bq2);
+    for (int b = 0; b < LANES; b++) begin
+      add_re[b] <= (PROD_W + 1)'(mul_ii[b]) + (PROD_W + 1)'(mul_qq[b]);
+      add_im[b] <= (PROD_W + 1)'(mul_qi[b]) - (PROD_W + 1)'(mul_iq[b]);
+      add_pa[b] <= (PROD_W + 1)'(mul_ai2[b]) + (PROD_W + 1)'(mul_aq2[b]);
+      add_pb[b] <= (PROD_W + 1)'(mul_bi2[b]) + (PROD_W + 1)'(mul_bq2[b]);
+    end
   end
 
+  // ---------------------------------------------------------------------------
+  // Terms of the running sums
+  // ---------------------------------------------------------------------------
   logic                     trm_valid;
   logic                     trm_enter;
   logic        [       3:0] trm_pair;
   logic signed [TERM_W-1:0] trm_re;
   logic signed [TERM_W-1:0] trm_im;
   logic        [TERM_W-1:0] trm_pow;
-  logic        [PROD_W+1:0] pow_sum;
+  logic signed [TERM_W-1:0] trm_re1;
+  logic signed [TERM_W-1:0] trm_im1;
 
-  assign pow_sum = (PROD_W + 2)'(add_pa) + (PROD_W + 2)'(add_pb);
+  if (LANES == 1) begin : g_term_s
+    logic [PROD_W+1:0] pow_sum;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      trm_valid <= 1'b0;
-    end else begin
-      trm_valid <= add_valid;
+    assign pow_sum = (PROD_W + 2)'(add_pa[0]) + (PROD_W + 2)'(add_pb[0]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        trm_valid <= 1'b0;
+      end else begin
+        trm_valid <= add_valid;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    trm_enter <= add_enter;
-    trm_pair  <= add_pair;
-    trm_re    <= TERM_W'(add_re >>> PROD_SHIFT);
-    trm_im    <= TERM_W'(add_im >>> PROD_SHIFT);
-    trm_pow   <= TERM_W'(pow_sum >> PROD_SHIFT);
+    always_ff @(posedge clk) begin
+      trm_enter <= add_enter;
+      trm_pair  <= add_pair;
+      trm_re    <= TERM_W'(add_re[0] >>> PROD_SHIFT);
+      trm_im    <= TERM_W'(add_im[0] >>> PROD_SHIFT);
+      trm_pow   <= TERM_W'(pow_sum >> PROD_SHIFT);
+    end
+
+    assign trm_re1 = '0;
+    assign trm_im1 = '0;
+  end else begin : g_term_d
+    // Branch sums take one stage more, one add deep
+    logic                     lane_valid;
+    logic                     lane_enter;
+    logic        [       3:0] lane_pair;
+    logic signed [TERM_W-1:0] lane_re;
+    logic signed [TERM_W-1:0] lane_im;
+    logic signed [TERM_W-1:0] lane_re1;
+    logic signed [TERM_W-1:0] lane_im1;
+    logic        [TERM_W-1:0] lane_pow   [2];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        lane_valid <= 1'b0;
+        trm_valid  <= 1'b0;
+      end else begin
+        lane_valid <= add_valid;
+        trm_valid  <= lane_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lane_enter <= add_enter;
+      lane_pair  <= add_pair;
+      lane_re    <= TERM_W'(add_re[0]) + TERM_W'(add_re[1]);
+      lane_im    <= TERM_W'(add_im[0]) + TERM_W'(add_im[1]);
+      lane_re1   <= TERM_W'(add_re[1]);
+      lane_im1   <= TERM_W'(add_im[1]);
+      for (int b = 0; b < 2; b++) begin
+        lane_pow[b] <= TERM_W'(add_pa[b]) + TERM_W'(add_pb[b]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      trm_enter <= lane_enter;
+      trm_pair  <= lane_pair;
+      trm_re    <= lane_re;
+      trm_im    <= lane_im;
+      trm_re1   <= lane_re1;
+      trm_im1   <= lane_im1;
+      trm_pow   <= lane_pow[0] + lane_pow[1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -425,5 +534,47 @@ module jcs_acq_corr
   assign sum_re     = acc_re[out_pair];
   assign sum_im     = acc_im[out_pair];
   assign sum_energy = acc_pow[out_pair];
+
+  // ---------------------------------------------------------------------------
+  // Correlation of branch 1 alone
+  // ---------------------------------------------------------------------------
+  if (LANES == 1) begin : g_branch1_s
+    assign sum1_re = '0;
+    assign sum1_im = '0;
+  end else begin : g_branch1_d
+    logic signed [TERM_W-1:0] enter_re1[        3];
+    logic signed [TERM_W-1:0] enter_im1[        3];
+    logic signed [  TERM_W:0] dlt_re1;
+    logic signed [  TERM_W:0] dlt_im1;
+    logic signed [      31:0] acc_re1  [NUM_PAIRS];
+    logic signed [      31:0] acc_im1  [NUM_PAIRS];
+
+    always_ff @(posedge clk) begin
+      if (trm_valid && trm_enter) begin
+        enter_re1[trm_pair[3:2]] <= trm_re1;
+        enter_im1[trm_pair[3:2]] <= trm_im1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      dlt_re1 <= (TERM_W + 1)'(enter_re1[trm_pair[3:2]]) - (TERM_W + 1)'(trm_re1);
+      dlt_im1 <= (TERM_W + 1)'(enter_im1[trm_pair[3:2]]) - (TERM_W + 1)'(trm_im1);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          acc_re1[p] <= '0;
+          acc_im1[p] <= '0;
+        end
+      end else if (dlt_valid) begin
+        acc_re1[dlt_pair] <= acc_re1[dlt_pair] + 32'(dlt_re1);
+        acc_im1[dlt_pair] <= acc_im1[dlt_pair] + 32'(dlt_im1);
+      end
+    end
+
+    assign sum1_re = acc_re1[out_pair];
+    assign sum1_im = acc_im1[out_pair];
+  end
 
 endmodule

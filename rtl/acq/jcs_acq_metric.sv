@@ -4,6 +4,7 @@
 module jcs_acq_metric
   import jcs_pkg::*;
 #(
+    parameter int LANES  = 1,
     parameter int TIME_W = 24
 ) (
     input logic clk,
@@ -17,12 +18,15 @@ module jcs_acq_metric
     input logic signed [      31:0] sum_re,
     input logic signed [      31:0] sum_im,
     input logic        [      31:0] sum_energy,
+    input logic signed [      31:0] sum1_re,
+    input logic signed [      31:0] sum1_im,
 
     output logic                       met_valid,
     output logic        [         3:0] met_pair,
     output logic        [  TIME_W-1:0] met_time,
     output logic        [METRIC_W-1:0] met_rho,    // 2|gamma|/E, Q0.16
-    output logic signed [   ANG_W-1:0] met_angle
+    output logic signed [   ANG_W-1:0] met_angle,
+    output logic                       met_branch  // branch 1 correlates more strongly
 );
 
   // ---------------------------------------------------------------------------
@@ -32,14 +36,16 @@ module jcs_acq_metric
   localparam int DEN_W = 16;
   localparam int INV_GAIN = 39797;  // 2^16 / 1.6467603, CORDIC gain removed
   localparam int INV_GAIN_W = 16;
-  localparam int MIN_TERM_W = 6;  // energy per product term below 64 reads as no signal
+  localparam int MIN_TERM_W = (LANES == 1) ? 6 : 2;  // energy per term below 2^MIN_TERM_W is no signal
   localparam int LZ_W = 5;
-  localparam int MAX_LZ = 19;
+  localparam int MAX_LZ = 25 - MIN_TERM_W;
   localparam int DIV_STAGES = METRIC_W / 2;
+  localparam int NUM_PAIRS = 12;
 
   typedef struct packed {
     logic [3:0]        pair;
     logic              live;
+    logic              branch;
     logic [TIME_W-1:0] time_stamp;
     logic [DEN_W-1:0]  den;
   } tag_t;
@@ -49,9 +55,10 @@ module jcs_acq_metric
   // ---------------------------------------------------------------------------
   // Leading zeros of the energy
   // ---------------------------------------------------------------------------
-  // An energy below 64 LSB per term gives metric 0. Above it the truncation of
-  // the terms keeps |gamma| below 0.52 E and the left shift at most 19, so the
-  // shifted sums fit 33 bits and the CORDIC magnitude fits 17.
+  // An energy below the floor per term gives metric 0. Above it |gamma| stays
+  // below 0.52 E (0.5 E without the term truncation of variant S) and the left
+  // shift at most MAX_LZ, so the shifted sums fit 33 bits and the CORDIC
+  // magnitude fits 17.
   logic                   lz_valid;
   tag_t                   lz_tag;
   logic signed [    31:0] lz_re;
@@ -83,6 +90,7 @@ module jcs_acq_metric
   always_ff @(posedge clk) begin
     lz_tag.pair       <= sum_pair;
     lz_tag.live       <= sum_span && (sum_energy >= min_energy);
+    lz_tag.branch     <= 1'b0;
     lz_tag.time_stamp <= sum_time;
     lz_tag.den        <= '0;
     lz_re             <= sum_re;
@@ -150,6 +158,119 @@ module jcs_acq_metric
   assign cd_tag = tag_t'(cd_tag_bits);
 
   // ---------------------------------------------------------------------------
+  // Stronger branch
+  // ---------------------------------------------------------------------------
+  // |gamma_0|^2 and |gamma_1|^2 are compared on their top 16 bits after a
+  // common normalization. The result is kept per pair and read when the same
+  // sum leaves the CORDIC. Its pipeline is 6 stages against 11, and the next
+  // sample's sums come at least 21 cycles later, so the entry read is always
+  // the one of the same sample.
+  logic [NUM_PAIRS-1:0] stronger;
+
+  if (LANES == 1) begin : g_branch_s
+    assign stronger = '0;
+  end else begin : g_branch_d
+    localparam int MAG_W = 31;
+    localparam int SQ_IN_W = 16;
+
+    logic                        bm_valid;
+    logic        [          3:0] bm_pair;
+    logic        [    MAG_W-1:0] bm_mag    [4];
+    logic                        bz_valid;
+    logic        [          3:0] bz_pair;
+    logic        [    MAG_W-1:0] bz_mag    [4];
+    logic        [          4:0] bz_count;
+    logic        [          4:0] top_zeros;
+    logic        [    MAG_W-1:0] top_bits;
+    logic                        bn_valid;
+    logic        [          3:0] bn_pair;
+    logic        [  SQ_IN_W-1:0] bn_norm   [4];
+    logic                        bs_valid;
+    logic        [          3:0] bs_pair;
+    logic        [2*SQ_IN_W-1:0] bs_square [4];
+    logic                        bp_valid;
+    logic        [          3:0] bp_pair;
+    logic        [  2*SQ_IN_W:0] bp_power  [2];
+    logic signed [         31:0] re0;
+    logic signed [         31:0] im0;
+
+    // Branch 0 part and ones' complement magnitudes
+    assign re0 = sum_re - sum1_re;
+    assign im0 = sum_im - sum1_im;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        bm_valid <= 1'b0;
+        bz_valid <= 1'b0;
+        bn_valid <= 1'b0;
+        bs_valid <= 1'b0;
+        bp_valid <= 1'b0;
+      end else begin
+        bm_valid <= sum_valid;
+        bz_valid <= bm_valid;
+        bn_valid <= bz_valid;
+        bs_valid <= bn_valid;
+        bp_valid <= bs_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bm_pair   <= sum_pair;
+      bm_mag[0] <= MAG_W'(re0 ^ {32{re0[31]}});
+      bm_mag[1] <= MAG_W'(im0 ^ {32{im0[31]}});
+      bm_mag[2] <= MAG_W'(sum1_re ^ {32{sum1_re[31]}});
+      bm_mag[3] <= MAG_W'(sum1_im ^ {32{sum1_im[31]}});
+    end
+
+    // Common normalization
+    assign top_bits = bm_mag[0] | bm_mag[1] | bm_mag[2] | bm_mag[3];
+
+    always_comb begin
+      top_zeros = 5'(MAG_W - 1);
+      for (int b = 0; b < MAG_W; b++) begin
+        if (top_bits[b]) begin
+          top_zeros = 5'(MAG_W - 1 - b);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bz_pair  <= bm_pair;
+      bz_mag   <= bm_mag;
+      bz_count <= top_zeros;
+    end
+
+    always_ff @(posedge clk) begin
+      bn_pair <= bz_pair;
+      for (int k = 0; k < 4; k++) begin
+        bn_norm[k] <= SQ_IN_W'((bz_mag[k] << bz_count) >> (MAG_W - SQ_IN_W));
+      end
+    end
+
+    // Powers and comparison
+    always_ff @(posedge clk) begin
+      bs_pair <= bn_pair;
+      for (int k = 0; k < 4; k++) begin
+        bs_square[k] <= bn_norm[k] * bn_norm[k];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bp_pair     <= bs_pair;
+      bp_power[0] <= (2 * SQ_IN_W + 1)'(bs_square[0]) + (2 * SQ_IN_W + 1)'(bs_square[1]);
+      bp_power[1] <= (2 * SQ_IN_W + 1)'(bs_square[2]) + (2 * SQ_IN_W + 1)'(bs_square[3]);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        stronger <= '0;
+      end else if (bp_valid) begin
+        stronger[bp_pair] <= bp_power[1] > bp_power[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Gain removal
   // ---------------------------------------------------------------------------
   logic                                gn_valid;
@@ -166,9 +287,10 @@ module jcs_acq_metric
   end
 
   always_ff @(posedge clk) begin
-    gn_tag     <= cd_tag;
-    gn_angle   <= cd_angle;
-    gn_product <= cd_mag * INV_GAIN_W'(INV_GAIN);
+    gn_tag        <= cd_tag;
+    gn_tag.branch <= stronger[cd_tag.pair];
+    gn_angle      <= cd_angle;
+    gn_product    <= cd_mag * INV_GAIN_W'(INV_GAIN);
   end
 
   // ---------------------------------------------------------------------------
@@ -248,9 +370,10 @@ module jcs_acq_metric
   end
 
   always_ff @(posedge clk) begin
-    met_pair  <= dv_tag[DIV_STAGES].pair;
-    met_time  <= dv_tag[DIV_STAGES].time_stamp;
-    met_angle <= dv_angle[DIV_STAGES];
+    met_pair   <= dv_tag[DIV_STAGES].pair;
+    met_time   <= dv_tag[DIV_STAGES].time_stamp;
+    met_angle  <= dv_angle[DIV_STAGES];
+    met_branch <= dv_tag[DIV_STAGES].branch;
     if (!dv_tag[DIV_STAGES].live) begin
       met_rho <= '0;
     end else if (dv_sat[DIV_STAGES]) begin

@@ -22,13 +22,15 @@ module jcs_acq_peak
     input logic        [  TIME_W-1:0] met_time,
     input logic        [METRIC_W-1:0] met_rho,
     input logic signed [   ANG_W-1:0] met_angle,
+    input logic                       met_branch,
 
     // A pair qualifies: consistent peaks and no better pair
     output logic                       ev_valid,
     output logic        [         3:0] ev_pair,
-    output logic        [  TIME_W-1:0] ev_start,  // first sample of the next window
-    output logic signed [   ANG_W-1:0] ev_angle,  // averaged correlation angle
+    output logic        [  TIME_W-1:0] ev_start,   // first sample of the next window
+    output logic signed [   ANG_W-1:0] ev_angle,   // averaged correlation angle
     output logic        [METRIC_W-1:0] ev_metric,
+    output logic                       ev_branch,  // stronger branch at the peak
 
     // Pulse extent around every valid emitted peak
     output logic             pk_valid,
@@ -102,33 +104,34 @@ module jcs_acq_peak
   // ---------------------------------------------------------------------------
   // Tracker state, one entry per pair
   // ---------------------------------------------------------------------------
-  logic                       tr_in_run    [NUM_PAIRS];
-  time_t                      tr_run_start [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_cand_rho  [NUM_PAIRS];
-  time_t                      tr_cand_time [NUM_PAIRS];
-  logic signed [   ANG_W-1:0] tr_cand_angle[NUM_PAIRS];
-  time_t                      tr_cand_start[NUM_PAIRS];
-  time_t                      tr_cand_end  [NUM_PAIRS];
-  logic                       tr_cand_open [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_last_peak [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_thr_run   [NUM_PAIRS];
+  logic                       tr_in_run     [NUM_PAIRS];
+  time_t                      tr_run_start  [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_cand_rho   [NUM_PAIRS];
+  time_t                      tr_cand_time  [NUM_PAIRS];
+  logic signed [   ANG_W-1:0] tr_cand_angle [NUM_PAIRS];
+  logic                       tr_cand_branch[NUM_PAIRS];
+  time_t                      tr_cand_start [NUM_PAIRS];
+  time_t                      tr_cand_end   [NUM_PAIRS];
+  logic                       tr_cand_open  [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_last_peak  [NUM_PAIRS];
+  logic        [METRIC_W-1:0] tr_thr_run    [NUM_PAIRS];
 
-  logic        [ COUNT_W-1:0] cs_count     [NUM_PAIRS];
-  time_t                      cs_proj      [NUM_PAIRS];
-  logic signed [ SUM_P_W-1:0] cs_sum_p     [NUM_PAIRS];
-  logic signed [   ANG_W-1:0] cs_angle0    [NUM_PAIRS];
-  logic signed [ SUM_A_W-1:0] cs_sum_angle [NUM_PAIRS];
+  logic        [ COUNT_W-1:0] cs_count      [NUM_PAIRS];
+  time_t                      cs_proj       [NUM_PAIRS];
+  logic signed [ SUM_P_W-1:0] cs_sum_p      [NUM_PAIRS];
+  logic signed [   ANG_W-1:0] cs_angle0     [NUM_PAIRS];
+  logic signed [ SUM_A_W-1:0] cs_sum_angle  [NUM_PAIRS];
 
   // ---------------------------------------------------------------------------
   // Highest recent peak and per-sample snapshot
   // ---------------------------------------------------------------------------
   // The snapshot is taken with pair 0 of every sample, so every pair of that
   // sample is judged against the same values.
-  logic        [METRIC_W-1:0] group_max    [        3];
+  logic        [METRIC_W-1:0] group_max     [        3];
   logic        [METRIC_W-1:0] all_max;
   logic        [METRIC_W-1:0] snap_max;
-  logic        [METRIC_W-1:0] snap_peak    [NUM_PAIRS];
-  logic        [ COUNT_W-1:0] snap_count   [NUM_PAIRS];
+  logic        [METRIC_W-1:0] snap_peak     [NUM_PAIRS];
+  logic        [ COUNT_W-1:0] snap_count    [NUM_PAIRS];
   logic        [METRIC_W-1:0] thr_valid;
 
   always_ff @(posedge clk) begin
@@ -186,6 +189,8 @@ module jcs_acq_peak
   time_t                      s1_time;
   logic        [METRIC_W-1:0] s1_rho;
   logic signed [   ANG_W-1:0] s1_angle;
+  logic                       s1_branch;
+  logic                       s1_cand_branch;
   logic                       s1_in_run;
   time_t                      s1_run_start;
   logic        [METRIC_W-1:0] s1_cand_rho;
@@ -208,22 +213,24 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    s1_pair       <= met_pair;
-    s1_time       <= met_time;
-    s1_rho        <= met_rho;
-    s1_angle      <= met_angle + ANG_W'(nco_corr <<< met_pair[3:2]);
-    s1_in_run     <= tr_in_run[met_pair];
-    s1_run_start  <= tr_run_start[met_pair];
-    s1_cand_rho   <= tr_cand_rho[met_pair];
-    s1_cand_time  <= tr_cand_time[met_pair];
-    s1_cand_angle <= tr_cand_angle[met_pair];
-    s1_cand_start <= tr_cand_start[met_pair];
-    s1_cand_end   <= tr_cand_end[met_pair];
-    s1_cand_open  <= tr_cand_open[met_pair];
-    s1_last_peak  <= tr_last_peak[met_pair];
-    s1_above      <= met_rho >= tr_thr_run[met_pair];
-    s1_higher     <= met_rho > tr_cand_rho[met_pair];
-    s1_due        <= met_time - tr_cand_time[met_pair] == pair_period(met_pair) >> 1;
+    s1_pair        <= met_pair;
+    s1_time        <= met_time;
+    s1_rho         <= met_rho;
+    s1_angle       <= met_angle + ANG_W'(nco_corr <<< met_pair[3:2]);
+    s1_in_run      <= tr_in_run[met_pair];
+    s1_run_start   <= tr_run_start[met_pair];
+    s1_cand_rho    <= tr_cand_rho[met_pair];
+    s1_cand_time   <= tr_cand_time[met_pair];
+    s1_cand_angle  <= tr_cand_angle[met_pair];
+    s1_branch      <= met_branch;
+    s1_cand_branch <= tr_cand_branch[met_pair];
+    s1_cand_start  <= tr_cand_start[met_pair];
+    s1_cand_end    <= tr_cand_end[met_pair];
+    s1_cand_open   <= tr_cand_open[met_pair];
+    s1_last_peak   <= tr_last_peak[met_pair];
+    s1_above       <= met_rho >= tr_thr_run[met_pair];
+    s1_higher      <= met_rho > tr_cand_rho[met_pair];
+    s1_due         <= met_time - tr_cand_time[met_pair] == pair_period(met_pair) >> 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -261,15 +268,16 @@ module jcs_acq_peak
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        tr_in_run[p]     <= 1'b0;
-        tr_run_start[p]  <= '0;
-        tr_cand_rho[p]   <= '0;
-        tr_cand_time[p]  <= '0;
-        tr_cand_angle[p] <= '0;
-        tr_cand_start[p] <= '0;
-        tr_cand_end[p]   <= '0;
-        tr_cand_open[p]  <= 1'b0;
-        tr_last_peak[p]  <= '0;
+        tr_in_run[p]      <= 1'b0;
+        tr_run_start[p]   <= '0;
+        tr_cand_rho[p]    <= '0;
+        tr_cand_time[p]   <= '0;
+        tr_cand_angle[p]  <= '0;
+        tr_cand_branch[p] <= 1'b0;
+        tr_cand_start[p]  <= '0;
+        tr_cand_end[p]    <= '0;
+        tr_cand_open[p]   <= 1'b0;
+        tr_last_peak[p]   <= '0;
       end
     end else if (s1_valid) begin
       tr_in_run[s1_pair]    <= above;
@@ -283,9 +291,10 @@ module jcs_acq_peak
         tr_last_peak[s1_pair]  <= s1_cand_rho;
       end else begin
         if (new_cand) begin
-          tr_cand_rho[s1_pair]   <= s1_rho;
-          tr_cand_time[s1_pair]  <= s1_time;
+          tr_cand_rho[s1_pair] <= s1_rho;
+          tr_cand_time[s1_pair] <= s1_time;
           tr_cand_angle[s1_pair] <= s1_angle;
+          tr_cand_branch[s1_pair] <= s1_branch;
         end
         tr_cand_start[s1_pair] <= cand_start_next;
         tr_cand_end[s1_pair]   <= cand_end_next;
@@ -306,6 +315,7 @@ module jcs_acq_peak
   time_t                      s2_end;
   time_t                      s2_guard;
   logic signed [   ANG_W-1:0] s2_angle;
+  logic                       s2_branch;
   logic        [METRIC_W+7:0] thr_run_product;
 
   always_ff @(posedge clk) begin
@@ -325,6 +335,7 @@ module jcs_acq_peak
     s2_end       <= cand_end_next;
     s2_guard     <= pair_guard(s1_pair);
     s2_angle     <= s1_cand_angle;
+    s2_branch    <= s1_cand_branch;
   end
 
   assign thr_run_product = s2_peak * acq_cfg.threshold;
@@ -355,6 +366,7 @@ module jcs_acq_peak
   time_t                      ck_before;
   time_t                      ck_after;
   logic signed [   ANG_W-1:0] ck_angle;
+  logic                       ck_branch;
 
   assign run_before = s2_cand_time - s2_start;
   assign run_after  = s2_end - s2_cand_time;
@@ -373,6 +385,7 @@ module jcs_acq_peak
     ck_good      <= (s2_peak != '0) && (s2_peak >= thr_valid);
     ck_cand_time <= s2_cand_time;
     ck_angle     <= s2_angle;
+    ck_branch    <= s2_branch;
     if (s2_first) begin
       ck_before <= '0;
       ck_after  <= '0;
@@ -392,6 +405,7 @@ module jcs_acq_peak
   logic        [   BIN_W-1:0] hf_lead;
   logic        [   BIN_W-1:0] hf_trail;
   logic signed [   ANG_W-1:0] hf_angle;
+  logic                       hf_branch;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -411,6 +425,7 @@ module jcs_acq_peak
     hf_lead      <= BIN_W'(ck_before);
     hf_trail     <= BIN_W'(ck_after);
     hf_angle     <= ck_angle;
+    hf_branch    <= ck_branch;
   end
 
   always_ff @(posedge clk) begin
@@ -435,6 +450,7 @@ module jcs_acq_peak
   time_t                      s3_center;
   time_t                      s3_cand_time;
   logic signed [   ANG_W-1:0] s3_angle;
+  logic                       s3_branch;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -451,6 +467,7 @@ module jcs_acq_peak
     s3_center    <= hf_start + (hf_width >> 1);
     s3_cand_time <= hf_cand_time;
     s3_angle     <= hf_angle;
+    s3_branch    <= hf_branch;
   end
 
   // ---------------------------------------------------------------------------
@@ -463,6 +480,7 @@ module jcs_acq_peak
   time_t                      s4_center;
   time_t                      s4_cand_time;
   logic signed [   ANG_W-1:0] s4_angle;
+  logic                       s4_branch;
   time_t                      s4_expected;
   time_t                      s4_proj;
   logic        [ COUNT_W-1:0] s4_count;
@@ -486,6 +504,7 @@ module jcs_acq_peak
     s4_center    <= s3_center;
     s4_cand_time <= s3_cand_time;
     s4_angle     <= s3_angle;
+    s4_branch    <= s3_branch;
     s4_expected  <= cs_proj[s3_pair] + pair_period(s3_pair);
     s4_proj      <= cs_proj[s3_pair];
     s4_count     <= cs_count[s3_pair];
@@ -510,6 +529,7 @@ module jcs_acq_peak
   logic signed [ SUM_P_W-1:0] s5_place_center;
   time_t                      s5_center;
   logic signed [   ANG_W-1:0] s5_angle;
+  logic                       s5_branch;
   time_t                      s5_expected;
   time_t                      s5_proj;
   logic        [ COUNT_W-1:0] s5_count;
@@ -546,6 +566,7 @@ module jcs_acq_peak
     s5_place_center <= SUM_P_W'(signed'(s4_cand_time - s4_center));
     s5_center <= s4_center;
     s5_angle <= s4_angle;
+    s5_branch <= s4_branch;
     s5_expected <= s4_expected;
     s5_proj <= s4_proj;
     s5_count <= s4_count;
@@ -620,6 +641,8 @@ module jcs_acq_peak
   logic        [  RECIP_W-1:0] s6_recip;
   logic signed [    ANG_W-1:0] s6_angle0;
   logic signed [  SUM_A_W-1:0] s6_avg_step;
+  logic                        s6_branch;
+  logic                        s7_branch;
   logic                        s7_valid;
   logic        [          3:0] s7_pair;
   logic        [ METRIC_W-1:0] s7_peak;
@@ -645,17 +668,19 @@ module jcs_acq_peak
     s6_recip <= place_recip((count_next > COUNT_W'(MAX_PLACE)) ? COUNT_W'(MAX_PLACE) : count_next);
     s6_angle0 <= angle0_next;
     s6_avg_step <= sum_angle_next >>> avg_log2;
+    s6_branch <= s5_branch;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 7: placement average, window base, averaged angle
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    s7_pair  <= s6_pair;
-    s7_peak  <= s6_peak;
-    s7_base  <= s6_proj + pair_period(s6_pair) + (pair_guard(s6_pair) >> 1) + time_t'(1);
-    s7_place <= PRODUCT_W'(s6_sum_p) * signed'(PRODUCT_W'(s6_recip));
-    s7_angle <= s6_angle0 + ANG_W'(s6_avg_step);
+    s7_pair   <= s6_pair;
+    s7_peak   <= s6_peak;
+    s7_base   <= s6_proj + pair_period(s6_pair) + (pair_guard(s6_pair) >> 1) + time_t'(1);
+    s7_place  <= PRODUCT_W'(s6_sum_p) * signed'(PRODUCT_W'(s6_recip));
+    s7_angle  <= s6_angle0 + ANG_W'(s6_avg_step);
+    s7_branch <= s6_branch;
   end
 
   // ---------------------------------------------------------------------------
@@ -674,6 +699,7 @@ module jcs_acq_peak
     ev_start  <= s7_base + time_t'(s7_place >>> 16);
     ev_angle  <= s7_angle - ANG_W'(nco_corr <<< s7_pair[3:2]);
     ev_metric <= s7_peak;
+    ev_branch <= s7_branch;
   end
 
 endmodule

@@ -10,6 +10,8 @@ MIN_TERM_SHIFT = 6  # energy below 64 per term reads as no signal
 PROD_SHIFT = 4     # products and powers reduced before the running sums
 ANG_TURN = 1 << 18
 MAX_PLACE = 8      # peak positions averaged for the window placement
+DUAL_BITS = 9      # variant D: both branches rounded to 9 bits
+DUAL_MIN_TERM_SHIFT = 2  # variant D: energy below 4 per term reads as no signal
 
 
 def pair_params(pair):
@@ -53,6 +55,53 @@ def metrics(i, q):
     return rho, theta
 
 
+def reduce_dual(x):
+    """Variant D sample width: round half up to DUAL_BITS and saturate
+    symmetrically."""
+    shift = 16 - DUAL_BITS
+    limit = (1 << (DUAL_BITS - 1)) - 1
+    return np.clip((np.asarray(x, dtype=np.int64) + (1 << (shift - 1))) >> shift, -limit, limit)
+
+
+def metrics_dual(branches):
+    """Variant D metric of the summed correlation of every branch, with the
+    stronger branch of every pair at every sample. branches: list of (i, q,
+    on), on a boolean array where the branch is correlated."""
+    lanes = []
+    for i, q, on in branches:
+        lanes.append((np.where(on, reduce_dual(i), 0), np.where(on, reduce_dual(q), 0)))
+    total = len(lanes[0][0])
+    rho = np.zeros((NUM_PAIRS, total))
+    theta = np.zeros((NUM_PAIRS, total))
+    stronger = np.zeros((NUM_PAIRS, total), dtype=np.int64)
+    for pair in range(NUM_PAIRS):
+        _, _, n, ng = pair_params(pair)
+        gammas = []
+        energy = np.zeros(total)
+        for ai, aq in lanes:
+            a = ai + 1j * aq
+            p = np.zeros(total, dtype=complex)
+            p[n:] = a[n:] * np.conj(a[:-n])
+            e = np.abs(a) ** 2
+            e[n:] = e[n:] + np.abs(a[:-n]) ** 2
+            g = np.cumsum(p)
+            g[ng:] = g[ng:] - g[:-ng]
+            c = np.cumsum(e)
+            c[ng:] = c[ng:] - c[:-ng]
+            gammas.append(g)
+            energy = energy + c
+        gamma = sum(gammas)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            r = np.where(energy >= (ng << DUAL_MIN_TERM_SHIFT), 2.0 * np.abs(gamma) / energy, 0.0)
+        r = np.minimum(r, 65535.0 / 65536.0)
+        r[: n + ng] = 0.0
+        rho[pair] = np.floor(r * 65536.0) / 65536.0
+        theta[pair] = np.angle(gamma) / (2 * np.pi)
+        if len(gammas) > 1:
+            stronger[pair] = np.abs(gammas[1]) > np.abs(gammas[0])
+    return rho, theta, stronger
+
+
 def wrap_turn(x):
     return (x + 0.5) % 1.0 - 0.5
 
@@ -67,6 +116,7 @@ class Tracker:
         self.cand_rho = 0.0
         self.cand_t = 0
         self.cand_theta = 0.0
+        self.cand_branch = 0
         self.cand_start = 0
         self.cand_end = 0
         self.cand_open = False
@@ -90,10 +140,11 @@ class Reference:
         self.average = min(average, 3)
 
     def run(self, rho, theta, stop_after_confirm=False, reacquire_on_change=True, pulses=False,
-            nco=None):
+            nco=None, stronger=None):
         """nco: NCO correction word in force at every sample. Its phase is
         added back to the angle of every candidate and taken off the averaged
-        angle at the emission."""
+        angle at the emission. stronger: the stronger branch of every pair at
+        every sample, reported as the branch of the confirmed peak."""
         trackers = [Tracker(p) for p in range(NUM_PAIRS)]
         events = []
         avg_count = 1 << self.average
@@ -120,6 +171,7 @@ class Reference:
                     tr.cand_rho = r
                     tr.cand_t = t
                     tr.cand_theta = th
+                    tr.cand_branch = 0 if stronger is None else int(stronger[tr.pair, t])
                     tr.cand_start = tr.run_start if above else t
                     tr.cand_end = t
                     tr.cand_open = above
@@ -182,6 +234,7 @@ class Reference:
                     theta_avg = wrap_turn(theta_avg - nco[t] * (1 << tr.mode) / ANG_TURN)
                 event = dict(t=t, pair=tr.pair, mode=tr.mode, guard=tr.guard,
                              center=center_avg, theta=theta_avg, metric=peak,
+                             branch=tr.cand_branch,
                              start=center_avg + 1 + tr.ng // 2 + tr.period,
                              frac_word=int(np.floor(theta_avg * ANG_TURN)) >> tr.mode)
                 if searching:

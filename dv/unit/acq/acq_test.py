@@ -11,7 +11,7 @@ from multiprocessing import Pool
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from acq_ref import Reference, metrics, wrap_turn  # noqa: E402
+from acq_ref import Reference, metrics, metrics_dual, wrap_turn  # noqa: E402
 from acq_signal import fft_size, guard_len, make_signal, write_samples  # noqa: E402
 
 SNR_DB = 5.0
@@ -22,15 +22,16 @@ METRIC_TOL = 64            # Q0.16 LSB
 TRUE_CFO_TOL = 0.05        # carrier spacings against the generated offset
 CHANGE_BUDGET = 16         # symbols from a guard change to the new confirmation
 CONFIRM_LATENCY = 52       # cycles from the emitting strobe to acq.confirmed, plus the pair
+DUAL_LATENCY = 53          # the same in variant D, one stage more for the branch sums
 BEAT_LATENCY = 3           # cycles from a strobe to the first window beat
 EMIT_TOL = 3               # samples between the design's and the reference's emission
+TIE_TOL = 8                # Q0.16 LSB, reference metrics that the design may rank either way
 JUMP_SHIFT = 8             # applied shifts beyond this flag the next window as a timing jump
 PULSE_SNR_DB = 15.0        # SNR of the pulse-extent test
 PULSE_TOL = 8              # samples between the design's and the reference's pulse extent
 PLACE_TOL = 4              # samples of the first window from Ng/2 of the strongest path
 REJOIN_MUTE = 1003         # ADC strobes branch 1 misses in the rejoin test
 REJOIN_WARM = 32           # Fs samples of warm-up before a branch joins a running timeline
-SEARCH_SAMPLES = 49152     # samples of search on one branch before the next is tried
 
 
 # -----------------------------------------------------------------------------
@@ -79,8 +80,12 @@ def window_error(first_win, mode, guard, starts, base=0):
     return min(offsets, key=abs) - guard_len(mode, guard) // 2
 
 
-def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0, spread=0):
-    """got: CONFIRM fields and the first WIN fields; ref: reference event."""
+def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0, spread=0,
+                  latency_base=CONFIRM_LATENCY, rho=None):
+    """got: CONFIRM fields and the first WIN fields; ref: reference event.
+    Given the reference metric rho, an emission further than EMIT_TOL from the
+    reference's passes when the design's candidate ties with the reference's
+    within TIE_TOL."""
     n = fft_size(mode)
     ng = guard_len(mode, guard)
     conf, first_win = got
@@ -100,12 +105,17 @@ def check_confirm(tag, got, ref, mode, guard, starts, cfo, errors, base=0, sprea
     # the strobe 52 + pair cycles before acq.confirmed is the emitting sample,
     # which may differ by a few samples from the reference where the
     # quantized metric breaks a tie differently
-    latency = CONFIRM_LATENCY + 4 * mode + guard
+    latency = latency_base + 4 * mode + guard
     backs = [k for k in range(4) if conf[5 + k] == latency]
     if not backs:
         errors.append(f"{tag}: confirmation latencies {conf[5:]}, none is {latency}")
     elif abs(conf[0] - backs[0] - ref["t"]) > EMIT_TOL:
-        errors.append(f"{tag}: peak emitted at {conf[0] - backs[0]}, reference {ref['t']}")
+        half = (n + ng) // 2
+        pair = 4 * mode + guard
+        tie = rho is not None and (rho[pair, conf[0] - backs[0] - half]
+                                   >= rho[pair, ref["t"] - half] - TIE_TOL / 65536.0)
+        if not tie:
+            errors.append(f"{tag}: peak emitted at {conf[0] - backs[0]}, reference {ref['t']}")
     if abs(conf[4] - int(round(ref["metric"] * 65536))) > METRIC_TOL:
         errors.append(f"{tag}: metric {conf[4]}, reference {ref['metric'] * 65536:.0f}")
     # against the generated signal
@@ -603,10 +613,12 @@ def test_pattern(binary, work, jobs):
 
 
 def test_branch_quality(binary, work, jobs):
-    """Variant D: the primary is the lowest branch in use that ctl.branch_good
-    marks, else the lowest in use. Branch 0 carries noise only and is marked
-    bad, then no branch is marked and branch 1 carries noise only, then
-    branch 0 fades to noise while running and is marked bad at the fade."""
+    """Variant D: the correlated branches are those in use that
+    ctl.branch_good marks, else all in use. Branch 0 carries noise only and is
+    marked bad, then no branch is marked and branch 1 carries noise only, then
+    branch 0 fades to noise while running and is marked bad at the fade, then
+    branch 0 carries noise only and both are marked good. Where one branch
+    alone carries the signal, peak_branch must name it."""
     errors = []
     mode, guard = 1, 1
     n = fft_size(mode)
@@ -659,9 +671,97 @@ def test_branch_quality(binary, work, jobs):
               f"{len(pulses)} pulse reports, {len(late)} more than a symbol after sample {fade}")
         if index == 2 and len(late) < 3:
             errors.append(f"{tag}: {len(late)} pulse reports after the fade")
-        if index == 3 and not SEARCH_SAMPLES < confirms[0][0] < SEARCH_SAMPLES + 6 * (n + ng):
-            errors.append(f"{tag}: confirmed at {confirms[0][0]}, the search moves to branch 1 "
-                          f"after {SEARCH_SAMPLES}")
+        if confirms[0][0] > SEARCH_BUDGET * (n + ng):
+            errors.append(f"{tag}: confirmed after {confirms[0][0] / (n + ng):.2f} symbols")
+        signal_branch = {0: 1, 1: 0, 3: 1}.get(index)
+        if signal_branch is not None and confirms[0][9] != signal_branch:
+            errors.append(f"{tag}: peak_branch {confirms[0][9]}, signal on branch "
+                          f"{signal_branch}")
+    return errors
+
+
+def noise_only(count, rms, seed):
+    """Samples of a branch whose antenna is dead while its ADC strobes."""
+    rng = np.random.default_rng(seed)
+    i = np.clip(np.round(rms * rng.standard_normal(count)), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(rms * rng.standard_normal(count)), -32768, 32767).astype(np.int64)
+    return i, q
+
+
+def trial_dual(args):
+    """Variant D: the signal on one branch, on the other or on both, each at
+    5 dB with its own noise. Acquisition runs on the summed correlation and
+    reports the branch that correlates more strongly."""
+    binary, work, name, pair, seed, carriers = args
+    os.makedirs(work, exist_ok=True)
+    mode, guard = pair >> 2, pair & 3
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    rng = np.random.default_rng(seed * 17 + pair)
+    offset = int(rng.integers(0, n + ng))
+    cfo = float(rng.uniform(-3.45, 3.45))
+    level = 3000.0
+    branches = []
+    for b in range(2):
+        if b in carriers:
+            i, q, starts = make_signal([(mode, guard, 8)], seed, SNR_DB, cfo, offset, rms=level,
+                                       noise_seed=1000 * seed + b)
+            branches.append((i, q))
+        else:
+            branches.append(None)
+    count = len(next(x for x in branches if x is not None)[0])
+    branches = [x if x is not None else noise_only(count, level, 2000 * seed + b)
+                for b, x in enumerate(branches)]
+    files = []
+    for b, (i, q) in enumerate(branches):
+        files.append(os.path.join(work, f"b{b}.hex"))
+        write_samples(files[-1], i, q)
+    rc, text, events = simulate(binary, work, files, {})
+    tag = f"{name} pair {pair} seed {seed}"
+    if not sim_ok(rc, text):
+        return tag, [f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}"]
+    on = np.ones(count, dtype=bool)
+    rho, theta, stronger = metrics_dual([(i, q, on) for i, q in branches])
+    refs = Reference().run(rho, theta, stop_after_confirm=True, stronger=stronger)
+    ref = refs[0] if refs else None
+    errors = []
+    confirms = of_kind(events, "CONFIRM")
+    if not confirms:
+        return tag, [f"{tag}: no confirmation"]
+    conf = confirms[0]
+    wins = of_kind(events, "WIN")
+    symbols = conf[0] / (n + ng)
+    if symbols > SEARCH_BUDGET:
+        errors.append(f"{tag}: confirmed after {symbols:.2f} symbols")
+    check_confirm(tag, (conf, wins[0] if wins else None), ref, mode, guard, starts, cfo, errors,
+                  latency_base=DUAL_LATENCY, rho=rho)
+    if ref is not None and conf[9] != ref["branch"]:
+        errors.append(f"{tag}: peak_branch {conf[9]}, reference {ref['branch']}")
+    if len(carriers) == 1 and conf[9] != carriers[0]:
+        errors.append(f"{tag}: peak_branch {conf[9]}, signal on branch {carriers[0]}")
+    if of_kind(events, "CHANGE"):
+        errors.append(f"{tag}: unexpected change report")
+    frac = conf[3] / float(1 << (18 - mode))
+    print(f"{tag}: confirmed mode {conf[1]} guard {conf[2]} after {symbols:.2f} symbols, "
+          f"peak_branch {conf[9]}, frac offset {frac:+.4f} against {wrap_turn(cfo):+.4f}, "
+          f"first window at {wins[0][1] if wins else None}, reference "
+          f"{ref['start'] if ref else None}")
+    return tag, errors
+
+
+def test_dual(binary, work, jobs):
+    """Variant D acquisition on either branch: branch 0 at noise only, branch 1
+    at noise only, and both branches at 5 dB with independent noise."""
+    cases = [("branch 0 noise", 1, 41, (1,)), ("branch 0 noise", 10, 42, (1,)),
+             ("branch 1 noise", 6, 43, (0,)), ("branch 1 noise", 3, 44, (0,)),
+             ("both 5 dB", 5, 45, (0, 1)), ("both 5 dB", 8, 46, (0, 1))]
+    jobs_list = [(binary, os.path.join(work, f"c{k}"), name, pair, seed, carriers)
+                 for k, (name, pair, seed, carriers) in enumerate(cases)]
+    with Pool(jobs) as pool:
+        results = pool.map(trial_dual, jobs_list)
+    errors = []
+    for tag, errs in results:
+        errors += errs
     return errors
 
 
@@ -895,6 +995,7 @@ TESTS = {
     "reacquire": test_reacquire,
     "rejoin": test_rejoin,
     "frac_corr": test_frac_corr,
+    "dual": test_dual,
 }
 
 

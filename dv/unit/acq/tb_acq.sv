@@ -39,45 +39,45 @@ module tb_acq #(
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  int          spacing = 24;
-  int          jitter = 0;  // 1: Farrow cadence of 48 with repeats and skips
-  int          threshold = 128;
-  int          confirm = 3;
-  int          average = 1;
-  int          reacq_change = 0;
-  int          restart_at = -1;
-  int          reacquire_at = -1;
-  int          cmd_level = 0;  // 1: cmd_valid held up to sync.boundary, as jcs_loop does
-  int          nco_before = 0;
-  int          nco_after = 0;
-  int          nco_switch_at = -1;
-  int          reset_at = -1;
-  int          commit_at = -1;
-  int          lose_branch = -1;
-  int          lose_at = -1;
-  int          symbol_preset = -1;
-  int          good_init = 3;
-  int          good_at = -1;
-  int          good_after = 3;
-  int          bank_spacing                                                  [NUM_BANKS];
-  int          bank_shift                                                    [NUM_BANKS];
-  longint      max_cycles = 64'd200_000_000;
-  string       sample_file                                                   [BRANCHES];
-  string       cmd_file = "";
-  string       log_file = "acq.log";
-  int          log_fd;
-  int          errors = 0;
+  int spacing = 24;
+  int jitter = 0;  // 1: Farrow cadence of 48 with repeats and skips
+  int threshold = 128;
+  int confirm = 3;
+  int average = 1;
+  int reacq_change = 0;
+  int restart_at = -1;
+  int reacquire_at = -1;
+  int cmd_level = 0;  // 1: cmd_valid held up to sync.boundary, as jcs_loop does
+  int nco_before = 0;
+  int nco_after = 0;
+  int nco_switch_at = -1;
+  int reset_at = -1;
+  int commit_at = -1;
+  int lose_branch = -1;
+  int lose_at = -1;
+  int symbol_preset = -1;
+  int good_init = 3;
+  int good_at = -1;
+  int good_after = 3;
+  int bank_spacing[NUM_BANKS];
+  int bank_shift[NUM_BANKS];
+  longint max_cycles = 64'd200_000_000;
+  string sample_file[BRANCHES];
+  string cmd_file = "";
+  string log_file = "acq.log";
+  int log_fd;
+  int errors = 0;
 
   // Sample memory, one queue per branch
-  int unsigned samples                                                       [BRANCHES] [$];
-  int          fed = -1;  // index of the sample last fed
-  int          base = 0;  // sample index of time 0 after a reset or restart
+  int unsigned samples[BRANCHES][$];
+  int fed = -1;  // index of the sample last fed
+  int base = 0;  // sample index of time 0 after a reset or restart
 
   // Window commands: window number, shift, step, jump flag
-  int          cmd_window                                                    [       $];
-  int          cmd_shift                                                     [       $];
-  int          cmd_step                                                      [       $];
-  int          cmd_jump                                                      [       $];
+  int cmd_window[$];
+  int cmd_shift[$];
+  int cmd_step[$];
+  int cmd_jump[$];
 
   task automatic load_samples(int b, string name);
     int fd;
@@ -118,17 +118,17 @@ module tb_acq #(
   // ---------------------------------------------------------------------------
   // Configuration and loop stand-in
   // ---------------------------------------------------------------------------
-  jcs_cfg_t                  cfg_value;
-  pilot_cfg_t [NUM_BANKS-1:0] pilot_value;
-  logic                      restart_pulse = 1'b0;
-  logic                      land_pulse = 1'b0;
-  logic                      reacquire_pulse = 1'b0;
-  logic                      cmd_pulse = 1'b0;
-  logic signed [SHIFT_W-1:0] cmd_shift_value = '0;
-  logic signed [ STEP_W-1:0] cmd_step_value = '0;
-  logic                      cmd_jump_value = 1'b0;
-  logic [MAX_BRANCHES-1:0]   good_value = '1;
-  logic signed [  NCO_W-1:0] nco_value = '0;
+  jcs_cfg_t                       cfg_value;
+  pilot_cfg_t  [   NUM_BANKS-1:0] pilot_value;
+  logic                           restart_pulse = 1'b0;
+  logic                           land_pulse = 1'b0;
+  logic                           reacquire_pulse = 1'b0;
+  logic                           cmd_pulse = 1'b0;
+  logic signed [     SHIFT_W-1:0] cmd_shift_value = '0;
+  logic signed [      STEP_W-1:0] cmd_step_value = '0;
+  logic                           cmd_jump_value = 1'b0;
+  logic        [MAX_BRANCHES-1:0] good_value = '1;
+  logic signed [       NCO_W-1:0] nco_value = '0;
 
   assign cfg.cfg         = cfg_value;
   assign cfg.pilot       = pilot_value;
@@ -246,7 +246,7 @@ module tb_acq #(
     void'($value$plusargs("good_init=%d", good_init));
     void'($value$plusargs("good_at=%d", good_at));
     void'($value$plusargs("good_after=%d", good_after));
-    good_value = MAX_BRANCHES'(good_init);
+    good_value  = MAX_BRANCHES'(good_init);
     pilot_value = '0;
     for (int k = 0; k < NUM_BANKS; k++) begin
       bank_spacing[k] = 12;
@@ -423,12 +423,14 @@ module tb_acq #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (acq.confirmed) begin
-        $fdisplay(log_fd, "CONFIRM %0d %0d %0d %0d %0d%s", fed - base, int'(acq.mode),
-                  int'(acq.guard), int'(acq.frac_word), int'(acq.metric), latencies());
+        $fdisplay(log_fd, "CONFIRM %0d %0d %0d %0d %0d%s %0d", fed - base, int'(acq.mode),
+                  int'(acq.guard), int'(acq.frac_word), int'(acq.metric), latencies(),
+                  int'(acq.peak_branch));
       end
       if (acq.change) begin
-        $fdisplay(log_fd, "CHANGE %0d %0d %0d %0d %0d%s", fed - base, int'(acq.mode),
-                  int'(acq.guard), int'(acq.frac_word), int'(acq.metric), latencies());
+        $fdisplay(log_fd, "CHANGE %0d %0d %0d %0d %0d%s %0d", fed - base, int'(acq.mode),
+                  int'(acq.guard), int'(acq.frac_word), int'(acq.metric), latencies(),
+                  int'(acq.peak_branch));
       end
       if (acq.pulse_valid) begin
         $fdisplay(log_fd, "PULSE %0d %0d %0d", fed - base, int'(acq.pulse_lead),

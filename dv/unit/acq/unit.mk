@@ -15,14 +15,14 @@ $(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
 	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
 
 ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire frac_corr
-ACQ_D_TESTS := branch_loss branch_quality
+ACQ_D_TESTS := branch_loss branch_quality dual
 TESTS += $(addprefix acq_,$(ACQ_S_TESTS) $(ACQ_D_TESTS))
 
 $(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY)
 	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
 
 $(addprefix run-acq_,$(ACQ_D_TESTS)): run-acq_%: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
-	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$*
+	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
 
 # Branch loss and rejoin through two down-converters, variant D
 ACQ_DDC_RTL := rtl/ddc/jcs_ddc_coef_pkg.sv rtl/ddc/jcs_ddc_monitor.sv rtl/ddc/jcs_ddc_nco.sv \
