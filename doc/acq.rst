@@ -8,11 +8,12 @@ Design
 ======
 
 jcs_acq finds mode, guard, symbol position and fractional carrier offset from
-the guard-interval autocorrelation of the primary branch, and then cuts the
+the guard-interval autocorrelation of the received signal, and then cuts the
 corrected Fs timeline into FFT windows. A single-port delay memory holds the
-most recent 10,240 samples of the primary branch. For every sample the
-correlator forms the lag products at 2048, 4096 and 8192 and updates twelve
-running sums, one per mode and guard pair. A normalization pipeline turns each
+most recent 10,240 samples of every branch, both branches of variant D in one
+word. For every sample the correlator forms the lag products at 2048, 4096 and
+8192 and updates twelve running sums, one per mode and guard pair, over the
+branches together. A normalization pipeline turns each
 sum into a metric and an angle, twelve peak trackers follow the metric over
 their own symbol periods, and a confirmation stage picks the pair whose peaks
 repeat at a consistent position. The window generator then produces windows of
@@ -21,7 +22,8 @@ loop's integer window shifts at each boundary.
 
 .. code-block:: text
 
-    fs[b] --> branch select --> delay memory + running sums --> metric (CORDIC, divider)
+    fs[b] --> word of all -----> delay memory + running sums --> metric (CORDIC, divider)
+              branches          
                   |                 (jcs_acq_corr)                 (jcs_acq_metric)
                   |                                                      |
                   |                      peak trackers, threshold, confirmation (jcs_acq_peak)
@@ -52,9 +54,11 @@ clk         in             48 Fs clock
 rst_n       in             synchronous reset, active low
 fs[b]       jcs_fs_if      valid, i, q, active, lost of each branch (registered on entry)
 cfg         jcs_cfg_if     enable, branch_en, acq, generation, bank, land, restart
-ctl         jcs_ctl_if     cmd_valid, shift, step, timing_jump, branch_good
+ctl         jcs_ctl_if     cmd_valid, shift, step, timing_jump, branch_good,
+                           nco_corr
 acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric,
-                           pulse_valid, pulse_lead, pulse_trail; reacquire in
+                           peak_branch, pulse_valid, pulse_lead, pulse_trail;
+                           reacquire in
 sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
                            shift_applied, step_applied, acc
 win         jcs_win_if     window samples of every branch in use, desc, abort
@@ -77,17 +81,14 @@ a candidate, which is longer than the filter span of its down-converter, so
 no sample taken from before its strobes returned reaches a window. A branch
 in use stays in use while it is a candidate.
 
-The primary branch is chosen among the branches in use whose ctl.branch_good
-bit is set, or among all branches in use when none of them is marked good.
-It is the preferred branch when that one is among them, and the
-lowest-numbered one otherwise. Only its samples enter the correlator. jcs_loop
-clears a branch's good bit when its pilot coherence falls below
-cfg.coh_threshold, so a faded branch whose ADC still strobes does not feed the
-correlator. Before the first coherence record every branch is marked good, so
-the preferred branch moves to the next branch after 49,152 correlated samples
-in SEARCH without a confirmation (4.8 symbols of mode 3 guard 1/4, longer
-than any confirmation on a branch with signal). The preferred branch is
-branch 0 after a reset or soft restart and is kept through RUN.
+Every branch in use is correlated, except a branch whose ctl.branch_good bit
+is clear while another branch in use has its bit set. jcs_loop clears the bit
+when a branch's pilot coherence falls below cfg.coh_threshold, so a faded
+branch whose ADC still strobes stops diluting the correlation energy once a
+coherence record exists. Before that record every branch is marked good and
+every branch in use is correlated, so the unit acquires on whichever branch
+carries the signal. No branch is chosen by its activity, and the unit itself
+never needs one branch first.
 
 The timeline counter advances on every strobe of a branch in use (in variant
 D the two strobes coincide), so it keeps counting on the survivor when a
@@ -97,9 +98,10 @@ starting at 0 with the first strobe after a reset or soft restart.
 A pulse on fs[b].lost removes branch b at once. If the branch has a partial
 window, win.abort[b] is pulsed, its remaining samples are not sent, and the
 window continues on the other branch with desc.branches cleared for b and
-desc.disc.branch_set set. If the primary branch is lost, the other branch
-becomes primary for the next sample. The running sums need no flush at this
-change because every term leaves the sums exactly as it entered them. A lost
+desc.disc.branch_set set. From the next sample the branch's part of the
+delay-memory word is written as zero. The running sums need no flush at this
+change, or at any change of the correlated set, because every term is formed
+from the stored words and leaves the sums exactly as it entered them. A lost
 branch stays out until a commit lands (cfg.land) with its enable bit set. Its
 down-converter also holds the loss until the branch is disabled, so firmware
 brings a lost branch back with two commits, one that clears its enable bit
@@ -123,9 +125,10 @@ Correlator
 Input scaling and terms
 -----------------------
 
-Each sample enters the correlator as 12-bit I and Q, x = floor(s / 16), where
-s is the 16-bit fs sample. For a pair of samples a (the later) and b (N samples
-earlier), the correlator forms the term
+The correlator width differs between the variants. Variant S keeps the whole
+16-bit fs sample in the delay memory and takes x = floor(s / 16) as 12-bit I
+and Q when it reads it. For a pair of samples a (the later) and b (N samples
+earlier), it forms the term
 
 .. math::
 
@@ -134,6 +137,27 @@ earlier), the correlator forms the term
    e = \lfloor (|a|^2 + |b|^2) / 16 \rfloor
 
 so p = a b* with 21-bit components and e is its 21-bit energy.
+
+Variant D reduces both branches to 9-bit I and Q before the write,
+x = sat(floor((s + 64) / 128)) with saturation to +-255, and packs the two
+complex samples into one 36-bit word. A branch that is not correlated at that
+sample is written as zero. Its terms are exact,
+
+.. math::
+
+   p = \sum_b a_b b_b^*, \qquad e = \sum_b (|a_b|^2 + |b_b|^2)
+
+with 20-bit components. The width was chosen as the largest that fits two
+complex samples into the 39-bit word of fakeram7_2048x39, so the delay memory
+keeps its five macros. At the nominal fs level of about 4096 LSB RMS per
+component a 9-bit sample carries 32 LSB RMS and saturates at 8 times that,
+and a branch 20 dB lower still has 3 LSB RMS. The products need no truncation
+to fit the 32-bit sums. Variant S keeps its 12-bit width because its delay
+memory holds one branch at full width in the same five macros, and its
+behaviour and tests are unchanged.
+
+Variant D also keeps the correlation of branch 1 alone in a second set of
+twelve sums. The correlation of branch 0 is the difference of the two.
 
 Running sums
 ------------
@@ -156,8 +180,10 @@ largest sum of 2048 full-scale terms.
 Delay memory schedule
 ---------------------
 
-The delay memory is one jcs_ram_sp of 10,240 words of 32 bits (I in [31:16], Q
-in [15:0]), five fakeram7_2048x39 macros when mapped. Each sample uses 21
+The delay memory is one jcs_ram_sp of 10,240 words, five fakeram7_2048x39
+macros when mapped in either variant. A word holds 32 bits in variant S (I in
+[31:16], Q in [15:0]) and 36 bits in variant D (branch b in [18b+17:18b], I
+above Q). Each sample, which in variant D carries both branches, uses 21
 accesses on consecutive cycles, grouped by sample age so that ages shared by
 several pairs are read once. The table gives the schedule.
 
@@ -188,12 +214,18 @@ For every updated sum the metric pipeline computes
    \theta_k(n) = \arg \gamma_k(n)
 
 with rho in Q0.16 (1.0 saturates to 0xFFFF) and theta in ANG_W = 18 bits per
-turn. Rho is 0 while fewer than N + Ng samples have been written since the last
-flush and while E < 64 Ng, the level at which the term truncation starts to
-dominate, so a signal must reach about 256 LSB RMS per component at the fs
-port to be acquired. The pipeline has no divide operator:
+turn. In variant D gamma and E are the sums over the branches, so the angle,
+and with it the fractional carrier offset, comes from the summed correlation.
+The two tuners share one local oscillator and one sampling clock, so the
+branches turn gamma by the same angle. Rho is 0 while fewer than N + Ng
+samples have been written since the last flush and while E < E_min. The floor
+is E_min = 64 Ng in variant S, the level at which the term truncation starts
+to dominate, so a signal must reach about 256 LSB RMS per component at the fs
+port to be acquired. In variant D it is E_min = 4 Ng, about 128 LSB RMS per
+component on one branch. The pipeline has no divide operator:
 
-1. The energy is normalized by its leading zeros (at most 19), and the top
+1. The energy is normalized by its leading zeros (at most 19 in variant S and
+   23 in variant D), and the top
    17 bits of the shifted gamma components and the top 16 bits of the shifted
    energy are kept.
 2. A 16-iteration vectoring CORDIC, two iterations per stage, gives the
@@ -319,12 +351,27 @@ path 1131 samples before the strongest          1342 to 1414 780 to 942
 jcs_loop takes the side of an ambiguous profile path from the sign of
 pulse_trail minus pulse_lead. Both values hold until the next report.
 
+Stronger branch
+---------------
+
+In variant D every metric sample carries a flag that is set when
+|gamma_1|^2 > |gamma_0|^2 for that pair and sample. Both squares are formed
+from the top 16 bits of the four components after one common left shift, and
+a tie gives branch 0. The tracker keeps the flag of its candidate with the
+candidate, so the flag of a qualifying peak belongs to the candidate of that
+peak. acq.peak_branch carries it with acq.confirmed and acq.change. It is the
+branch whose own guard correlation is the larger at the confirmed peak, which
+is the branch that carries the signal when the other one has noise only. The
+comparison uses the correlation and not the energy E, because a dead antenna
+behind a strobing ADC can deliver as much noise energy as a live one. In
+variant S acq.peak_branch is 0.
+
 State machine
 -------------
 
 The unit has two states. In SEARCH, the first qualifying pair is confirmed:
-acq.confirmed pulses with mode, guard, frac_word and metric (the peak, Q0.16),
-the window generator starts and the state becomes RUN. Detection keeps running
+acq.confirmed pulses with mode, guard, frac_word, metric (the peak, Q0.16) and
+peak_branch, the window generator starts and the state becomes RUN. Detection keeps running
 in RUN. A qualifying pair other than the running one pulses acq.change with its
 values, once per new pair, and stat.ev_pair_change with it. The windows keep
 their pair until jcs_loop pulses acq.reacquire, which aborts any open window,
@@ -446,8 +493,8 @@ Event                                           Latency (cycles)
 =============================================== ===========================
 first window beat (branch 0, branch 1)          3, 4
 sync.boundary after the last window sample      4 (S), 5 (D)
-acq.confirmed or acq.change after the sample    52 + pair index
-at which the qualifying peak is emitted
+acq.confirmed or acq.change after the sample    52 + pair index (S),
+at which the qualifying peak is emitted         53 + pair index (D)
 =============================================== ===========================
 
 Acquisition time in SEARCH
@@ -474,6 +521,31 @@ Q + 0.5 symbols of the change, which acq.change reports. After acq.reacquire
 the new pair is confirmed at its next peak, one period later, so the new
 windows start within Q + 2 symbols of the change.
 
+First window from the delay memory
+----------------------------------
+
+The first window could be taken from the symbol that follows the confirming
+pulse, which would start the windows one symbol earlier. At acq.confirmed,
+L/2 after that pulse, the first N/2 samples of this symbol's window have
+already passed and are held in the delay memory. This has not been built, for
+the following reasons:
+
+* The window port delivers every beat a fixed 3 or 4 cycles after its strobe,
+  and jcs_fft collects windows from that live stream. A replayed half window
+  arrives in bursts faster than Fs, so the port contract and the collection
+  in jcs_fft would change.
+* The single-port delay memory has 27 free cycles per sample at the nominal
+  cadence but only 3 at a Farrow repeat, so the replay needs an arbiter and a
+  catch-up schedule with its own bound and assertion.
+* In variant D the memory holds 9-bit samples. The first window would then be
+  quantized to 9 bits for its first half while its second half and every later
+  window carry 16 bits, and it would differ from the model's first window.
+
+The gain is one symbol of the twelve-symbol acquisition budget, which the
+top-level lock time needs (top_uc3 in the known issues). It is left for a
+change that covers the window port, jcs_fft and the model together, because
+the timeline of every later window moves with it.
+
 Verification
 ============
 
@@ -485,7 +557,11 @@ values come from a floating-point reference of the algorithm above
 the reference within 2 samples, frac_word within 2.5e-4 carrier spacing, the
 metric within 64 LSB, the window start against the generated guard (within
 [0, Ng] of its start) and the frac offset against the generated offset within
-0.05 carrier spacing. The table lists the tests.
+0.05 carrier spacing. The emitting sample must lie within 3 samples of the
+reference's. In acq_dual a farther one passes when the reference metric at the
+design's candidate is within 8 LSB of the reference's candidate, because the
+quantized metric can rank two such samples either way. The table lists the
+tests.
 
 =================== ========================================================
 Test                Content
@@ -518,8 +594,14 @@ acq_rejoin          variant D through two jcs_ddc fed the same ADC data,
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade, branch 0
-                    noise only with both marked good (search moves to branch
-                    1 after 49,152 samples)
+                    noise only with both marked good, confirmation within 6
+                    symbols and peak_branch on the signal branch
+acq_dual            variant D against the reference of the summed
+                    correlation: branch 0 at noise only (pairs 1 and 10),
+                    branch 1 at noise only (pairs 6 and 3), both branches at
+                    5 dB with independent noise (pairs 5 and 8), noise at the
+                    signal's level, pair, first window, frac_word, metric and
+                    peak_branch checked
 acq_reacquire       acq.reacquire in mid-window, abort inside the collecting
                     span (a_abort_collecting), pair confirmed again within
                     one symbol, first window within 4 samples of Ng/2

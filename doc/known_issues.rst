@@ -82,12 +82,6 @@ The table lists the tests and figures that miss the requirements.
        transmitted carriers and the true channel with the linear phase ramp
        and the gain removed, so the climb arises before the equalizer,
        probably from a carrier-frequency error after lock.
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes never
-       acquires (no lock in 36 symbols in mode 1). Before any error record
-       the primary branch is branch 0 by activity, and only the primary is
-       correlated, so no window and no coherence ever arrive to change it.
-       The model acquires on the branch with signal and gives 20.25 dB.
    * - fft_d_b2b
      - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
        cycles, 40.7% of the symbol, against the planned 40%. The drain after
@@ -252,10 +246,10 @@ Weaknesses
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
   counter, not through 65,536 windows.
-- After a change of primary branch the delay memory of jcs_acq holds the old
-  branch's samples for N + Ng samples, so the correlation of the running pair
-  mixes the two branches for about one symbol. The loss of pulse reports this
-  causes was not measured beyond acq_branch_quality.
+- After a branch leaves the correlated set of jcs_acq (lost, disabled or marked
+  incoherent), its samples stay in the delay memory for N + Ng samples, so the
+  metric of the running pair changes level over about one symbol. The effect
+  on the pulse reports was not measured beyond acq_branch_quality.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
@@ -285,11 +279,11 @@ Weaknesses
   and gives guard centering no profile, so TRACK does not lock and times out
   after 32 windows until a pulse with a side comes (loop_ambiguous). A channel
   whose pulse never shows a side is never locked.
-- In variant D, before jcs_loop has a coherence record, jcs_acq searches on
-  branch 0 and moves to branch 1 only after 49,152 samples without a
-  confirmation. A noise-only branch 0 therefore delays acquisition by 21
-  symbols in mode 1 guard 1/8 and 4.8 in mode 3 guard 1/4, beyond the
-  12-symbol budget. Only one branch is correlated at a time.
+- jcs_acq correlates variant D at 9 bits per component. A branch weaker than
+  about 128 LSB RMS per component at the fs port, and a branch above about
+  16,000 LSB RMS, was not tested. The acquisition rate of variant D was
+  measured on 6 trials (acq_dual) and in the unit's variant D tests, not over
+  the use case 3 count.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly

@@ -765,6 +765,23 @@ def test_dual(binary, work, jobs):
     return errors
 
 
+def test_sweep_dual(binary, work, jobs):
+    """Variant D, twelve pairs and six seeds, the signal at 5 dB on one branch
+    and noise only on the other, alternating with the seed."""
+    jobs_list = [(binary, os.path.join(work, f"p{p}_s{s}"), "noise on the other branch", p, s,
+                  (s % 2,)) for s in range(21, 27) for p in range(12)]
+    with Pool(jobs) as pool:
+        results = pool.map(trial_dual, jobs_list)
+    misses = [tag for tag, errs in results if errs]
+    for tag, errs in results:
+        for e in errs:
+            print("miss:", e)
+    hits = len(results) - len(misses)
+    print(f"acquired with every check passed in {hits} of {len(results)} trials "
+          f"({100.0 * hits / len(results):.1f}%)")
+    return [] if hits >= 0.95 * len(results) else ["rate below 95%"]
+
+
 def test_reacquire(binary, work, jobs):
     """acq.reacquire in the middle of a window: the window is aborted inside
     the collecting span, and the pair is confirmed again at its next peak."""
@@ -996,6 +1013,7 @@ TESTS = {
     "rejoin": test_rejoin,
     "frac_corr": test_frac_corr,
     "dual": test_dual,
+    "sweep_dual": test_sweep_dual,
 }
 
 

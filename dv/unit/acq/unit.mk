@@ -43,3 +43,8 @@ run-acq_rejoin: $(BUILD)/acq/rejoin/Vtb_rejoin $(ACQ_PY)
 .PHONY: acq-sweep
 acq-sweep: $(BUILD)/acq/s/Vtb_acq
 	@scripts/run_test acq_sweep $(ACQ_RUN) sweep --bin $< --work $(BUILD)/acq/sweep --jobs $(JOBS)
+
+# Variant D, the signal on one branch and noise only on the other (outside CI)
+.PHONY: acq-sweep-d
+acq-sweep-d: $(BUILD)/acq/d/Vtb_acq
+	@scripts/run_test acq_sweep_d $(ACQ_RUN) sweep_dual --bin $< --work $(BUILD)/acq/sweep_d --jobs $(JOBS)
