@@ -89,9 +89,10 @@ def guard_change():
     return sc, Settings()
 
 
-def control(branches):
+def control(branches, symbols=None):
     """Long mode 1 run for resets, restarts, refusals and the distant IF word."""
-    sc = DualScenario(mode=0, guard=1, symbols=46 if branches == 1 else 64, snr_db=25.0,
+    count = symbols or (46 if branches == 1 else 64)
+    sc = DualScenario(mode=0, guard=1, symbols=count, snr_db=25.0,
                       ppm=4.0, cfo=1.2, branches=branches,
                       branch_paths=[PATHS_A, PATHS_B][:branches], seed=52 + branches)
     return sc, Settings()
@@ -101,6 +102,14 @@ def shift_commit():
     """Window steps of a few samples, each met by a pending commit."""
     sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
                       branches=1, paths=PATHS_A, delay_step=(18, 3.6), seed=97)
+    return sc, Settings()
+
+
+def cross(branches, delay):
+    """A delay step answered by phase steps that cross whole 2 Fs samples."""
+    sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
+                      branches=branches, branch_paths=[PATHS_A, PATHS_B][:branches],
+                      delay_step=(18, delay), seed=98 + branches)
     return sc, Settings()
 
 
@@ -116,6 +125,11 @@ NAMES = {
     "uc2_shift": shift_commit,
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
+    "ctl_s_reset": lambda: control(1, 64),
+    "uc2_cross_s_skip": lambda: cross(1, 3.3),
+    "uc2_cross_s_repeat": lambda: cross(1, -3.3),
+    "uc2_cross_d_skip": lambda: cross(2, 3.3),
+    "uc2_cross_d_repeat": lambda: cross(2, -3.3),
     "uc2_s": lambda: use_case_2(1),
     "uc2_d": lambda: use_case_2(2),
     "uc2_guard": guard_change,
