@@ -641,7 +641,15 @@ first window from Ng/2 into the guard, RMS       1.2 samples                 non
 (make acq-sweep)
 first window from Ng/2 into the guard, worst     +7 samples                  none
 (make acq-sweep)
+variant D, correct pair within 6 symbols, one    6 of 6 trials               95%
+branch at noise only or both at 5 dB (acq_dual)
+variant D, confirmation time (acq_dual)          3.48 to 4.20 symbols        4.5 symbols
+variant D, peak_branch on the signal branch      7 of 7 trials               every trial
+(acq_dual, acq_branch_quality)
 ================================================ =========================== ===================
 
 The sweep runs with ``make acq-sweep``. The time of the full acquisition
-(SEARCH to LOCKED) is measured at the top level and is not covered here.
+(SEARCH to LOCKED) is measured at the top level and is not covered here. At
+the top level a variant D receiver whose branch 0 has noise only locks and
+gives an MER of 20.27 dB against the model's 20.26 dB (make
+run-top_d_quiet_b0).
