@@ -42,49 +42,38 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst gives
-       15.67 dB over the 40 symbols from its first output symbol in both runs,
-       against 21.05 dB for the ideal maximal-ratio receiver, so the 1.5 dB
-       figure cannot be met by a design that follows the specification
-       (gen_signal.py d_uc1_agc and d_uc1_low). The noise residual of the
-       strong branch reads 14 to 66 times its true noise power in TRACK and
-       in the first 15 LOCKED symbols (0 ppm, more at 20 ppm), while the loops
-       still move the window and the carrier, and the 1/8 smoothing, loaded
-       with the first measurement, carries that excess for about 30 passes.
-       The weak branch then enters at nearly equal weight. With the smoothing
-       restarted at LOCKED, the same model gives 20.74 dB. Until the
-       noise-weighted equalizer is in the design, the design weighs by
-       channel power alone (11.98 dB against 12.26 dB in agc, make test of
-       the previous release).
+       (agc). The model of the noise-weighted combining of eq.rst, with the
+       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
+       its first output symbol in agc, against 21.05 dB for the ideal
+       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
+       met. With the noise measured from TRACK on, as first specified, the
+       model gave 15.67 dB in both runs, because the residual of the strong
+       branch reads 14 to 66 times its noise power while the loops pull in.
+       Neither run was repeated on the design with the noise-weighted
+       equalizer in this release. Before it the design weighed by channel
+       power alone (11.98 dB against 12.26 dB in agc).
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
        25.5 samples before the ISI-free region of the two branches' paths,
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
-   * - top_d_quiet_b1
-     - Variant D with branch 1 at noise only while its ADC strobes: the run
-       meets the use case 1 figures (21.82 dB against 21.79 dB for the model
-       and 21.85 dB for the ideal receiver, RMS timing error 0.0091 samples),
-       but its CSI departs from the model's by 3.82 dB RMS after one common
-       scale (limit 1 dB). The design's CSI starts at 2 on the first output
-       symbol, where the model of eq.rst gives 293, and grows by about 8/7 per
-       symbol to 234 after 39 symbols (model 506), as if the first noise
-       measurement had compared the pilots with uncorrelated stored values. In
-       top_d_mrc the design's CSI rises from 4 to 27 over 15 symbols against
-       478 to 851 (the test passes because CSI below 16 is not compared).
+   * - top_d_acq, top_d_acq_quiet
+     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
+       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
+       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
+       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
+       timeline that makes top_uc3 miss. The other trials and the set with
+       one branch at noise only were not finished in this release
+       (acceptance.rst).
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
        branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
        the model combines both from symbol 33 (about 25 dB), so the run gives
-       22.28 dB against the model's 23.17 dB. It passed before.
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes never
-       acquires (no lock in 36 symbols in mode 1). Before any error record
-       the primary branch is branch 0 by activity, and only the primary is
-       correlated, so no window and no coherence ever arrive to change it.
-       The model acquires on the branch with signal and gives 20.25 dB.
+       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
+       passed before. It was not rerun with the noise measured only in
+       LOCKED (3840158).
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -117,8 +106,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- SymbiYosys proofs (make formal, in the CI command) exist only for the
-  commit sequencer and the table engine of jcs_csr.
+- The accounting of jcs_fft is proved for its collector only (fft_collect,
+  variant S): every window taken becomes one job, one counted overrun or,
+  cut short by an abort, nothing. That every job leaves the engine as one
+  output symbol is not proved. A proof of the whole unit with the buffer
+  memory cut out ran for 25 minutes under abc pdr without converging and is
+  not part of make formal.
+- The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
+  only. eq_stream proves the order, framing and accounting of the output
+  beats but not their data, because the buffer RAM is cut out.
+- loop_actuators assumes that jcs_pilot delivers at most one error record
+  between two boundaries and none while the controller still works on the
+  previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
+  proved at the top level.
 - make pnr was not run. Variant D has 421,567 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
@@ -227,10 +227,10 @@ Weaknesses
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
   counter, not through 65,536 windows.
-- After a change of primary branch the delay memory of jcs_acq holds the old
-  branch's samples for N + Ng samples, so the correlation of the running pair
-  mixes the two branches for about one symbol. The loss of pulse reports this
-  causes was not measured beyond acq_branch_quality.
+- After a branch leaves the correlated set of jcs_acq (lost, disabled or marked
+  incoherent), its samples stay in the delay memory for N + Ng samples, so the
+  metric of the running pair changes level over about one symbol. The effect
+  on the pulse reports was not measured beyond acq_branch_quality.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
@@ -252,6 +252,12 @@ Weaknesses
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
   top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
   an integer correction (fifth record after the landing window) rests on that.
+- A new error record clears err_late_q in jcs_loop. If it arrived while the
+  previous record was still being computed after its boundary, that late
+  record would issue its window command in the next interval and the new
+  record would then replace it before the boundary. Records come a symbol
+  apart and the controller needs far less, so the loop proof assumes it
+  away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
   a branch near the coherence threshold can change the primary branch from
   one symbol to the next.
@@ -260,11 +266,11 @@ Weaknesses
   and gives guard centering no profile, so TRACK does not lock and times out
   after 32 windows until a pulse with a side comes (loop_ambiguous). A channel
   whose pulse never shows a side is never locked.
-- In variant D, before jcs_loop has a coherence record, jcs_acq searches on
-  branch 0 and moves to branch 1 only after 49,152 samples without a
-  confirmation. A noise-only branch 0 therefore delays acquisition by 21
-  symbols in mode 1 guard 1/8 and 4.8 in mode 3 guard 1/4, beyond the
-  12-symbol budget. Only one branch is correlated at a time.
+- jcs_acq correlates variant D at 9 bits per component. A branch weaker than
+  about 128 LSB RMS per component at the fs port, and a branch above about
+  16,000 LSB RMS, was not tested. The acquisition rate of variant D was
+  measured on 6 trials (acq_dual) and in the unit's variant D tests, not over
+  the use case 3 count.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
@@ -292,11 +298,21 @@ Weaknesses
   channel that changes within P symbols (Doppler, or a step of the channel
   such as the one of use case 4) counts as noise, so that branch's weight
   falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only.
+  tests use static channels only. The same holds for a phase ramp across
+  the band while the loops still settle after LOCKED. In top_d_uc1_low
+  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
+  branch's weight is held down and the MER climbs from 10.2 dB at the first
+  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
+  against 20.75 dB for the model. Once settled the design holds 21 dB, the
+  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
+  where the model that combined by channel power alone read 12.3 dB.
+  Removing a phase slope as well as the common phase, or a smoothing that
+  follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
-  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
-  more than the store alone. A branch that rejoins is combined one symbol
-  later than before for the same reason (eq_mrc, eq_loss).
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
+  one of them in LOCKED, one more than the store alone. A branch that
+  rejoins is combined one symbol later than before for the same reason
+  (eq_mrc, eq_loss).
 - At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
   dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump

@@ -15,14 +15,14 @@ $(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
 	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
 
 ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire frac_corr
-ACQ_D_TESTS := branch_loss branch_quality
+ACQ_D_TESTS := branch_loss branch_quality dual
 TESTS += $(addprefix acq_,$(ACQ_S_TESTS) $(ACQ_D_TESTS))
 
 $(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY)
 	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
 
 $(addprefix run-acq_,$(ACQ_D_TESTS)): run-acq_%: $(BUILD)/acq/d/Vtb_acq $(ACQ_PY)
-	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$*
+	@scripts/run_test acq_$* $(ACQ_RUN) $* --bin $< --work $(BUILD)/acq/$* --jobs $(ACQ_JOBS)
 
 # Branch loss and rejoin through two down-converters, variant D
 ACQ_DDC_RTL := rtl/ddc/jcs_ddc_coef_pkg.sv rtl/ddc/jcs_ddc_monitor.sv rtl/ddc/jcs_ddc_nco.sv \
@@ -43,3 +43,8 @@ run-acq_rejoin: $(BUILD)/acq/rejoin/Vtb_rejoin $(ACQ_PY)
 .PHONY: acq-sweep
 acq-sweep: $(BUILD)/acq/s/Vtb_acq
 	@scripts/run_test acq_sweep $(ACQ_RUN) sweep --bin $< --work $(BUILD)/acq/sweep --jobs $(JOBS)
+
+# Variant D, the signal on one branch and noise only on the other (outside CI)
+.PHONY: acq-sweep-d
+acq-sweep-d: $(BUILD)/acq/d/Vtb_acq
+	@scripts/run_test acq_sweep_d $(ACQ_RUN) sweep_dual --bin $< --work $(BUILD)/acq/sweep_d --jobs $(JOBS)
