@@ -209,10 +209,11 @@ top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pa
 top_d_dr18            echo at 57.6 samples, -25 dB on branch 0 and -3 dB on   fail (known), first
                       branch 1, ISI-free region of both branches' paths       locked window 25.5
                       (DR-18)                                                 samples early
-top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       m1 54.81 against
-_m3                   within 1 dB of the model (the margin of the pair        43.15 dB, m3 54.57
-                      tests, because no implementation floor per mode is      against 46.33 dB,
-                      stated)                                                 m2 fail (known)
+top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       pass, m1 54.81
+_m3                   within 1 dB of the model (the margin of the pair        against 43.15 dB,
+                      tests, because pilot.rst gives the floor as measured    m2 51.99 against
+                      figures, not as a limit per mode)                       50.03 dB, m3 54.57
+                                                                              against 46.33 dB
 ===================== ======================================================= ====================
 
 The use case 3 trials now hold 20 symbols and end two windows after LOCKED,

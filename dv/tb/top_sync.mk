@@ -10,7 +10,7 @@ TESTS         += $(SYNC_TESTS)
 ACCEPTANCE    += top_d_acq top_d_acq_quiet
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL    += top_d_dr18 top_clean_m2 top_d_acq top_d_acq_quiet
+KNOWN_FAIL    += top_d_dr18 top_d_acq top_d_acq_quiet
 
 .PHONY: top-sync top-d-acq
 top-sync:
@@ -52,8 +52,9 @@ run-top_d_dr18: $(TOP_SIM_D)
 # -----------------------------------------------------------------------------
 # Clean channel per mode
 # -----------------------------------------------------------------------------
-# No implementation floor is stated per mode yet, so the runs hold the model
-# margin of the pair tests.
+# pilot.rst gives the implementation floor as measured figures (about 52 to
+# 55 dB) rather than a limit per mode, so the runs hold the model margin of
+# the pair tests.
 $(addprefix run-,$(CLEAN_TESTS)): run-top_clean_%: $(TOP_SIM)
 	@scripts/run_test top_clean_$* $(TOP_RUN) top_clean_$* clean_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=4 +model_margin_db=1.0 \
