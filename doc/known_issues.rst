@@ -59,13 +59,18 @@ The table lists the tests and figures that miss the requirements.
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
-       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
-       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
-       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
-       timeline that makes top_uc3 miss. The other trials and the set with
-       one branch at noise only were not finished in this release
-       (acceptance.rst).
+     - Variant D acquisition sets (make acceptance). top_d_acq, both branches
+       at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
+       and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
+       timeline that makes top_uc3 miss (run before 057cf38).
+       top_d_acq_quiet, one branch at noise only: 0 of 9 finished trials
+       (m3g0, m3g1 and m3g3 not run). Every trial confirms the right pair
+       after five symbols, but FREQ times out and returns to SEARCH (m1g3,
+       m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
+       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g2), or LOCKED comes
+       after 13.70 (m1g1) and 15.26 (m2g2) symbols. A probable cause, not
+       confirmed, is the noise-only branch added into the offset search and
+       the pattern energies without a weight (the jcs_pilot weakness below).
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
