@@ -30,6 +30,9 @@ module jcs_loop
   localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
   localparam int PATH_W = SHIFT_W + 2;
   localparam logic [SYM_W-1:0] STORE_CLEAN = SYM_W'(5);
+  localparam logic [COUNT_W-1:0] SHORT_WINDOWS = COUNT_W'(6);
+  localparam int SWITCH_W = 2;
+  localparam logic [SWITCH_W-1:0] SWITCH_RECORDS = SWITCH_W'(2);
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -55,6 +58,10 @@ module jcs_loop
   logic        [       SYM_W-1:0] error_symbol_q;
   logic                           error_jump_q;
   logic        [MAX_BRANCHES-1:0] branch_good_q;
+  logic        [    BRANCH_W-1:0] primary_q;
+  logic        [    SWITCH_W-1:0] switch_count_q;
+  logic        [             1:0] span_q;
+  logic        [             1:0] prof_span_q;
   logic        [      HOLD_W-1:0] hold_q;
   logic                           skip_pending_q;
   logic                           store_wait_q;
@@ -80,6 +87,7 @@ module jcs_loop
   logic signed [       ANG_W-1:0] err_cerr_q;
   logic                           err_cerr_ok_q;
   logic        [    METRIC_W-1:0] err_energy_q;
+  logic        [             1:0] err_span_q;
   logic signed [      IOFF_W-1:0] err_ioff_q;
   logic                           err_ioff_ok_q;
   logic        [             1:0] err_phase_q;
@@ -97,6 +105,9 @@ module jcs_loop
   logic        [             2:0] det_bad_q;
   logic        [             2:0] locked;
   logic        [    METRIC_W-1:0] energy_loss_q;
+  logic        [       ABS_W-1:0] predicted_abs;
+  logic                           verdict_q;
+  logic                           settled_q;
 
   // Symbol parameters held for the datapath
   gains_t                         gains_q;
@@ -115,6 +126,7 @@ module jcs_loop
   logic signed [      TERR_W-1:0] calc_r;
   logic                           calc_guard_far;
   logic                           calc_prof_seen;
+  logic signed [      TERR_W-1:0] calc_predicted;
   logic                           calc_jump;
   logic                           calc_rate_ok;
   logic signed [      RATE_W-1:0] calc_rate;
@@ -178,7 +190,7 @@ module jcs_loop
   end
 
   assign commit = calc_wait_q && calc_done;
-  assign commit_loss = commit && (state_q == ST_LOCKED) && (locked != 3'b111);
+  assign commit_loss = verdict_q && (state_q == ST_LOCKED) && (locked != 3'b111);
   assign enter_search = firmware_stop || change_stop || timeout || commit_loss;
   assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
   assign symbol_ok = (err_symbol_q == last_symbol_q);
@@ -204,6 +216,25 @@ module jcs_loop
   assign calc_clear = enter_search || phase_done || (freq_done && err_phase_ok_q);
 
   // ---------------------------------------------------------------------------
+  // Primary branch by pilot coherence
+  // ---------------------------------------------------------------------------
+  // A coherent branch replaces an incoherent primary after SWITCH_RECORDS
+  // records in a row, so a branch near the threshold does not toggle it
+  logic                switch_found;
+  logic [BRANCH_W-1:0] switch_branch;
+
+  always_comb begin
+    switch_found  = 1'b0;
+    switch_branch = primary_q;
+    for (int b = MAX_BRANCHES - 1; b >= 0; b--) begin
+      if (err.coherent[b] && (BRANCH_W'(b) != primary_q)) begin
+        switch_found  = 1'b1;
+        switch_branch = BRANCH_W'(b);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Gain set
   // ---------------------------------------------------------------------------
   gains_t gains_sel;
@@ -227,6 +258,7 @@ module jcs_loop
       err_cerr_q     <= '0;
       err_cerr_ok_q  <= 1'b0;
       err_energy_q   <= '0;
+      err_span_q     <= '0;
       err_ioff_q     <= '0;
       err_ioff_ok_q  <= 1'b0;
       err_phase_q    <= '0;
@@ -245,6 +277,7 @@ module jcs_loop
         err_cerr_q     <= err.cerr;
         err_cerr_ok_q  <= err.cerr_ok;
         err_energy_q   <= err.energy;
+        err_span_q     <= prof_span_q;
         err_ioff_q     <= err.ioff;
         err_ioff_ok_q  <= err.ioff_ok;
         err_phase_q    <= err.phase;
@@ -262,6 +295,13 @@ module jcs_loop
   // ---------------------------------------------------------------------------
   // Lock detector inputs
   // ---------------------------------------------------------------------------
+  // In TRACK the timing detector judges the Smith-predicted error, that is the
+  // error of the window already placed by the corrections applied so far, so
+  // it locks one record after the first correction rather than two. LOCKED
+  // keeps the measured error.
+  assign predicted_abs = calc_predicted[TERR_W-1] ? ABS_W'(-calc_predicted) :
+                                                    ABS_W'(calc_predicted);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       det_update_q <= 1'b0;
@@ -269,7 +309,7 @@ module jcs_loop
       det_good_q   <= '0;
       det_bad_q    <= '0;
     end else begin
-      det_update_q <= calc_start;
+      det_update_q <= commit && !enter_search;
       if (calc_start) begin
         det_valid_q <= {1'b1, carrier_ok, err_terr_ok_q};
         det_good_q <= {
@@ -282,6 +322,11 @@ module jcs_loop
           cerr_abs_q > (ANG_W'(cfg.cfg.lock.cerr_thr) << 1),
           terr_abs_q > (ABS_W'(cfg.cfg.lock.terr_thr) << 1)
         };
+      end
+      if (commit && (state_q == ST_TRACK)) begin
+        det_valid_q[0] <= calc_cmd_ok;
+        det_good_q[0]  <= predicted_abs <= ABS_W'(cfg.cfg.lock.terr_thr);
+        det_bad_q[0]   <= predicted_abs > (ABS_W'(cfg.cfg.lock.terr_thr) << 1);
       end
     end
   end
@@ -301,31 +346,55 @@ module jcs_loop
   end
 
   // ---------------------------------------------------------------------------
-  // Ambiguous profile paths at guard 1/4
+  // Ambiguous profile paths
   // ---------------------------------------------------------------------------
-  // The profile repeats every N/3 samples, so at guard 1/4 a path further than
-  // N/12 from the strongest one can lie on either side. The side comes from the
-  // extents of the guard-correlation pulse, with a margin of Ng/8.
+  // The profile of the whole store repeats every N/3 samples and that of one
+  // symbol every N/12. A path further from the strongest one than the period
+  // less Ng can lie on either side, which happens at guard 1/4 with the whole
+  // store and at guard 1/16 with one symbol. The side comes from the extents
+  // of the guard-correlation pulse, with a margin of Ng/8.
   typedef enum logic [1:0] {
     SIDE_NONE,
     SIDE_AFTER,
     SIDE_BEFORE
   } side_e;
 
-  function automatic logic signed [PATH_W-1:0] profile_period(mode_e mode);
-    case (mode)
-      MODE_1:  return PATH_W'(683);
-      MODE_2:  return PATH_W'(1365);
-      default: return PATH_W'(2731);
+  function automatic logic signed [PATH_W-1:0] profile_period(mode_e mode, logic [1:0] span);
+    case ({
+      span != '0, mode
+    })
+      {1'b0, MODE_1} : return PATH_W'(683);
+      {1'b0, MODE_2} : return PATH_W'(1365);
+      {1'b0, MODE_3} : return PATH_W'(2731);
+      {1'b1, MODE_1} : return PATH_W'(171);
+      {1'b1, MODE_2} : return PATH_W'(341);
+      default:         return PATH_W'(683);
     endcase
   endfunction
 
-  function automatic logic signed [PATH_W-1:0] ambiguous_distance(mode_e mode);
-    case (mode)
-      MODE_1:  return PATH_W'(170);
-      MODE_2:  return PATH_W'(341);
-      default: return PATH_W'(682);
-    endcase
+  localparam logic signed [PATH_W-1:0] NEVER_AMBIGUOUS = PATH_W'(4095);
+
+  function automatic logic signed [PATH_W-1:0] ambiguous_distance(mode_e mode, guard_e guard,
+                                                                   logic [1:0] span);
+    if (span == '0 && guard == GUARD_1_4) begin
+      case (mode)
+        MODE_1:  return PATH_W'(170);
+        MODE_2:  return PATH_W'(341);
+        default: return PATH_W'(682);
+      endcase
+    end else if (span != '0 && guard == GUARD_1_16) begin
+      case (mode)
+        MODE_1:  return PATH_W'(42);
+        MODE_2:  return PATH_W'(85);
+        default: return PATH_W'(170);
+      endcase
+    end
+    return NEVER_AMBIGUOUS;
+  endfunction
+
+  // Newest symbols in the profile of each TRACK record
+  function automatic logic [1:0] short_span(guard_e guard);
+    return (guard == GUARD_1_32 || guard == GUARD_1_16) ? 2'd1 : 2'd0;
   endfunction
 
   function automatic logic signed [PATH_W-1:0] clip_path(logic signed [PATH_W-1:0] value);
@@ -355,22 +424,25 @@ module jcs_loop
   logic signed [SHIFT_W-1:0] prof_last_q;
 
   assign side_margin = PATH_W'(guard_len(mode_q, guard_q) >> 3);
-  assign ambiguous_limit = ambiguous_distance(mode_q);
-  assign first_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_first_q) < -ambiguous_limit);
-  assign last_ambiguous = (guard_q == GUARD_1_4) && (PATH_W'(err_last_q) > ambiguous_limit);
+  assign ambiguous_limit = ambiguous_distance(mode_q, guard_q, err_span_q);
+  assign first_ambiguous = PATH_W'(err_first_q) < -ambiguous_limit;
+  assign last_ambiguous = PATH_W'(err_last_q) > ambiguous_limit;
 
   // The profile of a record comes from the store of the four windows before
-  // it, so after an integer correction the first clean one is that of the
-  // fifth record after the landing window
+  // it, or from the k windows before it with a span of k, so after an integer
+  // correction the first clean one is that of the fifth or the (k + 1)th
+  // record after the landing window
   assign store_age = err_symbol_q - land_symbol_q;
   assign store_clean     = !store_wait_q ||
-                           (!skip_pending_q && !store_age[SYM_W-1] && (store_age >= STORE_CLEAN));
+                           (!skip_pending_q && !store_age[SYM_W-1] &&
+                            (store_age >= ((err_span_q == '0) ? STORE_CLEAN :
+                                                                SYM_W'(err_span_q) + 1'b1)));
 
   always_comb begin
     first_path  = PATH_W'(err_first_q);
     last_path   = PATH_W'(err_last_q);
-    first_moved = clip_path(first_path + profile_period(mode_q));
-    last_moved  = clip_path(last_path - profile_period(mode_q));
+    first_moved = clip_path(first_path + profile_period(mode_q, err_span_q));
+    last_moved  = clip_path(last_path - profile_period(mode_q, err_span_q));
     if (first_ambiguous && side_q == SIDE_AFTER) begin
       first_path = first_moved;
     end
@@ -465,6 +537,12 @@ module jcs_loop
       sp_phase_ok_q  <= 1'b0;
       timing_jump_q  <= 1'b0;
       branch_good_q  <= '1;
+      primary_q      <= '0;
+      switch_count_q <= '0;
+      span_q         <= '0;
+      prof_span_q    <= '0;
+      verdict_q      <= 1'b0;
+      settled_q      <= 1'b0;
       hold_q         <= '0;
       skip_pending_q <= 1'b0;
       store_wait_q   <= 1'b0;
@@ -488,6 +566,14 @@ module jcs_loop
       reacquire_q <= 1'b0;
       ev_lock_q   <= 1'b0;
       ev_unlock_q <= 1'b0;
+      verdict_q   <= 1'b0;
+
+      // The primary branch follows the correlation energy of each confirmed
+      // pair until the error records judge the branches
+      if (acq.confirmed || acq.change) begin
+        primary_q      <= acq.peak_branch;
+        switch_count_q <= '0;
+      end
 
       if (enter_search) begin
         // The carrier correction is kept for the next acquisition, which
@@ -508,6 +594,11 @@ module jcs_loop
         sp_phase_ok_q  <= 1'b0;
         timing_jump_q  <= 1'b0;
         branch_good_q  <= '1;
+        switch_count_q <= '0;
+        span_q         <= '0;
+        prof_span_q    <= '0;
+        verdict_q      <= 1'b0;
+        settled_q      <= 1'b0;
         hold_q         <= '0;
         skip_pending_q <= 1'b0;
         store_wait_q   <= 1'b0;
@@ -548,6 +639,9 @@ module jcs_loop
           r_move_q      <= r_next_q - r_q;
           last_symbol_q <= sync.symbol;
           windows_q     <= windows_next;
+          prof_span_q   <= span_q;
+          span_q        <= ((state_q == ST_TRACK) && (windows_next < SHORT_WINDOWS)) ?
+                           short_span(guard_q) : 2'd0;
           if ((state_q == ST_PHASE) && !landed_q) begin
             landed_q      <= 1'b1;
             land_symbol_q <= sync.symbol;
@@ -627,6 +721,16 @@ module jcs_loop
           err_late_q    <= 1'b0;
           if (tracking) begin
             branch_good_q <= err.coherent;
+            if (!err.coherent[primary_q] && switch_found) begin
+              if (switch_count_q + 1'b1 >= SWITCH_RECORDS) begin
+                primary_q      <= switch_branch;
+                switch_count_q <= '0;
+              end else begin
+                switch_count_q <= switch_count_q + 1'b1;
+              end
+            end else begin
+              switch_count_q <= '0;
+            end
           end
         end
 
@@ -653,11 +757,14 @@ module jcs_loop
           end
           // LOCKED waits for guard centering to settle on a clean profile,
           // unless firmware has stopped guard centering with r_k at zero
-          if ((state_q == ST_TRACK) && (locked == 3'b111) &&
-              ((calc_prof_seen && !calc_guard_far) || (gains_q.r_k == '0))) begin
-            state_q   <= ST_LOCKED;
-            ev_lock_q <= 1'b1;
-          end
+          settled_q <= (calc_prof_seen && !calc_guard_far) || (gains_q.r_k == '0);
+        end
+
+        // Verdict, in the cycle after the detectors have taken the record
+        verdict_q <= det_update_q;
+        if (verdict_q && (state_q == ST_TRACK) && (locked == 3'b111) && settled_q) begin
+          state_q   <= ST_LOCKED;
+          ev_lock_q <= 1'b1;
         end
       end
     end
@@ -701,6 +808,7 @@ module jcs_loop
       .r_next    (calc_r),
       .guard_far (calc_guard_far),
       .prof_seen (calc_prof_seen),
+      .predicted (calc_predicted),
       .jump      (calc_jump),
       .rate_ok   (calc_rate_ok),
       .rate_next (calc_rate),
@@ -739,8 +847,8 @@ module jcs_loop
   assign ctl.sp_phase_ok     = sp_phase_ok_q;
   assign ctl.timing_jump     = timing_jump_q;
   assign ctl.branch_good     = branch_good_q;
-  assign ctl.primary         = '0;
-  assign ctl.profile_symbols = '0;
+  assign ctl.primary         = primary_q;
+  assign ctl.profile_symbols = span_q;
   assign ctl.error_done      = error_done_q;
   assign ctl.error_symbol    = error_symbol_q;
   assign ctl.error_jump      = error_jump_q;

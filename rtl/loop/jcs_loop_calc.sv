@@ -48,6 +48,7 @@ module jcs_loop_calc
     output logic signed [ TERR_W-1:0] r_next,
     output logic                      guard_far,
     output logic                      prof_seen,
+    output logic signed [ TERR_W-1:0] predicted,
     output logic                      jump,
     output logic                      rate_ok,
     output logic signed [ RATE_W-1:0] rate_next,
@@ -255,6 +256,7 @@ module jcs_loop_calc
       r_error     <= '0;
       guard_far   <= 1'b0;
       prof_seen   <= 1'b0;
+      predicted   <= '0;
       jump        <= 1'b0;
       first       <= 1'b1;
       slope       <= '0;
@@ -397,6 +399,7 @@ module jcs_loop_calc
         end
 
         ST_U_ISSUE: begin
+          predicted   <= TERR_W'(work);
           mul_operand <= -MUL_W'(work);
           mul_gain    <= first ? UNITY : gains.t_kp;
           first       <= 1'b0;
