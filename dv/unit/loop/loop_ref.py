@@ -20,6 +20,8 @@ PHASE_LIMIT = 5
 TRACK_LIMIT = 16
 TRACK_LIMIT_LONG = 32
 STORE_CLEAN = 5
+SHORT_WINDOWS = 6
+SWITCH_RECORDS = 2
 MA_LEN = 16
 OUTLIER = 4096
 SLOPE_MAX = 8192
@@ -28,7 +30,10 @@ HOLD_WINDOWS = 8
 UNITY = 16384
 SIDE_NONE, SIDE_AFTER, SIDE_BEFORE = range(3)
 PROFILE_PERIOD = [683, 1365, 2731]   # N/3, rounded
+SHORT_PERIOD = [171, 341, 683]       # N/12, rounded
 AMBIGUOUS = [170, 341, 682]          # N/12, truncated
+AMBIGUOUS_SHORT = [42, 85, 170]      # N/48, truncated
+NEVER_AMBIGUOUS = 4095
 
 # 2^15 / (1 + 2^-(2+guard)) and 2^15 / count
 GUARD_RECIP = [26214, 29127, 30840, 31775]
@@ -120,6 +125,7 @@ class LoopRef:
         self.reacquire = 0
         self.ev_lock = 0
         self.ev_unlock = 0
+        self.primary = 0
         self.clear()
 
     def clear(self):
@@ -131,6 +137,8 @@ class LoopRef:
         self.sp_phase = self.sp_phase_ok = 0
         self.timing_jump = 0
         self.branch_good = 3
+        self.switch_count = 0
+        self.span = self.prof_span = 0
         self.hold = 0
         self.skip_pending = self.skip_armed = 0
         self.store_wait = 0
@@ -191,7 +199,8 @@ class LoopRef:
     def disable(self):
         self.enter_search(False, firmware=True)
 
-    def confirmed(self, mode, guard, frac):
+    def confirmed(self, mode, guard, frac, peak=0):
+        self.primary, self.switch_count = peak, 0
         if self.state != SEARCH or not self.cfg.enable:
             return
         self.state = FREQ
@@ -199,7 +208,8 @@ class LoopRef:
         self.nco = self.nco_next = wrap(self.nco + frac, 32)
         self.bcount = 0
 
-    def change(self):
+    def change(self, peak=0):
+        self.primary, self.switch_count = peak, 0
         if self.state != SEARCH:
             self.enter_search(True)
 
@@ -214,23 +224,31 @@ class LoopRef:
         if not self.store_wait:
             return 1
         age = (e["symbol"] - self.land_symbol) & 0xFFFF
-        return int(not self.skip_pending and age < 0x8000 and age >= STORE_CLEAN)
+        need = STORE_CLEAN if e["span"] == 0 else e["span"] + 1
+        return int(not self.skip_pending and age < 0x8000 and age >= need)
 
     def profile(self, e):
         """Profile extents with the side of ambiguous paths resolved."""
-        m = self.mode
+        m, span = self.mode, e["span"]
         first, last, ok = e["first"], e["last"], e["prof_ok"]
-        amb_first = self.guard == 0 and first < -AMBIGUOUS[m]
-        amb_last = self.guard == 0 and last > AMBIGUOUS[m]
+        if span == 0 and self.guard == 0:
+            limit = AMBIGUOUS[m]
+        elif span and self.guard == 2:
+            limit = AMBIGUOUS_SHORT[m]
+        else:
+            limit = NEVER_AMBIGUOUS
+        period = SHORT_PERIOD[m] if span else PROFILE_PERIOD[m]
+        amb_first = first < -limit
+        amb_last = last > limit
         if (amb_first or amb_last) and self.side == SIDE_NONE:
             ok = 0
         if not self.store_clean:
             ok = 0
         clip = lambda v: max(-2048, min(2047, v))
         if amb_first and self.side == SIDE_AFTER:
-            first = clip(first + PROFILE_PERIOD[m])
+            first = clip(first + period)
         if amb_last and self.side == SIDE_BEFORE:
-            last = clip(last - PROFILE_PERIOD[m])
+            last = clip(last - period)
         return ok, min(0, first, last), max(0, first, last)
 
     def boundary(self, shift_applied, step_applied, symbol):
@@ -249,6 +267,11 @@ class LoopRef:
         self.c_hist = [a + rd, self.c_hist[0], self.c_hist[1]]
         self.last_bsym = symbol
         self.bcount = min(self.bcount + 1, 63)
+        # Profile span: one symbol's pilots in the first windows of TRACK at
+        # guards 1/32 and 1/16, the whole store otherwise
+        self.prof_span = self.span
+        short = 1 if g in (2, 3) else 0
+        self.span = short if self.state == TRACK and self.bcount < SHORT_WINDOWS else 0
         if self.skip_pending:
             self.skip_pending, self.skip_armed, self.land_symbol = 0, 1, symbol
             self.carrier_skip = 1
@@ -268,8 +291,16 @@ class LoopRef:
     def error(self, e):
         m, g = self.mode, self.guard
         state_at_arrival = self.state
+        e = dict(e, span=self.prof_span)
         if self.state in (TRACK, LOCKED):
             self.branch_good = e["coherent"]
+            others = [b for b in range(2) if (e["coherent"] >> b) & 1 and b != self.primary]
+            if not (e["coherent"] >> self.primary) & 1 and others:
+                self.switch_count += 1
+                if self.switch_count >= SWITCH_RECORDS:
+                    self.primary, self.switch_count = others[0], 0
+            else:
+                self.switch_count = 0
         if self.state == FREQ:
             if e["ioff_ok"]:
                 self.nco_next = wrap(self.nco + (e["ioff"] << (18 - m)), 32)
@@ -308,8 +339,9 @@ class LoopRef:
 
         gains = self.gains()
         sym_ok = e["symbol"] == self.last_bsym
-        if sym_ok and e["terr_ok"]:
-            self.timing(e, gains)
+        timed = sym_ok and e["terr_ok"]
+        if timed:
+            predicted = self.timing(e, gains)
         else:
             self.eabs_prev_valid = 0
         if sym_ok and cerr_ok:
@@ -320,10 +352,14 @@ class LoopRef:
             self.f4_prev = f4
 
         # Lock detectors
+        # In TRACK the timing detector judges the Smith-predicted error
         lk = self.cfg.lock
-        move = self.r_move if state_at_arrival == LOCKED else 0
-        t, c = abs(e["terr"] - move), abs(e["cerr"])
-        if e["terr_ok"]:
+        c = abs(e["cerr"])
+        if state_at_arrival == LOCKED:
+            t, t_valid = abs(e["terr"] - self.r_move), e["terr_ok"]
+        else:
+            t, t_valid = (abs(predicted), 1) if timed else (0, 0)
+        if t_valid:
             self.det[0].update(t <= lk["terr_thr"], t > 2 * lk["terr_thr"],
                                lk["lock_count"], lk["loss_count"])
         if cerr_ok:
@@ -338,6 +374,15 @@ class LoopRef:
             self.ev_lock += 1
         elif self.state == LOCKED and not all(self.locks()):
             self.enter_search(True)
+
+    def pending(self):
+        """Corrections in flight and drift that the predicted error adds to terr."""
+        m, g = self.mode, self.guard
+        pend = self.a_hist[0] if self.delay() >= 2 else 0
+        if self.delay() >= 3:
+            pend += self.a_hist[1]
+        mix = (self.rate << (2 + g)) + self.rate
+        return pend + self.delay() * (self.ma + rshift_round(mix, 11 + g - m))
 
     def timing(self, e, gains):
         m, g = self.mode, self.guard
@@ -402,6 +447,7 @@ class LoopRef:
         self.eabs_prev = eabs
         self.eabs_prev_valid = 1
         self.prev_sym = e["symbol"]
+        return ep
 
 
 # -----------------------------------------------------------------------------
@@ -444,22 +490,23 @@ class Bench:
         r = self.ref
         lk = r.locks()
         self.lines.append(
-            "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" %
+            "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" %
             (r.state, r.nco, r.rate, r.r, r.cmd_valid, r.shift, r.step,
              r.sp_phase, r.sp_phase_ok, lk[0], lk[1], lk[2],
-             r.reacquire, r.ev_lock, r.ev_unlock, r.timing_jump, r.branch_good))
+             r.reacquire, r.ev_lock, r.ev_unlock, r.timing_jump, r.branch_good,
+             r.span, r.primary))
         r.reacquire = r.ev_lock = r.ev_unlock = 0
 
     def config(self):
         self.lines.append(self.cfg.line())
         self.expect()
 
-    def confirm(self, mode, guard, frac, x0_samples):
+    def confirm(self, mode, guard, frac, x0_samples, peak=0):
         self.mode, self.guard = mode, guard
         self.x = round(x0_samples * 2 ** 32)
         self.symbol = 0
-        self.lines.append("C %d %d %d" % (mode, guard, frac))
-        self.ref.confirmed(mode, guard, frac)
+        self.lines.append("C %d %d %d %d" % (mode, guard, frac, peak))
+        self.ref.confirmed(mode, guard, frac, peak)
         self.expect()
 
     def restart(self):
@@ -472,9 +519,9 @@ class Bench:
         self.ref.reset()
         self.expect()
 
-    def change(self):
-        self.lines.append("H")
-        self.ref.change()
+    def change(self, peak=0):
+        self.lines.append("H %d" % peak)
+        self.ref.change(peak)
         self.expect()
 
     def pulse(self, lead, trail):
@@ -521,10 +568,13 @@ class Bench:
         e.update(override)
         return e
 
-    def symbol_step(self, disturb=0.0, **override):
-        """One window: its boundary, then its error, then the expected outputs."""
+    def symbol_step(self, disturb=0.0, predicted=None, **override):
+        """One window: its boundary, then its error, then the expected outputs.
+        predicted sets terr so that the Smith-predicted error takes that value."""
         r = self.ref
         x_window, cerr, symbol, shift = self.boundary_step("B", disturb)
+        if predicted is not None:
+            override["terr"] = predicted - r.pending()
         e = self.make_error(x_window, cerr, symbol, override)
         self.error(e)
         self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
@@ -535,13 +585,13 @@ class Bench:
         r = self.ref
         x_window, cerr, symbol, shift = self.boundary_step("B")
         e = self.make_error(x_window, cerr, symbol, {})
-        before = (list(r.a_hist), list(r.c_hist), r.last_bsym)
+        before = (list(r.a_hist), list(r.c_hist), r.last_bsym, r.prof_span)
         x_next, cerr_next, symbol_next, shift_next = self.boundary_step("J")
-        after = (r.a_hist, r.c_hist, r.last_bsym)
-        r.a_hist, r.c_hist, r.last_bsym = before
+        after = (r.a_hist, r.c_hist, r.last_bsym, r.prof_span)
+        r.a_hist, r.c_hist, r.last_bsym, r.prof_span = before
         self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
         r.error(e)
-        r.a_hist, r.c_hist, r.last_bsym = after
+        r.a_hist, r.c_hist, r.last_bsym, r.prof_span = after
         r.cmd_valid = r.shift = r.step = 0
         self.expect()
         self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
@@ -685,7 +735,7 @@ def scenario_states(b, fails):
     unlocks = r.ev_unlock
     b.change()
     check(r.state == SEARCH, "acq.change in LOCKED reacquires", fails)
-    check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1 0 3"),
+    check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1 0 3 0 0"),
           "acq.change in LOCKED pulses reacquire and ev_unlock", fails)
 
 
@@ -799,8 +849,12 @@ def scenario_lock(b, fails):
     seq_band = [2 * thr] * 10
     seq_out = [2 * thr + 1] * lk["loss_count"]
     flags = []
+    # TRACK judges the predicted error, LOCKED the measured one
     for v in seq_in + seq_band + seq_out:
-        b.symbol_step(terr=v)
+        if r.state == TRACK:
+            b.symbol_step(predicted=v)
+        else:
+            b.symbol_step(terr=v)
         flags.append(r.det[0].flag)
     lc = lk["lock_count"]
     check(flags[lc - 1] == 1 and flags[lc - 2] == 0, "timing lock after %d good symbols" % lc,
@@ -853,11 +907,11 @@ def scenario_guard(b, fails):
     b.acquire(2, 1, 0, 0, 0.0)
     b.prof = (1, 0, 100)
     lock_at, r_at_lock = None, None
+    # The window in flight at LOCKED follows the set-point r in force then
     for k in range(70):
-        r_window = r.r
         b.symbol_step()
         if r.state == LOCKED and lock_at is None:
-            lock_at, r_at_lock = k + 1, r_window
+            lock_at, r_at_lock = k + 1, r.r
     check(lock_at is not None and abs(r_at_lock + 50 * 4096) <= b.cfg.lock["terr_thr"],
           "LOCKED %s symbols after TRACK entry, r %.2f samples from the guard centre" %
           (lock_at, (r_at_lock + 50 * 4096) / 4096 if lock_at else float("nan")), fails)
@@ -1128,6 +1182,73 @@ def scenario_timeline(b, fails):
               (ioff, b.trace[-1][2]), fails)
 
 
+def scenario_short(b, fails):
+    """One symbol's pilots at guards 1/32 and 1/16: the lock timeline of TRACK."""
+    r = b.ref
+    for guard, ioff, x0, want in ((3, 0, 40.0, 3), (3, 3, -30.0, 4), (2, -2, 100.0, 4),
+                                  (2, 0, 0.5, 3)):
+        b.ref.reset()
+        b.reset()
+        b.prof = (0, 0, 0)
+        spacing = 1 << 18
+        b.f_true = ioff * spacing + 900
+        b.drift = ppm_word(10)
+        b.terr_noise = 0.05
+        b.confirm(0, guard, 900, x0)
+        spans = []
+        locked_at = None
+        b.symbol_step(ioff=ioff, ioff_ok=1, phase=2, phase_ok=1)
+        tracked = []
+        for k in range(1, 14):
+            # The record of window k brings the profile of window k - 1. After
+            # an integer correction that of the landing window shows an alias
+            # at the edge of the sweep, N/24.
+            b.prof = (0, 0, 0) if k < 2 else (1, -85, 84) if (ioff != 0 and k == 2) \
+                else (1, 0, 0)
+            b.symbol_step(**(dict(cerr=-40000) if (ioff != 0 and k <= 2) else {}))
+            spans.append(r.span)
+            tracked.append(r.state == TRACK)
+            if r.state == LOCKED and locked_at is None:
+                locked_at = k
+        text = "".join(str(v) for v in spans)
+        print("  guard %d, ioff %+d: profile span after each window %s, LOCKED on record %s" %
+              (guard, ioff, text, locked_at))
+        # The span set at a boundary follows the state at that boundary
+        expected = "".join("1" if (k < 6 and was) else "0"
+                           for k, was in enumerate([True] + tracked[:-1]))
+        check(text == expected,
+              "guard %d, ioff %+d: one symbol's pilots over the first TRACK windows only" %
+              (guard, ioff), fails)
+        check(locked_at is not None and locked_at <= want,
+              "guard %d, ioff %+d: LOCKED on the record of window %s (target %d)" %
+              (guard, ioff, locked_at, want), fails)
+        check(abs(r.r) < 4096, "guard %d, ioff %+d: r %.2f samples, alias ignored" %
+              (guard, ioff, r.r / 4096), fails)
+        check(abs(b.trace[-1][2]) < 0.25, "guard %d, ioff %+d: window %.3f samples from the "
+              "set-point" % (guard, ioff, b.trace[-1][2]), fails)
+    # A path beyond N/48 at guard 1/16 with one symbol needs the pulse side
+    b.ref.reset()
+    b.reset()
+    b.prof = (0, 0, 0)
+    b.confirm(0, 2, 0, 0.0)
+    b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1)
+    b.symbol_step()
+    b.prof = (1, -60, 0)
+    for _ in range(3):
+        b.symbol_step()
+    check(r.r == 0 and r.state == TRACK, "guard 1/16: ambiguous path without a side holds r",
+          fails)
+    # The whole store shows the path where it lies
+    b.pulse(100, 200)
+    for _ in range(8):
+        b.prof = (1, -60, 0) if r.span else (1, 0, 111)
+        b.symbol_step()
+    target = -(171 - 60) * 2048
+    check(abs(r.r - target) < 4096 and r.state == LOCKED,
+          "guard 1/16: path at -60 taken at +%d after the pulse, r %.2f samples (target %.2f)" %
+          (171 - 60, r.r / 4096, target / 4096), fails)
+
+
 def scenario_jump(b, fails):
     """Channel step with an echo: r frozen while the store spans the step."""
     r = b.ref
@@ -1177,6 +1298,25 @@ def scenario_quality(b, fails):
     b.confirm(0, 1, 0, 0.0)
     b.symbol_step(ioff_ok=0, coherent=1)
     check(r.branch_good == 3, "results outside TRACK and LOCKED leave branch_good", fails)
+    # Primary branch: the correlation energy, then the pilots with hysteresis
+    b.ref.reset()
+    b.reset()
+    b.confirm(0, 1, 0, 0.0, peak=1)
+    check(r.primary == 1, "primary from peak_branch at the confirmation", fails)
+    b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1, coherent=1)
+    check(r.primary == 1, "records outside TRACK leave the primary", fails)
+    b.symbol_step(coherent=1)
+    check(r.primary == 1, "one incoherent record keeps the primary", fails)
+    b.symbol_step(coherent=3)
+    b.symbol_step(coherent=1)
+    check(r.primary == 1, "an interrupted run keeps the primary", fails)
+    b.symbol_step(coherent=1)
+    check(r.primary == 0, "two incoherent records in a row move the primary", fails)
+    b.symbol_step(coherent=0)
+    b.symbol_step(coherent=0)
+    check(r.primary == 0, "no coherent branch keeps the primary", fails)
+    b.change(peak=1)
+    check(r.primary == 1, "acq.change takes peak_branch", fails)
 
 
 def scenario_ambiguous(b, fails):
@@ -1227,9 +1367,11 @@ def scenario_lag(b, fails):
         b.confirm(2, 1, 0, 4.0)
         b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1)
         xs = []
-        for _ in range(20):
+        # Guard 1/8 takes the profile of the whole store, first with record 5
+        for k in range(20):
             if r.state == LOCKED:
                 break
+            b.prof = (int(k >= 4), 0, 0)
             b.symbol_step()
         check(r.state == LOCKED, "%+d ppm: locked" % ppm, fails)
         for _ in range(40):
@@ -1273,6 +1415,7 @@ SCENARIOS = {
     "ambiguous": scenario_ambiguous,
     "exits": scenario_exits,
     "timeline": scenario_timeline,
+    "short": scenario_short,
     "jump": scenario_jump,
     "quality": scenario_quality,
     "limits": scenario_limits,

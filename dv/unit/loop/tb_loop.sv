@@ -86,6 +86,7 @@ module tb_loop;
     acq_bus.mode           = MODE_1;
     acq_bus.guard          = GUARD_1_4;
     acq_bus.frac_word      = '0;
+    acq_bus.peak_branch    = '0;
     acq_bus.metric         = '0;
     acq_bus.pulse_valid    = 1'b0;
     acq_bus.pulse_lead     = '0;
@@ -241,12 +242,13 @@ module tb_loop;
         end
 
         "C": begin
-          code = $sscanf(text, "C %d %d %d", v[0], v[1], v[2]);
+          code = $sscanf(text, "C %d %d %d %d", v[0], v[1], v[2], v[3]);
           mode_now = v[0];
           guard_now = v[1];
           acq_bus.mode = mode_e'(v[0]);
           acq_bus.guard = guard_e'(v[1]);
           acq_bus.frac_word = NCO_W'(v[2]);
+          acq_bus.peak_branch = BRANCH_W'(v[3]);
           acq_bus.confirmed = 1'b1;
           sync_bus.mode = mode_e'(v[0]);
           sync_bus.guard = guard_e'(v[1]);
@@ -267,6 +269,8 @@ module tb_loop;
         end
 
         "H": begin
+          code = $sscanf(text, "H %d", v[0]);
+          acq_bus.peak_branch = BRANCH_W'(v[0]);
           acq_bus.change = 1'b1;
           wait_cycles(1);
           acq_bus.change = 1'b0;
@@ -357,7 +361,7 @@ module tb_loop;
         "X": begin
           code = $sscanf(
               text,
-              "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "X %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               v[0],
               v[1],
               v[2],
@@ -374,7 +378,9 @@ module tb_loop;
               v[13],
               v[14],
               v[15],
-              v[16]
+              v[16],
+              v[17],
+              v[18]
           );
           expect_value("state", int'(ctl_bus.state), v[0]);
           expect_value("nco_corr", int'(ctl_bus.nco_corr), v[1]);
@@ -390,6 +396,8 @@ module tb_loop;
           expect_value("lock_pattern", int'(stat_bus.lock_pattern), v[11]);
           expect_value("timing_jump", int'(ctl_bus.timing_jump), v[15]);
           expect_value("branch_good", int'(ctl_bus.branch_good), v[16]);
+          expect_value("profile_symbols", int'(ctl_bus.profile_symbols), v[17]);
+          expect_value("primary", int'(ctl_bus.primary), v[18]);
           // A pulse still on the bus is counted at the next edge, so count it here
           reacquire_now = reacquire_count + int'(acq_bus.reacquire);
           lock_now = lock_count + int'(stat_bus.ev_lock);
