@@ -31,7 +31,11 @@ module jcs_loop_chk
     input logic        [   HOLD_BITS-1:0] hold,
     input logic        [MAX_BRANCHES-1:0] branch_good,
     input logic                           error_done,
-    input logic                           error_jump
+    input logic                           error_jump,
+    input logic                           change,
+    input logic        [    BRANCH_W-1:0] primary,
+    input logic        [             1:0] profile_symbols,
+    input logic        [             1:0] prof_span
 );
 
   default clocking cb @(posedge clk);
@@ -139,6 +143,23 @@ module jcs_loop_chk
   assert property (calc_done |-> calc_wait_q);
 
   // ---------------------------------------------------------------------------
+  // Profile span and primary branch
+  // ---------------------------------------------------------------------------
+  // The span of a grid transfer must not change within a symbol, because
+  // jcs_eq and the scanner sample it at different points of that symbol
+  a_span_at_boundary :
+  assert property ($changed(profile_symbols) |-> $past(boundary || enter_search || !rst_n));
+
+  a_span_track :
+  assert property (profile_symbols != '0 |-> state_q inside {ST_TRACK, ST_LOCKED});
+
+  a_prof_span_follows :
+  assert property (boundary && !enter_search |=> prof_span == $past(profile_symbols));
+
+  a_primary_events :
+  assert property ($changed(primary) |-> $past(confirmed || change || err_valid || !rst_n));
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_locked :
@@ -151,34 +172,42 @@ module jcs_loop_chk
   cover property (timing_jump && boundary);
   c_direct_track :
   cover property ($past(state_q) == ST_FREQ && state_q == ST_TRACK);
+  c_short_profile :
+  cover property (profile_symbols != '0 && boundary);
+  c_primary_switch :
+  cover property ($changed(primary) && $past(err_valid));
 
 endmodule
 
 bind jcs_loop jcs_loop_chk u_loop_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .state_q      (state_q),
-    .enter_search (enter_search),
-    .boundary     (sync.boundary),
-    .confirmed    (acq.confirmed),
-    .err_valid    (err.valid),
-    .err_pending_q(err_pending_q),
-    .calc_wait_q  (calc_wait_q),
-    .calc_done    (calc_done),
-    .cmd_valid    (cmd_valid_q),
-    .shift        (cmd_shift_q),
-    .step         (cmd_step_q),
-    .nco_corr     (nco_q),
-    .rate         (rate_q),
-    .r            (r_q),
-    .r_limit      (TERR_W'(jcs_pkg::guard_len(mode_q, guard_q)) <<< 11),
-    .sp_phase_ok  (sp_phase_ok_q),
-    .reacquire    (reacquire_q),
-    .ev_lock      (ev_lock_q),
-    .ev_unlock    (ev_unlock_q),
-    .timing_jump  (timing_jump_q),
-    .hold         (hold_q),
-    .branch_good  (branch_good_q),
-    .error_done   (error_done_q),
-    .error_jump   (error_jump_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state_q        (state_q),
+    .enter_search   (enter_search),
+    .boundary       (sync.boundary),
+    .confirmed      (acq.confirmed),
+    .err_valid      (err.valid),
+    .err_pending_q  (err_pending_q),
+    .calc_wait_q    (calc_wait_q),
+    .calc_done      (calc_done),
+    .cmd_valid      (cmd_valid_q),
+    .shift          (cmd_shift_q),
+    .step           (cmd_step_q),
+    .nco_corr       (nco_q),
+    .rate           (rate_q),
+    .r              (r_q),
+    .r_limit        (TERR_W'(jcs_pkg::guard_len(mode_q, guard_q)) <<< 11),
+    .sp_phase_ok    (sp_phase_ok_q),
+    .reacquire      (reacquire_q),
+    .ev_lock        (ev_lock_q),
+    .ev_unlock      (ev_unlock_q),
+    .timing_jump    (timing_jump_q),
+    .hold           (hold_q),
+    .branch_good    (branch_good_q),
+    .error_done     (error_done_q),
+    .error_jump     (error_jump_q),
+    .change         (acq.change),
+    .primary        (primary_q),
+    .profile_symbols(span_q),
+    .prof_span      (prof_span_q)
 );

@@ -168,6 +168,7 @@ module jcs_loop
   logic freq_done;
   logic phase_done;
   logic [COUNT_W-1:0] windows_next;
+  logic [1:0] span_next;
 
   assign tracking      = (state_q == ST_TRACK) || (state_q == ST_LOCKED);
   assign firmware_stop = !cfg.cfg.enable || cfg.restart;
@@ -375,7 +376,7 @@ module jcs_loop
   localparam logic signed [PATH_W-1:0] NEVER_AMBIGUOUS = PATH_W'(4095);
 
   function automatic logic signed [PATH_W-1:0] ambiguous_distance(mode_e mode, guard_e guard,
-                                                                   logic [1:0] span);
+                                                                  logic [1:0] span);
     if (span == '0 && guard == GUARD_1_4) begin
       case (mode)
         MODE_1:  return PATH_W'(170);
@@ -396,6 +397,14 @@ module jcs_loop
   function automatic logic [1:0] short_span(guard_e guard);
     return (guard == GUARD_1_32 || guard == GUARD_1_16) ? 2'd1 : 2'd0;
   endfunction
+
+  // One symbol's pilots over the first windows of TRACK, the whole store after
+  always_comb begin
+    span_next = 2'd0;
+    if ((state_q == ST_TRACK) && (windows_next < SHORT_WINDOWS)) begin
+      span_next = short_span(guard_q);
+    end
+  end
 
   function automatic logic signed [PATH_W-1:0] clip_path(logic signed [PATH_W-1:0] value);
     if (value > PATH_W'(2047)) begin
@@ -640,8 +649,7 @@ module jcs_loop
           last_symbol_q <= sync.symbol;
           windows_q     <= windows_next;
           prof_span_q   <= span_q;
-          span_q        <= ((state_q == ST_TRACK) && (windows_next < SHORT_WINDOWS)) ?
-                           short_span(guard_q) : 2'd0;
+          span_q        <= span_next;
           if ((state_q == ST_PHASE) && !landed_q) begin
             landed_q      <= 1'b1;
             land_symbol_q <= sync.symbol;

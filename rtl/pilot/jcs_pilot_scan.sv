@@ -112,22 +112,22 @@ module jcs_pilot_scan
     endcase
   endfunction
 
-  logic  [    GRID_W:0] half_span;
-  logic  [    GRID_W:0] sweep_first;
-  logic  [    GRID_W:0] sweep_end;
-  logic  [    GRID_W:0] sweep;
-  logic                 sweep_read;
-  logic  [         1:0] read_pipe;
-  logic  [  GRID_W-1:0] read_offset    [2];
-  logic  [      PW-1:0] ram_rdata;
-  logic  [      PW-1:0] read_power;
-  logic                 found;
-  logic  [  GRID_W-1:0] first_offset;
-  logic  [  GRID_W-1:0] last_offset;
-  logic                 significant;
-  logic                 ram_en;
-  logic                 ram_we;
-  logic  [  GRID_W-1:0] ram_addr;
+  logic [  GRID_W:0] half_span;
+  logic [  GRID_W:0] sweep_first;
+  logic [  GRID_W:0] sweep_end;
+  logic [  GRID_W:0] sweep;
+  logic              sweep_read;
+  logic [       1:0] read_pipe;
+  logic [GRID_W-1:0] read_offset  [2];
+  logic [    PW-1:0] ram_rdata;
+  logic [    PW-1:0] read_power;
+  logic              found;
+  logic [GRID_W-1:0] first_offset;
+  logic [GRID_W-1:0] last_offset;
+  logic              significant;
+  logic              ram_en;
+  logic              ram_we;
+  logic [GRID_W-1:0] ram_addr;
 
   assign sweep_first = (GRID_W + 1)'(HALF) - half_span;
   assign sweep_end   = (GRID_W + 1)'(HALF) + half_span;
