@@ -62,6 +62,7 @@ module jcs_loop
   logic        [    SWITCH_W-1:0] switch_count_q;
   logic        [             1:0] span_q;
   logic        [             1:0] prof_span_q;
+  logic                           short_failed_q;
   logic        [      HOLD_W-1:0] hold_q;
   logic                           skip_pending_q;
   logic                           store_wait_q;
@@ -353,7 +354,9 @@ module jcs_loop
   // symbol every N/12. A path further from the strongest one than the period
   // less Ng can lie on either side, which happens at guard 1/4 with the whole
   // store and at guard 1/16 with one symbol. The side comes from the extents
-  // of the guard-correlation pulse, with a margin of Ng/8.
+  // of the guard-correlation pulse, with a margin of Ng/8. At guards 1/8 and
+  // 1/4 one symbol's profile only tells a single path, so any path beyond the
+  // strongest one's lobe (N/1024) sends guard centering to the whole store.
   typedef enum logic [1:0] {
     SIDE_NONE,
     SIDE_AFTER,
@@ -389,20 +392,22 @@ module jcs_loop
         MODE_2:  return PATH_W'(85);
         default: return PATH_W'(170);
       endcase
+    end else if (span != '0 && guard != GUARD_1_32) begin
+      case (mode)
+        MODE_1:  return PATH_W'(2);
+        MODE_2:  return PATH_W'(4);
+        default: return PATH_W'(8);
+      endcase
     end
     return NEVER_AMBIGUOUS;
   endfunction
 
-  // Newest symbols in the profile of each TRACK record
-  function automatic logic [1:0] short_span(guard_e guard);
-    return (guard == GUARD_1_32 || guard == GUARD_1_16) ? 2'd1 : 2'd0;
-  endfunction
-
   // One symbol's pilots over the first windows of TRACK, the whole store after
+  // them and after the first one-symbol profile with an ambiguous path
   always_comb begin
     span_next = 2'd0;
-    if ((state_q == ST_TRACK) && (windows_next < SHORT_WINDOWS)) begin
-      span_next = short_span(guard_q);
+    if ((state_q == ST_TRACK) && (windows_next < SHORT_WINDOWS) && !short_failed_q) begin
+      span_next = 2'd1;
     end
   end
 
@@ -426,6 +431,8 @@ module jcs_loop
   logic signed [ PATH_W-1:0] last_moved;
   logic                      first_ambiguous;
   logic                      last_ambiguous;
+  logic                      foldable;
+  logic                      unresolved;
   logic                      prof_ok_q;
   logic        [  SYM_W-1:0] store_age;
   logic                      store_clean;
@@ -436,6 +443,8 @@ module jcs_loop
   assign ambiguous_limit = ambiguous_distance(mode_q, guard_q, err_span_q);
   assign first_ambiguous = PATH_W'(err_first_q) < -ambiguous_limit;
   assign last_ambiguous = PATH_W'(err_last_q) > ambiguous_limit;
+  assign foldable = (err_span_q == '0) || (guard_q == GUARD_1_16) || (guard_q == GUARD_1_32);
+  assign unresolved = (first_ambiguous || last_ambiguous) && (!foldable || side_q == SIDE_NONE);
 
   // The profile of a record comes from the store of the four windows before
   // it, or from the k windows before it with a span of k, so after an integer
@@ -452,10 +461,10 @@ module jcs_loop
     last_path   = PATH_W'(err_last_q);
     first_moved = clip_path(first_path + profile_period(mode_q, err_span_q));
     last_moved  = clip_path(last_path - profile_period(mode_q, err_span_q));
-    if (first_ambiguous && side_q == SIDE_AFTER) begin
+    if (first_ambiguous && foldable && side_q == SIDE_AFTER) begin
       first_path = first_moved;
     end
-    if (last_ambiguous && side_q == SIDE_BEFORE) begin
+    if (last_ambiguous && foldable && side_q == SIDE_BEFORE) begin
       last_path = last_moved;
     end
   end
@@ -479,8 +488,7 @@ module jcs_loop
       end
 
       // Without a side, an ambiguous profile leaves r alone
-      prof_ok_q <= err_prof_ok_q && store_clean &&
-                   !((first_ambiguous || last_ambiguous) && side_q == SIDE_NONE);
+      prof_ok_q <= err_prof_ok_q && store_clean && !unresolved;
       prof_first_q <= SHIFT_W'((first_path < last_path) ? ((first_path < 0) ? first_path : '0)
                                                         : ((last_path < 0) ? last_path : '0));
       prof_last_q  <= SHIFT_W'((first_path > last_path) ? ((first_path > 0) ? first_path : '0)
@@ -550,6 +558,7 @@ module jcs_loop
       switch_count_q <= '0;
       span_q         <= '0;
       prof_span_q    <= '0;
+      short_failed_q <= 1'b0;
       verdict_q      <= 1'b0;
       settled_q      <= 1'b0;
       hold_q         <= '0;
@@ -606,6 +615,7 @@ module jcs_loop
         switch_count_q <= '0;
         span_q         <= '0;
         prof_span_q    <= '0;
+        short_failed_q <= 1'b0;
         verdict_q      <= 1'b0;
         settled_q      <= 1'b0;
         hold_q         <= '0;
@@ -709,6 +719,10 @@ module jcs_loop
               skip_armed_q <= 1'b0;
               if (store_clean) begin
                 store_wait_q <= 1'b0;
+              end
+              if (err_prof_ok_q && store_clean && (err_span_q != '0) &&
+                  (first_ambiguous || last_ambiguous)) begin
+                short_failed_q <= 1'b1;
               end
               if (!skip_now) begin
                 carrier_skip_q <= 1'b0;

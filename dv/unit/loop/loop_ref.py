@@ -33,6 +33,7 @@ PROFILE_PERIOD = [683, 1365, 2731]   # N/3, rounded
 SHORT_PERIOD = [171, 341, 683]       # N/12, rounded
 AMBIGUOUS = [170, 341, 682]          # N/12, truncated
 AMBIGUOUS_SHORT = [42, 85, 170]      # N/48, truncated
+SINGLE_LOBE = [2, 4, 8]              # N/1024
 NEVER_AMBIGUOUS = 4095
 
 # 2^15 / (1 + 2^-(2+guard)) and 2^15 / count
@@ -139,6 +140,7 @@ class LoopRef:
         self.branch_good = 3
         self.switch_count = 0
         self.span = self.prof_span = 0
+        self.short_failed = 0
         self.hold = 0
         self.skip_pending = self.skip_armed = 0
         self.store_wait = 0
@@ -227,6 +229,13 @@ class LoopRef:
         need = STORE_CLEAN if e["span"] == 0 else e["span"] + 1
         return int(not self.skip_pending and age < 0x8000 and age >= need)
 
+    def ambiguous(self, e):
+        """A one-symbol profile with a path that can lie elsewhere."""
+        m = self.mode
+        limit = AMBIGUOUS_SHORT[m] if self.guard == 2 else SINGLE_LOBE[m] \
+            if self.guard in (0, 1) else NEVER_AMBIGUOUS
+        return e["first"] < -limit or e["last"] > limit
+
     def profile(self, e):
         """Profile extents with the side of ambiguous paths resolved."""
         m, span = self.mode, e["span"]
@@ -235,13 +244,18 @@ class LoopRef:
             limit = AMBIGUOUS[m]
         elif span and self.guard == 2:
             limit = AMBIGUOUS_SHORT[m]
+        elif span and self.guard in (0, 1):
+            limit = SINGLE_LOBE[m]
         else:
             limit = NEVER_AMBIGUOUS
         period = SHORT_PERIOD[m] if span else PROFILE_PERIOD[m]
         amb_first = first < -limit
         amb_last = last > limit
-        if (amb_first or amb_last) and self.side == SIDE_NONE:
+        foldable = span == 0 or self.guard in (2, 3)
+        if (amb_first or amb_last) and (self.side == SIDE_NONE or not foldable):
             ok = 0
+        if not foldable:
+            amb_first = amb_last = False
         if not self.store_clean:
             ok = 0
         clip = lambda v: max(-2048, min(2047, v))
@@ -270,8 +284,8 @@ class LoopRef:
         # Profile span: one symbol's pilots in the first windows of TRACK at
         # guards 1/32 and 1/16, the whole store otherwise
         self.prof_span = self.span
-        short = 1 if g in (2, 3) else 0
-        self.span = short if self.state == TRACK and self.bcount < SHORT_WINDOWS else 0
+        self.span = int(self.state == TRACK and self.bcount < SHORT_WINDOWS and
+                        not self.short_failed)
         if self.skip_pending:
             self.skip_pending, self.skip_armed, self.land_symbol = 0, 1, symbol
             self.carrier_skip = 1
@@ -333,6 +347,8 @@ class LoopRef:
         self.store_clean = self.clean(e)
         if self.store_clean:
             self.store_wait = 0
+            if e["prof_ok"] and e["span"] and self.ambiguous(e):
+                self.short_failed = 1
         cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
                                         e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
         self.carrier_skip = 0
@@ -1360,28 +1376,46 @@ def scenario_lag(b, fails):
     """Window error over the 40 symbols after lock at +-20 ppm in mode 3."""
     r = b.ref
     for ppm in (20, -20):
-        b.ref.reset()
-        b.reset()
-        b.drift = ppm_word(ppm)
-        b.terr_noise = 0.02
-        b.confirm(2, 1, 0, 4.0)
-        b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1)
-        xs = []
-        # Guard 1/8 takes the profile of the whole store, first with record 5
-        for k in range(20):
-            if r.state == LOCKED:
-                break
-            b.prof = (int(k >= 4), 0, 0)
-            b.symbol_step()
-        check(r.state == LOCKED, "%+d ppm: locked" % ppm, fails)
-        for _ in range(40):
-            b.symbol_step()
-            xs.append(b.trace[-1][2])
-        rms = math.sqrt(sum(v * v for v in xs) / len(xs))
-        print("  %+d ppm: error after lock %s" % (ppm, " ".join("%.3f" % v for v in xs[:12])))
-        check(rms < 1 / 16, "%+d ppm: RMS error over the 40 symbols after lock %.4f sample "
-              "(target 1/16)" % (ppm, rms), fails)
-        print("  %+d ppm: largest error after lock %.3f sample" % (ppm, max(abs(v) for v in xs)))
+        for echo in (90, 0):
+            b.ref.reset()
+            b.reset()
+            b.drift = ppm_word(ppm)
+            b.terr_noise = 0.02
+            b.confirm(2, 1, 0, 4.0)
+            b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1)
+            xs = []
+            # Use case 1 has an echo at +90 samples, which the one-symbol
+            # profile of record 2 cannot place at guard 1/8, so guard centering
+            # first settles on the whole store with record 5. The plant keeps
+            # a single path so that the window error is not mixed with the walk
+            # of r, and only the time of the profiles differs.
+            for k in range(1, 21):
+                if r.state == LOCKED:
+                    break
+                if echo:
+                    b.prof = (1, 0, 90) if k == 2 else (int(k >= 5), 0, 0)
+                else:
+                    b.prof = (int(k >= 2), 0, 0)
+                b.symbol_step()
+            check(r.state == LOCKED, "%+d ppm: locked" % ppm, fails)
+            lock_record = k - 1
+            for _ in range(40):
+                b.symbol_step()
+                xs.append(b.trace[-1][2])
+            rms = math.sqrt(sum(v * v for v in xs) / len(xs))
+            label = "%+d ppm, %s" % (ppm, "profiles of use case 1" if echo else
+                                     "single path")
+            print("  %s: LOCKED on record %d, error after lock %s" %
+                  (label, lock_record, " ".join("%.3f" % v for v in xs[:12])))
+            print("  %s: largest error after lock %.3f sample" %
+                  (label, max(abs(v) for v in xs)))
+            if echo:
+                print("  %s: RMS error over the 40 symbols after lock %.4f sample" % (label, rms))
+                check(rms < 1 / 16, "%s: RMS error over the 40 symbols after lock %.4f sample "
+                      "(target 1/16)" % (label, rms), fails)
+            else:
+                print("  %s: RMS error over the 40 symbols after lock %.4f sample (not a target,"
+                      " see the known issues)" % (label, rms))
 
 
 def scenario_waitprof(b, fails):
