@@ -51,11 +51,11 @@ Port            Direction      Signals used
 =============== ============== ===================================================================
 clk, rst_n      in             48 Fs clock, synchronous reset, active low
 cfg             jcs_cfg_if     cfg.enable, gain_force, gain_acq, gain_trk, delay, lock; restart
-acq             jcs_acq_if     confirmed, change, mode, guard, frac_word, pulse_valid, pulse_lead,
-                               pulse_trail in, reacquire out
+acq             jcs_acq_if     confirmed, change, mode, guard, frac_word, peak_branch, pulse_valid,
+                               pulse_lead, pulse_trail in, reacquire out
 sync            jcs_sync_if    boundary, symbol, shift_applied, step_applied
 err             jcs_err_if     every field
-ctl             jcs_ctl_if     every field (out), timing_jump and branch_good included
+ctl             jcs_ctl_if     every field (out), primary and profile_symbols included
 stat            jcs_stat_if    state, lock_timing, lock_carrier, lock_pattern, ev_lock, ev_unlock,
                                carrier_offset, timing_rate, guard_offset (out)
 =============== ============== ===================================================================
@@ -145,69 +145,86 @@ delay of two symbols that the Smith predictor models.
 
 The first timing update after TRACK entry uses a proportional gain of exactly
 1.0 instead of t_kp, so the whole measured error is removed at one boundary.
-The Smith predictor then holds the command at zero while the windows already
-in flight still show the old error. Every later update uses t_kp. With the
-default lock count of 2, the timing and pattern detectors lock on the second
-corrected window. The carrier detector needs two valid carrier errors, and the
+In TRACK the timing detector judges the predicted error e_p of that update,
+which is the error of the window already placed, so it counts the record after
+the first update as good although its own window was not moved yet. With the
+default lock count of 2 the timing detector locks on the second record after
+the first update. The carrier detector needs two valid carrier errors, and the
 error that compares the window before the integer correction with the one after
 it is not valid.
 
-With these rules the detectors alone would lock on the record of window 3 or 4.
 LOCKED also waits for guard centering, which must have used a clean delay
-profile since TRACK entry and be settled (`Guard centering`_). The profile
-delivered with the record of window k comes from the pilot store of windows
-k - 4 to k - 1, and jcs_eq fills the store from the first window after TRACK
-entry, so the first profile comes with the record of window 5 (seen in the
-records of top_c_sweep_600 and top_c_quarter_late). After an integer correction
-that store still holds the landing window, so the first clean profile is the
-one of window 6.
+profile since TRACK entry and be settled (`Guard centering`_). In the first
+windows of TRACK, jcs_eq sends only the pilots of the newest symbol
+(`Profile span`_), so the record of window k carries the profile of window
+k - 1 alone, and the first one comes with the record of window 2. A single path
+settles guard centering on that profile at every guard. After an integer
+correction the profile of the landing window is not clean, and the first clean
+one comes with the record of window 3.
 
 The table gives the window whose record brings LOCKED on a single path and
 the time of LOCKED. It holds for a first window that is early by up to 2047
-samples or late by up to Ng samples. A later first window needs a shift below
--Ng, which the window generator clips, and the rest is commanded from the next
-record, one symbol later. The first column states what the FREQ record of
-jcs_pilot carries.
+samples or late by up to Ng samples and for an initial timing error above
+terr_thr. A smaller initial error can lock one record earlier. A later first
+window needs a shift below -Ng, which the window generator clips, and the rest
+is commanded from the next record, one symbol later. The first column states
+what the FREQ record of jcs_pilot carries.
 
-===================================== ========= ============== ============== ==============
-FREQ record of window 0               ioff      First clean    LOCKED on the  LOCKED at most
-                                                profile        record of
-===================================== ========= ============== ============== ==============
-ioff_ok and phase_ok                  0         window 5       window 5       11 T + lambda
-ioff_ok and phase_ok                  not 0     window 6       window 6       12 T + lambda
-ioff_ok only (phase in PHASE)         any       window 7       window 7       13 T + lambda
-===================================== ========= ============== ============== ==============
+===================================== ========= ================ ============== ==============
+FREQ record of window 0               ioff      First timing     LOCKED on the  LOCKED at most
+                                                update, record   record of
+===================================== ========= ================ ============== ==============
+ioff_ok and phase_ok                  0         window 1         window 3       9 T + lambda
+ioff_ok and phase_ok                  not 0     window 2         window 4       10 T + lambda
+ioff_ok only (phase in PHASE)         any       window 3         window 5       11 T + lambda
+===================================== ========= ================ ============== ==============
 
-The symbol-by-symbol sequence of the first row is listed in the next table
-(times are upper bounds from the first sample).
+The symbol-by-symbol sequence of the second row, the usual case of use case 3,
+is listed in the next table. Times are upper bounds from the first sample.
 
-============== =========================================================================
+============== ==============================================================================
 Time           Event
-============== =========================================================================
+============== ==============================================================================
 4.5 T          acq.confirmed, fractional offset loaded into ctl.nco_corr, state FREQ
 5.0 T          window 0 starts Ng/2 into the guard
 6 T            boundary 0
-6 T + lambda   record of window 0: integer offset 0 and pattern phase, state TRACK
-7 T + lambda   record of window 1: first timing update with gain 1.0
-8 T            boundary 2: window 3 is the first window moved by the correction
-9 T + lambda   record of window 3: first good timing error
-10 T + lambda  record of window 4: second good timing error, detectors locked
-11 T + lambda  record of window 5: first profile, guard centering settled, LOCKED
-============== =========================================================================
+6 T + lambda   record of window 0: integer offset and pattern phase, state TRACK, ioff
+               loaded into nco_next
+7 T            boundary 1: integer correction lands, window 1 is the landing window,
+               ctl.profile_symbols = 1
+7 T + lambda   record of window 1: ignored (collected at the old NCO word)
+8 T + lambda   record of window 2: first timing update with gain 1.0, carrier error not
+               valid, profile of window 1 not clean
+9 T            boundary 3: window 4 is the first window moved by the correction
+9 T + lambda   record of window 3: e_p good, first valid carrier error, first clean
+               profile (window 2), guard centering settled
+10 T + lambda  record of window 4: e_p good again, second carrier error, every detector
+               locked, LOCKED
+11 T + lambda  pass of window 5: jcs_eq has P + 1 = 5 passes since TRACK entry, so the
+               first symbol is put out (window 5, flagged)
+============== ==============================================================================
 
-Only the first row meets the 12 symbols of use case 3. A trial with an integer
-offset misses by lambda, and one whose pattern decision lacks its margin on
-window 0 misses by T + lambda. That is the cost of never locking before guard
-centering has seen the channel, and it is listed as a known issue. On the 18
-trials of mode 1 guard 1/16, mode 2 guard 1/4 and mode 3 guard 1/8 (make
-run-top_uc3_m1g2_0 to run-top_uc3_m3g1_5) LOCKED came 10.49 to 12.32 symbols
-after the first sample (median 11.58), and 16 of them within 12. The
-time-outs of FREQ and PHASE (4 and 5 windows) are only used when the signal is
-lost or a result never becomes confident, and a guard change is handled by
-acq.change in every state. After a guard change jcs_acq starts the windows of
-the new pair within 5 symbols (doc/acq.rst), and the second row adds at most
-7 T + lambda from the start of window 0, so a single-path channel is locked
-again within 13 symbols of the change, against the 16 of the requirement.
+Output follows its own rule in jcs_eq: a symbol is put out only in LOCKED and
+when every branch in use has a full pilot store and a measured noise power,
+which takes P + 1 passes from the first pass in TRACK (window 1). With P = 4
+the first output symbol is therefore window 5 whenever LOCKED comes on the
+record of window 4 or earlier, and the window after the LOCKED record
+otherwise. Its packet leaves during window 6, within 12 T of the first sample.
+
+On the six trials of mode 1 guard 1/32 with jcs_eq taking the profile span
+(run-top_uc3_m1g3_0, see `Verification`_) LOCKED came 2 symbols earlier than
+with the whole store. A single path is the only channel that this timeline
+covers. With a second path the one-symbol profile either places it
+(guards 1/32 and 1/16) and guard centering walks r as in `TRACK budget`_, or
+cannot place it (guards 1/8 and 1/4), and guard centering waits for the profile
+of the whole store, which comes with the record of window 5 (6 after an integer
+correction), as before the one-symbol profile existed. The time-outs of FREQ
+and PHASE (4 and 5 windows) are only used when the signal is lost or a result
+never becomes confident, and a guard change is handled by acq.change in every
+state. After a guard change jcs_acq starts the windows of the new pair within
+5 symbols (doc/acq.rst), and the second row adds at most 5 T + lambda from the
+start of window 0, so a single-path channel is locked again within 11 symbols
+of the change, against the 16 of the requirement.
 
 TRACK budget
 ------------
@@ -217,10 +234,12 @@ profile moves r by r_k of its distance to the target, at most N/64 samples,
 and guard centering is settled once that distance is within terr_thr. The
 longest walk is Ng/2 at guard 1/4 (1024 samples in mode 3). With the
 acquisition r_k of 0.5 it takes 6 records at the N/64 limit and 7 halvings
-down to 2 samples, so 13 records after the first clean profile. The timing
-detector, which reads every move in TRACK, is good again once the moves are
-below terr_thr, during the last two halvings. LOCKED therefore comes at most
-on the record of window 6 + 13 = 19, or 20 from PHASE, which is why TRACK may
+down to 2 samples, so 13 records after the first clean profile of the whole
+store, which a long echo needs at guards 1/8 and 1/4. The timing detector
+judges the predicted error, which contains every move already commanded, so
+the settled condition alone holds LOCKED off while r walks. LOCKED therefore
+comes at most on the record of window 6 + 13 = 19, or 20 from PHASE, which is
+why TRACK may
 run 32 windows while the carrier and pattern detectors are locked. A lost
 signal unlocks the pattern detector, so it still ends TRACK after 16 windows.
 In top_c_quarter_late (r walks to -800 samples after an integer correction)
@@ -372,9 +391,10 @@ jcs_eq has stored the pilots of the landing window, whose carriers are off by
 ioff, and the profile of such a store shows an alias at N/12 from the strongest
 path. Guard centering then ignores err.prof_ok until the record of the fifth
 window after the landing window (its number is sync.symbol at the first
-boundary after the entry). An entry through PHASE sets no wait, because PHASE
-itself waits for a window collected after the landing. No top-level run has
-entered TRACK through PHASE.
+boundary after the entry), or of the second window for a profile of one
+symbol. An entry through PHASE sets no wait, because PHASE itself waits for a
+window collected after the landing. No top-level run has entered TRACK through
+PHASE.
 
 Guard centering is frozen while the guard-centering hold runs: a profile that
 arrives then leaves r, r_new and the settled condition unchanged. The hold is
@@ -390,6 +410,40 @@ a move reads the move of the set-point (the window follows one boundary later),
 and e_abs subtracts the same r, so the open-loop slope does not see it. Because
 a move is at most N/64 samples, the reading stays inside the range of terr and
 does not wrap.
+
+Profile span
+------------
+
+ctl.profile_symbols tells jcs_eq how many of the newest symbols' pilots the
+grid transfer carries (0 for the whole store), and the scanner of jcs_pilot
+sweeps one period of the resulting profile around the strongest path. The
+pilots of one symbol sit on every P-th grid carrier, so their profile repeats
+every N/12 samples at a spacing of 12, against N/3 for the whole store. A
+carrier-phase difference between the symbols of the store puts aliases of the
+strongest path at multiples of N/12 into the profile of the whole store, which
+the profile of one symbol cannot have, and it is available with the record
+after the first pass in TRACK instead of the record after the fourth.
+
+The value changes only at a boundary, so that the transfer of a symbol and
+its scan see the same value. It is 1 after a boundary in TRACK while fewer than
+6 boundaries have passed since TRACK entry and no one-symbol profile has shown
+an ambiguous path since then, and 0 otherwise (LOCKED included). The span of
+the profile that a record carries is the value set at the boundary before the
+one that ended the record's window.
+
+With one symbol the rules of `Ambiguous paths at guard 1/4`_ change. At guard 1/32
+(Ng = N/32) no path inside the sweep of +/-N/24 is ambiguous. At guard 1/16 a
+path further than N/48 from the strongest one (42, 85 and 170 samples) can
+lie N/12 (171, 341 and 683 samples) to the other side, and the pulse side
+resolves it. At guards 1/8 and 1/4 the guard spans more than one period, so
+only a single path can be read: any path further than N/1024 (2, 4 and 8
+samples, the lobe of the strongest path) makes the record unusable whatever
+the pulse shows. Every one-symbol profile with an ambiguous path also returns
+the span to 0 from the next boundary, so the walk of `TRACK budget`_ starts
+from the first clean profile of the whole store, as it did before one-symbol
+profiles were used. An echo within N/1024 of a multiple of N/12 from the
+strongest path hides under it at guards 1/8 and 1/4, and LOCKED can then come
+with the window at half guard (known_issues.rst).
 
 Ambiguous paths at guard 1/4
 ----------------------------
@@ -445,9 +499,18 @@ ctl.branch_good tells jcs_acq which branches are usable for synchronization.
 It is all ones after reset and after every return to SEARCH. A record that
 arrives in TRACK or LOCKED copies err.coherent into it. Records in FREQ and
 PHASE leave it unchanged, so the primary branch does not change while the
-pattern is still unknown. jcs_acq takes as primary the lowest-numbered branch
-that is enabled, active and good, and falls back to enabled and active when no
-branch is good.
+pattern is still unknown.
+
+ctl.primary names the branch that a unit takes first where it needs one, for
+example the grid branch of jcs_eq. It takes acq.peak_branch, the branch with
+the larger correlation energy at the confirmed peak, at every acq.confirmed and
+acq.change. From then on the error records judge it: when a record in TRACK or
+LOCKED finds the primary branch incoherent and another branch coherent, and
+the record before it did the same, the lowest-numbered coherent branch becomes
+primary. A record that does not meet the condition clears the count, and no
+coherent branch at all leaves the primary where it is. Strobe activity never
+selects it. Reset sets branch 0, and a return to SEARCH keeps the last choice
+until the next confirmation.
 
 Carrier loop
 ============
@@ -522,22 +585,29 @@ their conditions, with thresholds from cfg.lock.
 ========= ============ ============================== ================================
 Detector  Input valid  Good (counts toward lock)      Bad (counts toward loss)
 ========= ============ ============================== ================================
-timing    terr_ok      abs(terr) <= terr_thr          abs(terr) > 2 terr_thr
+timing    see below    abs(terr) <= terr_thr          abs(terr) > 2 terr_thr
 carrier   cerr_ok      abs(cerr) <= cerr_thr          abs(cerr) > 2 cerr_thr
 pattern   always       energy >= energy_thr           energy < energy_thr - energy_thr/8
 ========= ============ ============================== ================================
 
-In LOCKED the timing detector takes terr minus the set-point move applied at
-the last boundary (the change of ctl.r there), because the window follows a
-move of r one boundary after the set-point, and a guard-centering move must not
-lose the lock. In TRACK it takes terr as it is, so LOCKED is not entered while
-the window still follows r.
+In TRACK the timing detector takes the predicted error e_p of the timing update
+(`Proportional term with Smith predictor`_) in place of terr, valid when the
+record made a timing update. e_p is the error of the window that the
+corrections applied so far have already placed, and it contains the set-point
+move of guard centering, so the detector does not wait for a corrected window
+to be measured. In LOCKED it takes terr minus the set-point move applied at the
+last boundary (the change of ctl.r there), valid with terr_ok, because the
+window follows a move of r one boundary after the set-point, and a
+guard-centering move must not lose the lock.
 
 An unlocked detector locks after lock_count consecutive good symbols, and a
 locked one unlocks after loss_count consecutive bad symbols. A symbol that is
 not good (or not bad) resets the count, a symbol with its input not valid leaves
 the detector unchanged, and a count of 0 acts as 1. The flags appear on
-stat.lock_timing, lock_carrier and lock_pattern.
+stat.lock_timing, lock_carrier and lock_pattern. The detectors take a record in
+the cycle after its results, and the verdict follows one cycle later: TRACK
+passes to LOCKED when all three are locked and guard centering is settled, and
+LOCKED returns to SEARCH when one is unlocked.
 
 Reset values
 ============
