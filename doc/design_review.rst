@@ -222,3 +222,52 @@ DR-13 replaces that of DR-4.
      - acq_pulse_side and loop_ambiguous (unit), top_c_quarter_late and
        top_c_quarter_early (both channels, no locked window outside the
        ISI-free region), all pass.
+
+Third review
+============
+
+The plan was changed after the second release (acquisition, variant D
+acquisition and combining, the CI split) and read again against the
+requirements. The table lists the findings that concern synchronization and
+output timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - A lock rule read from the width of the guard-correlation pulse. Mode 1,
+       guard 1/32, echo at -10 dB and 57.6 samples (90% of the guard): the
+       pulse widens by about 3 samples, less than its noise at 5 dB, so LOCKED
+       comes with the window near 32 samples, outside the ISI-free region
+       [57.6, 64].
+     - high
+     - LOCKED waits at every guard for a delay profile that has settled guard
+       centering. In the first windows of TRACK the profile comes from the
+       newest symbol's pilots alone (ctl.profile_symbols = 1), the first one
+       with the record of window 2. At guards 1/8 and 1/4 such a profile is
+       used only when it shows a single path, and any other path sends guard
+       centering to the whole store. The timing lock detector of TRACK judges
+       the Smith-predicted error (loop.rst, section Acquisition timeline).
+     - top_echo_m1g32 (-6 dB echo at 57.6 samples, ISI-free from the first
+       locked symbol), loop_short, loop_waitprof and loop_timeline (unit), use
+       case 3 (top_uc3, known issue). The figures with jcs_eq taking the span
+       are in loop.rst.
+   * - DR-17
+     - An early LOCKED with a pilot store not yet full: output starts with
+       part of the grid never observed and, in variant D, no noise power
+       measured. Two symbols near 0 dB among the 40 measured pull use case 1
+       to about 13 dB.
+     - high
+     - jcs_eq puts a symbol out only in LOCKED and when every branch in use has
+       a full store and a measured noise power (P + 1 passes in TRACK or
+       LOCKED), with the same gate when a branch rejoins. The first output
+       symbol is flagged. loop.rst gives the timeline to LOCKED and to the
+       first output symbol.
+     - eq_unlocked and eq_rejoin_step (unit), top_uc1_pos and top_uc1_neg
+       (counted from the first output symbol).

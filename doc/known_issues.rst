@@ -268,6 +268,10 @@ Weaknesses
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
   of that one record reaches the window in full.
+- In TRACK the timing lock detector judges the Smith-predicted error, so it
+  trusts the model delay of the delay table. With a model delay shorter than
+  the transport delay the detector can count a window as corrected one record
+  before it is.
 - jcs_loop holds guard centering after a jump of the error only, not after a
   large window shift, because jcs_eq turns stored pilots by the window
   movement. If that turn is not exact (the drift case of the pilot-store
@@ -275,11 +279,34 @@ Weaknesses
   The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
   record by at most two symbols. At the top level the profile of the record of
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
-  top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
-  an integer correction (fifth record after the landing window) rests on that.
+  top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
+  ctl.profile_symbols at 1, and the wait for a clean profile after an integer
+  correction (fifth or second record after the landing window) rests on that.
+- At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
+  samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
+  the strongest path folds onto that path's lobe, guard centering takes the
+  channel for a single path, and LOCKED can come with the window at half guard,
+  outside the ISI-free region when the echo lies 2N/12 or more away at guard
+  1/4 or N/12 or more at guard 1/8 (mode 3 guard 1/8: 683 +/- 8 samples). The
+  profile of the whole store moves r from the sixth TRACK window on. No test
+  places an echo there.
+- jcs_eq sends ctl.profile_symbols = 2 as the pilots of two consecutive
+  symbols, whose grid residues differ by one, not by two. Their profile is not
+  free of aliasing over N/6: it holds copies of every path at +-N/12 about 3 dB
+  down. jcs_loop therefore never asks for 2.
+- With a single path at +-20 ppm the one-symbol profile lets LOCKED come on
+  the third record, before the Farrow rate has a slope average, so the first
+  windows after lock are 0.39 to 0.41 sample off and the RMS error over the 40
+  symbols after lock is 0.0725 and 0.0846 sample in loop_lag, against the
+  0.0300 and 0.0325 of the lock on record 5 that use case 1 has (its echo at
+  90 samples sends guard centering to the whole store). Use case 1 in mode 3
+  guard 1/8 is not affected, but a single-path channel measured from LOCKED
+  would be.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
-  a branch near the coherence threshold can change the primary branch from
-  one symbol to the next.
+  a branch near the coherence threshold can change the set of good branches
+  from one symbol to the next. ctl.primary changes only after two incoherent
+  records of the primary branch in a row. Both rest on the coherence flag
+  alone, because jcs_err_if carries no graded quality per branch.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
