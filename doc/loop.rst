@@ -667,28 +667,34 @@ that carries the step.
 ========== ========================================================== ====================================================
 Test       Content                                                    Result
 ========== ========================================================== ====================================================
-states     full sequence, loss, acq.change, the three time-outs,      LOCKED 4 symbols after TRACK entry with a 5-sample
+states     full sequence, loss, acq.change, the three time-outs,      LOCKED 3 symbols after TRACK entry with a 5-sample
            the long TRACK time-out without a profile, phase_ok before initial error, TRACK left after 32 windows without
            landing, restart, disable, reset in LOCKED                 a profile, every transition as specified
 exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at once after each change, after 4, 5 and 16
            loss (no confident result, no pilots) in each, results     windows after each loss, unconfident results
            that are not confident followed by confident ones          retried on the next symbol
-timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of window 5 (ioff 0) or 6 as in
-           window -150 to +150 samples off, timing error on the       the acquisition timeline table, window within 0.015
+timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of window 5 (ioff 0) or 6 with
+           window -150 to +150 samples off, timing error on the       the whole store, window within 0.015
            offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
            first profile with record 5, an alias at -682 samples in   while the landing window is in the store, carrier
            it after an integer correction, garbage carrier errors     within 0.01 spacing after 12 windows
            marked valid on the two windows after the correction
 jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
+short      one-symbol profiles at guards 1/32 and 1/16, mode 1,       profile_symbols 1 in the first TRACK windows, LOCKED
+           ioff 0, +3 and -2, an alias of the landing window, 10      on the record of window 3 (ioff 0) or 4, alias
+           ppm, and a path at -60 samples at guard 1/16 before and    ignored, r held without a side, -55.5 samples
+           after the pulse shows a side                               with the side (target -55.5)
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
-           SEARCH                                                     only, all ones after SEARCH
+           SEARCH, primary branch from peak_branch and coherence      only, all ones after SEARCH, primary moved after two
+                                                                      incoherent records in a row only
 waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 in all three, after guard
            symmetric, guard 1/32 with the pulse wider after, first    centering has settled
            profile with record 6
-lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.048 and
-           -20 ppm, noise 0.02 sample RMS                             0.023 sample (target 1/16), first symbol after lock
-                                                                      0.21 and 0.12 sample
+lag        mode 3 guard 1/8, first window 4 samples late, +20 and     RMS error over the 40 symbols after lock 0.030 and
+           -20 ppm, noise 0.02 sample RMS, profiles of use case 1     0.033 sample (target 1/16), first symbol after lock
+           (whole store from record 5) and of a single path           0.14 and 0.12 sample, single path 0.073 and 0.085
+                                                                      (known_issues.rst)
 ambiguous  mode 3 guard 1/4, profile path at -1131 with the pulse     r = -799.9, +565.4 and 0 samples (targets -800,
            wider after, wider before and without a side, and the      +565.5, held), r = +512 (clipped at Ng/2) at guard
            same report at guard 1/8                                   1/8, lock kept, no lock without a side
@@ -702,7 +708,7 @@ lock       thresholds, hysteresis band, counts, invalid symbols       lock after
                                                                       after 8
 carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual
                                                                       at most 1 LSB after 30 symbols
-guard      echo at +100 samples, then single path, then pre-echo      LOCKED 7 symbols after TRACK entry 1.6 samples from
+guard      echo at +100 samples, then single path, then pre-echo      LOCKED 8 symbols after TRACK entry 1.6 samples from
            at -60 samples                                             the centre, r = -50.0, -0.3 and 29.8 samples
                                                                       (targets -50, 0, 30), lock kept
 follow     r walking 44 samples while locked, mode 3 guard 1/8,       RMS window start minus its own set-point 0.011

@@ -30,7 +30,7 @@ module jcs_loop
   localparam logic [HOLD_W-1:0] HOLD_WINDOWS = HOLD_W'(8);
   localparam int PATH_W = SHIFT_W + 2;
   localparam logic [SYM_W-1:0] STORE_CLEAN = SYM_W'(5);
-  localparam logic [COUNT_W-1:0] SHORT_WINDOWS = COUNT_W'(6);
+  localparam logic [COUNT_W-1:0] SHORT_WINDOWS = COUNT_W'(4);
   localparam int SWITCH_W = 2;
   localparam logic [SWITCH_W-1:0] SWITCH_RECORDS = SWITCH_W'(2);
 
@@ -436,6 +436,7 @@ module jcs_loop
   logic                      prof_ok_q;
   logic        [  SYM_W-1:0] store_age;
   logic                      store_clean;
+  logic                      store_whole;
   logic signed [SHIFT_W-1:0] prof_first_q;
   logic signed [SHIFT_W-1:0] prof_last_q;
 
@@ -451,6 +452,7 @@ module jcs_loop
   // correction the first clean one is that of the fifth or the (k + 1)th
   // record after the landing window
   assign store_age = err_symbol_q - land_symbol_q;
+  assign store_whole = !skip_pending_q && !store_age[SYM_W-1] && (store_age >= STORE_CLEAN);
   assign store_clean     = !store_wait_q ||
                            (!skip_pending_q && !store_age[SYM_W-1] &&
                             (store_age >= ((err_span_q == '0) ? STORE_CLEAN :
@@ -717,7 +719,9 @@ module jcs_loop
             end
             ST_TRACK, ST_LOCKED: begin
               skip_armed_q <= 1'b0;
-              if (store_clean) begin
+              // The whole store stays mixed until the fifth record, whatever
+              // the span of this one
+              if (store_whole) begin
                 store_wait_q <= 1'b0;
               end
               if (err_prof_ok_q && store_clean && (err_span_q != '0) &&

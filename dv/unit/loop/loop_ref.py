@@ -20,7 +20,7 @@ PHASE_LIMIT = 5
 TRACK_LIMIT = 16
 TRACK_LIMIT_LONG = 32
 STORE_CLEAN = 5
-SHORT_WINDOWS = 6
+SHORT_WINDOWS = 4
 SWITCH_RECORDS = 2
 MA_LEN = 16
 OUTLIER = 4096
@@ -345,10 +345,11 @@ class LoopRef:
         if skip:
             return
         self.store_clean = self.clean(e)
-        if self.store_clean:
+        if self.store_clean and e["prof_ok"] and e["span"] and self.ambiguous(e):
+            self.short_failed = 1
+        # The whole store stays mixed until the fifth record, whatever the span
+        if self.clean(dict(e, span=0)):
             self.store_wait = 0
-            if e["prof_ok"] and e["span"] and self.ambiguous(e):
-                self.short_failed = 1
         cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
                                         e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
         self.carrier_skip = 0
@@ -1230,7 +1231,7 @@ def scenario_short(b, fails):
         print("  guard %d, ioff %+d: profile span after each window %s, LOCKED on record %s" %
               (guard, ioff, text, locked_at))
         # The span set at a boundary follows the state at that boundary
-        expected = "".join("1" if (k < 6 and was) else "0"
+        expected = "".join("1" if (k < SHORT_WINDOWS - 1 and was) else "0"
                            for k, was in enumerate([True] + tracked[:-1]))
         check(text == expected,
               "guard %d, ioff %+d: one symbol's pilots over the first TRACK windows only" %
