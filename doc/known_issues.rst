@@ -288,8 +288,8 @@ Weaknesses
   channel for a single path, and LOCKED can come with the window at half guard,
   outside the ISI-free region when the echo lies 2N/12 or more away at guard
   1/4 or N/12 or more at guard 1/8 (mode 3 guard 1/8: 683 +/- 8 samples). The
-  profile of the whole store moves r from the sixth TRACK window on. No test
-  places an echo there.
+  profile of the whole store moves r from the fifth record on. No test places
+  an echo there.
 - jcs_eq sends ctl.profile_symbols = 2 as the pilots of two consecutive
   symbols, whose grid residues differ by one, not by two. Their profile is not
   free of aliasing over N/6: it holds copies of every path at +-N/12 about 3 dB

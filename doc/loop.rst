@@ -392,7 +392,8 @@ ioff, and the profile of such a store shows an alias at N/12 from the strongest
 path. Guard centering then ignores err.prof_ok until the record of the fifth
 window after the landing window (its number is sync.symbol at the first
 boundary after the entry), or of the second window for a profile of one
-symbol. An entry through PHASE sets no wait, because PHASE itself waits for a
+symbol. A clean one-symbol profile does not end the wait for the profiles of
+the whole store that follow. An entry through PHASE sets no wait, because PHASE itself waits for a
 window collected after the landing. No top-level run has entered TRACK through
 PHASE.
 
@@ -425,11 +426,14 @@ the profile of one symbol cannot have, and it is available with the record
 after the first pass in TRACK instead of the record after the fourth.
 
 The value changes only at a boundary, so that the transfer of a symbol and
-its scan see the same value. It is 1 after a boundary in TRACK while fewer than
-6 boundaries have passed since TRACK entry and no one-symbol profile has shown
-an ambiguous path since then, and 0 otherwise (LOCKED included). The span of
-the profile that a record carries is the value set at the boundary before the
-one that ended the record's window.
+its scan see the same value. It is 1 after the first three boundaries in TRACK
+unless a one-symbol profile has shown an ambiguous path since TRACK entry, and
+0 otherwise (LOCKED included). The passes of those three windows give the
+profiles of records 2 to 4, which the lock timeline needs. The whole store is
+not valid before the fourth pass, so a jcs_eq that sends only whole stores
+sends nothing then, and a profile is never scanned with a span that its
+transfer did not have. The span of the profile that a record carries is the
+value set at the boundary before the one that ended the record's window.
 
 With one symbol the rules of `Ambiguous paths at guard 1/4`_ change. At guard 1/32
 (Ng = N/32) no path inside the sweep of +/-N/24 is ambiguous. At guard 1/16 a
