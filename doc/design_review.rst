@@ -222,24 +222,6 @@ DR-13 replaces that of DR-4.
      - acq_pulse_side and loop_ambiguous (unit), top_c_quarter_late and
        top_c_quarter_early (both channels, no locked window outside the
        ISI-free region), all pass.
-
-Third review
-============
-
-The plan was changed after the second release (acquisition, variant D
-acquisition and combining, the CI split) and read again against the
-requirements. The table lists the findings that concern synchronization and
-output timing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 26 26
-
-   * - Finding
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
    * - DR-16
      - A lock rule read from the width of the guard-correlation pulse. Mode 1,
        guard 1/32, echo at -10 dB and 57.6 samples (90% of the guard): the
@@ -248,16 +230,15 @@ output timing.
        [57.6, 64].
      - high
      - LOCKED waits at every guard for a delay profile that has settled guard
-       centering. In the first windows of TRACK the profile comes from the
-       newest symbol's pilots alone (ctl.profile_symbols = 1), the first one
-       with the record of window 2. At guards 1/8 and 1/4 such a profile is
+       centering. In the first windows of TRACK the profile is to come from
+       the newest symbol's pilots alone (ctl.profile_symbols = 1), the first
+       one with the record of window 2. At guards 1/8 and 1/4 such a profile is
        used only when it shows a single path, and any other path sends guard
        centering to the whole store. The timing lock detector of TRACK judges
        the Smith-predicted error (loop.rst, section Acquisition timeline).
      - top_echo_m1g32 (-6 dB echo at 57.6 samples, ISI-free from the first
        locked symbol), loop_short, loop_waitprof and loop_timeline (unit), use
-       case 3 (top_uc3, known issue). The figures with jcs_eq taking the span
-       are in loop.rst.
+       case 3 (top_uc3, known issue).
    * - DR-17
      - An early LOCKED with a pilot store not yet full: output starts with
        part of the grid never observed and, in variant D, no noise power
@@ -271,3 +252,30 @@ output timing.
        first output symbol.
      - eq_unlocked and eq_rejoin_step (unit), top_uc1_pos and top_uc1_neg
        (counted from the first output symbol).
+   * - DR-19
+     - Time sharing sized at exactly 48 cycles per sample falls one sample
+       behind at every extra sample of +20 ppm (about every 5.4 symbols in
+       mode 3) and at every Farrow repeat, and a carrier path shared at the
+       stream's average rate cannot finish a symbol before the next boundary
+       in variant D.
+     - medium
+     - A unit on the sample path finishes each sample within 24 cycles (12 per
+       branch sample in D) or holds a FIFO and averages at most 47 (23), and
+       the carrier work fits the cycle budget of the FFT datasheet.
+     - top_uc1_pos and top_d_uc1_pos (+20 ppm) and top_cross_s_repeat (a
+       Farrow repeat aimed at a pending commit, fs strobes 24 cycles apart)
+       run with the bound checkers' schedule and FIFO overflow assertions on;
+       fft_d_b2b requires every result before the next window ends. Outcomes
+       in the README's run.
+   * - DR-20
+     - Moving the full use-case runs out of CI undoes DR-9: a short use case 3
+       of 12 trials passes at a true rate of 85% one time in seven, so a
+       regression lands unseen.
+     - medium
+     - make test keeps every use-case figure at full size in variant S and
+       the combining figures of variant D. Only sweeps, corners and repeated
+       runs move to make acceptance, and runs that measure after LOCKED end a
+       few windows after their measurement instead of at the end of the file.
+     - make test reports the four use-case figures (top_uc1_pos, top_uc1_neg,
+       top_uc2, top_uc3, top_uc4). The CI wall time on two jobs is stated in
+       the README.
