@@ -263,6 +263,14 @@ Weaknesses
   top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
   ctl.profile_symbols at 1, and the wait for a clean profile after an integer
   correction (fifth or second record after the landing window) rests on that.
+- One-symbol profiles are not used yet on the integrated design. jcs_loop
+  asks for them after the first three boundaries of TRACK, but the span input
+  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
+  transfer only once the whole store is valid, after the fourth pass. No
+  profile comes from those passes, so the lock timeline is still that of the
+  whole store (LOCKED on the record of window 5, or 6 after an integer
+  correction) and the figures of loop.rst with one-symbol profiles were
+  measured on a build with both changes (run-top_uc3_*).
 - At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
   samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
   the strongest path folds onto that path's lobe, guard centering takes the

@@ -416,8 +416,10 @@ Profile span
 ------------
 
 ctl.profile_symbols tells jcs_eq how many of the newest symbols' pilots the
-grid transfer carries (0 for the whole store), and the scanner of jcs_pilot
-sweeps one period of the resulting profile around the strongest path. The
+grid transfer carries (0 for the whole store), and the path scanner of
+jcs_pilot sweeps one period of the resulting profile around the strongest path
+(the scanner's span input and jcs_eq's transfer after k passes are not on the
+integrated design yet, known_issues.rst). The
 pilots of one symbol sit on every P-th grid carrier, so their profile repeats
 every N/12 samples at a spacing of 12, against N/3 for the whole store. A
 carrier-phase difference between the symbols of the store puts aliases of the
