@@ -211,10 +211,21 @@ the first output symbol is therefore window 5 whenever LOCKED comes on the
 record of window 4 or earlier, and the window after the LOCKED record
 otherwise. Its packet leaves during window 6, within 12 T of the first sample.
 
-On the six trials of mode 1 guard 1/32 with jcs_eq taking the profile span
-(run-top_uc3_m1g3_0, see `Verification`_) LOCKED came 2 symbols earlier than
-with the whole store. A single path is the only channel that this timeline
-covers. With a second path the one-symbol profile either places it
+The table gives the lock times measured on use case 3 (run-top_uc3_<pair>_<trial>)
+with one-symbol profiles, on a build that connects the scanner's span input and
+lets jcs_eq send a transfer after k passes (known_issues.rst). The figures in
+symbols are counted from the first sample.
+
+============== ==========================================
+Pair           LOCKED after, trials 0 to 5 (symbols)
+============== ==========================================
+mode 1, 1/4    10.81 9.68 7.34 9.88 9.79 10.64
+mode 1, 1/8    11.21 9.31 7.91 10.18 10.34 9.12
+mode 2, 1/4    9.64 9.46 7.49 9.69 9.06 9.51
+mode 2, 1/8    9.15 10.58 8.04 9.81 9.31 9.92
+============== ==========================================
+
+A single path is the only channel that this timeline covers. With a second path the one-symbol profile either places it
 (guards 1/32 and 1/16) and guard centering walks r as in `TRACK budget`_, or
 cannot place it (guards 1/8 and 1/4), and guard centering waits for the profile
 of the whole store, which comes with the record of window 5 (6 after an integer
