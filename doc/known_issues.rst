@@ -33,7 +33,16 @@ The table lists the tests and figures that miss the requirements.
        rule that let LOCKED come before the first profile below guard 1/4,
        which failed those three echo tests. A profile from a partly refreshed
        store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back.
+       guard, would give the time back. jcs_loop now asks for one-symbol
+       profiles in the first windows of TRACK and judges the timing lock on
+       the predicted error, but on the integrated design no one-symbol profile
+       arrives yet (entry under Weaknesses), so the lock time is unchanged and
+       the figure was not measured again. On a build that connects the
+       scanner's span input and sends the grid after k passes, every trial run
+       locked within 12 symbols: the 30 trials of modes 1 to 3 at guards 1/4
+       and 1/8 that finished (7.34 to 11.21 symbols, loop.rst) and the six of
+       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
+       rule. The other trials were not run on that build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
