@@ -223,6 +223,8 @@ mode 1, 1/4    10.81 9.68 7.34 9.88 9.79 10.64
 mode 1, 1/8    11.21 9.31 7.91 10.18 10.34 9.12
 mode 2, 1/4    9.64 9.46 7.49 9.69 9.06 9.51
 mode 2, 1/8    9.15 10.58 8.04 9.81 9.31 9.92
+mode 3, 1/4    9.89 9.67 9.35 9.24 9.96 9.38
+mode 3, 1/8    9.91 9.78 9.23 9.36 10.03 9.28
 ============== ==========================================
 
 A single path is the only channel that this timeline covers. With a second path the one-symbol profile either places it
