@@ -622,6 +622,8 @@ acq_pattern         mode 1 guard 1/32, symbol counter preset to 65,530 after
                     the first window by the testbench, P = 3 across the wrap,
                     then P = 4 after a commit that switches the bank
 acq-sweep           12 pairs, 6 seeds each (use case 3 count), outside CI
+acq-sweep-d         variant D, 12 pairs, 6 seeds each, the other branch at
+                    noise only, outside CI
 =================== ========================================================
 
 The table gives the measured results.
@@ -646,9 +648,22 @@ branch at noise only or both at 5 dB (acq_dual)
 variant D, confirmation time (acq_dual)          3.48 to 4.20 symbols        4.5 symbols
 variant D, peak_branch on the signal branch      7 of 7 trials               every trial
 (acq_dual, acq_branch_quality)
+variant D, correct pair within 6 symbols, one    71 of 72 trials             95%
+branch at noise only (make acq-sweep-d)
+variant D, every check of acq_dual passed        69 of 72 trials             none
+(make acq-sweep-d)
+variant D, confirmation time, mean and maximum   3.94 and 4.47 symbols       4.5 symbols
+(make acq-sweep-d)
 ================================================ =========================== ===================
 
-The sweep runs with ``make acq-sweep``. The time of the full acquisition
+The sweeps run with ``make acq-sweep`` and ``make acq-sweep-d``. The variant
+D sweep takes the twelve pairs with six seeds each, the signal at 5 dB on
+branch 0 or 1 by the seed and noise of the same level on the other. Its
+trial of mode 1 guard 1/32 (seed 26) found no pair within 8 symbols, and two
+trials (mode 2, guards 1/32 and 1/4) gave a frac_word 55 and 35 LSB from the
+reference,
+beyond the 33 LSB of 2.5e-4 carrier spacing, and within 0.011 carrier spacing
+of the generated offset. The time of the full acquisition
 (SEARCH to LOCKED) is measured at the top level and is not covered here. At
 the top level a variant D receiver whose branch 0 has noise only locks and
 gives an MER of 20.27 dB against the model's 20.26 dB (make

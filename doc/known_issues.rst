@@ -294,9 +294,10 @@ Weaknesses
   whose pulse never shows a side is never locked.
 - jcs_acq correlates variant D at 9 bits per component. A branch weaker than
   about 128 LSB RMS per component at the fs port, and a branch above about
-  16,000 LSB RMS, was not tested. The acquisition rate of variant D was
-  measured on 6 trials (acq_dual) and in the unit's variant D tests, not over
-  the use case 3 count.
+  16,000 LSB RMS, was not tested. In make acq-sweep-d two of 72 trials give a
+  frac_word up to 55 LSB (4.2e-4 carrier spacing) from the unit's reference,
+  against 2.5e-4 in acq_dual, and one trial (mode 1 guard 1/32) confirms no
+  pair within 8 symbols.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
