@@ -74,35 +74,6 @@ The table lists the tests and figures that miss the requirements.
        22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
        passed before. It was not rerun with the noise measured only in
        LOCKED (3840158).
-   * - top_clean_m2
-     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
-       against the model's 50.03 dB on the five symbols both put out, against
-       the 1 dB margin of the pair tests, because no implementation floor per
-       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
-       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
-       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
-       46.33 dB) pass.
-   * - top_pair_m1g0, top_pair_m1g3
-     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
-       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
-       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
-       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
-       the record of window 6 and the compared symbols are later ones. There the
-       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
-       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
-       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
-       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
-       error is 0.008 samples, so the remaining gap is not the carrier
-       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16).
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 pair, which passed at the start of this release:
-       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
-       drift of the pair (5 ppm) left to phase steps while the Farrow rate
-       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
-       zero timing gains, did not lock with 1527a8c because guard centering
-       could not settle at r_k zero, and passes again on 17cdcae.
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -180,8 +151,10 @@ Weaknesses
   half-height centres of the confirming pulses, not from the averaged apex
   positions, and its streak rule compares peaks only within each pair.
 - The model turns stored pilots and the previous continual pilots by the
-  movement of A + r, like the design, so a drift carried by phase steps
-  rather than by the Farrow rate is turned as if the channel had moved.
+  movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
+  drift carried by phase steps rather than by the Farrow rate is turned in
+  the model as if the channel had moved, and the design reads above the
+  model while the rate settles (top_pair_m1g3: 52.54 dB against 47.65 dB).
 - Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
 - The model takes the delay profile from the whole pilot store at every
@@ -199,12 +172,13 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
-  the reference study does. When phase steps follow a sampling drift that the
-  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
-  the drift per symbol left to the steps, f_cp the mean carrier offset of the
-  table entries from the band centre), the same mechanism as the pilot-store
-  entry below. It is not measured.
+- jcs_pilot takes the window drift W(n) for the next symbol from the last
+  change of the timing error that A(n) + r does not explain (pilot.rst,
+  section "Window drift"), so W(n) is one symbol late when that change moves,
+  as in the first tracked symbols of a mode 3 pull-in while the Farrow rate
+  jumps. A change of more than half a sample per symbol is not followed, and
+  a channel whose delay moves by itself is followed like a drift, which is
+  what the pilot store needs.
 - jcs_pilot adds the branches in use without coherence weights in the offset
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D
@@ -325,11 +299,21 @@ Weaknesses
   channel that changes within P symbols (Doppler, or a step of the channel
   such as the one of use case 4) counts as noise, so that branch's weight
   falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only.
+  tests use static channels only. The same holds for a phase ramp across
+  the band while the loops still settle after LOCKED. In top_d_uc1_low
+  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
+  branch's weight is held down and the MER climbs from 10.2 dB at the first
+  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
+  against 20.75 dB for the model. Once settled the design holds 21 dB, the
+  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
+  where the model that combined by channel power alone read 12.3 dB.
+  Removing a phase slope as well as the common phase, or a smoothing that
+  follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
-  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
-  more than the store alone. A branch that rejoins is combined one symbol
-  later than before for the same reason (eq_mrc, eq_loss).
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
+  one of them in LOCKED, one more than the store alone. A branch that
+  rejoins is combined one symbol later than before for the same reason
+  (eq_mrc, eq_loss).
 - At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
   dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
