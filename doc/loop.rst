@@ -771,7 +771,7 @@ run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%    
 run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
-Every run locks on the record of window 4. The errors are symmetric in sign and
+The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun with the predicted-error lock). The errors are symmetric in sign and
 settle to zero mean, so the loop is of type 2 for the sampling drift with the
 Farrow rate absorbing the offset. In mode 3 the first windows after lock are
 0.04 to 0.10 sample off while the slope average fills, because the first
