@@ -765,19 +765,20 @@ mode 3).
 Make target             Mode   Offset   Mean error     RMS error      Rate against Latency
                                         (last 20)      (last 20)      the offset   residue
 ======================= ====== ======== ============== ============== ============ ============
-run-drift_m1_pos        1      +20 ppm  +0.0002 sample 0.0011 sample  +0.06%       0.0017
+run-drift_m1_pos        1      +20 ppm  -0.0000 sample 0.0010 sample  +0.06%       0.0016
 run-drift_m1_neg        1      -20 ppm  +0.0003 sample 0.0013 sample  -0.10%       0.0026
 run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%       0.0066
 run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
-The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun with the predicted-error lock). The errors are symmetric in sign and
-settle to zero mean, so the loop is of type 2 for the sampling drift with the
-Farrow rate absorbing the offset. In mode 3 the first windows after lock are
-0.04 to 0.10 sample off while the slope average fills, because the first
-correction is made before any slope is known. The
-asymmetry of the earlier top-level runs (mean error -1.04 samples at -20 ppm)
-is not reproduced by jcs_loop and jcs_ddc together.
+The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun
+with the predicted-error lock). The errors are symmetric in sign and settle to
+zero mean, so the loop is of type 2 for the sampling drift with the Farrow rate
+absorbing the offset. In mode 3 the first windows after lock are 0.04 to 0.10
+sample off while the slope average fills, because the first correction is made
+before any slope is known. The asymmetry of the earlier top-level runs (mean
+error -1.04 samples at -20 ppm) is not reproduced by jcs_loop and jcs_ddc
+together.
 
 The reconfiguration rules of use case 2 that concern the unit are checked as
 follows. A gain-set switch changes no actuator and keeps every integrator
