@@ -83,12 +83,14 @@ clean:
 # Synthesis and layout (outside CI), VARIANT=s or d
 # -----------------------------------------------------------------------------
 VARIANT      ?= d
+UNIT         ?=
 FLOW_CORES   ?= 4
-FLOW_WORK     = $(abspath $(BUILD))/flow_$(VARIANT)
-FLOW_NETLIST  = $(FLOW_WORK)/results/asap7/jcs_ofdm_$(VARIANT)/base/1_2_yosys.v
+FLOW_NAME     = $(if $(UNIT),$(UNIT)_$(VARIANT),jcs_ofdm_$(VARIANT))
+FLOW_WORK     = $(abspath $(BUILD))/flow_$(VARIANT)$(if $(UNIT),_$(UNIT))
+FLOW_NETLIST  = $(FLOW_WORK)/results/asap7/$(FLOW_NAME)/base/1_2_yosys.v
 FLOW_MAKE     = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk JCS_ROOT=$(CURDIR) VARIANT=$(VARIANT) \
-                WORK_HOME=$(FLOW_WORK) NUM_CORES=$(FLOW_CORES)
+                UNIT=$(UNIT) WORK_HOME=$(FLOW_WORK) NUM_CORES=$(FLOW_CORES)
 FLOW_CHECK    = test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD flow"; exit 1; }
 
 # Macro tiling against the flip-flop RAM, simulated with the macro model
@@ -113,5 +115,11 @@ synth:
 
 pnr:
 	@$(FLOW_CHECK)
+	@test -n "$(UNIT)" || { echo "pnr: name the unit, for example UNIT=jcs_loop"; exit 1; }
 	@mkdir -p $(FLOW_WORK)
-	TMPDIR=/tmp $(FLOW_MAKE)
+	TMPDIR=/tmp $(FLOW_MAKE) finish
+	FLOW_RESULTS=$(FLOW_WORK)/results/asap7/$(FLOW_NAME)/base DESIGN=$(UNIT) \
+	  openroad -no_splash -exit syn/unit_sta.tcl > $(FLOW_WORK)/unit_sta.log 2>&1 \
+	  || { tail -20 $(FLOW_WORK)/unit_sta.log; exit 1; }
+	@scripts/pnr_check $(FLOW_WORK) $(FLOW_NAME) | tee $(FLOW_WORK)/pnr_check.txt; \
+	  exit $${PIPESTATUS[0]}

@@ -2,17 +2,35 @@
 # config.mk : OpenROAD flow configuration, ASAP7
 # =============================================================================
 VARIANT ?= d
+UNIT    ?=
 
-export DESIGN_NAME        = jcs_ofdm
-export DESIGN_NICKNAME    = jcs_ofdm_$(VARIANT)
 export PLATFORM           = asap7
-
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+ifeq ($(UNIT),)
+# -----------------------------------------------------------------------------
+# Whole design, synthesis only
+# -----------------------------------------------------------------------------
+export DESIGN_NAME        = jcs_ofdm
+export DESIGN_NICKNAME    = jcs_ofdm_$(VARIANT)
 export SYNTH_HIERARCHICAL = 1
+export VERILOG_TOP_PARAMS = BRANCHES $(if $(filter d,$(VARIANT)),2,1)
 
 # Keep every unit top so that each unit is counted and timed on its own
 export SYNTH_KEEP_MODULES = $(foreach unit,acq fft pilot loop eq csr,jcs_$(unit)$$jcs_ofdm.u_$(unit))
+else
+# -----------------------------------------------------------------------------
+# One unit as its own design
+# -----------------------------------------------------------------------------
+# Every interface port of the unit becomes a flat port named after the
+# interface and its signal (cfg.mode), with the direction of its modport.
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)_$(VARIANT)
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+export VERILOG_TOP_PARAMS = $(if $(filter jcs_fft,$(UNIT)),BRANCHES $(if $(filter d,$(VARIANT)),2,1))
+endif
 
 # The macro tiling is not in the file lists. The macro itself is read from its
 # Liberty view, because slang would give the platform model's parameters to a
@@ -22,7 +40,6 @@ JCS_RTL_FILES             = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_RO
 export VERILOG_FILES      = $(filter-out $(JCS_MACRO_TILES),$(JCS_RTL_FILES)) \
                             $(JCS_MACRO_TILES)
 export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = BRANCHES $(if $(filter d,$(VARIANT)),2,1)
 export SDC_FILE           = $(JCS_ROOT)/syn/constraint.sdc
 
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
