@@ -125,3 +125,50 @@ pnr:
 	  || { tail -20 $(FLOW_WORK)/unit_sta.log; exit 1; }
 	@scripts/pnr_check $(FLOW_WORK) $(FLOW_NAME) | tee $(FLOW_WORK)/pnr_check.txt; \
 	  exit $${PIPESTATUS[0]}
+
+# Largest parts of the units that are not laid out, from the netlist of synth
+contributors:
+	@test -f $(FLOW_NETLIST) || { echo "contributors: no netlist, run make synth VARIANT=$(VARIANT)"; exit 1; }
+	scripts/cell_contributors $(FLOW_NETLIST) jcs_acq jcs_pilot jcs_eq
+
+# -----------------------------------------------------------------------------
+# Gate-level runs of the variant S netlist (outside CI)
+# -----------------------------------------------------------------------------
+GATE_NETLIST ?= $(abspath $(BUILD))/flow_s/results/asap7/jcs_ofdm_s/base/1_2_yosys.v
+GATE_DIR      = $(BUILD)/gate
+GATE_FLAT     = $(GATE_DIR)/jcs_ofdm_gate.v
+GATE_SIM      = $(GATE_DIR)/top/Vtb_top
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SRC      = rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) dv/checkers/jcs_top_chk.sv \
+                dv/gate/jcs_gate_farrow.sv dv/gate/jcs_gate_ddc.sv dv/gate/jcs_ofdm.sv \
+                syn/fakeram7_2048x39.sv $(GATE_FLAT)
+
+.PHONY: contributors gate-reset gate-top
+$(GATE_NETLIST):
+	@echo "gate: no netlist at $@, run make synth VARIANT=s"; exit 1
+
+# Flat netlist with cell functions from Liberty, for Verilator
+$(GATE_FLAT): $(GATE_NETLIST) syn/gate_flat.tcl
+	@mkdir -p $(GATE_DIR)
+	NETLIST=$< OUT=$(abspath $@) TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flat.log -c syn/gate_flat.tcl \
+	  > /dev/null || { tail -20 $(GATE_DIR)/flat.log; exit 1; }
+
+$(GATE_SIM): $(GATE_SRC) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
+	$(call vbuild,$(GATE_DIR)/top,tb_top,--timescale 1ns/1ps $(GATE_SRC) $(TB_SRC))
+
+# One locked mode 1 run of the top-level testbench against the model
+gate-top: $(GATE_SIM)
+	@BUILD=$(GATE_DIR) scripts/run_test gate_top_pair_m1g1 $(TOP_RUN) gate_top_pair_m1g1 pair_m1g1 $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 +verilator+seed+3 \
+	  -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
+	@grep -qx pass $(GATE_DIR)/results/gate_top_pair_m1g1
+
+# Reset from X in Icarus with the platform's cell models
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv $< \
+	  $(GATE_CELLS) syn/fakeram7_2048x39.sv > $(GATE_DIR)/reset_build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
+	vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; tail -4 $(GATE_DIR)/reset.log
+	@grep -q '^TEST PASSED' $(GATE_DIR)/reset.log
