@@ -8,14 +8,26 @@ Flow
 ====
 
 The block is synthesized with the OpenROAD flow scripts for the ASAP7
-platform and timed with OpenSTA at the slow corner. The settings are in
-syn/config.mk and the constraints in syn/constraint.sdc. ``make synth`` runs
-Yosys synthesis of the whole design in variant D (``VARIANT=s`` selects
-variant S) in $(BUILD)/flow_<variant>/, then times the netlist with
+platform and timed with OpenSTA. The settings are in syn/config.mk and the
+constraints in syn/constraint.sdc. ``make synth`` runs Yosys synthesis of the
+whole design in variant D (``VARIANT=s`` selects variant S) in
+$(BUILD)/flow_<variant>/, then times the netlist at the slow corner with
 syn/top_sta.tcl and prints the table of scripts/synth_summary. The summary
 fails when a section of the timing report is missing or a setup slack is
 negative. FLOW_HOME must point to the flow scripts, and FLOW_CORES (4 by
 default) sets the cores given to the flow.
+
+The whole design is too large for one layout on the 24 GiB machines of the
+project, so ``make pnr UNIT=<unit>`` lays out one unit as its own design, from
+the same config.mk and SDC, in $(BUILD)/flow_<variant>_<unit>/. Yosys reads the
+unit as the top with --allow-toplevel-iface-ports, so that every interface port
+becomes a set of flat ports named after the interface and its signal
+(cfg.restart), with the direction of its modport. No wrapper is needed. The
+flow runs from synthesis to the final report, syn/unit_sta.tcl then times the
+routed design with its extracted parasitics at both corners and counts the
+unrouted nets, and scripts/pnr_check prints one line per figure. pnr_check
+fails when a figure is missing from the reports, a net is unrouted, the router
+reports a DRC violation or a setup or hold slack is negative.
 
 The table lists the settings.
 
@@ -26,9 +38,11 @@ Platform               asap7, RVT cells, NLDM libraries
 Front end              SYNTH_HDL_FRONTEND = slang, SYNTH_ARGS = -noabc
 Hierarchy              SYNTH_HIERARCHICAL = 1, jcs_acq, jcs_fft, jcs_pilot, jcs_loop, jcs_eq
                        and jcs_csr kept by SYNTH_KEEP_MODULES, jcs_ddc kept by size
+                       (whole design), SYNTH_HIERARCHICAL = 0 (one unit)
+Unit top               DESIGN_NAME = UNIT, SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 Sources                rtl/jcs_<variant>.f and rtl/common/jcs_ram_fakeram.sv
 Define                 JCS_ASAP7_MACROS
-Top parameter          BRANCHES = 2 (D, default) or 1 (S)
+Top parameter          BRANCHES = 2 (D, default) or 1 (S), of jcs_ofdm or jcs_fft
 Memory limit           SYNTH_MEMORY_MAX_BITS = 4096 (flow default)
 Macros                 fakeram7_2048x39 in ADDITIONAL_LEFS and ADDITIONAL_LIBS
 Corners                CORNER = WC (SS libraries), CORNERS = WC BC
@@ -45,13 +59,18 @@ Constraints
 
 One clock (clk) with a period of 2563 ps is defined. Every other port has a
 maximum delay of 854 ps (a third of the period) and a minimum delay of 20 ps,
-on inputs and outputs alike, because the logic outside registers every port.
+on inputs and outputs alike. At the top level the logic outside registers every
+port. A unit laid out on its own gets the same budget on its interface ports,
+which face the neighbouring units. The reset is released by a synchronizer
+outside the block and gets the data budget too, so its buffer tree to every
+flip-flop is timed in layout like any other path.
 
 The SDC holds no timing exception. The timing script of ``make synth`` adds
 one: paths from rst_n are not timed before placement, because the reset net
 drives every flip-flop and is buffered only during layout. Every other path,
-ports included, is timed. Clocks are ideal and wires carry no load at this
-stage.
+ports included, is timed. Clocks are ideal and wires carry no load at that
+stage. The layout is timed with propagated clocks and extracted parasitics,
+reset paths included.
 
 Memories
 ========
@@ -95,10 +114,9 @@ Cells and area
 ==============
 
 The table gives the cells and area of each unit, measured by
-``make synth VARIANT=s`` and ``make synth``. The variant S run was made earlier
-in this release, before the last changes to jcs_eq, jcs_pilot and jcs_loop.
-The variant D run was made on the released sources but for a six-line change
-of the jcs_loop lock condition. Cells include
+``make synth VARIANT=s`` and ``make synth``. The variant S run was made on
+commit 61303a4 of main, the sources of the layouts below. The variant D run
+was made earlier in this release, on older sources. Cells include
 buffers, inverters and macros, and the area is the Liberty area of the cells.
 A macro is 3,354 um\ :sup:`2`. The jcs_ddc figures of variant D count both
 instances.
@@ -107,14 +125,14 @@ instances.
 Unit        Cells S   Cells D   Area S            Area D
                                 (um\ :sup:`2`)    (um\ :sup:`2`)
 =========== ========= ========= ================= =================
-jcs_ddc     39,901    80,172    5,036             10,124
-jcs_acq     70,961    70,806    26,561            26,571
-jcs_fft     34,028    36,761    44,624            71,739
-jcs_pilot   85,774    110,613   21,560            24,794
-jcs_loop    21,449    21,880    2,766             2,812
-jcs_eq      73,891    83,758    33,495            38,184
-jcs_csr     17,733    17,577    5,720             5,718
-jcs_ofdm    343,737   421,567   139,762           179,942
+jcs_ddc     40,142    80,172    5,065             10,124
+jcs_acq     70,990    70,806    26,560            26,571
+jcs_fft     33,637    36,761    44,580            71,739
+jcs_pilot   87,282    110,613   21,772            24,794
+jcs_loop    22,077    21,880    2,830             2,812
+jcs_eq      71,370    83,758    33,170            38,184
+jcs_csr     18,156    17,577    5,750             5,718
+jcs_ofdm    343,654   421,567   139,726           179,942
 =========== ========= ========= ================= =================
 
 The top level adds no cells of its own.
@@ -132,28 +150,109 @@ and the paths to output ports.
 Unit        S (ps) D (ps) Worst path in variant D, start to end
 =========== ====== ====== ==============================================
 jcs_ddc     1054   1054   u_farrow horner to product
-jcs_acq     1009   1005   u_metric u_cordic x to y
-jcs_fft     1344   1206   u_datapath diff_re to part_high
-jcs_pilot   906    826    u_vector stage_vec of one stage to the next
-jcs_loop    1252   1277   u_calc u_mul operand_q to part_hl
-jcs_eq      850    864    u_comb s14_shift to out_i
-jcs_csr     1758   1741   u_seq bank_shadow to cfg
-jcs_ofdm    850    826    the jcs_pilot path above
-Inputs      1020   1011   paddr to u_csr cfg
+jcs_acq     1063   1005   u_metric u_cordic x to y
+jcs_fft     1130   1206   u_datapath diff_re to part_high
+jcs_pilot   1033   826    u_vector stage_vec of one stage to the next
+jcs_loop    1299   1277   u_calc u_mul operand_q to part_hl
+jcs_eq      827    864    u_comb s14_shift to out_i
+jcs_csr     1694   1741   u_seq bank_shadow to cfg
+jcs_ofdm    827    826    the jcs_pilot path above
+Inputs      967    1011   paddr to u_csr cfg
 Outputs     1577   1577   u_eq u_out tvalid_q to m_axis_tvalid
 =========== ====== ====== ==============================================
 
 No path has a negative setup slack, so no path was sent back for pipelining.
-The worst hold slack at the slow corner is 22.3 ps in variant D, from the
-pwdata port to the restart flag of jcs_csr. Layout adds wire delay, clock
+The worst hold slack at the slow corner is 22.3 ps in variant D and 29.5 ps in
+variant S, from the pwdata port to the restart flag of jcs_csr. Layout adds wire delay, clock
 skew and the buffering of large nets, so these slacks are upper bounds.
 
 Layout
 ======
 
-``make pnr`` runs the flow through routing, but it was not run in this release.
-Variant D has 421,567 cells after synthesis, and at the flow's rate of about
-30,000 cells an hour a whole-design layout would take more than ten hours, so
-the layout must be made unit by unit or at reduced sizes. No placed or routed
-result, post-layout timing, hold repair at the fast corner or gate-level
-simulation exists.
+Units
+-----
+
+Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
+copy of commit 61303a4 of main. The flow places the unit's macros with
+MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
+repairs setup and hold at both corners and routes. The figures below come from
+the reports of that run, as printed by scripts/pnr_check. Cells are the
+standard cells after layout without filler and tap cells, and utilization is
+the cell area over the core area. Wall time and peak memory are summed and
+taken over every step of the flow, on a machine shared with other jobs.
+
+UNIT_TABLES
+
+Units not laid out
+------------------
+
+jcs_acq, jcs_pilot and jcs_eq have 70,990, 87,282 and 71,370 cells in variant
+S, above the roughly 60,000 cells that a layout fits in 18 GiB on ASAP7. They
+were not laid out. The table gives the five largest parts of each, measured by
+``make contributors VARIANT=s`` on the netlist of ``make synth VARIANT=s``.
+Every register bit, macro and output port claims the gates of its input cone
+that no earlier one has claimed, so each gate is counted once. A part is a
+sub-module instance or a register array (the register name without its bit
+indices).
+
+=========== =========================== ======== ====== ===========================================
+Unit        Part                        Cells    Share  Contents
+=========== =========================== ======== ====== ===========================================
+jcs_acq     u_peak                      31,981   45.1%  twelve peak trackers and streaks, one pair
+                                                        per cycle, state of every pair in flip-flops
+jcs_acq     u_corr                      19,538   27.5%  lag products and the running sums of the
+                                                        twelve pairs (acc_re, acc_im, acc_pow:
+                                                        9,019 cells)
+jcs_acq     u_metric                    16,680   23.5%  normalization, CORDIC (u_cordic.x alone
+                                                        5,231 cells), divider
+jcs_acq     u_win                       2,054    2.9%   window generator
+jcs_acq     unit level                  737      1.0%   branch inputs, state machine, status
+jcs_pilot   u_search                    30,403   34.8%  33 candidate scores and their history,
+                                                        16 residue energies, best-pattern registers
+jcs_pilot   u_rotate (stage_rot)        14,017   16.1%  rotation CORDIC unrolled for one carrier
+                                                        per cycle
+jcs_pilot   u_vector (stage_vec)        11,887   13.6%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle
+jcs_pilot   u_slope                     11,568   13.3%  weighted slope, branch coherence squares
+jcs_pilot   u_setup                     6,734    7.7%   symbol parameters
+jcs_eq      u_est                       34,772   48.7%  lookahead FIFO in flip-flops (u_wait.mem
+                                                        8,940 cells), head register, store rotation
+                                                        CORDIC, interpolation
+jcs_eq      u_comb                      29,138   40.8%  complex products, alignment, reciprocal
+                                                        with Newton step, CSI, one carrier per cycle
+jcs_eq      unit level                  3,390    4.7%   input register, pass rules, events
+jcs_eq      u_grid                      2,160    3.0%   grid read sequence
+jcs_eq      u_out                       1,910    2.7%   output buffer control, stream FIFO
+=========== =========================== ======== ====== ===========================================
+
+
+The plan's throughput rules are that a unit on the sample path finishes each
+sample within 24 cycles (12 per branch sample in variant D) or holds an input
+FIFO and averages at most 47 (23), and that carrier work fits about 22 to 25
+cycles per branch carrier in variant D.
+
+In jcs_acq the work is already shared in time. The trackers, the sums and the
+metric pipeline handle one pair per cycle, twelve pairs within the 21-cycle
+access schedule of a sample, so the throughput needs one metric pipeline and
+one tracker pipeline and no more. Most of the remaining cells hold the state
+of the twelve pairs in flip-flops, with a 12-to-1 read multiplexer and a write
+decoder per field. Apart from the threshold G and the qualification, which
+compare all twelve pairs at once, that state is read and written for one pair
+per cycle and could move to register-file macros.
+
+In jcs_pilot and jcs_eq the throughput itself does not need the unrolled
+datapaths. The plan leaves 22 to 25 cycles per branch carrier in variant D. The
+interface does: jcs_fft reads a symbol out
+at one carrier per cycle, and the carrier interface (jcs_car_if) has no ready,
+so both CORDICs of jcs_pilot, the store rotation and the combiner of jcs_eq
+must take one carrier per cycle. A ready on the carrier interface and a
+read-out spread over the symbol would let an iterative CORDIC of nine cycles
+replace each unrolled one and let the 33 scores of the integer offset search
+share one adder. The lookahead FIFO of jcs_eq stays below the 4,096-bit macro
+limit and sits in flip-flops. A register-file macro would hold it instead.
+These are changes to the units' architecture and were not made here.
+
+Gate-level simulation
+=====================
+
+GATE_TEXT

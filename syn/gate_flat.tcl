@@ -21,6 +21,9 @@ read_liberty -lib $lib_dir/fakeram7_2048x39.lib
 
 read_verilog $::env(NETLIST)
 hierarchy -check -top jcs_ofdm
+
+# The units carry keep_hierarchy from synthesis
+setattr -mod -unset keep_hierarchy
 flatten
 hierarchy -top jcs_ofdm
 opt_clean
@@ -48,7 +51,7 @@ set observed {
 }
 
 set list_file $::env(OUT).nets
-cd jcs_ofdm
+yosys cd jcs_ofdm
 foreach net $observed {
   set port obs_[string map {. _} [regsub {^g_branch\[0\]\.u_ddc\.u_} $net ""]]
   set pattern [string map {[ ? ] ?} $net]
@@ -79,11 +82,14 @@ foreach net $observed {
     connect -set "$port\[$bit\]" "\\$net\[$bit\]"
   }
 }
-cd ..
+yosys cd ..
+
+# Pin names of the flattened cells are aliases that nothing needs
+opt_clean -purge
 
 # Cells without a Liberty function (clock gates) are read as empty modules, so
 # any such cell in the netlist leaves a net undriven and fails this check.
 check -assert
-rename jcs_ofdm jcs_ofdm_gate
+yosys rename jcs_ofdm jcs_ofdm_gate
 stat
 write_verilog -noattr $::env(OUT)
