@@ -120,11 +120,20 @@ pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name the unit, for example UNIT=jcs_loop"; exit 1; }
 	@mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(FLOW_MAKE) finish
-	FLOW_RESULTS=$(FLOW_WORK)/results/asap7/$(FLOW_NAME)/base DESIGN=$(UNIT) \
+	FLOW_RESULTS=$(FLOW_WORK)/results/asap7/$(FLOW_NAME)/base \
 	  openroad -no_splash -exit syn/unit_sta.tcl > $(FLOW_WORK)/unit_sta.log 2>&1 \
 	  || { tail -20 $(FLOW_WORK)/unit_sta.log; exit 1; }
 	@scripts/pnr_check $(FLOW_WORK) $(FLOW_NAME) | tee $(FLOW_WORK)/pnr_check.txt; \
 	  exit $${PIPESTATUS[0]}
+
+# Timing of an earlier stage of a unit's layout, wires estimated from placement
+STAGE ?= 5_1_grt
+pnr-sta:
+	@test -n "$(UNIT)" || { echo "pnr-sta: name the unit, for example UNIT=jcs_loop"; exit 1; }
+	FLOW_RESULTS=$(FLOW_WORK)/results/asap7/$(FLOW_NAME)/base STAGE=$(STAGE) \
+	  openroad -no_splash -exit syn/unit_sta.tcl > $(FLOW_WORK)/unit_sta_$(STAGE).log 2>&1 \
+	  || { tail -20 $(FLOW_WORK)/unit_sta_$(STAGE).log; exit 1; }
+	@grep -E '^(STAGE|NETS|SETUP|HOLD) ' $(FLOW_WORK)/unit_sta_$(STAGE).log
 
 # Largest parts of the units that are not laid out, from the netlist of synth
 contributors:
@@ -144,7 +153,7 @@ GATE_SRC      = rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) dv/checkers/j
                 dv/gate/jcs_gate_farrow.sv dv/gate/jcs_gate_ddc.sv dv/gate/jcs_ofdm.sv \
                 syn/fakeram7_2048x39.sv $(GATE_FLAT)
 
-.PHONY: contributors gate-reset gate-top
+.PHONY: pnr-sta contributors gate-reset gate-top
 $(GATE_NETLIST):
 	@echo "gate: no netlist at $@, run make synth VARIANT=s"; exit 1
 

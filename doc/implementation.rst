@@ -255,4 +255,36 @@ These are changes to the units' architecture and were not made here.
 Gate-level simulation
 =====================
 
-GATE_TEXT
+Both runs take the variant S netlist of ``make synth VARIANT=s`` (commit
+61303a4 of main, 1_2_yosys.v of the flow) and model the macro with
+syn/fakeram7_2048x39.sv. They are outside CI.
+
+``make gate-reset`` simulates the netlist in Icarus with the platform's cell
+models (verilog/stdcell, the RVT files and empty.v), without any random
+initialization, so every flip-flop and macro word starts unknown. The
+testbench dv/gate/tb_gate_reset.sv holds rst_n low for 4 cycles with the
+inputs idle, then checks in every cycle for 2,104 cycles that m_axis_tvalid,
+m_axis_tlast, m_axis_tuser, pready, pslverr and irq are known. In that time it
+waits out the table clear, reads CTRL and the unmapped address 0xF00, and
+strobes the ADC every six cycles.
+
+The table gives the result.
+
+================ ============================== ======================================
+Output           Unknown cycles after reset     Note
+================ ============================== ======================================
+m_axis_tvalid    0 of 2,104
+pready           0 of 2,104                     CTRL read 0x00000030, 0xF00 read with
+pslverr          0 of 2,104                     pslverr high, both without wait state
+irq              0 of 2,104
+m_axis_tlast     2,104 of 2,104                 register without reset in jcs_eq_out
+m_axis_tuser     2,104 of 2,104                 register without reset in jcs_eq_out
+================ ============================== ======================================
+
+The run fails. m_axis_tuser and m_axis_tlast are loaded only when a beat
+leaves the stream FIFO and have no reset, so they stay unknown until the
+first packet. The specification gives them no meaning before TVALID
+(interface.rst, "Reset"), but the release requires every control output to be
+known after reset, so the two registers of rtl/eq/jcs_eq_out.sv need a reset.
+
+GATE_TOP_TEXT

@@ -70,16 +70,17 @@ foreach net $observed {
   close $fd
   if {$scalar && [llength $bits] == 0} {
     add -output $port 1
-    connect -set $port "\\$net"
+    connect -nomap -nounset -set $port "\\$net"
     continue
   }
   set width [llength $bits]
   if {$scalar || $width == 0 || [tcl::mathfunc::max {*}$bits] != $width - 1} {
     error "gate_flat: net $net not found whole in the netlist"
   }
+  # The ports are new, so no driver needs to be looked up or removed
   add -output $port $width
   for {set bit 0} {$bit < $width} {incr bit} {
-    connect -set "$port\[$bit\]" "\\$net\[$bit\]"
+    connect -nomap -nounset -set "$port\[$bit\]" "\\$net\[$bit\]"
   }
 }
 yosys cd ..

@@ -1,11 +1,12 @@
 # =============================================================================
 # unit_sta.tcl : routed timing and wiring of one unit per corner
 # =============================================================================
-# FLOW_RESULTS names the flow's results folder of the unit. Every result line
-# starts with a key read by pnr_check.
+# FLOW_RESULTS names the flow's results folder of the unit and STAGE the
+# result to time (6_final by default). Every result line starts with a key read
+# by pnr_check.
 
 # -----------------------------------------------------------------------------
-# Routed nets
+# Libraries, layout and parasitics
 # -----------------------------------------------------------------------------
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set results $::env(FLOW_RESULTS)
@@ -28,14 +29,49 @@ foreach {corner process} {WC SS BC FF} {
   }
   read_liberty -corner $corner $lib_dir/fakeram7_2048x39.lib
 }
-read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
-read_spef $results/6_final.spef
+# Before detailed routing the wires are estimated from the placement
+set stage [expr {[info exists ::env(STAGE)] ? $::env(STAGE) : "6_final"}]
+read_db $results/$stage.odb
+read_sdc $results/$stage.sdc
+source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
+if {$stage eq "6_final"} {
+  read_spef $results/6_final.spef
+} else {
+  estimate_parasitics -placement
+}
+puts "STAGE $stage"
 set_propagated_clock [all_clocks]
 
+# -----------------------------------------------------------------------------
+# Cells and area, without tap, filler and decap cells
+# -----------------------------------------------------------------------------
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $micron / $micron}]
+puts [format "CELLS %d %d %.1f %.4f" $cells $macros $area [expr {$area / $core_area}]]
+
+# -----------------------------------------------------------------------------
+# Routed nets
+# -----------------------------------------------------------------------------
 set nets 0
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }

@@ -78,7 +78,8 @@ SciPy.
 | make coverage | line, branch and cover-point coverage per unit against 90% (outside CI, about 30 minutes) |
 | make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
 | make ram-map | macro tiling test of the RAM wrapper |
-| make pnr | the OpenROAD flow through routing (outside CI, not run) |
+| make pnr UNIT=jcs_loop | the OpenROAD flow of one unit through routing, timed at both corners and checked by scripts/pnr_check (outside CI) |
+| make gate-reset, make gate-top | the variant S netlist from X in Icarus, and in the top-level testbench in Verilator (outside CI) |
 
 ## Measured results
 
