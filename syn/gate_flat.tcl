@@ -73,14 +73,29 @@ foreach net $observed {
     connect -nomap -nounset -set $port "\\$net"
     continue
   }
-  set width [llength $bits]
-  if {$scalar || $width == 0 || [tcl::mathfunc::max {*}$bits] != $width - 1} {
-    error "gate_flat: net $net not found whole in the netlist"
+  if {$scalar || [llength $bits] == 0} {
+    error "gate_flat: net $net not found in the netlist"
   }
-  # The ports are new, so no driver needs to be looked up or removed
+
+  # A bit that synthesis tied to a constant has lost its top-level wire, so
+  # it is taken from the port of a unit on the same bus (u_fft.car.desc[9]).
+  set width [expr {[tcl::mathfunc::max {*}$bits] + 1}]
+  set unit_port [regsub {^(\w+)_bus\.} $net {\1.}]
   add -output $port $width
   for {set bit 0} {$bit < $width} {incr bit} {
-    connect -nomap -nounset -set "$port\[$bit\]" "\\$net\[$bit\]"
+    set source "\\$net\[$bit\]"
+    if {$bit ni $bits} {
+      tee -q -o $list_file select -list w:*.$unit_port
+      set fd [open $list_file]
+      set found [lindex [split [string trim [lindex [split [read $fd] "\n"] 0]] /] end]
+      close $fd
+      if {$found eq ""} {
+        error "gate_flat: bit $bit of $net not found in the netlist"
+      }
+      set source "\\$found\[$bit\]"
+    }
+    # The ports are new, so no driver needs to be looked up or removed
+    connect -nomap -nounset -set "$port\[$bit\]" $source
   }
 }
 yosys cd ..
