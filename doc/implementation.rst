@@ -173,15 +173,51 @@ Units
 -----
 
 Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
-copy of commit 61303a4 of main. The flow places the unit's macros with
+copy of commit 61303a4 of main, in the order jcs_loop, jcs_csr, jcs_fft and
+jcs_ddc (the units under 60,000 cells). The flow places the unit's macros with
 MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
-repairs setup and hold at both corners and routes. The figures below come from
-the reports of that run, as printed by scripts/pnr_check. Cells are the
-standard cells after layout without filler and tap cells, and utilization is
-the cell area over the core area. Wall time and peak memory are summed and
-taken over every step of the flow, on a machine shared with other jobs.
+repairs setup and hold at both corners and routes. scripts/pnr_check prints
+the figures of a finished run. Cells are the standard cells without tap,
+filler and decap cells, and utilization is the area of cells and macros over
+the core area. Wall time is summed and peak memory taken over the steps of the
+flow.
 
-UNIT_TABLES
+The run of jcs_loop had not ended when this release was closed, so no unit
+has a routed result. Its detailed router was in its first iteration, 50%
+through the design with 1,013 violations still open, after about 1.9 hours of
+flow. jcs_csr, jcs_fft and jcs_ddc were not started, because one layout runs
+at a time on the machine and the jcs_loop run occupied it. The machine, shared
+with other jobs, showed a load average of 28 to 37 on its eight cores during
+the run, and global routing alone took 27 minutes.
+
+The table gives the jcs_loop figures after global routing, the last stage the
+run finished. Timing is measured by
+``make pnr-sta UNIT=jcs_loop VARIANT=s STAGE=5_1_grt`` with propagated clocks
+and wires estimated from the placement, and wall time and memory come from
+the flow's logs.
+
+======================================= =====================================================
+Figure                                  jcs_loop, variant S, after global routing
+======================================= =====================================================
+Standard cells (without tap cells)      23,120
+Macros                                  0
+Cell area                               2,958 um\ :sup:`2`
+Utilization                             42.7% of a 6,929 um\ :sup:`2` core (85.4 um square die)
+Ports                                   2,305 pins
+Setup WNS / TNS, WC                     +429.1 ps / 0 ps, sync.boundary to u_calc.pending[24]
+Setup WNS / TNS, BC                     +1,122.6 ps / 0 ps, sync.boundary to u_calc.pending[25]
+Hold WNS / TNS, WC                      +42.5 ps / 0 ps, acq.frac_word[28] to ctl.nco_corr[28]
+Hold WNS / TNS, BC                      +0.1 ps / 0 ps, sync.symbol[11] to land_symbol_q[11]
+Router DRC violations                   not measured, detailed routing not finished
+Unrouted nets                           all 23,472 signal nets until detailed routing ends
+Wall time                               0.70 h from synthesis to the end of global routing
+Peak memory                             0.83 GiB to global routing, 5.2 GiB in detailed routing
+======================================= =====================================================
+
+The worst setup paths start at input ports, which carry 854 ps of outside
+delay, and have more than 400 ps of margin at the slow corner. The hold
+slack at the fast corner is what the flow's hold repair leaves, with no
+margin, so the extracted parasitics of the routed design decide it.
 
 Units not laid out
 ------------------
@@ -287,4 +323,16 @@ first packet. The specification gives them no meaning before TVALID
 (interface.rst, "Reset"), but the release requires every control output to be
 known after reset, so the two registers of rtl/eq/jcs_eq_out.sv need a reset.
 
-GATE_TOP_TEXT
+``make gate-top`` runs the stimulus of top_pair_m1g1 (mode 1, guard 1/8, 18
+symbols, the first symbols after lock checked against the model) through the
+unchanged top-level testbench dv/tb/tb_top.sv and its run script, with the
+netlist in place of the RTL. syn/gate_flat.tcl reads the cells' functions from
+the slow-corner Liberty files, flattens the netlist and exports the buses that
+the testbench and the bound checker jcs_top_chk look at as obs_ ports. A
+stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
+around the netlist, and Verilator builds it as make test builds the RTL.
+
+The run did not complete in this release, so it counts as failed. Flattening
+the 343,654-cell netlist took about 25 minutes on the loaded machine, and the
+Verilator build and the run of about two million cycles could not end before
+the release was closed.

@@ -111,12 +111,18 @@ took 34 minutes on eight cores, and make formal and make mutants add about
 | Mutants | 30 rows, at most two waived | 26 killed, 4 proved equivalent, none waived | mutants |
 | Variant D synthesis: cells, area, macros | | 421,567 cells, 179,942 um2, 37 fakeram7_2048x39 | synth |
 | Variant D worst setup slack, slow corner | 0 ps or more at 2563 ps | +826 ps (jcs_pilot), hold +22.3 ps | synth |
-| Variant S synthesis | | 343,737 cells, 139,762 um2, 28 macros, +850 ps | synth VARIANT=s |
+| Variant S synthesis | | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
+| Layout of jcs_loop, variant S | every net routed, no router DRC violation, no negative slack at WC and BC | not finished: detailed routing still running; after global routing +429 ps setup (WC), +0.1 ps hold (BC) | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
+| Layout of jcs_csr, jcs_fft, jcs_ddc | as jcs_loop | not started | pnr |
+| Netlist from X, control outputs after reset | all known | tvalid, pready, pslverr, irq known; tuser and tlast unknown until the first packet (missed) | gate-reset |
+| Netlist in the top-level testbench, mode 1 | passes | not completed: the flattened netlist was built, the simulation did not end before the release closed (failed) | gate-top |
 
-The synthesis figures are taken with ideal clocks and no wires. The variant S
+The synthesis figures are taken with ideal clocks and no wires. The variant D
 synthesis, the coverage run and the acquisition sweep were made earlier in
-this release, before the last changes to jcs_eq, jcs_pilot and jcs_loop. doc/implementation.rst gives the figures per unit. No layout has
-been made.
+this release, on older sources. doc/implementation.rst gives the figures per
+unit. Units are laid out one at a time because the whole design is too large
+for one flow run, and jcs_acq, jcs_pilot and jcs_eq (above 60,000 cells) are
+not laid out.
 
 ## Known issues
 
