@@ -39,6 +39,7 @@ rtl/pilot/jcs_pilot_cpdiff.sv
 rtl/pilot/jcs_pilot_cptab.sv
 rtl/pilot/jcs_pilot_delay.sv
 rtl/pilot/jcs_pilot_div.sv
+rtl/pilot/jcs_pilot_drift.sv
 rtl/pilot/jcs_pilot_finish.sv
 rtl/pilot/jcs_pilot_pos.sv
 rtl/pilot/jcs_pilot_rotate.sv
@@ -58,6 +59,7 @@ rtl/eq/jcs_eq_grid.sv
 rtl/eq/jcs_eq_out.sv
 rtl/eq/jcs_eq_recip_rom.sv
 rtl/eq/jcs_eq_rotate.sv
+rtl/eq/jcs_eq_noise.sv
 rtl/csr/jcs_csr.sv
 rtl/csr/jcs_csr_events.sv
 rtl/csr/jcs_csr_seq.sv

@@ -16,6 +16,9 @@ module jcs_eq_chk
     input logic [  BANK_W-1:0] in_bank,
     input logic                est_busy,
     input logic                comb_busy,
+    input logic                noise_busy,
+    input logic                noise_measured,
+    input logic                noise_weight_top,
     input logic                sp_off_grid,
     input logic [PSHIFT_W-1:0] pilot_shift,
     input logic                grid_start,
@@ -126,8 +129,14 @@ module jcs_eq_chk
 
   a_pass_gap :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-    accept |-> !est_busy && !comb_busy)
+    accept |-> !est_busy && !comb_busy && !noise_busy)
   else $error("jcs_eq: a pass started while the previous one was in the pipeline");
+
+  // The weight of a measured branch is a normalized mantissa
+  a_weight_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    noise_measured |-> noise_weight_top)
+  else $error("jcs_eq: noise weight of branch 0 not normalized");
 
   a_bank :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> in_bank < BANK_W'(NUM_BANKS))
@@ -154,7 +163,7 @@ module jcs_eq_chk
   a_combine_ready :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
     accept |-> (combine_branches & ~ready_branches) == '0)
-  else $error("jcs_eq: branch combined without a valid store");
+  else $error("jcs_eq: branch combined without a valid store and a noise power");
 
   a_combine_coherent :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
@@ -194,6 +203,9 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .in_bank         (in_bank),
     .est_busy        (est_busy),
     .comb_busy       (comb_busy),
+    .noise_busy      (noise_busy),
+    .noise_measured  (u_noise.measured[0]),
+    .noise_weight_top(u_noise.weight_mantissa[0][15]),
     .sp_off_grid     (u_est.in_valid && u_est.in_sp && (u_est.beat_phase != '0)),
     .pilot_shift     (pilot_shift),
     .grid_start      (grid_start),
@@ -213,7 +225,7 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .grid_last       (grid.last),
     .grid_i          (grid.i),
     .grid_q          (grid.q),
-    .ready_branches  (ready_branches),
+    .ready_branches  (usable_branches),
     .combine_branches(combine_branches),
     .branch_good     (ctl.branch_good),
     .ev_drop_unlocked(stat.ev_drop_unlocked),

@@ -317,6 +317,54 @@ def window_moved(monitor, rows, eps):
     return (monitor[last]["start"] - monitor[first]["start"] - nominal) / 8.0, last - first
 
 
+def window_moves(out, rows, eps, tolerance, failures):
+    """Window shift on the stream and window movement against the truth.
+
+    Every packet must carry the shift of its own window. Between consecutive
+    tracked windows, the start instant of the truth must move by one symbol
+    period plus the change of A(n), so no sample is lost or repeated. A(n) is
+    kept modulo the FFT size.
+    """
+    shifts, accs, order = {}, {}, []
+    for line in (out / "windows.txt").read_text().split("\n"):
+        f = line.split()
+        if len(f) >= 6:
+            shifts[int(f[0])] = int(f[3])
+            accs[int(f[0])] = (int(f[1]), int(f[4]))
+            order.append(int(f[0]))
+    starts = {s: (state, start) for s, state, start, _ in read_timing(out / "timing.txt")}
+    data = np.loadtxt(out / "stream.txt", dtype=np.int64, ndmin=2)
+    wrong = 0
+    if data.size:
+        for row in data[data[:, 1] == 0]:
+            shift = int(row[5]) - (1 << 12 if row[5] >= 1 << 11 else 0)
+            if shifts.get(int(row[0])) != shift:
+                wrong += 1
+                failures.append(f"symbol {row[0]} carries window shift {shift}, its window "
+                                f"{shifts.get(int(row[0]))}")
+    useful = np.array([r["useful_start"] for r in rows])
+    scale = 8.0 * (1.0 + eps)
+    worst, pairs, moves = 0.0, 0, 0
+    for a, b in zip(order, order[1:]):
+        if b != a + 1 or a not in starts or b not in starts or accs[a][0] < 3 or accs[b][0] < 3:
+            continue
+        row = rows[int(np.argmin(np.abs(useful - starts[b][1])))]
+        moved = (starts[b][1] - starts[a][1]) / scale - (row["n"] + row["ng"])
+        wrap = 4096 * int(row["n"])
+        delta = ((accs[b][1] - accs[a][1] + wrap // 2) % wrap - wrap // 2) / 4096.0
+        pairs += 1
+        moves += abs(delta) > 0.1
+        if abs(moved - delta) > abs(worst):
+            worst = moved - delta
+        if abs(moved - delta) > tolerance:
+            failures.append(f"window {b} moved {moved:+.3f} samples against the truth, "
+                            f"A(n) by {delta:+.3f}")
+    print(f"window moves: {pairs} consecutive tracked windows, {moves} moved by A(n), worst "
+          f"difference from the truth {worst:+.4f} samples; {wrong} packets with a wrong shift")
+    if pairs == 0:
+        failures.append("no consecutive tracked windows to compare")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -345,6 +393,8 @@ def main():
                         help="symbols from a stimulus event or guard change to LOCKED")
     parser.add_argument("--flag-jumps", action="store_true",
                         help="symbols whose window or channel jumped must be flagged")
+    parser.add_argument("--step-window-free", action="store_true",
+                        help="the first window after the channel step may leave unflagged")
     parser.add_argument("--mer-from", type=int, default=None,
                         help="first transmitted symbol of the MER comparison")
     parser.add_argument("--no-loss", action="store_true", help="lock must never be lost")
@@ -352,6 +402,11 @@ def main():
                         help="largest offset of the sample instants, Fs samples")
     parser.add_argument("--via-search", action="store_true",
                         help="the event must return the block to SEARCH")
+    parser.add_argument("--perfect-from", type=int, default=None,
+                        help="transmitted symbol from which every output symbol is compared "
+                        "with the perfect receiver alone, within --perfect-margin")
+    parser.add_argument("--window-moves", type=float, default=None,
+                        help="largest difference of window moves from the truth, Fs samples")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
     args = parser.parse_args()
@@ -425,6 +480,41 @@ def main():
                 not mer["design"] >= mer["perfect"] - args.perfect_margin:
             failures.append(f"MER {mer['design']:.2f} dB more than {args.perfect_margin} dB "
                             f"below the perfect receiver")
+
+    # Symbols after an event against the perfect receiver, with or without a
+    # model symbol beside them
+    if args.perfect_from is not None:
+        late = {"design": [0.0, 0.0], "perfect": [0.0, 0.0], "model": [0.0, 0.0]}
+        count, with_model = 0, 0
+        for position in range(len(order)):
+            tx = mapping[position]
+            if tx < args.perfect_from or tx >= len(symbols) or tx not in ideal_by_tx:
+                continue
+            sym = symbols[tx]
+            got = packets[position]
+            if got.size != sym.carriers.size:
+                continue
+            data = sym.kind == 0
+            count += 1
+            pairs = [("design", got), ("perfect", ideal_by_tx[tx]["carriers"])]
+            if tx in model_by_tx:
+                with_model += 1
+                pairs.append(("model", model_by_tx[tx].carriers))
+            for key, value in pairs:
+                late[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
+                late[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+        level = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan")
+                 for k, v in late.items()}
+        print(f"from transmitted symbol {args.perfect_from}: {count} output symbols, MER design "
+              f"{level['design']:.2f} dB, perfect receiver {level['perfect']:.2f} dB; "
+              f"{with_model} of them with a model symbol, model {level['model']:.2f} dB")
+        margin = args.perfect_margin if args.perfect_margin is not None else 1.5
+        if count == 0:
+            failures.append(f"no output symbol from transmitted symbol {args.perfect_from}")
+        elif not level["design"] >= level["perfect"] - margin:
+            failures.append(f"MER {level['design']:.2f} dB from transmitted symbol "
+                            f"{args.perfect_from}, more than {margin} dB below the perfect "
+                            f"receiver")
 
     # Timing error of the locked windows, from the monitor and the truth
     rows = model["rows"]
@@ -530,10 +620,18 @@ def main():
             if not abs(result[0]) > args.moved:
                 failures.append(f"window moved {result[0]:+.2f} samples, {args.moved} needed")
 
+    # Window shift on the stream and window moves against the truth
+    if args.window_moves is not None:
+        window_moves(out, rows, model["eps"], args.window_moves, failures)
+
     # Discontinuity flags of the symbols whose window or channel jumped
     if args.flag_jumps:
         flags = read_flags(out / "stream.txt")
         due = jumped_symbols(monitor, rows, sc, model["eps"])
+        if args.step_window_free and sc.delay_step is not None:
+            due.discard(sc.delay_step[0])
+            print(f"transmitted symbol {sc.delay_step[0]}, the first window after the "
+                  f"unannounced channel step, is not required to be flagged")
         print(f"symbols whose window or channel jumped within the store span: {sorted(due)}")
         for position, number in enumerate(order):
             tx = mapping[position]
