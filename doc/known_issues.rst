@@ -42,7 +42,9 @@ The table lists the tests and figures that miss the requirements.
        locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
        and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
        mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
-       rule. The other trials were not run on that build.
+       rule. Of mode 3 at guard 1/32, trial 0 locked after 9.73 symbols and
+       trial 1 never locked, as before. The other trials were not run on that
+       build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -394,10 +396,11 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
-  top_c_quarter_late), about twice the plan's 12 symbols, because r first
-  moves after the guard-centering hold of TRACK entry and then walks at N/64
-  samples per symbol.
+  21.6 and 23.9 symbols after the first sample (top_c_quarter_early and
+  top_c_quarter_late, ADC samples 1,767,183 and 1,957,483 on the landing of
+  the predicted-error lock, the same with one-symbol profiles), about twice
+  the plan's 12 symbols, because guard centering waits for the whole store
+  and r then walks at N/64 samples per symbol.
 - The testbench scoreboard maps the symbols after a lock loss and relock as
   a continuation of the first run, so its per-symbol MER lines are wrong
   there. check_top.py maps every run by its own first packet and is the

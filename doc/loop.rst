@@ -256,8 +256,8 @@ why TRACK may
 run 32 windows while the carrier and pattern detectors are locked. A lost
 signal unlocks the pattern detector, so it still ends TRACK after 16 windows.
 In top_c_quarter_late (r walks to -800 samples after an integer correction)
-LOCKED came on the record of window 19, and in top_c_sweep_600 (r to -300) on
-the record of window 14 (make run-top_c_quarter_late, run-top_c_sweep_600).
+LOCKED came 23.9 symbols after the first sample, and in top_c_sweep_600 (r to
+-300) 18.1 symbols after it (make run-top_c_quarter_late, run-top_c_sweep_600).
 
 Timing controller
 =================
@@ -771,8 +771,7 @@ run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%    
 run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
-The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun
-with the predicted-error lock). The errors are symmetric in sign and settle to
+Every run locks on the record of window 3. The errors are symmetric in sign and settle to
 zero mean, so the loop is of type 2 for the sampling drift with the Farrow rate
 absorbing the offset. In mode 3 the first windows after lock are 0.04 to 0.10
 sample off while the slope average fills, because the first correction is made
