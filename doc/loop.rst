@@ -775,9 +775,9 @@ Every run locks on the record of window 3. The errors are symmetric in sign and
 settle to zero mean, so the loop is of type 2 for the sampling drift with the
 Farrow rate absorbing the offset. In mode 3 the first windows after lock are
 0.04 to 0.10 sample off while the slope average fills, because the first
-correction is made before any slope is known. The asymmetry of the earlier top-
-level runs (mean error -1.04 samples at -20 ppm) is not reproduced by jcs_loop
-and jcs_ddc together.
+correction is made before any slope is known. The asymmetry of the earlier
+top-level runs (mean error -1.04 samples at -20 ppm) is not reproduced by
+jcs_loop and jcs_ddc together.
 
 The reconfiguration rules of use case 2 that concern the unit are checked as
 follows. A gain-set switch changes no actuator and keeps every integrator
