@@ -22,12 +22,15 @@ COV_EXTRA := dv/checkers/jcs_ddc_farrow_chk.sv dv/checkers/jcs_acq_win_chk.sv \
 # -----------------------------------------------------------------------------
 # Simulation build with coverage counters
 # -----------------------------------------------------------------------------
+# The testbench is built without counters, because Verilator 5.052 refuses a
+# counted function in a sensitivity list of dv/tb/jcs_tb_extra.svh.
 # Each binary is wrapped by a script that gives every run its own coverage
 # file, because several tests run one binary at the same time in one folder.
 ifdef COV_RUN
 define vbuild
 	@mkdir -p $(1)
-	@$(VERILATOR) $(subst -j 4,-j 1,$(VSIM_FLAGS)) --coverage-line --coverage-user \
+	@printf '%s\n' '`verilator_config' 'coverage_off -file "*dv/tb/*"' > $(1)/testbench_off.vlt
+	@$(VERILATOR) $(subst -j 4,-j 1,$(VSIM_FLAGS)) --coverage-line --coverage-user $(1)/testbench_off.vlt \
 	  --top-module $(2) -Mdir $(1) -o V$(2).cov $(3) $(filter-out $(3),$(COV_EXTRA)) > $(1)/build.log 2>&1 \
 	  || { tail -40 $(1)/build.log; exit 1; }
 	@printf '%s\n' '#!/bin/sh' 'exec $(abspath $(1))/V$(2).cov "$$@" +verilator+coverage+file+$(abspath $(BUILD))/data/$(2)_$$$$_$$(date +%s%N).dat' > $(1)/V$(2)
