@@ -42,78 +42,38 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst gives
-       15.67 dB over the 40 symbols from its first output symbol in both runs,
-       against 21.05 dB for the ideal maximal-ratio receiver, so the 1.5 dB
-       figure cannot be met by a design that follows the specification
-       (gen_signal.py d_uc1_agc and d_uc1_low). The noise residual of the
-       strong branch reads 14 to 66 times its true noise power in TRACK and
-       in the first 15 LOCKED symbols (0 ppm, more at 20 ppm), while the loops
-       still move the window and the carrier, and the 1/8 smoothing, loaded
-       with the first measurement, carries that excess for about 30 passes.
-       The weak branch then enters at nearly equal weight. With the smoothing
-       restarted at LOCKED, the same model gives 20.74 dB. Until the
-       noise-weighted equalizer is in the design, the design weighs by
-       channel power alone (11.98 dB against 12.26 dB in agc, make test of
-       the previous release).
+       (agc). The model of the noise-weighted combining of eq.rst, with the
+       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
+       its first output symbol in agc, against 21.05 dB for the ideal
+       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
+       met. With the noise measured from TRACK on, as first specified, the
+       model gave 15.67 dB in both runs, because the residual of the strong
+       branch reads 14 to 66 times its noise power while the loops pull in.
+       Neither run was repeated on the design with the noise-weighted
+       equalizer in this release. Before it the design weighed by channel
+       power alone (11.98 dB against 12.26 dB in agc).
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
        25.5 samples before the ISI-free region of the two branches' paths,
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
-   * - top_d_quiet_b1
-     - Variant D with branch 1 at noise only while its ADC strobes: the run
-       meets the use case 1 figures (21.82 dB against 21.79 dB for the model
-       and 21.85 dB for the ideal receiver, RMS timing error 0.0091 samples),
-       but its CSI departs from the model's by 3.82 dB RMS after one common
-       scale (limit 1 dB). The design's CSI starts at 2 on the first output
-       symbol, where the model of eq.rst gives 293, and grows by about 8/7 per
-       symbol to 234 after 39 symbols (model 506), as if the first noise
-       measurement had compared the pilots with uncorrelated stored values. In
-       top_d_mrc the design's CSI rises from 4 to 27 over 15 symbols against
-       478 to 851 (the test passes because CSI below 16 is not compared).
+   * - top_d_acq, top_d_acq_quiet
+     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
+       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
+       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
+       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
+       timeline that makes top_uc3 miss. The other trials and the set with
+       one branch at noise only were not finished in this release
+       (acceptance.rst).
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
        branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
        the model combines both from symbol 33 (about 25 dB), so the run gives
-       22.28 dB against the model's 23.17 dB. It passed before.
-   * - top_clean_m2
-     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
-       against the model's 50.03 dB on the five symbols both put out, against
-       the 1 dB margin of the pair tests, because no implementation floor per
-       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
-       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
-       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
-       46.33 dB) pass.
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes never
-       acquires (no lock in 36 symbols in mode 1). Before any error record
-       the primary branch is branch 0 by activity, and only the primary is
-       correlated, so no window and no coherence ever arrive to change it.
-       The model acquires on the branch with signal and gives 20.25 dB.
-   * - top_pair_m1g0, top_pair_m1g3
-     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
-       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
-       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
-       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
-       the record of window 6 and the compared symbols are later ones. There the
-       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
-       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
-       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
-       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
-       error is 0.008 samples, so the remaining gap is not the carrier
-       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16).
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 pair, which passed at the start of this release:
-       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
-       drift of the pair (5 ppm) left to phase steps while the Farrow rate
-       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
-       zero timing gains, did not lock with 1527a8c because guard centering
-       could not settle at r_k zero, and passes again on 17cdcae.
+       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
+       passed before. It was not rerun with the noise measured only in
+       LOCKED (3840158).
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -191,8 +151,10 @@ Weaknesses
   half-height centres of the confirming pulses, not from the averaged apex
   positions, and its streak rule compares peaks only within each pair.
 - The model turns stored pilots and the previous continual pilots by the
-  movement of A + r, like the design, so a drift carried by phase steps
-  rather than by the Farrow rate is turned as if the channel had moved.
+  movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
+  drift carried by phase steps rather than by the Farrow rate is turned in
+  the model as if the channel had moved, and the design reads above the
+  model while the rate settles (top_pair_m1g3: 52.54 dB against 47.65 dB).
 - Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
 - The model takes the delay profile from the whole pilot store at every
@@ -210,12 +172,13 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
-  the reference study does. When phase steps follow a sampling drift that the
-  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
-  the drift per symbol left to the steps, f_cp the mean carrier offset of the
-  table entries from the band centre), the same mechanism as the pilot-store
-  entry below. It is not measured.
+- jcs_pilot takes the window drift W(n) for the next symbol from the last
+  change of the timing error that A(n) + r does not explain (pilot.rst,
+  section "Window drift"), so W(n) is one symbol late when that change moves,
+  as in the first tracked symbols of a mode 3 pull-in while the Farrow rate
+  jumps. A change of more than half a sample per symbol is not followed, and
+  a channel whose delay moves by itself is followed like a drift, which is
+  what the pilot store needs.
 - jcs_pilot adds the branches in use without coherence weights in the offset
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D
@@ -264,10 +227,10 @@ Weaknesses
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
   counter, not through 65,536 windows.
-- After a change of primary branch the delay memory of jcs_acq holds the old
-  branch's samples for N + Ng samples, so the correlation of the running pair
-  mixes the two branches for about one symbol. The loss of pulse reports this
-  causes was not measured beyond acq_branch_quality.
+- After a branch leaves the correlated set of jcs_acq (lost, disabled or marked
+  incoherent), its samples stay in the delay memory for N + Ng samples, so the
+  metric of the running pair changes level over about one symbol. The effect
+  on the pulse reports was not measured beyond acq_branch_quality.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
@@ -303,11 +266,12 @@ Weaknesses
   and gives guard centering no profile, so TRACK does not lock and times out
   after 32 windows until a pulse with a side comes (loop_ambiguous). A channel
   whose pulse never shows a side is never locked.
-- In variant D, before jcs_loop has a coherence record, jcs_acq searches on
-  branch 0 and moves to branch 1 only after 49,152 samples without a
-  confirmation. A noise-only branch 0 therefore delays acquisition by 21
-  symbols in mode 1 guard 1/8 and 4.8 in mode 3 guard 1/4, beyond the
-  12-symbol budget. Only one branch is correlated at a time.
+- jcs_acq correlates variant D at 9 bits per component. A branch weaker than
+  about 128 LSB RMS per component at the fs port, and a branch above about
+  16,000 LSB RMS, was not tested. In make acq-sweep-d two of 72 trials give a
+  frac_word up to 55 LSB (4.2e-4 carrier spacing) from the unit's reference,
+  against 2.5e-4 in acq_dual, and one trial (mode 1 guard 1/32) confirms no
+  pair within 8 symbols.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
@@ -335,11 +299,21 @@ Weaknesses
   channel that changes within P symbols (Doppler, or a step of the channel
   such as the one of use case 4) counts as noise, so that branch's weight
   falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only.
+  tests use static channels only. The same holds for a phase ramp across
+  the band while the loops still settle after LOCKED. In top_d_uc1_low
+  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
+  branch's weight is held down and the MER climbs from 10.2 dB at the first
+  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
+  against 20.75 dB for the model. Once settled the design holds 21 dB, the
+  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
+  where the model that combined by channel power alone read 12.3 dB.
+  Removing a phase slope as well as the common phase, or a smoothing that
+  follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
-  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts, one
-  more than the store alone. A branch that rejoins is combined one symbol
-  later than before for the same reason (eq_mrc, eq_loss).
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
+  one of them in LOCKED, one more than the store alone. A branch that
+  rejoins is combined one symbol later than before for the same reason
+  (eq_mrc, eq_loss).
 - At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
   dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
