@@ -18,21 +18,6 @@ module m20_mut (
   assign book_drift = 26'((book_half_q + 30'(1)) >> 1);
 endmodule
 
-// M24, jcs_acq_corr: product term scaling, PROD_W = 24, TERM_W = 21
-module m24_orig (
-  input  logic signed [24:0] add_re,
-  output logic signed [20:0] trm_re
-);
-  assign trm_re = 21'(add_re >>> 4);
-endmodule
-
-module m24_mut (
-  input  logic signed [24:0] add_re,
-  output logic signed [20:0] trm_re
-);
-  assign trm_re = 21'(add_re >> 4);
-endmodule
-
 // M29, jcs_csr: byte-lane mask of a write, STRB_W = 4
 module m29_orig (
   input  logic [ 3:0] pstrb,
