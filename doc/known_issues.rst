@@ -106,6 +106,15 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
+- make coverage has not run to its end on this release. Its unit phase took
+  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
+  and its top-level phase (eight tests) has not run since the testbench
+  was made to build with coverage counters. The cover points of commits in
+  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
+  are therefore not measured, and no commit lands in FREQ or PHASE in any
+  test of the set (waived with that reason).
+- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
+  and top_pair_m2g2 of make test, which the coverage set leaves out.
 - The accounting of jcs_fft is proved for its collector only (fft_collect,
   variant S): every window taken becomes one job, one counted overrun or,
   cut short by an abort, nothing. That every job leaves the engine as one

@@ -377,40 +377,86 @@ and its start and end of symbol flags. The checker is jcs_pilot_order_chk.
 Coverage
 ========
 
-``make coverage`` builds every unit testbench and the top-level testbench of
-both variants with Verilator line, branch and user coverage, runs every unit
-test and five top-level tests (top_static_m3g8, top_reset, top_echo_m1g32,
-top_d_branch_drop and top_uc2), merges the counts with verilator_coverage and
-compares each unit with 90 % of its lines and branches. It also lists every
-cover property of the checkers and fails on one that was never hit. The
-uncovered lines are written to $(BUILD)/cov/uncovered.txt. The target is
-outside make test. Its run for this release took 32 minutes with three jobs.
+``make coverage`` (dv/coverage.mk) builds every unit testbench and the
+top-level testbench of both variants with Verilator line, branch and user
+coverage, runs every unit test except the closed-loop drift runs of jcs_loop
+and eight top-level tests (top_stream, top_reset, top_refuse, top_dr2, top_uc2,
+top_d_uc2, top_d_rejoin_b0 and top_d_rejoin_b1), merges the counts with
+verilator_coverage and compares each unit with 90 % of its lines and
+branches. The checkers of the proved properties and the cover points are
+added to every unit build, and a bind to a unit that a testbench does not
+hold is ignored. The testbench itself is built without counters. The report
+(scripts/coverage_report) lists every cover point with its count and fails
+on a point never hit unless dv/coverage_waivers.txt gives the hole a reason.
+The uncovered lines are written to $(BUILD)/cov/uncovered.txt.
 
-The table gives the figures of that run. The units of rtl/if, rtl/pkg and
-rtl/top hold no statement that Verilator counts.
+Cover points
+------------
+
+The cover points sit in checkers of their own, bound to the units that see
+the events. The table lists them.
+
+================= ================ ==============================================
+Checker           Bound to         Cover points
+================= ================ ==============================================
+jcs_loop_cover    jcs_loop         LOCKED in each of the 12 mode and guard pairs
+jcs_csr_cover     jcs_csr          each commit kind (gain set, IF word, pilot
+                                   parameters or tables, branch enables, CSI
+                                   scale) landing in each of the 5
+                                   synchronization states, each of the 6
+                                   refusals of the sequencer, each of the 8
+                                   interrupt bits raised and cleared, each of
+                                   the 4 drop causes (unlocked, busy, flush,
+                                   FFT overrun)
+jcs_top_cover     jcs_ofdm         TREADY stalls of 1, 2 to 63, 64 to 101,376
+                                   and more than 101,376 cycles (the shortest
+                                   symbol), and in variant D each branch lost,
+                                   enabled again and combined again
+================= ================ ==============================================
+
+Results
+-------
+
+The last run on this release was cut short. Its unit phase ran on the tree
+of this release before the final acquisition and pilot changes, took 32 min
+15 s of wall time with two jobs on a machine shared at a load average near
+40 and 20 min of CPU time, and gave the figures below. The top-level
+testbench did not build with coverage counters in that run (a counted
+function in a sensitivity list of the testbench), so its eight tests are
+missing from the figures. The build was fixed by leaving the testbench
+uncounted, but the top-level phase has not been run since. pilot_s_rotator,
+pilot_d_rotator and pilot_d_coherence failed in that run because their
+Python references changed under binaries built before the merge.
 
 =========== ============ ============== ========
 Unit        Lines (%)    Branches (%)   Waived
 =========== ============ ============== ========
 jcs_ddc     96.2         95.8           0
-jcs_acq     97.7         97.6           36
-jcs_fft     98.0         97.3           0
-jcs_pilot   98.6         98.1           0
-jcs_loop    93.8         94.1           0
-jcs_eq      95.8         94.0           0
+jcs_acq     97.4         97.3           36
+jcs_fft     98.0         97.0           0
+jcs_pilot   98.6         97.5           0
+jcs_loop    93.8         96.7           0
+jcs_eq      96.0         92.6           0
 jcs_csr     100.0        100.0          0
 common      100.0        100.0          0
 =========== ============ ============== ========
 
-The exclusions are in dv/coverage_waivers.txt, each with its reason. The only
-one is the arctangent table of jcs_acq_cordic, which is called with generate
-constants and folded by the compiler. Note that Verilator 5.052 never counts a
-return statement inside a branch of a function, so the lookup tables and
-saturation returns of the units count as missed and the figures are lower
-bounds. Every cover property (locked, unlocked, clipped command, jump and
-direct track in jcs_loop_chk) was hit. In that run top_echo_m1g32 failed its
-ISI-free check, so its counts are not included, and the known failure
-acq_rejoin failed as listed.
+Of the 68 cover points seen by the unit tests, 46 were hit. LOCKED was
+reached in 10 pairs (not mode 2 at guards 1/8 and 1/16). Every commit kind
+landed in SEARCH only, every refusal, interrupt edge and drop cause was hit.
+The commit kinds in FREQ and PHASE and the two mode 2 pairs are waived in
+dv/coverage_waivers.txt with their reasons. The commit kinds in TRACK and
+LOCKED, the stall lengths and the branch return of variant D are left for the
+top-level tests and are not waived. The CI target is meant to fit in about 15
+minutes on two cores, and the unit phase alone took 20 minutes of CPU time,
+so the set is still too large for that aim.
+
+The exclusions of lines are in dv/coverage_waivers.txt, each with its reason.
+The only one is the arctangent table of jcs_acq_cordic, which is called with
+generate constants and folded by the compiler. Note that Verilator 5.052
+never counts a return statement inside a branch of a function, so the lookup
+tables and saturation returns of the units count as missed and the figures
+are lower bounds.
 
 Not run
 =======
