@@ -78,16 +78,13 @@ The table lists the tests and figures that miss the requirements.
        one branch at noise only were not finished in this release
        (acceptance.rst).
    * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes: jcs_acq
-       confirms the pair after 4.1 symbols on the summed correlation and
-       reports peak_branch 1, but TRACK never locks and times out after 32
-       windows, because jcs_loop still holds ctl.primary at 0 and jcs_eq
-       takes the delay profile from that noise-only branch. With ctl.primary
-       latched from acq.peak_branch at acq.confirmed (a local copy, not in
-       the design) the run with the parameters of top_d_quiet_b1 locks and
-       gives 20.41 dB against 20.38 dB for the model and 20.43 dB for the
-       ideal receiver, RMS timing error 0.0082 samples. The make target also
-       still stops after 8 packets while its scenario is judged over 40.
+     - Variant D with branch 0 at noise only while its ADC strobes: the make
+       target stops the run after 8 packets while its scenario is judged on
+       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
+       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
+       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
+       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
+       samples, CSI spread 0.71 dB RMS.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
