@@ -331,7 +331,9 @@ Weaknesses
   output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
   against 20.75 dB for the model. Once settled the design holds 21 dB, the
   ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
-  where the model that combined by channel power alone read 12.3 dB.
+  where the model that combined by channel power alone read 12.3 dB. Against
+  the noise-weighted model, which also measures in TRACK, top_d_uc1_agc on
+  32f9320 reads 16.25 dB over 47 packets against the model's 17.07 dB.
   Removing a phase slope as well as the common phase, or a smoothing that
   follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
