@@ -51,7 +51,17 @@ The table lists the tests and figures that miss the requirements.
        branch reads 14 to 66 times its noise power while the loops pull in.
        Neither run was repeated on the design with the noise-weighted
        equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc).
+       power alone (11.98 dB against 12.26 dB in agc). With the window drift
+       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
+       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
+       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
+       and 20 dB from the twelfth. The slower climb from 12.7 dB before
+       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
+       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
+       carried the remainder and jcs_eq turned the stored pilots by them,
+       while cerr stayed within its noise after LOCKED. low still fails on
+       its RMS timing error, 0.0871 samples against 1/16 (the model's windows
+       0.0260), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
