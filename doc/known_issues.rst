@@ -33,7 +33,18 @@ The table lists the tests and figures that miss the requirements.
        rule that let LOCKED come before the first profile below guard 1/4,
        which failed those three echo tests. A profile from a partly refreshed
        store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back.
+       guard, would give the time back. jcs_loop now asks for one-symbol
+       profiles in the first windows of TRACK and judges the timing lock on
+       the predicted error, but on the integrated design no one-symbol profile
+       arrives yet (entry under Weaknesses), so the lock time is unchanged and
+       the figure was not measured again. On a build that connects the
+       scanner's span input and sends the grid after k passes, every trial run
+       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
+       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
+       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
+       rule. Of mode 3 at guard 1/32, trial 0 locked after 9.73 symbols and
+       trial 1 never locked, as before. The other trials were not run on that
+       build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -76,6 +87,17 @@ The table lists the tests and figures that miss the requirements.
        timeline that makes top_uc3 miss. The other trials and the set with
        one branch at noise only were not finished in this release
        (acceptance.rst).
+   * - top_d_quiet_b0
+     - Variant D with branch 0 at noise only while its ADC strobes: jcs_acq
+       confirms the pair after 4.1 symbols on the summed correlation and
+       reports peak_branch 1, but TRACK never locks and times out after 32
+       windows, because jcs_loop still holds ctl.primary at 0 and jcs_eq
+       takes the delay profile from that noise-only branch. With ctl.primary
+       latched from acq.peak_branch at acq.confirmed (a local copy, not in
+       the design) the run with the parameters of top_d_quiet_b1 locks and
+       gives 20.41 dB against 20.38 dB for the model and 20.43 dB for the
+       ideal receiver, RMS timing error 0.0082 samples. The make target also
+       still stops after 8 packets while its scenario is judged over 40.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
@@ -116,6 +138,15 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
+- make coverage has not run to its end on this release. Its unit phase took
+  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
+  and its top-level phase (eight tests) has not run since the testbench
+  was made to build with coverage counters. The cover points of commits in
+  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
+  are therefore not measured, and no commit lands in FREQ or PHASE in any
+  test of the set (waived with that reason).
+- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
+  and top_pair_m2g2 of make test, which the coverage set leaves out.
 - The accounting of jcs_fft is proved for its collector only (fft_collect,
   variant S): every window taken becomes one job, one counted overrun or,
   cut short by an abort, nothing. That every job leaves the engine as one
@@ -253,6 +284,10 @@ Weaknesses
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
   of that one record reaches the window in full.
+- In TRACK the timing lock detector judges the Smith-predicted error, so it
+  trusts the model delay of the delay table. With a model delay shorter than
+  the transport delay the detector can count a window as corrected one record
+  before it is.
 - jcs_loop holds guard centering after a jump of the error only, not after a
   large window shift, because jcs_eq turns stored pilots by the window
   movement. If that turn is not exact (the drift case of the pilot-store
@@ -260,8 +295,37 @@ Weaknesses
   The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
   record by at most two symbols. At the top level the profile of the record of
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
-  top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
-  an integer correction (fifth record after the landing window) rests on that.
+  top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
+  ctl.profile_symbols at 1, and the wait for a clean profile after an integer
+  correction (fifth or second record after the landing window) rests on that.
+- One-symbol profiles are not used yet on the integrated design. jcs_loop
+  asks for them after the first three boundaries of TRACK, but the span input
+  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
+  transfer only once the whole store is valid, after the fourth pass. No
+  profile comes from those passes, so the lock timeline is still that of the
+  whole store (LOCKED on the record of window 5, or 6 after an integer
+  correction) and the figures of loop.rst with one-symbol profiles were
+  measured on a build with both changes (run-top_uc3_*).
+- At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
+  samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
+  the strongest path folds onto that path's lobe, guard centering takes the
+  channel for a single path, and LOCKED can come with the window at half guard,
+  outside the ISI-free region when the echo lies 2N/12 or more away at guard
+  1/4 or N/12 or more at guard 1/8 (mode 3 guard 1/8: 683 +/- 8 samples). The
+  profile of the whole store moves r from the fifth record on. No test places
+  an echo there.
+- jcs_eq sends ctl.profile_symbols = 2 as the pilots of two consecutive
+  symbols, whose grid residues differ by one, not by two. Their profile is not
+  free of aliasing over N/6: it holds copies of every path at +-N/12 about 3 dB
+  down. jcs_loop therefore never asks for 2.
+- With a single path at +-20 ppm the one-symbol profile lets LOCKED come on
+  the third record, before the Farrow rate has a slope average, so the first
+  windows after lock are 0.39 to 0.41 sample off and the RMS error over the 40
+  symbols after lock is 0.0725 and 0.0846 sample in loop_lag, against the
+  0.0300 and 0.0325 of the lock on record 5 that use case 1 has (its echo at
+  90 samples sends guard centering to the whole store). Use case 1 in mode 3
+  guard 1/8 is not affected, but a single-path channel measured from LOCKED
+  would be.
 - A new error record clears err_late_q in jcs_loop. If it arrived while the
   previous record was still being computed after its boundary, that late
   record would issue its window command in the next interval and the new
@@ -269,8 +333,10 @@ Weaknesses
   apart and the controller needs far less, so the loop proof assumes it
   away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
-  a branch near the coherence threshold can change the primary branch from
-  one symbol to the next.
+  a branch near the coherence threshold can change the set of good branches
+  from one symbol to the next. ctl.primary changes only after two incoherent
+  records of the primary branch in a row. Both rest on the coherence flag
+  alone, because jcs_err_if carries no graded quality per branch.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
@@ -278,9 +344,10 @@ Weaknesses
   whose pulse never shows a side is never locked.
 - jcs_acq correlates variant D at 9 bits per component. A branch weaker than
   about 128 LSB RMS per component at the fs port, and a branch above about
-  16,000 LSB RMS, was not tested. The acquisition rate of variant D was
-  measured on 6 trials (acq_dual) and in the unit's variant D tests, not over
-  the use case 3 count.
+  16,000 LSB RMS, was not tested. In make acq-sweep-d two of 72 trials give a
+  frac_word up to 55 LSB (4.2e-4 carrier spacing) from the unit's reference,
+  against 2.5e-4 in acq_dual, and one trial (mode 1 guard 1/32) confirms no
+  pair within 8 symbols.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
@@ -359,10 +426,11 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
-  top_c_quarter_late), about twice the plan's 12 symbols, because r first
-  moves after the guard-centering hold of TRACK entry and then walks at N/64
-  samples per symbol.
+  21.6 and 23.9 symbols after the first sample (top_c_quarter_early and
+  top_c_quarter_late, ADC samples 1,767,183 and 1,957,483 on the landing of
+  the predicted-error lock, the same with one-symbol profiles), about twice
+  the plan's 12 symbols, because guard centering waits for the whole store
+  and r then walks at N/64 samples per symbol.
 - The testbench scoreboard maps the symbols after a lock loss and relock as
   a continuation of the first run, so its per-symbol MER lines are wrong
   there. check_top.py maps every run by its own first packet and is the
