@@ -33,7 +33,18 @@ The table lists the tests and figures that miss the requirements.
        rule that let LOCKED come before the first profile below guard 1/4,
        which failed those three echo tests. A profile from a partly refreshed
        store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back.
+       guard, would give the time back. jcs_loop now asks for one-symbol
+       profiles in the first windows of TRACK and judges the timing lock on
+       the predicted error, but on the integrated design no one-symbol profile
+       arrives yet (entry under Weaknesses), so the lock time is unchanged and
+       the figure was not measured again. On a build that connects the
+       scanner's span input and sends the grid after k passes, every trial run
+       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
+       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
+       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
+       rule. Of mode 3 at guard 1/32, trial 0 locked after 9.73 symbols and
+       trial 1 never locked, as before. The other trials were not run on that
+       build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -51,7 +62,17 @@ The table lists the tests and figures that miss the requirements.
        branch reads 14 to 66 times its noise power while the loops pull in.
        Neither run was repeated on the design with the noise-weighted
        equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc).
+       power alone (11.98 dB against 12.26 dB in agc). With the window drift
+       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
+       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
+       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
+       and 20 dB from the twelfth. The slower climb from 12.7 dB before
+       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
+       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
+       carried the remainder and jcs_eq turned the stored pilots by them,
+       while cerr stayed within its noise after LOCKED. low still fails on
+       its RMS timing error, 0.0871 samples against 1/16 (the model's windows
+       0.0260), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -66,6 +87,17 @@ The table lists the tests and figures that miss the requirements.
        timeline that makes top_uc3 miss. The other trials and the set with
        one branch at noise only were not finished in this release
        (acceptance.rst).
+   * - top_d_quiet_b0
+     - Variant D with branch 0 at noise only while its ADC strobes: jcs_acq
+       confirms the pair after 4.1 symbols on the summed correlation and
+       reports peak_branch 1, but TRACK never locks and times out after 32
+       windows, because jcs_loop still holds ctl.primary at 0 and jcs_eq
+       takes the delay profile from that noise-only branch. With ctl.primary
+       latched from acq.peak_branch at acq.confirmed (a local copy, not in
+       the design) the run with the parameters of top_d_quiet_b1 locks and
+       gives 20.41 dB against 20.38 dB for the model and 20.43 dB for the
+       ideal receiver, RMS timing error 0.0082 samples. The make target also
+       still stops after 8 packets while its scenario is judged over 40.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
@@ -74,35 +106,6 @@ The table lists the tests and figures that miss the requirements.
        22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
        passed before. It was not rerun with the noise measured only in
        LOCKED (3840158).
-   * - top_clean_m2
-     - Clean channel in mode 2 (one path, no noise, no offsets): 49.00 dB
-       against the model's 50.03 dB on the five symbols both put out, against
-       the 1 dB margin of the pair tests, because no implementation floor per
-       mode is stated yet. The design rises from 46.3 to 51.8 dB over those
-       symbols and the model from 45.4 to 55.7 dB, as in top_pair_m1g0.
-       top_clean_m1 (54.81 against 43.15 dB) and top_clean_m3 (54.57 against
-       46.33 dB) pass.
-   * - top_pair_m1g0, top_pair_m1g3
-     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
-       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
-       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
-       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
-       the record of window 6 and the compared symbols are later ones. There the
-       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
-       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
-       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
-       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
-       error is 0.008 samples, so the remaining gap is not the carrier
-       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16).
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 pair, which passed at the start of this release:
-       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
-       drift of the pair (5 ppm) left to phase steps while the Farrow rate
-       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
-       zero timing gains, did not lock with 1527a8c because guard centering
-       could not settle at r_k zero, and passes again on 17cdcae.
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -135,6 +138,15 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
+- make coverage has not run to its end on this release. Its unit phase took
+  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
+  and its top-level phase (eight tests) has not run since the testbench
+  was made to build with coverage counters. The cover points of commits in
+  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
+  are therefore not measured, and no commit lands in FREQ or PHASE in any
+  test of the set (waived with that reason).
+- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
+  and top_pair_m2g2 of make test, which the coverage set leaves out.
 - The accounting of jcs_fft is proved for its collector only (fft_collect,
   variant S): every window taken becomes one job, one counted overrun or,
   cut short by an abort, nothing. That every job leaves the engine as one
@@ -180,8 +192,10 @@ Weaknesses
   half-height centres of the confirming pulses, not from the averaged apex
   positions, and its streak rule compares peaks only within each pair.
 - The model turns stored pilots and the previous continual pilots by the
-  movement of A + r, like the design, so a drift carried by phase steps
-  rather than by the Farrow rate is turned as if the channel had moved.
+  movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
+  drift carried by phase steps rather than by the Farrow rate is turned in
+  the model as if the channel had moved, and the design reads above the
+  model while the rate settles (top_pair_m1g3: 52.54 dB against 47.65 dB).
 - Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
 - The model takes the delay profile from the whole pilot store at every
@@ -199,12 +213,13 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
-  the reference study does. When phase steps follow a sampling drift that the
-  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
-  the drift per symbol left to the steps, f_cp the mean carrier offset of the
-  table entries from the band centre), the same mechanism as the pilot-store
-  entry below. It is not measured.
+- jcs_pilot takes the window drift W(n) for the next symbol from the last
+  change of the timing error that A(n) + r does not explain (pilot.rst,
+  section "Window drift"), so W(n) is one symbol late when that change moves,
+  as in the first tracked symbols of a mode 3 pull-in while the Farrow rate
+  jumps. A change of more than half a sample per symbol is not followed, and
+  a channel whose delay moves by itself is followed like a drift, which is
+  what the pilot store needs.
 - jcs_pilot adds the branches in use without coherence weights in the offset
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D
@@ -269,6 +284,10 @@ Weaknesses
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
   of that one record reaches the window in full.
+- In TRACK the timing lock detector judges the Smith-predicted error, so it
+  trusts the model delay of the delay table. With a model delay shorter than
+  the transport delay the detector can count a window as corrected one record
+  before it is.
 - jcs_loop holds guard centering after a jump of the error only, not after a
   large window shift, because jcs_eq turns stored pilots by the window
   movement. If that turn is not exact (the drift case of the pilot-store
@@ -276,8 +295,37 @@ Weaknesses
   The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
   record by at most two symbols. At the top level the profile of the record of
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
-  top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
-  an integer correction (fifth record after the landing window) rests on that.
+  top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
+  ctl.profile_symbols at 1, and the wait for a clean profile after an integer
+  correction (fifth or second record after the landing window) rests on that.
+- One-symbol profiles are not used yet on the integrated design. jcs_loop
+  asks for them after the first three boundaries of TRACK, but the span input
+  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
+  transfer only once the whole store is valid, after the fourth pass. No
+  profile comes from those passes, so the lock timeline is still that of the
+  whole store (LOCKED on the record of window 5, or 6 after an integer
+  correction) and the figures of loop.rst with one-symbol profiles were
+  measured on a build with both changes (run-top_uc3_*).
+- At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
+  samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
+  the strongest path folds onto that path's lobe, guard centering takes the
+  channel for a single path, and LOCKED can come with the window at half guard,
+  outside the ISI-free region when the echo lies 2N/12 or more away at guard
+  1/4 or N/12 or more at guard 1/8 (mode 3 guard 1/8: 683 +/- 8 samples). The
+  profile of the whole store moves r from the fifth record on. No test places
+  an echo there.
+- jcs_eq sends ctl.profile_symbols = 2 as the pilots of two consecutive
+  symbols, whose grid residues differ by one, not by two. Their profile is not
+  free of aliasing over N/6: it holds copies of every path at +-N/12 about 3 dB
+  down. jcs_loop therefore never asks for 2.
+- With a single path at +-20 ppm the one-symbol profile lets LOCKED come on
+  the third record, before the Farrow rate has a slope average, so the first
+  windows after lock are 0.39 to 0.41 sample off and the RMS error over the 40
+  symbols after lock is 0.0725 and 0.0846 sample in loop_lag, against the
+  0.0300 and 0.0325 of the lock on record 5 that use case 1 has (its echo at
+  90 samples sends guard centering to the whole store). Use case 1 in mode 3
+  guard 1/8 is not affected, but a single-path channel measured from LOCKED
+  would be.
 - A new error record clears err_late_q in jcs_loop. If it arrived while the
   previous record was still being computed after its boundary, that late
   record would issue its window command in the next interval and the new
@@ -285,8 +333,10 @@ Weaknesses
   apart and the controller needs far less, so the loop proof assumes it
   away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
-  a branch near the coherence threshold can change the primary branch from
-  one symbol to the next.
+  a branch near the coherence threshold can change the set of good branches
+  from one symbol to the next. ctl.primary changes only after two incoherent
+  records of the primary branch in a row. Both rest on the coherence flag
+  alone, because jcs_err_if carries no graded quality per branch.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
@@ -294,9 +344,10 @@ Weaknesses
   whose pulse never shows a side is never locked.
 - jcs_acq correlates variant D at 9 bits per component. A branch weaker than
   about 128 LSB RMS per component at the fs port, and a branch above about
-  16,000 LSB RMS, was not tested. The acquisition rate of variant D was
-  measured on 6 trials (acq_dual) and in the unit's variant D tests, not over
-  the use case 3 count.
+  16,000 LSB RMS, was not tested. In make acq-sweep-d two of 72 trials give a
+  frac_word up to 55 LSB (4.2e-4 carrier spacing) from the unit's reference,
+  against 2.5e-4 in acq_dual, and one trial (mode 1 guard 1/32) confirms no
+  pair within 8 symbols.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
@@ -377,10 +428,11 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
-  top_c_quarter_late), about twice the plan's 12 symbols, because r first
-  moves after the guard-centering hold of TRACK entry and then walks at N/64
-  samples per symbol.
+  21.6 and 23.9 symbols after the first sample (top_c_quarter_early and
+  top_c_quarter_late, ADC samples 1,767,183 and 1,957,483 on the landing of
+  the predicted-error lock, the same with one-symbol profiles), about twice
+  the plan's 12 symbols, because guard centering waits for the whole store
+  and r then walks at N/64 samples per symbol.
 - The testbench scoreboard maps the symbols after a lock loss and relock as
   a continuation of the first run, so its per-symbol MER lines are wrong
   there. check_top.py maps every run by its own first packet and is the
