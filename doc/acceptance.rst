@@ -181,10 +181,10 @@ m2g0  11.87                   no lock (miss)
 m2g1  10.36                   no lock (miss)
 m2g2  10.51                   15.26 (miss)
 m2g3  12.14 (miss)            no lock (miss)
-m3g0  11.82                   not run
-m3g1  11.97                   not run
+m3g0  11.82                   no lock (miss)
+m3g1  11.97                   12.22 (miss)
 m3g2  12.18 (miss)            no lock (miss)
-m3g3  11.62                   not run
+m3g3  11.62                   12.18 (miss)
 ===== ======================= =======================
 
 The misses are printed by the summary of each set with the state of every
@@ -192,12 +192,12 @@ symbol. top_d_acq locks on the right pair in every trial, 8 of 12 within 12
 symbols (make run-top_d_acq, on the sources of aa38efa, before the
 acquisition change of 057cf38). Its misses lock after 12.14 to 12.59
 symbols, after five symbols of SEARCH, two or three of FREQ and six of TRACK.
-top_d_acq_quiet ran on the sources of 057cf38 and later: none of its nine
-finished trials locks within 12 symbols. Each confirms the right pair after
-five symbols of SEARCH, whichever branch is quiet. FREQ then times out back
+top_d_acq_quiet (make run-top_d_acq_quiet) ran on the sources of 057cf38
+and later: none of its 12 trials locks within 12 symbols. Each confirms the
+right pair after five symbols of SEARCH, whichever branch is quiet. FREQ then times out back
 to SEARCH (twice in three trials, once in two), TRACK lasts to the end of the
-file, or LOCKED comes after 13.70 (m1g1) and 15.26 (m2g2) symbols. Trials marked
-not run were stopped at the end of this release. Both sets fail their figure.
+file, or LOCKED comes after 12.18 to 15.26 symbols. Both sets fail their
+figure.
 
 The other synchronization and combining tests of dv/tb/top_sync.mk run in make
 test. The table lists them with the outcome of their last run.

@@ -84,12 +84,12 @@ The table lists the tests and figures that miss the requirements.
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
        and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
        timeline that makes top_uc3 miss (run before 057cf38).
-       top_d_acq_quiet, one branch at noise only: 0 of 9 finished trials
-       (m3g0, m3g1 and m3g3 not run). Every trial confirms the right pair
+       top_d_acq_quiet, one branch at noise only: 0 of 12 trials. Every
+       trial confirms the right pair
        after five symbols, but FREQ times out and returns to SEARCH (m1g3,
        m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
-       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g2), or LOCKED comes
-       after 13.70 (m1g1) and 15.26 (m2g2) symbols. A probable cause, not
+       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g0, m3g2), or LOCKED
+       comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
        confirmed, is the noise-only branch added into the offset search and
        the pattern energies without a weight (the jcs_pilot weakness below).
    * - top_d_quiet_b0
