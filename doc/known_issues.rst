@@ -316,6 +316,12 @@ Weaknesses
   from one symbol to the next. ctl.primary changes only after two incoherent
   records of the primary branch in a row. Both rest on the coherence flag
   alone, because jcs_err_if carries no graded quality per branch.
+- ctl.primary starts from branch 0 at each confirmation instead of
+  acq.peak_branch. With acq.peak_branch, top_d_uc1_noise (branch 1 at noise
+  only) failed its CSI check (spread 1.34 dB RMS against the limit of 1 dB,
+  0.46 dB with branch 0), and the cause was not found before this landing.
+  A noise-only branch 0 therefore stays primary until two records find it
+  incoherent and branch 1 coherent.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out

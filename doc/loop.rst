@@ -521,9 +521,9 @@ PHASE leave it unchanged, so the primary branch does not change while the
 pattern is still unknown.
 
 ctl.primary names the branch that a unit takes first where it needs one, for
-example the grid branch of jcs_eq. It takes acq.peak_branch, the branch with
-the larger correlation energy at the confirmed peak, at every acq.confirmed and
-acq.change. From then on the error records judge it: when a record in TRACK or
+example the grid branch of jcs_eq. It returns to branch 0 at every
+acq.confirmed and acq.change (acq.peak_branch is not used, known_issues.rst).
+From then on the error records judge it: when a record in TRACK or
 LOCKED finds the primary branch incoherent and another branch coherent, and
 the record before it did the same, the lowest-numbered coherent branch becomes
 primary. A record that does not meet the condition clears the count, and no
@@ -705,7 +705,7 @@ short      one-symbol profiles at guards 1/32 and 1/16, mode 1,       profile_sy
            ppm, and a path at -60 samples at guard 1/16 before and    ignored, r held without a side, -55.5 samples
            after the pulse shows a side                               with the side (target -55.5)
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
-           SEARCH, primary branch from peak_branch and coherence      only, all ones after SEARCH, primary moved after two
+           SEARCH, primary branch from coherence                      only, all ones after SEARCH, primary moved after two
                                                                       incoherent records in a row only
 waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 in all three, after guard
            symmetric, guard 1/32 with the pulse wider after, first    centering has settled

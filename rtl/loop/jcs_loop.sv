@@ -588,10 +588,10 @@ module jcs_loop
       ev_unlock_q <= 1'b0;
       verdict_q   <= 1'b0;
 
-      // The primary branch follows the correlation energy of each confirmed
-      // pair until the error records judge the branches
+      // Each confirmed pair starts from branch 0 until the error records
+      // judge the branches
       if (acq.confirmed || acq.change) begin
-        primary_q      <= acq.peak_branch;
+        primary_q      <= '0;
         switch_count_q <= '0;
       end
 
