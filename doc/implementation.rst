@@ -261,7 +261,6 @@ jcs_eq      u_grid                      2,160    3.0%   grid read sequence
 jcs_eq      u_out                       1,910    2.7%   output buffer control, stream FIFO
 =========== =========================== ======== ====== ===========================================
 
-
 The plan's throughput rules are that a unit on the sample path finishes each
 sample within 24 cycles (12 per branch sample in variant D) or holds an input
 FIFO and averages at most 47 (23), and that carrier work fits about 22 to 25
@@ -276,17 +275,16 @@ decoder per field. Apart from the threshold G and the qualification, which
 compare all twelve pairs at once, that state is read and written for one pair
 per cycle and could move to register-file macros.
 
-In jcs_pilot and jcs_eq the throughput itself does not need the unrolled
-datapaths. The plan leaves 22 to 25 cycles per branch carrier in variant D. The
-interface does: jcs_fft reads a symbol out
-at one carrier per cycle, and the carrier interface (jcs_car_if) has no ready,
-so both CORDICs of jcs_pilot, the store rotation and the combiner of jcs_eq
-must take one carrier per cycle. A ready on the carrier interface and a
-read-out spread over the symbol would let an iterative CORDIC of nine cycles
-replace each unrolled one and let the 33 scores of the integer offset search
-share one adder. The lookahead FIFO of jcs_eq stays below the 4,096-bit macro
-limit and sits in flip-flops. A register-file macro would hold it instead.
-These are changes to the units' architecture and were not made here.
+The throughput of jcs_pilot and jcs_eq does not need the unrolled datapaths,
+because the plan leaves 22 to 25 cycles per branch carrier in variant D, but
+their input does. jcs_fft reads a symbol out at one carrier per cycle, and the
+carrier interface (jcs_car_if) has no ready, so both CORDICs of jcs_pilot, the
+store rotation and the combiner of jcs_eq must take one carrier per cycle. A
+ready on the carrier interface and a read-out spread over the symbol would let
+an iterative CORDIC of nine cycles replace each unrolled one and let the 33
+scores of the integer offset search share a few adders. The lookahead FIFO of
+jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
+register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
 
 Gate-level simulation
 =====================
@@ -328,7 +326,7 @@ symbols, the first symbols after lock checked against the model) through the
 unchanged top-level testbench dv/tb/tb_top.sv and its run script, with the
 netlist in place of the RTL. syn/gate_flat.tcl reads the cells' functions from
 the slow-corner Liberty files, flattens the netlist and exports the buses that
-the testbench and the bound checker jcs_top_chk look at as obs_ ports. A
+the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
 around the netlist, and Verilator builds it as make test builds the RTL.
 
