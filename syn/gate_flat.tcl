@@ -34,16 +34,17 @@ opt_clean
 # The netlist keeps them bit by bit under their RTL names. A net that is
 # missing or has a gap in its bits stops the run.
 set observed {
-  cfg_bus.restart cfg_bus.land
+  cfg_bus.cfg cfg_bus.restart cfg_bus.land
   win_bus.valid win_bus.first win_bus.last win_bus.branch win_bus.desc win_bus.abort
   car_bus.valid car_bus.sos car_bus.branch car_bus.index car_bus.i car_bus.q
   car_bus.exponent car_bus.desc
-  ctl_bus.state ctl_bus.r
+  ctl_bus.state ctl_bus.r ctl_bus.nco_corr ctl_bus.cmd_valid ctl_bus.shift ctl_bus.step
   sync_bus.mode sync_bus.guard sync_bus.running sync_bus.collecting sync_bus.boundary
+  sync_bus.symbol sync_bus.shift_applied sync_bus.step_applied
   acq_bus.confirmed acq_bus.change acq_bus.mode acq_bus.guard acq_bus.frac_word
   err_bus.valid err_bus.symbol err_bus.terr err_bus.terr_ok err_bus.cerr err_bus.cerr_ok
   err_bus.energy err_bus.ioff err_bus.ioff_ok err_bus.phase err_bus.phase_ok
-  err_bus.prof_ok err_bus.prof_first err_bus.prof_last
+  err_bus.prof_ok err_bus.prof_first err_bus.prof_last err_bus.coherent
   stat_bus.ev_drop_unlocked stat_bus.ev_drop_busy stat_bus.ev_drop_flush stat_bus.ev_overrun
   g_branch[0].u_ddc.u_farrow.in_valid g_branch[0].u_ddc.u_farrow.out_valid
   g_branch[0].u_ddc.u_farrow.mu g_branch[0].u_ddc.u_farrow.out_i

@@ -17,25 +17,25 @@ module tb_gate_reset;
   localparam logic [PADDR_W-1:0] REG_CTRL = 12'h000;
   localparam logic [PADDR_W-1:0] REG_UNMAPPED = 12'hF00;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic [BRANCHES*ADC_W-1:0]            adc_data;
-  logic [     BRANCHES-1:0]             adc_valid;
-  logic [      TDATA_W-1:0]             m_axis_tdata;
-  logic [      TUSER_W-1:0]             m_axis_tuser;
-  logic                                 m_axis_tlast;
-  logic                                 m_axis_tvalid;
-  logic                                 m_axis_tready;
-  logic                                 psel;
-  logic                                 penable;
-  logic                                 pwrite;
-  logic [      PADDR_W-1:0]             paddr;
-  logic [      PDATA_W-1:0]             pwdata;
-  logic [    PDATA_W/8-1:0]             pstrb;
-  logic [      PDATA_W-1:0]             prdata;
-  logic                                 pready;
-  logic                                 pslverr;
-  logic                                 irq;
+  logic                      clk;
+  logic                      rst_n;
+  logic [BRANCHES*ADC_W-1:0] adc_data;
+  logic [      BRANCHES-1:0] adc_valid;
+  logic [       TDATA_W-1:0] m_axis_tdata;
+  logic [       TUSER_W-1:0] m_axis_tuser;
+  logic                      m_axis_tlast;
+  logic                      m_axis_tvalid;
+  logic                      m_axis_tready;
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic [       PADDR_W-1:0] paddr;
+  logic [       PDATA_W-1:0] pwdata;
+  logic [     PDATA_W/8-1:0] pstrb;
+  logic [       PDATA_W-1:0] prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      irq;
 
   // Netlist of the flow, no parameters
   jcs_ofdm dut (
@@ -158,9 +158,9 @@ module tb_gate_reset;
     unknown = unknown_tvalid + unknown_tlast + unknown_tuser + unknown_pready + unknown_pslverr
         + unknown_irq;
     $display("tb: %0d cycles checked after reset", checked);
-    $display("tb: unknown cycles m_axis_tvalid %0d tlast %0d tuser %0d pready %0d pslverr %0d irq %0d",
-             unknown_tvalid, unknown_tlast, unknown_tuser, unknown_pready, unknown_pslverr,
-             unknown_irq);
+    $display(
+        "tb: unknown cycles m_axis_tvalid %0d tlast %0d tuser %0d pready %0d pslverr %0d irq %0d",
+        unknown_tvalid, unknown_tlast, unknown_tuser, unknown_pready, unknown_pslverr, unknown_irq);
     if (unknown == 0 && checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
