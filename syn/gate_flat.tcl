@@ -74,14 +74,27 @@ foreach net $observed {
     connect -nomap -nounset -set $port "\\$net"
     continue
   }
-  if {$scalar || [llength $bits] == 0} {
-    error "gate_flat: net $net not found in the netlist"
+  # A net or bit that synthesis tied to a constant has lost its top-level
+  # wire, so it is taken from the port of a unit on the same bus
+  # (u_fft.car.desc[9]).
+  set unit_port [regsub {^(\w+)_bus\.} $net {\1.}]
+  if {!$scalar && [llength $bits] == 0} {
+    tee -q -o $list_file select -list w:*.$unit_port
+    set fd [open $list_file]
+    set found [lindex [split [string trim [lindex [split [read $fd] "\n"] 0]] /] end]
+    close $fd
+    if {$found eq ""} {
+      error "gate_flat: net $net not found in the netlist"
+    }
+    add -output $port 1
+    connect -nomap -nounset -set $port "\\$found"
+    continue
+  }
+  if {$scalar} {
+    error "gate_flat: net $net is both a wire and a bus in the netlist"
   }
 
-  # A bit that synthesis tied to a constant has lost its top-level wire, so
-  # it is taken from the port of a unit on the same bus (u_fft.car.desc[9]).
   set width [expr {[tcl::mathfunc::max {*}$bits] + 1}]
-  set unit_port [regsub {^(\w+)_bus\.} $net {\1.}]
   add -output $port $width
   for {set bit 0} {$bit < $width} {incr bit} {
     set source "\\$net\[$bit\]"
