@@ -183,8 +183,8 @@ the core area. Wall time is summed and peak memory taken over the steps of the
 flow.
 
 The run of jcs_loop had not ended when this release was closed, so no unit
-has a routed result. Its detailed router was in its first iteration, 50%
-through the design with 1,013 violations still open, after about 1.9 hours of
+has a routed result. Its detailed router was in its first iteration, 80%
+through the design with 2,694 violations still open, after about 2.3 hours of
 flow. jcs_csr, jcs_fft and jcs_ddc were not started, because one layout runs
 at a time on the machine and the jcs_loop run occupied it. The machine, shared
 with other jobs, showed a load average of 28 to 37 on its eight cores during
@@ -211,7 +211,7 @@ Hold WNS / TNS, BC                      +0.1 ps / 0 ps, sync.symbol[11] to land_
 Router DRC violations                   not measured, detailed routing not finished
 Unrouted nets                           all 23,472 signal nets until detailed routing ends
 Wall time                               0.70 h from synthesis to the end of global routing
-Peak memory                             0.83 GiB to global routing, 5.2 GiB in detailed routing
+Peak memory                             0.83 GiB to global routing, 6.4 GiB so far in detailed routing
 ======================================= =====================================================
 
 The worst setup paths start at input ports, which carry 854 ps of outside
@@ -330,7 +330,9 @@ the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
 around the netlist, and Verilator builds it as make test builds the RTL.
 
-The run did not complete in this release, so it counts as failed. Flattening
-the 343,654-cell netlist took about 25 minutes on the loaded machine, and the
-Verilator build and the run of about two million cycles could not end before
-the release was closed.
+The run did not complete in this release, so it counts as failed. The
+flattening stops at sync_bus.running: synthesis removed that net, and no wire
+of a unit port carries it either, so syn/gate_flat.tcl finds nothing to
+export and ends with an error. The Verilator build and the run of about two
+million cycles were therefore not reached. A stand-in checked against a stub
+of the netlist passes Verilator lint with the testbench.

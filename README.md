@@ -135,10 +135,10 @@ took 34 minutes on eight cores, and make formal and make mutants add about
 | Variant D synthesis: cells, area, macros | | 421,567 cells, 179,942 um2, 37 fakeram7_2048x39 | synth |
 | Variant D worst setup slack, slow corner | 0 ps or more at 2563 ps | +826 ps (jcs_pilot), hold +22.3 ps | synth |
 | Variant S synthesis | | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
-| Layout of jcs_loop, variant S | every net routed, no router DRC violation, no negative slack at WC and BC | not finished: detailed routing still running; after global routing +429 ps setup (WC), +0.1 ps hold (BC) | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
+| Layout of jcs_loop, variant S | every net routed, no router DRC violation, no negative slack at WC and BC | not finished: detailed routing at 80% of its first pass; after global routing +429 ps setup (WC), +0.1 ps hold (BC) | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
 | Layout of jcs_csr, jcs_fft, jcs_ddc | as jcs_loop | not started | pnr |
 | Netlist from X, control outputs after reset | all known | tvalid, pready, pslverr, irq known; tuser and tlast unknown until the first packet (missed) | gate-reset |
-| Netlist in the top-level testbench, mode 1 | passes | not completed: the flattened netlist was built, the simulation did not end before the release closed (failed) | gate-top |
+| Netlist in the top-level testbench, mode 1 | passes | not run: flattening the netlist for Verilator stops at a net removed by synthesis (failed) | gate-top |
 
 The synthesis figures are taken with ideal clocks and no wires. The variant D
 synthesis, the coverage run and the acquisition sweep were made earlier in
