@@ -70,9 +70,10 @@ The table lists the tests and figures that miss the requirements.
        (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
        20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
        carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. low still fails on
-       its RMS timing error, 0.0871 samples against 1/16 (the model's windows
-       0.0260), which is the timing loop's.
+       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
+       against the model's 20.27 dB (same run set). Both still fail on the RMS
+       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
+       windows 0.0260 and 0.0255), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
