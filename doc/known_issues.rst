@@ -123,6 +123,18 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
+   * - top_cross_d_skip, top_cross_d_repeat
+     - Variant D, a 3.3-sample delay step answered by phase steps, with a
+       commit aimed at the window of a Farrow skip or repeat (make
+       acceptance). The corner case itself passes: 9 and 1 aimed commits
+       landed at their own boundaries with the skip or repeat, the first
+       changed symbols were flagged, the window shift on the stream matched
+       every window, and every window move matched the truth within 0.014
+       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
+       1.63 dB RMS against the model's combined power, limit 1 dB), and
+       design and model both give 7.27 dB MER where the perfect receiver gives
+       30.15 dB, with the noise-weighted equalizer of this release. The
+       variant S runs pass.
 
 Features not yet built or not tested
 ====================================
