@@ -83,6 +83,16 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
+   * - top_d_hold_m3
+     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
+       from the middle of a packet (make acceptance). The stream checks pass:
+       every window left as one packet or one counted drop in the counters
+       read over APB, the stream resumed on carrier 0 of a later symbol with
+       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
+       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
+       That run used the 90-symbol use case 1 file, whose use case 1 count of
+       40 symbols it also failed. The test now plays its own 40-symbol file
+       without that count (d_hold_m3), which was not run before the release.
    * - top_cross_d_skip, top_cross_d_repeat
      - Variant D, a 3.3-sample delay step answered by phase steps, with a
        commit aimed at the window of a Farrow skip or repeat (make

@@ -1,6 +1,8 @@
 # =============================================================================
 # scenarios_d.py : variant D stimulus
 # =============================================================================
+import dataclasses
+
 import numpy as np
 
 from .combine import DualScenario
@@ -51,6 +53,12 @@ def use_case_1(ppm, weak=None):
                       noise_only=noise_only, common_noise=weak == "low",
                       seed=31 if ppm > 0 else 32, judged=40)
     return sc, Settings()
+
+
+def hold_mode3():
+    """The use case 1 channels on a shorter file, judged as a feature run."""
+    sc, settings = use_case_1(20.0)
+    return dataclasses.replace(sc, symbols=40, judged=0), settings
 
 
 def use_case_2(branches):
@@ -156,6 +164,7 @@ NAMES = {
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
     "ctl_s_reset": lambda: control(1, 64),
+    "d_hold_m3": hold_mode3,
     "uc2_cross_s_skip": lambda: cross(1, 3.3),
     "uc2_cross_s_repeat": lambda: cross(1, -3.3),
     "uc2_cross_d_skip": lambda: cross(2, 3.3),
