@@ -223,20 +223,18 @@ misses" come from the earlier files.
 Run time
 ========
 
-The runs use one CPU each. The table gives the time of each run, measured
-with three jobs in parallel on a machine shared with other work, so the
-figures are upper bounds.
+The runs use one CPU each. The table gives the CPU time of runs of this
+release, measured while other work kept the eight-core machine at a load of
+about 30, so the figures are upper bounds.
 
-==================== ============== ==================================
-Run                  Each           Total
-==================== ============== ==================================
-top_uc1_pos, _neg    400 to 546 s   about 1,000 s
-top_uc3 trials       31 to 229 s    6,142 s (72 trials, 14 symbols)
-top_uc4              282 to 422 s   about 400 s
-==================== ============== ==================================
+==================== ================ ======================================
+Run                  CPU time         Note
+==================== ================ ======================================
+top_uc3_m1g1_0       17 s             ends two windows after LOCKED
+top_uc4              284 s            46 symbols in mode 3
+top_uc2              87 s             46 symbols in mode 1
+top_d_uc2            110 s            46 symbols in mode 1, variant D
+top_d_hold_m3        324 s            ends 16 windows after LOCKED, mode 3
+==================== ================ ======================================
 
-The whole of .ci/run (lint, elaboration and make test with every unit,
-top-level, corner and acceptance run) took 34 min 41 s on eight cores, while
-a mutant run with four jobs shared the machine for part of that time. The
-longest single runs are the 500-symbol drift tests of the corner set (about
-6 min each) and the variant D use case 1 runs (about 7 min each).
+The wall time of CI is given in the README.

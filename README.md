@@ -104,13 +104,26 @@ same folder, and a test of the known-issues list fails without failing the
 target. CI runs neither make acceptance nor make coverage, make synth, make
 pnr or make model.
 
+CI must finish within 75 minutes on two cores. It was measured once, from a
+clean clone with an empty HOME, as `taskset -c 0,1 env JOBS=2 .ci/run` on the
+shared eight-core machine while other work kept its load at about 30, so the
+two cores were shared and every figure is an upper bound. Lint and
+elaboration ended after 7 minutes. The 16 simulator builds and the unit
+tests ended after 57 minutes, of which the unit tests took 6 CPU-minutes.
+After 77 minutes, 119 of the 148 tests of make test and none of the 72 use
+case 3 trials had finished, using 20 CPU-minutes, and make formal and make
+mutants had not started, so this measurement misses the limit. No eight-core run of this
+split was made. Before the split, make test took 36 minutes on eight cores
+with about 175 CPU-minutes of simulation, 51 of them in the use case 3 trials.
+Under the same load a use case 3 trial took 17 CPU-seconds in mode 1 and a
+variant S top-level feature run 35 to 126 CPU-seconds.
+
 ## Measured results
 
 The table gives the figures measured for this release, each with the make
 target that measured it. The use-case figures come from make test, and
-doc/acceptance.rst gives them in detail. .ci/run up to the end of make test
-took 34 minutes on eight cores, and make formal and make mutants add about
-9 minutes.
+doc/acceptance.rst gives them in detail. The section "Build and test" gives
+the CI wall time.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
