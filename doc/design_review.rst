@@ -261,4 +261,5 @@ DR-13 replaces that of DR-4.
        few windows after their measurement instead of at the end of the file.
      - make test reports the four use-case figures (top_uc1_pos, top_uc1_neg,
        top_uc2, top_uc3, top_uc4). The CI wall time on two jobs is stated in
-       the README.
+       the README. The one measurement, on two shared cores, had not finished
+       make test after 77 minutes (known-issues list).
