@@ -142,10 +142,10 @@ Features not yet built or not tested
   measurement (README, section "Build and test") ran on two cores shared
   with other work and had built the 16 simulators and run the unit tests
   after 57 minutes, most of it in the Verilator builds, and had not finished
-  make test after 77 minutes. The use case runs alone need about 45
-  CPU-minutes for the 72 use case 3 trials and 20 to 30 for the use case 1,
-  2 and 4 runs in both variants, and make mutants builds a copy for every
-  mutant.
+  make test after 77 minutes. Estimated from the CPU time of single runs,
+  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
+  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
+  every mutant.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
