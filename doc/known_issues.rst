@@ -33,7 +33,18 @@ The table lists the tests and figures that miss the requirements.
        rule that let LOCKED come before the first profile below guard 1/4,
        which failed those three echo tests. A profile from a partly refreshed
        store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back.
+       guard, would give the time back. jcs_loop now asks for one-symbol
+       profiles in the first windows of TRACK and judges the timing lock on
+       the predicted error, but on the integrated design no one-symbol profile
+       arrives yet (entry under Weaknesses), so the lock time is unchanged and
+       the figure was not measured again. On a build that connects the
+       scanner's span input and sends the grid after k passes, every trial run
+       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
+       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
+       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
+       rule. Of mode 3 at guard 1/32, trial 0 locked after 9.73 symbols and
+       trial 1 never locked, as before. The other trials were not run on that
+       build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -51,7 +62,18 @@ The table lists the tests and figures that miss the requirements.
        branch reads 14 to 66 times its noise power while the loops pull in.
        Neither run was repeated on the design with the noise-weighted
        equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc).
+       power alone (11.98 dB against 12.26 dB in agc). With the window drift
+       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
+       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
+       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
+       and 20 dB from the twelfth. The slower climb from 12.7 dB before
+       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
+       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
+       carried the remainder and jcs_eq turned the stored pilots by them,
+       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
+       against the model's 20.27 dB (same run set). Both still fail on the RMS
+       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
+       windows 0.0260 and 0.0255), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -59,13 +81,26 @@ The table lists the tests and figures that miss the requirements.
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
-       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
-       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
-       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
-       timeline that makes top_uc3 miss. The other trials and the set with
-       one branch at noise only were not finished in this release
-       (acceptance.rst).
+     - Variant D acquisition sets (make acceptance). top_d_acq, both branches
+       at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
+       and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
+       timeline that makes top_uc3 miss (run before 057cf38).
+       top_d_acq_quiet, one branch at noise only: 0 of 9 finished trials
+       (m3g0, m3g1 and m3g3 not run). Every trial confirms the right pair
+       after five symbols, but FREQ times out and returns to SEARCH (m1g3,
+       m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
+       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g2), or LOCKED comes
+       after 13.70 (m1g1) and 15.26 (m2g2) symbols. A probable cause, not
+       confirmed, is the noise-only branch added into the offset search and
+       the pattern energies without a weight (the jcs_pilot weakness below).
+   * - top_d_quiet_b0
+     - Variant D with branch 0 at noise only while its ADC strobes: the make
+       target stops the run after 8 packets while its scenario is judged on
+       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
+       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
+       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
+       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
+       samples, CSI spread 0.71 dB RMS.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
@@ -83,9 +118,40 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
+   * - top_d_hold_m3
+     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
+       from the middle of a packet (make acceptance). The stream checks pass:
+       every window left as one packet or one counted drop in the counters
+       read over APB, the stream resumed on carrier 0 of a later symbol with
+       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
+       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
+       That run used the 90-symbol use case 1 file, whose use case 1 count of
+       40 symbols it also failed. The test now plays its own 40-symbol file
+       without that count (d_hold_m3), which was not run before the release.
+   * - top_cross_d_skip, top_cross_d_repeat
+     - Variant D, a 3.3-sample delay step answered by phase steps, with a
+       commit aimed at the window of a Farrow skip or repeat (make
+       acceptance). The corner case itself passes: 9 and 1 aimed commits
+       landed at their own boundaries with the skip or repeat, the first
+       changed symbols were flagged, the window shift on the stream matched
+       every window, and every window move matched the truth within 0.014
+       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
+       1.63 dB RMS against the model's combined power, limit 1 dB), and
+       design and model both give 7.27 dB MER where the perfect receiver gives
+       30.15 dB, with the noise-weighted equalizer of this release. The
+       variant S runs pass.
 
 Features not yet built or not tested
 ====================================
+
+- CI is not shown to finish within 75 minutes on two cores. The one
+  measurement (README, section "Build and test") ran on two cores shared
+  with other work and had built the 16 simulators and run the unit tests
+  after 57 minutes, most of it in the Verilator builds, and had not finished
+  make test after 77 minutes. Estimated from the CPU time of single runs,
+  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
+  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
+  every mutant.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
@@ -106,6 +172,15 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
+- make coverage has not run to its end on this release. Its unit phase took
+  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
+  and its top-level phase (eight tests) has not run since the testbench
+  was made to build with coverage counters. The cover points of commits in
+  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
+  are therefore not measured, and no commit lands in FREQ or PHASE in any
+  test of the set (waived with that reason).
+- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
+  and top_pair_m2g2 of make test, which the coverage set leaves out.
 - The accounting of jcs_fft is proved for its collector only (fft_collect,
   variant S): every window taken becomes one job, one counted overrun or,
   cut short by an abort, nothing. That every job leaves the engine as one
@@ -243,6 +318,10 @@ Weaknesses
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
   of that one record reaches the window in full.
+- In TRACK the timing lock detector judges the Smith-predicted error, so it
+  trusts the model delay of the delay table. With a model delay shorter than
+  the transport delay the detector can count a window as corrected one record
+  before it is.
 - jcs_loop holds guard centering after a jump of the error only, not after a
   large window shift, because jcs_eq turns stored pilots by the window
   movement. If that turn is not exact (the drift case of the pilot-store
@@ -250,8 +329,37 @@ Weaknesses
   The hold of 8 boundaries assumes P of at most 4 and a profile that lags its
   record by at most two symbols. At the top level the profile of the record of
   window k came from the store of windows k - 4 to k - 1 (top_c_sweep_600,
-  top_c_quarter_late, top_pair_m1g3), and the wait for a clean profile after
-  an integer correction (fifth record after the landing window) rests on that.
+  top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
+  ctl.profile_symbols at 1, and the wait for a clean profile after an integer
+  correction (fifth or second record after the landing window) rests on that.
+- One-symbol profiles are not used yet on the integrated design. jcs_loop
+  asks for them after the first three boundaries of TRACK, but the span input
+  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
+  transfer only once the whole store is valid, after the fourth pass. No
+  profile comes from those passes, so the lock timeline is still that of the
+  whole store (LOCKED on the record of window 5, or 6 after an integer
+  correction) and the figures of loop.rst with one-symbol profiles were
+  measured on a build with both changes (run-top_uc3_*).
+- At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
+  samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
+  the strongest path folds onto that path's lobe, guard centering takes the
+  channel for a single path, and LOCKED can come with the window at half guard,
+  outside the ISI-free region when the echo lies 2N/12 or more away at guard
+  1/4 or N/12 or more at guard 1/8 (mode 3 guard 1/8: 683 +/- 8 samples). The
+  profile of the whole store moves r from the fifth record on. No test places
+  an echo there.
+- jcs_eq sends ctl.profile_symbols = 2 as the pilots of two consecutive
+  symbols, whose grid residues differ by one, not by two. Their profile is not
+  free of aliasing over N/6: it holds copies of every path at +-N/12 about 3 dB
+  down. jcs_loop therefore never asks for 2.
+- With a single path at +-20 ppm the one-symbol profile lets LOCKED come on
+  the third record, before the Farrow rate has a slope average, so the first
+  windows after lock are 0.39 to 0.41 sample off and the RMS error over the 40
+  symbols after lock is 0.0725 and 0.0846 sample in loop_lag, against the
+  0.0300 and 0.0325 of the lock on record 5 that use case 1 has (its echo at
+  90 samples sends guard centering to the whole store). Use case 1 in mode 3
+  guard 1/8 is not affected, but a single-path channel measured from LOCKED
+  would be.
 - A new error record clears err_late_q in jcs_loop. If it arrived while the
   previous record was still being computed after its boundary, that late
   record would issue its window command in the next interval and the new
@@ -259,8 +367,10 @@ Weaknesses
   apart and the controller needs far less, so the loop proof assumes it
   away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
-  a branch near the coherence threshold can change the primary branch from
-  one symbol to the next.
+  a branch near the coherence threshold can change the set of good branches
+  from one symbol to the next. ctl.primary changes only after two incoherent
+  records of the primary branch in a row. Both rest on the coherence flag
+  alone, because jcs_err_if carries no graded quality per branch.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
@@ -306,7 +416,9 @@ Weaknesses
   output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
   against 20.75 dB for the model. Once settled the design holds 21 dB, the
   ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
-  where the model that combined by channel power alone read 12.3 dB.
+  where the model that combined by channel power alone read 12.3 dB. Against
+  the noise-weighted model, which also measures in TRACK, top_d_uc1_agc on
+  32f9320 reads 16.25 dB over 47 packets against the model's 17.07 dB.
   Removing a phase slope as well as the common phase, or a smoothing that
   follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
@@ -350,10 +462,11 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
-  top_c_quarter_late), about twice the plan's 12 symbols, because r first
-  moves after the guard-centering hold of TRACK entry and then walks at N/64
-  samples per symbol.
+  21.6 and 23.9 symbols after the first sample (top_c_quarter_early and
+  top_c_quarter_late, ADC samples 1,767,183 and 1,957,483 on the landing of
+  the predicted-error lock, the same with one-symbol profiles), about twice
+  the plan's 12 symbols, because guard centering waits for the whole store
+  and r then walks at N/64 samples per symbol.
 - The testbench scoreboard maps the symbols after a lock loss and relock as
   a continuation of the first run, so its per-symbol MER lines are wrong
   there. check_top.py maps every run by its own first packet and is the
