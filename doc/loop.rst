@@ -225,6 +225,9 @@ mode 2, 1/4    9.64 9.46 7.49 9.69 9.06 9.51
 mode 2, 1/8    9.15 10.58 8.04 9.81 9.31 9.92
 mode 3, 1/4    9.89 9.67 9.35 9.24 9.96 9.38
 mode 3, 1/8    9.91 9.78 9.23 9.36 10.03 9.28
+mode 3, 1/16   9.98 10.04 9.94 9.49 9.65 9.29
+mode 3, 1/32   9.73, never, 9.82 9.52 10.04 9.33
+mode 2, 1/32   9.37 10.99 7.44 (trials 3 to 5 not run)
 ============== ==========================================
 
 A single path is the only channel that this timeline covers. With a second path the one-symbol profile either places it
