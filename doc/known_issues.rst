@@ -44,7 +44,7 @@ The table lists the tests and figures that miss the requirements.
        mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
        rule. The 12 trials of mode 3 at guards 1/16 and 1/32 and trials 0 to
        2 of mode 2 at guard 1/32 locked within 12 symbols except m3g3_1, which
-       never locked, as before: 62 of 63 trials run. Mode 2 at guard 1/16,
+       never locked, as before: 57 of the 58 trials run. Mode 2 at guard 1/16,
        trials 3 to 5 of mode 2 and 1 to 5 of mode 1 at guard 1/32 were not
        run on that build.
    * - top_c_seeds_m2
