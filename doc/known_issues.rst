@@ -38,15 +38,14 @@ The table lists the tests and figures that miss the requirements.
        the predicted error, but on the integrated design no one-symbol profile
        arrives yet (entry under Weaknesses), so the lock time is unchanged and
        the figure was not measured again. On a build that connects the
-       scanner's span input and sends the grid after k passes, every trial run
-       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
-       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
-       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
-       rule. The 12 trials of mode 3 at guards 1/16 and 1/32 and trials 0 to
-       2 of mode 2 at guard 1/32 locked within 12 symbols except m3g3_1, which
-       never locked, as before: 57 of the 58 trials run. Mode 2 at guard 1/16,
-       trials 3 to 5 of mode 2 and 1 to 5 of mode 1 at guard 1/32 were not
-       run on that build.
+       scanner's span input and sends the grid after k passes, 57 of the 58
+       trials run locked within 12 symbols: the 36 of modes 1 to 3 at guards
+       1/4 and 1/8 (7.34 to 11.21 symbols, loop.rst), the 12 of mode 3 at
+       guards 1/16 and 1/32 except m3g3_1, which never locked as before,
+       trials 0 to 2 of mode 2 at guard 1/32, and on an earlier build of the
+       same rule the six of mode 1 at guard 1/16 (8.91 to 10.32) and m1g3_0
+       (9.83). Mode 2 at guard 1/16, trials 3 to 5 of mode 2 and 1 to 5 of
+       mode 1 at guard 1/32 were not run on that build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
