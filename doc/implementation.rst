@@ -183,8 +183,8 @@ the core area. Wall time is summed and peak memory taken over the steps of the
 flow.
 
 The run of jcs_loop had not ended when this release was closed, so no unit
-has a routed result. Its detailed router was in its first iteration, 50%
-through the design with 1,013 violations still open, after about 1.9 hours of
+has a routed result. Its detailed router was in its first iteration, 80%
+through the design with 2,694 violations still open, after about 2.3 hours of
 flow. jcs_csr, jcs_fft and jcs_ddc were not started, because one layout runs
 at a time on the machine and the jcs_loop run occupied it. The machine, shared
 with other jobs, showed a load average of 28 to 37 on its eight cores during
@@ -211,7 +211,7 @@ Hold WNS / TNS, BC                      +0.1 ps / 0 ps, sync.symbol[11] to land_
 Router DRC violations                   not measured, detailed routing not finished
 Unrouted nets                           all 23,472 signal nets until detailed routing ends
 Wall time                               0.70 h from synthesis to the end of global routing
-Peak memory                             0.83 GiB to global routing, 5.2 GiB in detailed routing
+Peak memory                             0.83 GiB to global routing, 6.4 GiB so far in detailed routing
 ======================================= =====================================================
 
 The worst setup paths start at input ports, which carry 854 ps of outside
@@ -261,7 +261,6 @@ jcs_eq      u_grid                      2,160    3.0%   grid read sequence
 jcs_eq      u_out                       1,910    2.7%   output buffer control, stream FIFO
 =========== =========================== ======== ====== ===========================================
 
-
 The plan's throughput rules are that a unit on the sample path finishes each
 sample within 24 cycles (12 per branch sample in variant D) or holds an input
 FIFO and averages at most 47 (23), and that carrier work fits about 22 to 25
@@ -276,17 +275,16 @@ decoder per field. Apart from the threshold G and the qualification, which
 compare all twelve pairs at once, that state is read and written for one pair
 per cycle and could move to register-file macros.
 
-In jcs_pilot and jcs_eq the throughput itself does not need the unrolled
-datapaths. The plan leaves 22 to 25 cycles per branch carrier in variant D. The
-interface does: jcs_fft reads a symbol out
-at one carrier per cycle, and the carrier interface (jcs_car_if) has no ready,
-so both CORDICs of jcs_pilot, the store rotation and the combiner of jcs_eq
-must take one carrier per cycle. A ready on the carrier interface and a
-read-out spread over the symbol would let an iterative CORDIC of nine cycles
-replace each unrolled one and let the 33 scores of the integer offset search
-share one adder. The lookahead FIFO of jcs_eq stays below the 4,096-bit macro
-limit and sits in flip-flops. A register-file macro would hold it instead.
-These are changes to the units' architecture and were not made here.
+The throughput of jcs_pilot and jcs_eq does not need the unrolled datapaths,
+because the plan leaves 22 to 25 cycles per branch carrier in variant D, but
+their input does. jcs_fft reads a symbol out at one carrier per cycle, and the
+carrier interface (jcs_car_if) has no ready, so both CORDICs of jcs_pilot, the
+store rotation and the combiner of jcs_eq must take one carrier per cycle. A
+ready on the carrier interface and a read-out spread over the symbol would let
+an iterative CORDIC of nine cycles replace each unrolled one and let the 33
+scores of the integer offset search share a few adders. The lookahead FIFO of
+jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
+register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
 
 Gate-level simulation
 =====================
@@ -328,11 +326,13 @@ symbols, the first symbols after lock checked against the model) through the
 unchanged top-level testbench dv/tb/tb_top.sv and its run script, with the
 netlist in place of the RTL. syn/gate_flat.tcl reads the cells' functions from
 the slow-corner Liberty files, flattens the netlist and exports the buses that
-the testbench and the bound checker jcs_top_chk look at as obs_ ports. A
+the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
 around the netlist, and Verilator builds it as make test builds the RTL.
 
-The run did not complete in this release, so it counts as failed. Flattening
-the 343,654-cell netlist took about 25 minutes on the loaded machine, and the
-Verilator build and the run of about two million cycles could not end before
-the release was closed.
+The run did not complete in this release, so it counts as failed. The
+flattening stops at sync_bus.running: synthesis removed that net, and no wire
+of a unit port carries it either, so syn/gate_flat.tcl finds nothing to
+export and ends with an error. The Verilator build and the run of about two
+million cycles were therefore not reached. A stand-in checked against a stub
+of the netlist passes Verilator lint with the testbench.

@@ -38,13 +38,14 @@ The table lists the tests and figures that miss the requirements.
        the predicted error, but on the integrated design no one-symbol profile
        arrives yet (entry under Weaknesses), so the lock time is unchanged and
        the figure was not measured again. On a build that connects the
-       scanner's span input and sends the grid after k passes, every trial run
-       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
-       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
-       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
-       rule. Of mode 3 at guard 1/32, trial 0 locked after 9.73 symbols and
-       trial 1 never locked, as before. The other trials were not run on that
-       build.
+       scanner's span input and sends the grid after k passes, 57 of the 58
+       trials run locked within 12 symbols: the 36 of modes 1 to 3 at guards
+       1/4 and 1/8 (7.34 to 11.21 symbols, loop.rst), the 12 of mode 3 at
+       guards 1/16 and 1/32 except m3g3_1, which never locked as before,
+       trials 0 to 2 of mode 2 at guard 1/32, and on an earlier build of the
+       same rule the six of mode 1 at guard 1/16 (8.91 to 10.32) and m1g3_0
+       (9.83). Mode 2 at guard 1/16, trials 3 to 5 of mode 2 and 1 to 5 of
+       mode 1 at guard 1/32 were not run on that build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -70,9 +71,10 @@ The table lists the tests and figures that miss the requirements.
        (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
        20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
        carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. low still fails on
-       its RMS timing error, 0.0871 samples against 1/16 (the model's windows
-       0.0260), which is the timing loop's.
+       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
+       against the model's 20.27 dB (same run set). Both still fail on the RMS
+       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
+       windows 0.0260 and 0.0255), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -117,9 +119,40 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
+   * - top_d_hold_m3
+     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
+       from the middle of a packet (make acceptance). The stream checks pass:
+       every window left as one packet or one counted drop in the counters
+       read over APB, the stream resumed on carrier 0 of a later symbol with
+       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
+       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
+       That run used the 90-symbol use case 1 file, whose use case 1 count of
+       40 symbols it also failed. The test now plays its own 40-symbol file
+       without that count (d_hold_m3), which was not run before the release.
+   * - top_cross_d_skip, top_cross_d_repeat
+     - Variant D, a 3.3-sample delay step answered by phase steps, with a
+       commit aimed at the window of a Farrow skip or repeat (make
+       acceptance). The corner case itself passes: 9 and 1 aimed commits
+       landed at their own boundaries with the skip or repeat, the first
+       changed symbols were flagged, the window shift on the stream matched
+       every window, and every window move matched the truth within 0.014
+       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
+       1.63 dB RMS against the model's combined power, limit 1 dB), and
+       design and model both give 7.27 dB MER where the perfect receiver gives
+       30.15 dB, with the noise-weighted equalizer of this release. The
+       variant S runs pass.
 
 Features not yet built or not tested
 ====================================
+
+- CI is not shown to finish within 75 minutes on two cores. The one
+  measurement (README, section "Build and test") ran on two cores shared
+  with other work and had built the 16 simulators and run the unit tests
+  after 57 minutes, most of it in the Verilator builds, and had not finished
+  make test after 77 minutes. Estimated from the CPU time of single runs,
+  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
+  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
+  every mutant.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
@@ -339,6 +372,12 @@ Weaknesses
   from one symbol to the next. ctl.primary changes only after two incoherent
   records of the primary branch in a row. Both rest on the coherence flag
   alone, because jcs_err_if carries no graded quality per branch.
+- ctl.primary starts from branch 0 at each confirmation instead of
+  acq.peak_branch. With acq.peak_branch, top_d_uc1_noise (branch 1 at noise
+  only) failed its CSI check (spread 1.34 dB RMS against the limit of 1 dB,
+  0.46 dB with branch 0), and the cause was not found before this landing.
+  A noise-only branch 0 therefore stays primary until two records find it
+  incoherent and branch 1 coherent.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
