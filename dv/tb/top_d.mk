@@ -69,7 +69,7 @@ $(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
 # Branch 0 at noise only while its ADC strobes: synchronization must run on
 # branch 1, chosen by quality (DR-14)
 run-top_d_quiet_b0: $(TOP_SIM_D)
-	$(call top_d_run,top_d_quiet_b0,d_quiet_b0,+min_packets=8 +verilator+seed+64,--min-symbols 8 --model-margin 0.5 --perfect-margin 1.5)
+	$(call top_d_run,top_d_quiet_b0,d_quiet_b0,+min_packets=40 +end_after_lock=50 +verilator+seed+64,--after-lock 40 --model-margin 0.5 --perfect-margin 1.5 --rms-timing 0.0625)
 
 # Use case 1 with a second branch: independent channel, 20 dB below branch A
 # on a common noise floor or brought to full scale by its own gain control, and

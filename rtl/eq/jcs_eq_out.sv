@@ -211,6 +211,15 @@ module jcs_eq_out
   always_ff @(posedge clk) begin
     if (fifo_pop) begin
       m_axis_tdata <= TDATA_W'(fifo_head.word);
+    end
+  end
+
+  // Sideband reset so that it is known from reset on, not only after a beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axis_tuser <= '0;
+      m_axis_tlast <= 1'b0;
+    end else if (fifo_pop) begin
       m_axis_tuser <= {disc, shift, fifo_head.index, symbol};
       m_axis_tlast <= (fifo_head.index == last_carrier);
     end
