@@ -18,8 +18,8 @@ Each branch has its own down-converter (jcs_ddc). It mixes the IF signal to
 baseband with a 32-bit NCO, decimates it from 8 Fs to 2 Fs in two FIR stages and
 resamples it onto the corrected Fs timeline with a cubic Farrow interpolator.
 The acquisition unit (jcs_acq) finds mode, guard and the coarse symbol position
-from the guard-interval autocorrelation of the primary branch and generates the
-FFT windows. One memory-based FFT (jcs_fft) transforms the windows of every
+from the guard-interval autocorrelation, summed over the branches in use, and
+generates the FFT windows. One memory-based FFT (jcs_fft) transforms the windows of every
 branch in use. The pilot unit (jcs_pilot) measures the timing and carrier
 errors and removes the known rotation of the window offset. The loop unit
 (jcs_loop) closes the timing and carrier loops back onto the down-converters and

@@ -104,7 +104,7 @@ Offset    Name             Access Reset        Contents
 0x144     GUARD_CENTER     RW     0x0000_0010  significant-path threshold
 0x148     BRANCH_LOSS      RW     0x0000_0004  missed strobes before a branch is lost
 0x14C     COHERENCE        RW     0x0000_0040  branch pilot coherence threshold
-0x150     CSI_SCALE        RW     0x0000_0100  CSI per unit of channel power
+0x150     CSI_SCALE        RW     0x0000_0100  CSI per unit of combined SNR
 0x200     SYNC_STATUS      RO     input        state, mode, guard, lock flags, branches
 0x204     CARRIER_OFFSET   RO     input        NCO correction of the carrier loop
 0x208     TIMING_RATE      RO     input        Farrow rate word
@@ -225,8 +225,8 @@ BRANCH_LOSS    7:0     RW    4       loss_strobes          missed strobes before
 COHERENCE      7:0     RW    64      coh_threshold         pilot coherence below which a
                                                            branch gets no loop weight, Q0.8
                                                            (0.25)
-CSI_SCALE      15:0    RW    256     csi_scale             CSI per unit of combined channel
-                                                           power (eq.rst)
+CSI_SCALE      15:0    RW    256     csi_scale             CSI per unit of combined SNR,
+                                                           in 1/256 (eq.rst)
 ============== ======= ===== ======= ===================== ====================================
 
 Status

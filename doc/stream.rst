@@ -31,7 +31,7 @@ Field          Bits     Content
 ============== ======== =========================================================
 I              [15:0]   in-phase part of the equalized carrier, Q3.12
 Q              [31:16]  quadrature part of the equalized carrier, Q3.12
-CSI            [43:32]  combined channel power, min(4095, floor(P * S / 2^36))
+CSI            [43:32]  combined SNR, min(4095, floor(P * S / 2^8))
 (zero)         [63:44]  always zero
 Symbol         [15:0]   TUSER, symbol number of the window (desc.symbol)
 Carrier        [28:16]  TUSER, carrier index 0 to K - 1
@@ -41,14 +41,15 @@ Discontinuity  [41]     TUSER, set on every beat of a packet that follows a
                         discontinuity
 ============== ======== =========================================================
 
-P is the channel power summed over the branches combined, in squared carrier
-units (FFT word times 2^exponent), and S is the register CSI_SCALE (csi_scale)
-of the symbol's configuration generation. The reset value S = 256 gives
-floor(P / 2^28). P follows the square of the input level, so firmware
-raises S by the factor by which the received power falls, and the CSI of a
-given channel quality keeps its level. A symbol
-whose generation is neither the active one nor the one before it takes the
-scale of the one before it.
+P is the combined signal-to-noise ratio of the carrier, the sum over the
+branches combined of w_b * |H_b|^2, where w_b is the inverse of the noise power
+that each branch measures on its own pilots (eq.rst). S is the register
+CSI_SCALE (csi_scale) of the symbol's configuration generation. The reset value
+S = 256 gives floor(P), one CSI unit per unit of SNR, and the field saturates at
+36.1 dB. P does not depend on the input level, so the CSI of a given channel
+quality is the same in both variants and at every gain setting. A symbol whose
+generation is neither the active one nor the one before it takes the scale of
+the one before it.
 
 The symbol number, window shift and discontinuity flag are the same on every
 beat of a packet. Symbol numbers count windows since acquisition, so a dropped
