@@ -211,32 +211,41 @@ does not build. A later draw only appends, topping the table up to 30 rows
 with half in each class and starting with the units that hold the fewest
 rows. M13 (jcs_eq_est) and M19 (jcs_pilot_setup) were removed because their
 lines were rewritten, and M31 (jcs_pilot_scan) and M32 (jcs_eq_grid) were
-drawn in their place.
+drawn in their place. In this release the correlator of jcs_acq was
+rewritten: the line of M24 is gone and the text of M09 now appears five
+times in its file, so both rows left, and M33 (jcs_acq, control) and M34
+(jcs_acq_corr, data) were drawn in their place. Rows whose lines only moved
+keep their text and carry the new line number.
 
-The last run of make mutants with JOBS=4 on eight cores took 6 min 15 s and
-gave the outcomes below.
+A run of make mutants with JOBS=2 was started on this release and stopped
+after 19 minutes, on a machine shared at a load average near 40, before it
+had finished. The table gives what it had decided. The run also took the
+last merge of jcs_loop into the copies of the rows started after it.
 
 ================= ===== ========================================================
 Outcome           Rows  Faults
 ================= ===== ========================================================
-Killed            26    every other row
-Proved equal      4     M18, M20, M24 and M29
+Killed            17    M01 to M08, M10 to M12, M14 to M17, M21 and M23
+Proved equal      3     M18, M20 and M29 (dv/mutants/equiv/prove, rerun)
+Not decided       10    M22, M25 to M28, M30 to M34 (run stopped)
 Waived            0
 Survived          0
 ================= ===== ========================================================
 
-M20, M24 and M29 are proved by SAT on the mutated expression beside its
-original, because the mutated bits are cut away by the width of the
-destination. M18, an extra generate pass that builds a bank whose read data
-is dropped, is proved on the whole jcs_fft_mem module with the fault applied
-from the table, by equiv_make, equiv_simple and equiv_induct. Slang rejects
-that mutated copy (index out of bounds) unless the check is lowered to a
-warning for the proof, and Verilator builds it.
+The unmutated copy had passed the ddc tests and pilot_s_echo when the run
+was stopped, so the other kills are not yet checked against a passing
+unmutated test. M20 and M29 are proved by SAT on the mutated expression
+beside its original, because the mutated bits are cut away by the width of
+the destination. M18, an extra generate pass that builds a bank whose read
+data is dropped, is proved on the whole jcs_fft_mem module with the fault
+applied from the table, by equiv_make, equiv_simple and equiv_induct. Slang
+rejects that mutated copy (index out of bounds) unless the check is lowered
+to a warning for the proof, and Verilator builds it.
 
-Four of the killed faults survived a first run. M02 and M09, pipeline valid
-flags of jcs_acq left set after a reset or flush, are caught by the flush
-checker jcs_acq_pipe_chk. M31, a valid flag of the profile scanner set in
-reset, is caught by the soft restart between two profiles in
+In an earlier release four faults survived a first run and were then killed.
+M02, a pipeline valid flag of jcs_acq left set after a reset, is caught by
+the flush checker jcs_acq_pipe_chk. M31, a valid flag of the profile scanner
+set in reset, is caught by the soft restart between two profiles in
 pilot_s_profile. M32, a logical instead of an arithmetic shift of the grid
 transfer, is caught by eq_exponent_rise, where the block exponent rises by
 four and older negative pilots are shifted right.
