@@ -173,25 +173,31 @@ sample.
 ===== ======================= =======================
 Pair  top_d_acq               top_d_acq_quiet
 ===== ======================= =======================
-m1g0  12.45 (miss)            not run
-m1g1  11.41                   not run
-m1g2  12.59 (miss)            not run
-m1g3  11.47                   not run
-m2g0  11.87                   not run
-m2g1  10.36                   not run
-m2g2  10.51                   not run
-m2g3  12.14 (miss)            not run
-m3g0  11.82                   not run
-m3g1  not run                 not run
-m3g2  not run                 not run
-m3g3  not run                 not run
+m1g0  12.45 (miss)            no lock (miss)
+m1g1  11.41                   13.70 (miss)
+m1g2  12.59 (miss)            no lock (miss)
+m1g3  11.47                   no lock (miss)
+m2g0  11.87                   no lock (miss)
+m2g1  10.36                   no lock (miss)
+m2g2  10.51                   15.26 (miss)
+m2g3  12.14 (miss)            no lock (miss)
+m3g0  11.82                   no lock (miss)
+m3g1  11.97                   12.22 (miss)
+m3g2  12.18 (miss)            no lock (miss)
+m3g3  11.62                   12.18 (miss)
 ===== ======================= =======================
 
 The misses are printed by the summary of each set with the state of every
-symbol. In top_d_acq they lock on the right pair after 12.14 to 12.59 symbols,
-with five symbols of SEARCH, three of FREQ (two in m2g3) and six of TRACK. The runs were made with make run-top_d_acq_<pair> on the sources of this
-release, one job beside other work. A trial marked not run had not finished
-when this datasheet was written, so neither set has a figure yet.
+symbol. top_d_acq locks on the right pair in every trial, 8 of 12 within 12
+symbols (make run-top_d_acq, on the sources of aa38efa, before the
+acquisition change of 057cf38). Its misses lock after 12.14 to 12.59
+symbols, after five symbols of SEARCH, two or three of FREQ and six of TRACK.
+top_d_acq_quiet (make run-top_d_acq_quiet) ran on the sources of 057cf38
+and later: none of its 12 trials locks within 12 symbols. Each confirms the
+right pair after five symbols of SEARCH, whichever branch is quiet. FREQ then times out back
+to SEARCH (twice in three trials, once in two), TRACK lasts to the end of the
+file, or LOCKED comes after 12.18 to 15.26 symbols. Both sets fail their
+figure.
 
 The other synchronization and combining tests of dv/tb/top_sync.mk run in make
 test. The table lists them with the outcome of their last run.
@@ -209,10 +215,11 @@ top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pa
 top_d_dr18            echo at 57.6 samples, -25 dB on branch 0 and -3 dB on   fail (known), first
                       branch 1, ISI-free region of both branches' paths       locked window 25.5
                       (DR-18)                                                 samples early
-top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       m1 54.81 against
-_m3                   within 1 dB of the model (the margin of the pair        43.15 dB, m3 54.57
-                      tests, because no implementation floor per mode is      against 46.33 dB,
-                      stated)                                                 m2 fail (known)
+top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       pass, m1 54.81
+_m3                   within 1 dB of the model (the margin of the pair        against 43.15 dB,
+                      tests, because pilot.rst gives the floor as measured    m2 51.99 against
+                      figures, not as a limit per mode)                       50.03 dB, m3 54.57
+                                                                              against 46.33 dB
 ===================== ======================================================= ====================
 
 The use case 3 trials now hold 20 symbols and end two windows after LOCKED,
@@ -223,20 +230,18 @@ misses" come from the earlier files.
 Run time
 ========
 
-The runs use one CPU each. The table gives the time of each run, measured
-with three jobs in parallel on a machine shared with other work, so the
-figures are upper bounds.
+The runs use one CPU each. The table gives the CPU time of runs of this
+release, measured while other work kept the eight-core machine at a load of
+about 30, so the figures are upper bounds.
 
-==================== ============== ==================================
-Run                  Each           Total
-==================== ============== ==================================
-top_uc1_pos, _neg    400 to 546 s   about 1,000 s
-top_uc3 trials       31 to 229 s    6,142 s (72 trials, 14 symbols)
-top_uc4              282 to 422 s   about 400 s
-==================== ============== ==================================
+==================== ================ ======================================
+Run                  CPU time         Note
+==================== ================ ======================================
+top_uc3_m1g1_0       17 s             ends two windows after LOCKED
+top_uc4              284 s            46 symbols in mode 3
+top_uc2              87 s             46 symbols in mode 1
+top_d_uc2            110 s            46 symbols in mode 1, variant D
+top_d_hold_m3        324 s            ends 16 windows after LOCKED, mode 3
+==================== ================ ======================================
 
-The whole of .ci/run (lint, elaboration and make test with every unit,
-top-level, corner and acceptance run) took 34 min 41 s on eight cores, while
-a mutant run with four jobs shared the machine for part of that time. The
-longest single runs are the 500-symbol drift tests of the corner set (about
-6 min each) and the variant D use case 1 runs (about 7 min each).
+The wall time of CI is given in the README.

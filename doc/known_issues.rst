@@ -38,11 +38,14 @@ The table lists the tests and figures that miss the requirements.
        the predicted error, but on the integrated design no one-symbol profile
        arrives yet (entry under Weaknesses), so the lock time is unchanged and
        the figure was not measured again. On a build that connects the
-       scanner's span input and sends the grid after k passes, every trial run
-       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
-       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
-       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
-       rule. The other trials were not run on that build.
+       scanner's span input and sends the grid after k passes, 57 of the 58
+       trials run locked within 12 symbols: the 36 of modes 1 to 3 at guards
+       1/4 and 1/8 (7.34 to 11.21 symbols, loop.rst), the 12 of mode 3 at
+       guards 1/16 and 1/32 except m3g3_1, which never locked as before,
+       trials 0 to 2 of mode 2 at guard 1/32, and on an earlier build of the
+       same rule the six of mode 1 at guard 1/16 (8.91 to 10.32) and m1g3_0
+       (9.83). Mode 2 at guard 1/16, trials 3 to 5 of mode 2 and 1 to 5 of
+       mode 1 at guard 1/32 were not run on that build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -60,7 +63,18 @@ The table lists the tests and figures that miss the requirements.
        branch reads 14 to 66 times its noise power while the loops pull in.
        Neither run was repeated on the design with the noise-weighted
        equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc).
+       power alone (11.98 dB against 12.26 dB in agc). With the window drift
+       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
+       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
+       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
+       and 20 dB from the twelfth. The slower climb from 12.7 dB before
+       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
+       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
+       carried the remainder and jcs_eq turned the stored pilots by them,
+       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
+       against the model's 20.27 dB (same run set). Both still fail on the RMS
+       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
+       windows 0.0260 and 0.0255), which is the timing loop's.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -68,13 +82,26 @@ The table lists the tests and figures that miss the requirements.
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
-       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
-       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
-       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
-       timeline that makes top_uc3 miss. The other trials and the set with
-       one branch at noise only were not finished in this release
-       (acceptance.rst).
+     - Variant D acquisition sets (make acceptance). top_d_acq, both branches
+       at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
+       and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
+       timeline that makes top_uc3 miss (run before 057cf38).
+       top_d_acq_quiet, one branch at noise only: 0 of 12 trials. Every
+       trial confirms the right pair
+       after five symbols, but FREQ times out and returns to SEARCH (m1g3,
+       m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
+       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g0, m3g2), or LOCKED
+       comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
+       confirmed, is the noise-only branch added into the offset search and
+       the pattern energies without a weight (the jcs_pilot weakness below).
+   * - top_d_quiet_b0
+     - Variant D with branch 0 at noise only while its ADC strobes: the make
+       target stops the run after 8 packets while its scenario is judged on
+       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
+       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
+       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
+       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
+       samples, CSI spread 0.71 dB RMS.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
@@ -92,9 +119,40 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
+   * - top_d_hold_m3
+     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
+       from the middle of a packet (make acceptance). The stream checks pass:
+       every window left as one packet or one counted drop in the counters
+       read over APB, the stream resumed on carrier 0 of a later symbol with
+       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
+       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
+       That run used the 90-symbol use case 1 file, whose use case 1 count of
+       40 symbols it also failed. The test now plays its own 40-symbol file
+       without that count (d_hold_m3), which was not run before the release.
+   * - top_cross_d_skip, top_cross_d_repeat
+     - Variant D, a 3.3-sample delay step answered by phase steps, with a
+       commit aimed at the window of a Farrow skip or repeat (make
+       acceptance). The corner case itself passes: 9 and 1 aimed commits
+       landed at their own boundaries with the skip or repeat, the first
+       changed symbols were flagged, the window shift on the stream matched
+       every window, and every window move matched the truth within 0.014
+       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
+       1.63 dB RMS against the model's combined power, limit 1 dB), and
+       design and model both give 7.27 dB MER where the perfect receiver gives
+       30.15 dB, with the noise-weighted equalizer of this release. The
+       variant S runs pass.
 
 Features not yet built or not tested
 ====================================
+
+- CI is not shown to finish within 75 minutes on two cores. The one
+  measurement (README, section "Build and test") ran on two cores shared
+  with other work and had built the 16 simulators and run the unit tests
+  after 57 minutes, most of it in the Verilator builds, and had not finished
+  make test after 77 minutes. Estimated from the CPU time of single runs,
+  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
+  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
+  every mutant.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
@@ -318,6 +376,12 @@ Weaknesses
   from one symbol to the next. ctl.primary changes only after two incoherent
   records of the primary branch in a row. Both rest on the coherence flag
   alone, because jcs_err_if carries no graded quality per branch.
+- ctl.primary starts from branch 0 at each confirmation instead of
+  acq.peak_branch. With acq.peak_branch, top_d_uc1_noise (branch 1 at noise
+  only) failed its CSI check (spread 1.34 dB RMS against the limit of 1 dB,
+  0.46 dB with branch 0), and the cause was not found before this landing.
+  A noise-only branch 0 therefore stays primary until two records find it
+  incoherent and branch 1 coherent.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out
@@ -363,7 +427,9 @@ Weaknesses
   output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
   against 20.75 dB for the model. Once settled the design holds 21 dB, the
   ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
-  where the model that combined by channel power alone read 12.3 dB.
+  where the model that combined by channel power alone read 12.3 dB. Against
+  the noise-weighted model, which also measures in TRACK, top_d_uc1_agc on
+  32f9320 reads 16.25 dB over 47 packets against the model's 17.07 dB.
   Removing a phase slope as well as the common phase, or a smoothing that
   follows a falling residual faster, would shorten the climb.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
@@ -407,10 +473,11 @@ Weaknesses
 - The testbench sources are not clean under Verilator -Wall and are outside
   the lint target.
 - With an echo, LOCKED comes late. The DR-15 channels at guard 1/4 lock
-  23.6 and 24.9 symbols after the first sample (top_c_quarter_early and
-  top_c_quarter_late), about twice the plan's 12 symbols, because r first
-  moves after the guard-centering hold of TRACK entry and then walks at N/64
-  samples per symbol.
+  21.6 and 23.9 symbols after the first sample (top_c_quarter_early and
+  top_c_quarter_late, ADC samples 1,767,183 and 1,957,483 on the landing of
+  the predicted-error lock, the same with one-symbol profiles), about twice
+  the plan's 12 symbols, because guard centering waits for the whole store
+  and r then walks at N/64 samples per symbol.
 - The testbench scoreboard maps the symbols after a lock loss and relock as
   a continuation of the first run, so its per-symbol MER lines are wrong
   there. check_top.py maps every run by its own first packet and is the

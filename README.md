@@ -104,13 +104,26 @@ same folder, and a test of the known-issues list fails without failing the
 target. CI runs neither make acceptance nor make coverage, make synth, make
 pnr or make model.
 
+CI must finish within 75 minutes on two cores. It was measured once, from a
+clean clone with an empty HOME, as `taskset -c 0,1 env JOBS=2 .ci/run` on the
+shared eight-core machine while other work kept its load at about 30, so the
+two cores were shared and every figure is an upper bound. Lint and
+elaboration ended after 7 minutes. The 16 simulator builds and the unit
+tests ended after 57 minutes, of which the unit tests took 6 CPU-minutes.
+After 77 minutes, 119 of the 148 tests of make test and none of the 72 use
+case 3 trials had finished, using 20 CPU-minutes, and make formal and make
+mutants had not started, so this measurement misses the limit. No eight-core run of this
+split was made. Before the split, make test took 36 minutes on eight cores
+with about 175 CPU-minutes of simulation, 51 of them in the use case 3 trials.
+Under the same load a use case 3 trial took 17 CPU-seconds in mode 1 and a
+variant S top-level feature run 35 to 126 CPU-seconds.
+
 ## Measured results
 
 The table gives the figures measured for this release, each with the make
 target that measured it. The use-case figures come from make test, and
-doc/acceptance.rst gives them in detail. .ci/run up to the end of make test
-took 34 minutes on eight cores, and make formal and make mutants add about
-9 minutes.
+doc/acceptance.rst gives them in detail. The section "Build and test" gives
+the CI wall time.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -135,10 +148,10 @@ took 34 minutes on eight cores, and make formal and make mutants add about
 | Variant D synthesis: cells, area, macros | | 421,567 cells, 179,942 um2, 37 fakeram7_2048x39 | synth |
 | Variant D worst setup slack, slow corner | 0 ps or more at 2563 ps | +826 ps (jcs_pilot), hold +22.3 ps | synth |
 | Variant S synthesis | | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
-| Layout of jcs_loop, variant S | every net routed, no router DRC violation, no negative slack at WC and BC | not finished: detailed routing still running; after global routing +429 ps setup (WC), +0.1 ps hold (BC) | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
+| Layout of jcs_loop, variant S | every net routed, no router DRC violation, no negative slack at WC and BC | not finished: detailed routing at 80% of its first pass; after global routing +429 ps setup (WC), +0.1 ps hold (BC) | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
 | Layout of jcs_csr, jcs_fft, jcs_ddc | as jcs_loop | not started | pnr |
 | Netlist from X, control outputs after reset | all known | tvalid, pready, pslverr, irq known; tuser and tlast unknown until the first packet (missed) | gate-reset |
-| Netlist in the top-level testbench, mode 1 | passes | not completed: the flattened netlist was built, the simulation did not end before the release closed (failed) | gate-top |
+| Netlist in the top-level testbench, mode 1 | passes | not run: flattening the netlist for Verilator stops at a net removed by synthesis (failed) | gate-top |
 
 The synthesis figures are taken with ideal clocks and no wires. The variant D
 synthesis, the coverage run and the acquisition sweep were made earlier in
