@@ -164,6 +164,7 @@ module tb_pilot
     ctl_if.r           = '0;
     ctl_if.sp_phase    = '0;
     ctl_if.sp_phase_ok = 1'b0;
+    ctl_if.profile_symbols = '0;
     car_if.valid       = 1'b0;
     car_if.sos         = 1'b0;
     car_if.eos         = 1'b0;
