@@ -33,87 +33,56 @@ The table lists the tests and figures that miss the requirements.
        rule that let LOCKED come before the first profile below guard 1/4,
        which failed those three echo tests. A profile from a partly refreshed
        store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back.
+       guard, would give the time back. jcs_loop now asks for one-symbol
+       profiles in the first windows of TRACK and judges the timing lock on
+       the predicted error, but on the integrated design no one-symbol profile
+       arrives yet (entry under Weaknesses), so the lock time is unchanged and
+       the figure was not measured again. On a build that connects the
+       scanner's span input and sends the grid after k passes, every trial run
+       locked within 12 symbols: the 36 trials of modes 1 to 3 at guards 1/4
+       and 1/8 (7.34 to 11.21 symbols, loop.rst) and the six of
+       mode 1 at guard 1/16 (8.91 to 10.32) on an earlier build of the same
+       rule. The other trials were not run on that build.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, for the reason given for
        top_uc3. top_c_seeds_m1 passes.
-   * - top_reset_ports
-     - Reset and soft restart in mid-traffic with every port used in the first
-       cycle after each: the checks of the ports and the symbols pass, but the
-       run ends with 5 packets against the 6 the test asks for, because LOCKED
-       now comes later after each restart (top_uc3) and the stimulus ends
-       before the sixth packet. top_d_reset_ports passes.
-   * - top_uc4
-     - Use case 4 settles (-0.015 samples 10 symbols after the 40-sample step,
-       overshoot 0.25%) on cf9f604, but transmitted symbol 30, the first
-       window taken after the channel step, leaves without the discontinuity
-       flag. Its packet starts before jcs_loop's verdict on its own error
-       record, and jcs_eq flags only the P - 1 windows after a record that
-       jumped (stream.rst). Flagging it would need the packet held until the
-       verdict. On 98862a1 the window was still 5.76 samples from the centre
-       10 symbols after the step, because a false profile path had moved r to
-       +21.3 samples on this single-path channel.
-   * - top_d_uc1_low
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 on the same
-       noise floor, on 8f21253: the first locked symbols read 4.6, 2.2, 1.3
-       and 1.6 dB and the MER climbs to 21 dB only 25 symbols after lock, so
-       the 40 symbols after lock give 14.59 dB against the model's 19.85 dB
-       (model of ef22601, rerun on 7c88778). From then on the design holds
-       21 dB, as with branch 0 alone. The residual on branch 0's FFT output
-       points to the carrier loop still pulling in after LOCKED. With the
-       profile-settled lock of this release the run gives 19.48 dB against the
-       model's 20.80 dB on the symbols both put out (make test).
-   * - top_d_uc1_agc
-     - Use case 1 in variant D with branch 1 20 dB below branch 0 and brought
-       to full scale by its own gain control, so that it reaches the ADC at 5
-       dB SNR: MER 10.65 dB against 11.92 dB for the model of the same
-       algorithm (run as top_d_uc1_low before 2d1e304, on 481ff15). In make
-       test of this release: 11.98 dB against 12.26 dB, with an RMS timing
-       error of 0.0630 samples against 1/16. The
-       combination weighs each branch by its estimated channel power alone,
-       which assumes one noise level on every branch, so the weak branch's
-       noise enters at nearly full weight. With one noise floor
-       (top_d_uc1_low) the weight follows the signal level. A run of this
-       stimulus on 67c3d3f shows the slow climb after lock as well (0.4 to
-       7.8 dB over symbols 5 to 15). There branch 0's FFT output, before
-       jcs_eq, reads -12.0 to 5.2 dB over windows 5 to 11 against the
-       transmitted carriers and the true channel with the linear phase ramp
-       and the gain removed, so the climb arises before the equalizer,
-       probably from a carrier-frequency error after lock.
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes never
-       acquires (no lock in 36 symbols in mode 1). Before any error record
-       the primary branch is branch 0 by activity, and only the primary is
-       correlated, so no window and no coherence ever arrive to change it.
-       The model acquires on the branch with signal and gives 20.25 dB.
-   * - fft_d_b2b
-     - The FFT's work per symbol in variant D at mode 1 guard 1/32 is 41,293
-       cycles, 40.7% of the symbol, against the planned 40%. The drain after
-       each stage cannot be overlapped. Every result is still ready before the
-       next window ends.
-   * - top_pair_m1g0, top_pair_m1g3
-     - Clean pairs in mode 1 at guards 1/4 and 1/32, which passed at the start
-       of this release: MER 42.00 and 41.35 dB against the model's 43.25 and
-       42.73 dB (margin 1 dB) on 1527a8c (make run-top_pair_m1g0,
-       run-top_pair_m1g3). m1g3 has an integer offset of 2, so LOCKED comes on
-       the record of window 6 and the compared symbols are later ones. There the
-       design stays at 42 to 43.5 dB (m1g0: 41.6, 39.7, 43.2, 43.2, 43.5 dB on
-       transmitted symbols 13 to 17) while the model climbs to 51 dB. With
-       +sync_trace on m1g3 the carrier loop has settled by record 9 (cerr
-       148, 103, 102, 73, 51, 31, -3, 2, 7, 16 in 2^-18 turn) and the timing
-       error is 0.008 samples, so the remaining gap is not the carrier
-       pull-in. Its cause is not found. The other pairs of modes 1 and 2 pass
-       (m1g1 52.83 dB against 38.16).
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 pair, which passed at the start of this release:
-       34.93 dB against the model's 41.45 dB on 1527a8c (design 35.0, 34.4,
-       35.6 dB on transmitted symbols 15 to 17, model 40.7 to 42.1). The
-       drift of the pair (5 ppm) left to phase steps while the Farrow rate
-       settles is one suspect (top_c_drift_steps), not confirmed. top_static_m3g8, which holds the window with
-       zero timing gains, did not lock with 1527a8c because guard centering
-       could not settle at r_k zero, and passes again on 17cdcae.
+   * - top_d_uc1_low, top_d_uc1_agc
+     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+       noise floor (low) or brought to full scale by its own gain control
+       (agc). The model of the noise-weighted combining of eq.rst, with the
+       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
+       its first output symbol in agc, against 21.05 dB for the ideal
+       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
+       met. With the noise measured from TRACK on, as first specified, the
+       model gave 15.67 dB in both runs, because the residual of the strong
+       branch reads 14 to 66 times its noise power while the loops pull in.
+       Neither run was repeated on the design with the noise-weighted
+       equalizer in this release. Before it the design weighed by channel
+       power alone (11.98 dB against 12.26 dB in agc).
+   * - top_d_dr18
+     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
+       branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
+       25.5 samples before the ISI-free region of the two branches' paths,
+       because guard centering uses the profile of the primary branch alone.
+       Guard centering from both branches is not built.
+   * - top_d_acq, top_d_acq_quiet
+     - Variant D acquisition sets (make acceptance): 6 of the first 9 trials
+       of top_d_acq lock within 12 symbols, and m1g0, m1g2 and m2g3 lock on
+       the right pair after 12.45, 12.59 and 12.14 symbols, each after five
+       symbols of SEARCH, two or three of FREQ and six of TRACK, the same
+       timeline that makes top_uc3 miss. The other trials and the set with
+       one branch at noise only were not finished in this release
+       (acceptance.rst).
+   * - top_d_rejoin_b1
+     - Since the noise-weighted equalizer, branch 1 is not combined again
+       after its strobes return and firmware enables it: the design stays at
+       branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
+       the model combines both from symbol 33 (about 25 dB), so the run gives
+       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
+       passed before. It was not rerun with the noise measured only in
+       LOCKED (3840158).
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -131,17 +100,14 @@ Features not yet built or not tested
   sample, not from the model, because the profile quantizes r to 4/3 sample
   steps in mode 3. Its distance from the ISI-free centre of the truth is
   printed beside it.
-- top_uc2_guard measures the reacquisition after the broadcaster's guard
-  change from the design's lock messages against the truth. Its symbols are
-  not compared with the model after the change.
-- NCO phase continuity across gain switches is checked through the carrier
-  correction at the first update after each switch and through the symbols
-  against the model (top_uc2, top_d_uc2). The NCO phase itself is not on any
-  port or interface and is not observed, and neither is the phase kept by an
-  IF retune.
-- top_shift_commit lands a commit together with an integer window shift. A
-  Farrow phase step that crosses a whole sample (skip or repeat) while a
-  commit is pending is not aimed at by any test.
+- The model does not reacquire after the broadcaster's guard change in
+  top_uc2_guard (guard 1/8 to 1/16 at transmitted symbol 20). It keeps the
+  old guard and puts out symbols 20 to 36 at -3 to -23 dB, and nothing after
+  36. The design relocks 14.1 symbols after the change and gives 21.75 dB on
+  its 10 symbols from transmitted symbol 24 on, against 21.79 dB of the
+  perfect receiver. So the symbols after the change are compared with the
+  perfect receiver (limit 1.5 dB), and the comparison with the model is
+  one-sided there.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
   or a signal loss to FREQ and to TRACK only. No window of any top-level run
   was collected in PHASE, because the FREQ record carries the pattern phase
@@ -149,8 +115,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- SymbiYosys proofs (make formal, in the CI command) exist only for the
-  commit sequencer and the table engine of jcs_csr.
+- The accounting of jcs_fft is proved for its collector only (fft_collect,
+  variant S): every window taken becomes one job, one counted overrun or,
+  cut short by an abort, nothing. That every job leaves the engine as one
+  output symbol is not proved. A proof of the whole unit with the buffer
+  memory cut out ran for 25 minutes under abc pdr without converging and is
+  not part of make formal.
+- The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
+  only. eq_stream proves the order, framing and accounting of the output
+  beats but not their data, because the buffer RAM is cut out.
+- loop_actuators assumes that jcs_pilot delivers at most one error record
+  between two boundaries and none while the controller still works on the
+  previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
+  proved at the top level.
 - make pnr was not run. Variant D has 421,567 cells after synthesis, far past
   what the flow lays out in a working day, and no unit-by-unit or
   reduced-size layout configuration exists yet. No layout, post-layout
@@ -183,10 +160,16 @@ Weaknesses
   half-height centres of the confirming pulses, not from the averaged apex
   positions, and its streak rule compares peaks only within each pair.
 - The model turns stored pilots and the previous continual pilots by the
-  movement of A + r, like the design, so a drift carried by phase steps
-  rather than by the Farrow rate is turned as if the channel had moved.
-- Use case 3 trials hold 14 symbols, so a trial that locks after 14 symbols
+  movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
+  drift carried by phase steps rather than by the Farrow rate is turned in
+  the model as if the channel had moved, and the design reads above the
+  model while the rate settles (top_pair_m1g3: 52.54 dB against 47.65 dB).
+- Use case 3 trials hold 20 symbols, so a trial that locks after 20 symbols
   is reported as no lock, without its lock time.
+- The model takes the delay profile from the whole pilot store at every
+  guard. The span of one or two symbols that ctl.profile_symbols selects
+  (eq.rst, section "Grid channel") is not modelled, so the model's lock
+  timeline can lag the design's.
 - SYNC_STATUS hides the sync fields for exactly one cycle after a soft
   restart, which matches the present lag of jcs_acq (pair cleared) behind
   jcs_loop (SEARCH). The register unit test emulates that lag, and no
@@ -198,12 +181,13 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
-- jcs_pilot compensates the continual-pilot phase change for A(n) - A(n-1), as
-  the reference study does. When phase steps follow a sampling drift that the
-  Farrow rate has not removed, this adds 2 pi d f_cp / N per symbol to cerr (d
-  the drift per symbol left to the steps, f_cp the mean carrier offset of the
-  table entries from the band centre), the same mechanism as the pilot-store
-  entry below. It is not measured.
+- jcs_pilot takes the window drift W(n) for the next symbol from the last
+  change of the timing error that A(n) + r does not explain (pilot.rst,
+  section "Window drift"), so W(n) is one symbol late when that change moves,
+  as in the first tracked symbols of a mode 3 pull-in while the Farrow rate
+  jumps. A change of more than half a sample per symbol is not followed, and
+  a channel whose delay moves by itself is followed like a drift, which is
+  what the pilot store needs.
 - jcs_pilot adds the branches in use without coherence weights in the offset
   search and the pattern energies, because the pilot coherence is not valid
   before the offset and the pattern are known, so a noise-only branch in D
@@ -252,10 +236,10 @@ Weaknesses
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
   counter, not through 65,536 windows.
-- After a change of primary branch the delay memory of jcs_acq holds the old
-  branch's samples for N + Ng samples, so the correlation of the running pair
-  mixes the two branches for about one symbol. The loss of pulse reports this
-  causes was not measured beyond acq_branch_quality.
+- After a branch leaves the correlated set of jcs_acq (lost, disabled or marked
+  incoherent), its samples stay in the delay memory for N + Ng samples, so the
+  metric of the running pair changes level over about one symbol. The effect
+  on the pulse reports was not measured beyond acq_branch_quality.
 - jcs_loop's rate estimator does not follow drifts above one sample per symbol
   (97 ppm in mode 3 guard 1/4). A late error together with a clipped shift is
   not tested.
@@ -282,6 +266,14 @@ Weaknesses
   top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
   ctl.profile_symbols at 1, and the wait for a clean profile after an integer
   correction (fifth or second record after the landing window) rests on that.
+- One-symbol profiles are not used yet on the integrated design. jcs_loop
+  asks for them after the first three boundaries of TRACK, but the span input
+  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
+  transfer only once the whole store is valid, after the fourth pass. No
+  profile comes from those passes, so the lock timeline is still that of the
+  whole store (LOCKED on the record of window 5, or 6 after an integer
+  correction) and the figures of loop.rst with one-symbol profiles were
+  measured on a build with both changes (run-top_uc3_*).
 - At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
   samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
   the strongest path folds onto that path's lobe, guard centering takes the
@@ -302,6 +294,12 @@ Weaknesses
   90 samples sends guard centering to the whole store). Use case 1 in mode 3
   guard 1/8 is not affected, but a single-path channel measured from LOCKED
   would be.
+- A new error record clears err_late_q in jcs_loop. If it arrived while the
+  previous record was still being computed after its boundary, that late
+  record would issue its window command in the next interval and the new
+  record would then replace it before the boundary. Records come a symbol
+  apart and the controller needs far less, so the loop proof assumes it
+  away and jcs_loop_act_chk asserts it. No test forces it.
 - ctl.branch_good copies err.coherent of every record without hysteresis, so
   a branch near the coherence threshold can change the set of good branches
   from one symbol to the next. ctl.primary changes only after two incoherent
@@ -312,11 +310,12 @@ Weaknesses
   and gives guard centering no profile, so TRACK does not lock and times out
   after 32 windows until a pulse with a side comes (loop_ambiguous). A channel
   whose pulse never shows a side is never locked.
-- In variant D, before jcs_loop has a coherence record, jcs_acq searches on
-  branch 0 and moves to branch 1 only after 49,152 samples without a
-  confirmation. A noise-only branch 0 therefore delays acquisition by 21
-  symbols in mode 1 guard 1/8 and 4.8 in mode 3 guard 1/4, beyond the
-  12-symbol budget. Only one branch is correlated at a time.
+- jcs_acq correlates variant D at 9 bits per component. A branch weaker than
+  about 128 LSB RMS per component at the fs port, and a branch above about
+  16,000 LSB RMS, was not tested. In make acq-sweep-d two of 72 trials give a
+  frac_word up to 55 LSB (4.2e-4 carrier spacing) from the unit's reference,
+  against 2.5e-4 in acq_dual, and one trial (mode 1 guard 1/32) confirms no
+  pair within 8 symbols.
 - A late ADC strobe (7 or 8 cycles after the last one) is replaced by the
   fill of its slot and then dropped by the 6-cycle gate, so its sample is
   lost and the one before it is repeated. The dual ADC's strobes are exactly
@@ -339,13 +338,28 @@ Weaknesses
 - A branch whose error record is incoherent once, beside a coherent branch,
   restarts its warm-up, so it stays out of the combination for P symbols
   after it recovers, even if the record was a single miss near the threshold.
-- The combination weights each branch by |H_b|^2, which is maximal-ratio
-  combining only when both branches have the same noise power in carrier
-  units. A branch behind its own gain control, 20 dB below the other and
-  brought to full scale, enters with a weight close to the good branch's
-  (top_d_uc1_agc, 10.65 dB against the perfect receiver's 21 dB). A per-branch
-  noise estimate, which no unit provides yet, is needed for true maximal-ratio
-  weights.
+- jcs_eq measures a branch's noise from the change of each pilot over the P
+  symbols between two observations, after one common phase is removed. A
+  channel that changes within P symbols (Doppler, or a step of the channel
+  such as the one of use case 4) counts as noise, so that branch's weight
+  falls until the smoothing (weight 1/8) has forgotten the change. The unit
+  tests use static channels only. The same holds for a phase ramp across
+  the band while the loops still settle after LOCKED. In top_d_uc1_low
+  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
+  branch's weight is held down and the MER climbs from 10.2 dB at the first
+  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
+  against 20.75 dB for the model. Once settled the design holds 21 dB, the
+  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
+  where the model that combined by channel power alone read 12.3 dB.
+  Removing a phase slope as well as the common phase, or a smoothing that
+  follows a falling residual faster, would shorten the climb.
+- jcs_eq puts a symbol out only when a branch has a measured noise power,
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
+  one of them in LOCKED, one more than the store alone. A branch that
+  rejoins is combined one symbol later than before for the same reason
+  (eq_mrc, eq_loss).
+- At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
+  dB (P = 4095).
 - At a channel step, the window whose own error record first shows the jump
   leaves without the discontinuity flag, because its packet starts before
   jcs_loop's verdict on that record arrives (stream.rst). Flagging it would

@@ -211,10 +211,23 @@ the first output symbol is therefore window 5 whenever LOCKED comes on the
 record of window 4 or earlier, and the window after the LOCKED record
 otherwise. Its packet leaves during window 6, within 12 T of the first sample.
 
-On the six trials of mode 1 guard 1/32 with jcs_eq taking the profile span
-(run-top_uc3_m1g3_0, see `Verification`_) LOCKED came 2 symbols earlier than
-with the whole store. A single path is the only channel that this timeline
-covers. With a second path the one-symbol profile either places it
+The table gives the lock times measured on use case 3 (run-top_uc3_<pair>_<trial>)
+with one-symbol profiles, on a build that connects the scanner's span input and
+lets jcs_eq send a transfer after k passes (known_issues.rst). The figures in
+symbols are counted from the first sample.
+
+============== ==========================================
+Pair           LOCKED after, trials 0 to 5 (symbols)
+============== ==========================================
+mode 1, 1/4    10.81 9.68 7.34 9.88 9.79 10.64
+mode 1, 1/8    11.21 9.31 7.91 10.18 10.34 9.12
+mode 2, 1/4    9.64 9.46 7.49 9.69 9.06 9.51
+mode 2, 1/8    9.15 10.58 8.04 9.81 9.31 9.92
+mode 3, 1/4    9.89 9.67 9.35 9.24 9.96 9.38
+mode 3, 1/8    9.91 9.78 9.23 9.36 10.03 9.28
+============== ==========================================
+
+A single path is the only channel that this timeline covers. With a second path the one-symbol profile either places it
 (guards 1/32 and 1/16) and guard centering walks r as in `TRACK budget`_, or
 cannot place it (guards 1/8 and 1/4), and guard centering waits for the profile
 of the whole store, which comes with the record of window 5 (6 after an integer
@@ -416,8 +429,10 @@ Profile span
 ------------
 
 ctl.profile_symbols tells jcs_eq how many of the newest symbols' pilots the
-grid transfer carries (0 for the whole store), and the scanner of jcs_pilot
-sweeps one period of the resulting profile around the strongest path. The
+grid transfer carries (0 for the whole store), and the path scanner of
+jcs_pilot sweeps one period of the resulting profile around the strongest path
+(the scanner's span input and jcs_eq's transfer after k passes are not on the
+integrated design yet, known_issues.rst). The
 pilots of one symbol sit on every P-th grid carrier, so their profile repeats
 every N/12 samples at a spacing of 12, against N/3 for the whole store. A
 carrier-phase difference between the symbols of the store puts aliases of the
@@ -750,19 +765,20 @@ mode 3).
 Make target             Mode   Offset   Mean error     RMS error      Rate against Latency
                                         (last 20)      (last 20)      the offset   residue
 ======================= ====== ======== ============== ============== ============ ============
-run-drift_m1_pos        1      +20 ppm  +0.0002 sample 0.0011 sample  +0.06%       0.0017
+run-drift_m1_pos        1      +20 ppm  -0.0000 sample 0.0010 sample  +0.06%       0.0016
 run-drift_m1_neg        1      -20 ppm  +0.0003 sample 0.0013 sample  -0.10%       0.0026
 run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%       0.0066
 run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
-Every run locks on the record of window 4. The errors are symmetric in sign and
-settle to zero mean, so the loop is of type 2 for the sampling drift with the
-Farrow rate absorbing the offset. In mode 3 the first windows after lock are
-0.04 to 0.10 sample off while the slope average fills, because the first
-correction is made before any slope is known. The
-asymmetry of the earlier top-level runs (mean error -1.04 samples at -20 ppm)
-is not reproduced by jcs_loop and jcs_ddc together.
+The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun
+with the predicted-error lock). The errors are symmetric in sign and settle to
+zero mean, so the loop is of type 2 for the sampling drift with the Farrow rate
+absorbing the offset. In mode 3 the first windows after lock are 0.04 to 0.10
+sample off while the slope average fills, because the first correction is made
+before any slope is known. The asymmetry of the earlier top-level runs (mean
+error -1.04 samples at -20 ppm) is not reproduced by jcs_loop and jcs_ddc
+together.
 
 The reconfiguration rules of use case 2 that concern the unit are checked as
 follows. A gain-set switch changes no actuator and keeps every integrator
