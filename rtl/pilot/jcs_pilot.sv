@@ -399,6 +399,8 @@ module jcs_pilot
       .threshold (cfg.cfg.gc_threshold),
       .mode      (read_mode),
       .shift     (read_shift),
+      .period    (sym.period),
+      .span      (ctl.profile_symbols),
       .taken     (prof_taken),
       .result_new(prof_new),
       .first     (prof_first),

@@ -14,6 +14,8 @@ module jcs_pilot_scan
     input  logic        [         7:0] threshold,
     input  mode_e                      mode,
     input  logic        [PSHIFT_W-1:0] shift,
+    input  logic        [         2:0] period,
+    input  logic        [         1:0] span,
     input  logic                       taken,
     output logic                       result_new,
     output logic signed [ SHIFT_W-1:0] first,
@@ -86,27 +88,50 @@ module jcs_pilot_scan
   logic  [      PW-1:0] peak;
   mode_e                held_mode;
   logic  [PSHIFT_W-1:0] held_shift;
+  logic  [         2:0] held_period;
+  logic  [         1:0] held_span;
   logic  [  GRID_W-1:0] peak_index;
   logic  [   THR_W-1:0] peak_threshold;
 
   // ---------------------------------------------------------------------------
   // Pass 2: one sweep in delay order around the strongest bin
   // ---------------------------------------------------------------------------
-  logic  [    GRID_W:0] sweep;
-  logic                 sweep_read;
-  logic  [         1:0] read_pipe;
-  logic  [  GRID_W-1:0] read_offset    [2];
-  logic  [      PW-1:0] ram_rdata;
-  logic  [      PW-1:0] read_power;
-  logic                 found;
-  logic  [  GRID_W-1:0] first_offset;
-  logic  [  GRID_W-1:0] last_offset;
-  logic                 significant;
-  logic                 ram_en;
-  logic                 ram_we;
-  logic  [  GRID_W-1:0] ram_addr;
+  // A profile from the newest k of P symbols repeats every GRID_N k / P bins,
+  // so the sweep covers one period centred on the strongest bin
+  function automatic logic [GRID_W:0] sweep_half(logic [2:0] p, logic [1:0] k);
+    case ({
+      p, k
+    })
+      {3'd2, 2'd1} : return (GRID_W + 1)'(HALF / 2);
+      {3'd3, 2'd1} : return (GRID_W + 1)'(HALF / 3);
+      {3'd3, 2'd2} : return (GRID_W + 1)'(2 * HALF / 3);
+      {3'd4, 2'd1} : return (GRID_W + 1)'(HALF / 4);
+      {3'd4, 2'd2} : return (GRID_W + 1)'(HALF / 2);
+      {3'd4, 2'd3} : return (GRID_W + 1)'(3 * HALF / 4);
+      default:       return (GRID_W + 1)'(HALF);
+    endcase
+  endfunction
 
-  assign sweep_read  = (state == SCAN_SWEEP) && !sweep[GRID_W];
+  logic [  GRID_W:0] half_span;
+  logic [  GRID_W:0] sweep_first;
+  logic [  GRID_W:0] sweep_end;
+  logic [  GRID_W:0] sweep;
+  logic              sweep_read;
+  logic [       1:0] read_pipe;
+  logic [GRID_W-1:0] read_offset  [2];
+  logic [    PW-1:0] ram_rdata;
+  logic [    PW-1:0] read_power;
+  logic              found;
+  logic [GRID_W-1:0] first_offset;
+  logic [GRID_W-1:0] last_offset;
+  logic              significant;
+  logic              ram_en;
+  logic              ram_we;
+  logic [GRID_W-1:0] ram_addr;
+
+  assign sweep_first = (GRID_W + 1)'(HALF) - half_span;
+  assign sweep_end   = (GRID_W + 1)'(HALF) + half_span;
+  assign sweep_read  = (state == SCAN_SWEEP) && (sweep < sweep_end);
   assign significant = ({read_power, 8'd0} >= peak_threshold);
   assign ram_en      = p3_valid || sweep_read;
   assign ram_we      = p3_valid;
@@ -199,7 +224,7 @@ module jcs_pilot_scan
             if (read_pipe[1] && significant) begin
               found <= 1'b1;
             end
-            if (sweep[GRID_W] && (read_pipe == '0)) begin
+            if ((sweep >= sweep_end) && (read_pipe == '0)) begin
               state       <= SCAN_CONVERT;
               conv_start  <= 1'b1;
               conv_second <= 1'b0;
@@ -224,12 +249,15 @@ module jcs_pilot_scan
     end
   end
 
-  // The conversion uses the symbol parameters of the profile's first point
+  // The conversion and the sweep use the parameters of the profile's first point
   always_ff @(posedge clk) begin
     if (p3_valid && (state != SCAN_COLLECT)) begin
-      held_mode  <= mode;
-      held_shift <= shift;
+      held_mode   <= mode;
+      held_shift  <= shift;
+      held_period <= period;
+      held_span   <= span;
     end
+    half_span <= sweep_half(held_period, held_span);
   end
 
   always_ff @(posedge clk) begin
@@ -242,7 +270,7 @@ module jcs_pilot_scan
     end
     peak_threshold <= THR_W'(peak) * THR_W'(threshold);
     if (state != SCAN_SWEEP) begin
-      sweep <= '0;
+      sweep <= sweep_first;
     end else if (sweep_read) begin
       sweep <= sweep + 1'b1;
     end
