@@ -256,8 +256,8 @@ why TRACK may
 run 32 windows while the carrier and pattern detectors are locked. A lost
 signal unlocks the pattern detector, so it still ends TRACK after 16 windows.
 In top_c_quarter_late (r walks to -800 samples after an integer correction)
-LOCKED came on the record of window 19, and in top_c_sweep_600 (r to -300) on
-the record of window 14 (make run-top_c_quarter_late, run-top_c_sweep_600).
+LOCKED came 23.9 symbols after the first sample, and in top_c_sweep_600 (r to
+-300) 18.1 symbols after it (make run-top_c_quarter_late, run-top_c_sweep_600).
 
 Timing controller
 =================
@@ -521,9 +521,9 @@ PHASE leave it unchanged, so the primary branch does not change while the
 pattern is still unknown.
 
 ctl.primary names the branch that a unit takes first where it needs one, for
-example the grid branch of jcs_eq. It takes acq.peak_branch, the branch with
-the larger correlation energy at the confirmed peak, at every acq.confirmed and
-acq.change. From then on the error records judge it: when a record in TRACK or
+example the grid branch of jcs_eq. It returns to branch 0 at every
+acq.confirmed and acq.change (acq.peak_branch is not used, known_issues.rst).
+From then on the error records judge it: when a record in TRACK or
 LOCKED finds the primary branch incoherent and another branch coherent, and
 the record before it did the same, the lowest-numbered coherent branch becomes
 primary. A record that does not meet the condition clears the count, and no
@@ -705,7 +705,7 @@ short      one-symbol profiles at guards 1/32 and 1/16, mode 1,       profile_sy
            ppm, and a path at -60 samples at guard 1/16 before and    ignored, r held without a side, -55.5 samples
            after the pulse shows a side                               with the side (target -55.5)
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
-           SEARCH, primary branch from peak_branch and coherence      only, all ones after SEARCH, primary moved after two
+           SEARCH, primary branch from coherence                      only, all ones after SEARCH, primary moved after two
                                                                       incoherent records in a row only
 waitprof   guard 1/4 with the pulse wider after (echo) and            LOCKED on record 10 in all three, after guard
            symmetric, guard 1/32 with the pulse wider after, first    centering has settled
@@ -771,14 +771,13 @@ run-drift_m3_pos        3      +20 ppm  -0.0004 sample 0.0028 sample  +0.10%    
 run-drift_m3_neg        3      -20 ppm  +0.0003 sample 0.0036 sample  +0.06%       0.0061
 ======================= ====== ======== ============== ============== ============ ============
 
-The mode 1 runs lock on the record of window 3 (the mode 3 runs were not rerun
-with the predicted-error lock). The errors are symmetric in sign and settle to
-zero mean, so the loop is of type 2 for the sampling drift with the Farrow rate
-absorbing the offset. In mode 3 the first windows after lock are 0.04 to 0.10
-sample off while the slope average fills, because the first correction is made
-before any slope is known. The asymmetry of the earlier top-level runs (mean
-error -1.04 samples at -20 ppm) is not reproduced by jcs_loop and jcs_ddc
-together.
+Every run locks on the record of window 3. The errors are symmetric in sign and
+settle to zero mean, so the loop is of type 2 for the sampling drift with the
+Farrow rate absorbing the offset. In mode 3 the first windows after lock are
+0.04 to 0.10 sample off while the slope average fills, because the first
+correction is made before any slope is known. The asymmetry of the earlier
+top-level runs (mean error -1.04 samples at -20 ppm) is not reproduced by
+jcs_loop and jcs_ddc together.
 
 The reconfiguration rules of use case 2 that concern the unit are checked as
 follows. A gain-set switch changes no actuator and keeps every integrator
