@@ -380,11 +380,17 @@ module jcs_eq
     end
   end
 
+  // A profile of the newest k passes needs only k passes of the store
+  logic span_ready;
+
+  assign span_ready = (ctl.profile_symbols != '0) &&
+      (warm_next[primary] >= COUNT_W'(ctl.profile_symbols));
+
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.restart) begin
       pass_grid <= 1'b0;
     end else if (accept) begin
-      pass_grid <= tracking && (warm_next[primary] >= period) && !grid_busy;
+      pass_grid <= tracking && !grid_busy && ((warm_next[primary] >= period) || span_ready);
     end
   end
 
