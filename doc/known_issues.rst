@@ -75,6 +75,14 @@ The table lists the tests and figures that miss the requirements.
        against the model's 20.27 dB (same run set). Both still fail on the RMS
        timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
        windows 0.0260 and 0.0255), which is the timing loop's.
+   * - top_d_uc1_noise
+     - Variant D use case 1 with branch 1 at noise only (make acceptance):
+       the MER is unchanged, but the CSI spread against the model's combined
+       SNR is 1.34 dB RMS against the 1 dB limit since the timing lock in
+       TRACK judges the Smith-predicted error (b2824a4). The run before it
+       (dc66d7c) gave 0.46 dB. Setting ctl.primary to branch 0 at
+       confirmation changed nothing, so the cause is probably the earlier
+       LOCKED and the noise measurement that starts with it, not confirmed.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -199,12 +207,28 @@ Features not yet built or not tested
   between two boundaries and none while the controller still works on the
   previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
   proved at the top level.
-- make pnr was not run. Variant D has 421,567 cells after synthesis, far past
-  what the flow lays out in a working day, and no unit-by-unit or
-  reduced-size layout configuration exists yet. No layout, post-layout
-  timing, fast-corner hold check or gate-level simulation exists. The timing
-  figures in implementation.rst are synthesis figures with ideal clocks, and
-  paths from rst_n are not timed there.
+- No unit is laid out. make pnr UNIT=<unit> lays out one unit from the one
+  config.mk and SDC (implementation.rst, section "Layout"). The jcs_loop run
+  (variant S, 23,120 cells) was stopped in its first detailed-routing pass,
+  at 80% with 2,694 violations open, after 2.3 hours on a machine shared
+  with the simulation runs. After global routing it had +429 ps setup slack
+  at the slow corner and +0.1 ps hold slack at the fast corner, with no
+  negative slack (make pnr-sta UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The
+  layouts of jcs_csr, jcs_fft and jcs_ddc were not started. So no unit has
+  a measured router DRC count, routed-net count or post-route slack.
+- jcs_acq (70,990 cells), jcs_pilot (87,282) and jcs_eq (71,370) are above
+  the size the flow lays out on this machine and were not laid out. Their
+  largest contributors are listed in implementation.rst (make contributors).
+  Sharing their CORDICs and combiner over several cycles would need a ready
+  signal on the carrier interface, because jcs_fft reads out one carrier per
+  cycle.
+- The synthesized netlist has not passed the top-level test (make gate-top).
+  Flattening the netlist for Verilator stops at a net that synthesis
+  removed (sync_bus.running), so the simulator was never built.
+- make gate-reset (Icarus from X) found m_axis_tuser and m_axis_tlast
+  unknown after reset, because their registers had no reset. They are reset
+  now. The netlist run of make gate-reset after that fix is given in
+  implementation.rst, section "Gate level", where it was made.
 
 Weaknesses
 ==========
@@ -376,12 +400,6 @@ Weaknesses
   from one symbol to the next. ctl.primary changes only after two incoherent
   records of the primary branch in a row. Both rest on the coherence flag
   alone, because jcs_err_if carries no graded quality per branch.
-- ctl.primary starts from branch 0 at each confirmation instead of
-  acq.peak_branch. With acq.peak_branch, top_d_uc1_noise (branch 1 at noise
-  only) failed its CSI check (spread 1.34 dB RMS against the limit of 1 dB,
-  0.46 dB with branch 0), and the cause was not found before this landing.
-  A noise-only branch 0 therefore stays primary until two records find it
-  incoherent and branch 1 coherent.
 - At guard 1/4, an ambiguous profile path with no side from the guard
   correlation (pulse extents within Ng/8 of each other) leaves r where it is
   and gives guard centering no profile, so TRACK does not lock and times out

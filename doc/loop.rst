@@ -524,9 +524,9 @@ PHASE leave it unchanged, so the primary branch does not change while the
 pattern is still unknown.
 
 ctl.primary names the branch that a unit takes first where it needs one, for
-example the grid branch of jcs_eq. It returns to branch 0 at every
-acq.confirmed and acq.change (acq.peak_branch is not used, known_issues.rst).
-From then on the error records judge it: when a record in TRACK or
+example the grid branch of jcs_eq. At every acq.confirmed and acq.change it
+takes acq.peak_branch, the branch with the larger correlation energy at the
+confirmed peak. From then on the error records judge it: when a record in TRACK or
 LOCKED finds the primary branch incoherent and another branch coherent, and
 the record before it did the same, the lowest-numbered coherent branch becomes
 primary. A record that does not meet the condition clears the count, and no

@@ -588,10 +588,10 @@ module jcs_loop
       ev_unlock_q <= 1'b0;
       verdict_q   <= 1'b0;
 
-      // Each confirmed pair starts from branch 0 until the error records
-      // judge the branches
+      // Each confirmed pair starts from the branch of larger correlation
+      // energy until the error records judge the branches
       if (acq.confirmed || acq.change) begin
-        primary_q      <= '0;
+        primary_q      <= acq.peak_branch;
         switch_count_q <= '0;
       end
 
