@@ -236,8 +236,8 @@ DR-13 replaces that of DR-4.
        used only when it shows a single path, and any other path sends guard
        centering to the whole store. The timing lock detector of TRACK judges
        the Smith-predicted error (loop.rst, section Acquisition timeline).
-     - top_echo_m1g32 (-6 dB echo at 57.6 samples, ISI-free from the first
-       locked symbol), loop_short, loop_waitprof and loop_timeline (unit), use
+     - top_echo_m1g32_weak (this channel at 5 dB, ISI-free from the first
+       locked symbol), top_echo_m1g32 (-6 dB echo at 57.6 samples), loop_short, loop_waitprof and loop_timeline (unit), use
        case 3 (top_uc3, known issue).
    * - DR-17
      - An early LOCKED with a pilot store not yet full: output starts with

@@ -74,9 +74,9 @@ SciPy.
 | make elab | Yosys read_slang on both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test | every unit test, the use-case figures at full size and every other top-level feature at a short size, as parallel fixed-seed jobs; prints `N passed, N failed` |
 | make acceptance | the corner set, the echo-delay sweep and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
-| make formal | SymbiYosys proofs of the commit sequencer and the pilot-table engine |
+| make formal | SymbiYosys proofs of eight properties: the commit sequencer and table engine of jcs_csr, the Farrow advance of jcs_ddc, the window spacing of jcs_acq, the collector accounting of jcs_fft, the carrier order of jcs_pilot, the actuator rule of jcs_loop and the output stream and accounting of jcs_eq (doc/verification.rst) |
 | make mutants | the mutant table's faults, each on a copy, against its unit's tests |
-| make coverage | line, branch and cover-point coverage per unit against 90% (outside CI) |
+| make coverage | line, branch and cover-point coverage per unit against 90%, unit tests and a short top-level set (outside CI, not run to its end on this tree) |
 | make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
 | make ram-map | macro tiling test of the RAM wrapper |
 | make pnr UNIT=jcs_loop | the OpenROAD flow of one unit through routing, timed at both corners and checked by scripts/pnr_check (outside CI) |
