@@ -23,7 +23,9 @@ $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC) $(wildcard $(TB_DIR)/*.
 # CI tests
 # -----------------------------------------------------------------------------
 # Feature runs end a few windows after LOCKED (+end_after_lock), so they cost
-# little more than their lock. The use cases run at full size.
+# little more than their lock. The use cases run at full size. The pair runs
+# play their whole file, because the model can lock several windows after the
+# design and both must put out the symbols that are compared.
 TOP_PAIRS := $(foreach m,1 2,$(foreach g,0 1 2 3,top_pair_m$(m)g$(g)))
 M3_PAIRS  := $(foreach g,0 1 2 3,top_pair_m3g$(g))
 TOP_TESTS := top_static_m3g8 top_stream top_reset top_echo_m1g32 $(TOP_PAIRS) $(M3_PAIRS) \
@@ -58,7 +60,7 @@ run-top_echo_m1g32: $(TOP_SIM)
 $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	@scripts/run_test top_pair_m$* $(TOP_RUN) top_pair_m$* pair_m$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=2 +model_margin_db=1.0 \
-	  +end_after_lock=6 +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
+	  +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, one process per trial
