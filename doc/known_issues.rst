@@ -75,14 +75,19 @@ The table lists the tests and figures that miss the requirements.
        against the model's 20.27 dB (same run set). Both still fail on the RMS
        timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
        windows 0.0260 and 0.0255), which is the timing loop's.
-   * - top_d_uc1_noise
-     - Variant D use case 1 with branch 1 at noise only (make acceptance):
-       the MER is unchanged, but the CSI spread against the model's combined
-       SNR is 1.34 dB RMS against the 1 dB limit since the timing lock in
-       TRACK judges the Smith-predicted error (b2824a4). The run before it
-       (dc66d7c) gave 0.46 dB. Setting ctl.primary to branch 0 at
-       confirmation changed nothing, so the cause is probably the earlier
-       LOCKED and the noise measurement that starts with it, not confirmed.
+   * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
+     - The CSI of variant D leaves the model's combined SNR by more than the
+       1 dB RMS that check_d.py allows, while MER and timing pass. With the
+       timing lock of TRACK on the Smith-predicted error (b2824a4),
+       top_d_uc1_noise gives a spread of 1.34 dB against 0.46 dB before it.
+       With one-symbol profiles and the primary branch from the peak branch
+       (this tree), top_d_uc1_pos gives 1.37 dB (MER 25.14 dB against the
+       model's 25.04 dB and the ideal receiver's 25.32 dB, RMS timing error
+       0.0084 samples) and top_d_rejoin_b0 1.02 dB (MER 22.14 dB against
+       22.19 dB), where both passed before. The probable cause, not
+       confirmed, is that LOCKED now comes several windows before the model's,
+       so the noise measurement of jcs_eq, which starts with LOCKED, averages
+       residuals of loops that are still settling, and the model's does not.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
