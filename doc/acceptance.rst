@@ -81,14 +81,14 @@ measured and the make target that measured it.
 ===== ========================================== ============================================= ================
 Use   Target                                     Measured                                      Make target
 ===== ========================================== ============================================= ================
-1     RMS timing error under 1/16 sample over    0.0101 samples at +20 ppm and 0.0087          run-top_uc1_pos,
+1     RMS timing error under 1/16 sample over    0.0096 samples at +20 ppm and 0.0074          run-top_uc1_pos,
       40 symbols after lock                      samples at -20 ppm, pass                      run-top_uc1_neg
-1     MER within 0.5 dB of the model             20.87 dB against 20.84 dB (+20 ppm) and       run-top_uc1_pos,
-                                                 20.85 dB against 20.84 dB (-20 ppm), pass     run-top_uc1_neg
-1     MER within 1.5 dB of the float receiver    -0.09 dB (+20 ppm) and -0.09 dB (-20 ppm),    run-top_uc1_pos,
+1     MER within 0.5 dB of the model             20.85 dB against 20.85 dB (+20 ppm) and       run-top_uc1_pos,
+                                                 20.87 dB against 20.85 dB (-20 ppm), pass     run-top_uc1_neg
+1     MER within 1.5 dB of the float receiver    -0.11 dB (+20 ppm) and -0.07 dB (-20 ppm),    run-top_uc1_pos,
       with perfect timing and frequency          pass                                          run-top_uc1_neg
-3     correct mode and guard and LOCKED within   57 of 72 trials (79.2%), mode and guard       run-top_uc3
-      12 symbols in at least 95% of trials       right in all, fail
+3     correct mode and guard and LOCKED within   71 of 72 trials (98.6%), mode and guard       run-top_uc3
+      12 symbols in at least 95% of trials       right in all, pass (m1g1_1 at 14.37)
 4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4
       40-sample step
 4     overshoot under 25%                        0.25%, pass                                   run-top_uc4
@@ -96,10 +96,13 @@ Use   Target                                     Measured                       
       of a jump leaves flagged (stream.rst)      window after the step, need not be)
 ===== ========================================== ============================================= ================
 
-Use case 3 locked in 70 of 72 trials (97.2%) on b5c7b80, before LOCKED was
-made to wait for a clean delay profile at every guard. That rule keeps the
-window inside the ISI-free region with a long echo and costs about two
-symbols of lock time (known-issues list).
+LOCKED still waits at every guard for a delay profile that has settled guard
+centering, but in the first windows of TRACK the profile comes from the
+newest symbol's pilots alone (loop.rst). Use case 3 locked after 7.22 to
+11.55 symbols (median 9.57) in 71 trials. The miss, m1g1_1, returned from
+FREQ to SEARCH once and locked after 14.37 symbols. The figures of use cases
+1 and 3 come from make test on this tree, and those of use case 4 from an
+earlier run of this release.
 
 Use case 1 gave the same figures on 886405c. At +20 ppm the error is
 largest in the first symbols after lock, while the Farrow rate estimate still

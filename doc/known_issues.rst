@@ -17,35 +17,13 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_uc3
-     - Use case 3: 57 of 72 trials (79.2%) reach LOCKED with the right mode and
-       guard within 12 symbols, against 95% (make test, run-top_uc3). Every
-       trial found the right pair. Thirteen misses lock after 12.03 to 13.14
-       symbols and m3g3_1 never locks in its 14 symbols (a false mode 1
-       confirmation first, then false profile paths at 5 dB that move r).
-       LOCKED waits at every guard until guard centering has settled on a
-       clean delay profile, because a lock taken at half guard before the
-       first profile breaks the ISI-free invariant with a long echo
-       (top_echo_m1g32, top_c_sweep_600 and top_c_sweep_900). The first clean
-       profile comes with the record of window 5, or 6 after an integer
-       correction, and sets the lock time. The best figure of this release,
-       70 of 72 (97.2%, run-top_uc3 on b5c7b80), was measured with the earlier
-       rule that let LOCKED come before the first profile below guard 1/4,
-       which failed those three echo tests. A profile from a partly refreshed
-       store, or a lock condition that tells an echo from noise at every
-       guard, would give the time back. jcs_loop now asks for one-symbol
-       profiles in the first windows of TRACK and judges the timing lock on
-       the predicted error, but on the integrated design no one-symbol profile
-       arrives yet (entry under Weaknesses), so the lock time is unchanged and
-       the figure was not measured again. On a build that connects the
-       scanner's span input and sends the grid after k passes, 57 of the 58
-       trials run locked within 12 symbols: the 36 of modes 1 to 3 at guards
-       1/4 and 1/8 (7.34 to 11.21 symbols, loop.rst), the 12 of mode 3 at
-       guards 1/16 and 1/32 except m3g3_1, which never locked as before,
-       trials 0 to 2 of mode 2 at guard 1/32, and on an earlier build of the
-       same rule the six of mode 1 at guard 1/16 (8.91 to 10.32) and m1g3_0
-       (9.83). Mode 2 at guard 1/16, trials 3 to 5 of mode 2 and 1 to 5 of
-       mode 1 at guard 1/32 were not run on that build.
+   * - top_pair_m3g0
+     - Mode 3 guard 1/4 clean pair: in make test of this tree the run ended
+       six windows after LOCKED, before the model's first output symbol, so
+       no symbol was compared and the test failed. The pair runs now play
+       their whole file (dv/tb/top.mk), which was not rerun for this pair
+       before landing. top_pair_m2g0 failed the same way and passes with the
+       whole file.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
@@ -366,14 +344,6 @@ Weaknesses
   top_c_quarter_late, top_pair_m1g3), or from window k - 1 alone with
   ctl.profile_symbols at 1, and the wait for a clean profile after an integer
   correction (fifth or second record after the landing window) rests on that.
-- One-symbol profiles are not used yet on the integrated design. jcs_loop
-  asks for them after the first three boundaries of TRACK, but the span input
-  of the path scanner is not connected in jcs_pilot, and jcs_eq sends a grid
-  transfer only once the whole store is valid, after the fourth pass. No
-  profile comes from those passes, so the lock timeline is still that of the
-  whole store (LOCKED on the record of window 5, or 6 after an integer
-  correction) and the figures of loop.rst with one-symbol profiles were
-  measured on a build with both changes (run-top_uc3_*).
 - At guards 1/8 and 1/4 the one-symbol profile of TRACK repeats every N/12
   samples, inside the guard. An echo within N/1024 of a multiple of N/12 from
   the strongest path folds onto that path's lobe, guard centering takes the
