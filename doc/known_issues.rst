@@ -27,8 +27,8 @@ The table lists the tests and figures that miss the requirements.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
-       symbols against the 12 the test allows, for the reason given for
-       top_uc3. top_c_seeds_m1 passes.
+       symbols against the 12 the test allows, before one-symbol profiles
+       (make acceptance, not rerun since). top_c_seeds_m1 passes.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
@@ -76,7 +76,7 @@ The table lists the tests and figures that miss the requirements.
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
        and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
-       timeline that makes top_uc3 miss (run before 057cf38).
+       timeline before one-symbol profiles (run before 057cf38).
        top_d_acq_quiet, one branch at noise only: 0 of 12 trials. Every
        trial confirms the right pair
        after five symbols, but FREQ times out and returns to SEARCH (m1g3,
