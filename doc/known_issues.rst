@@ -66,6 +66,16 @@ The table lists the tests and figures that miss the requirements.
        confirmed, is that LOCKED now comes several windows before the model's,
        so the noise measurement of jcs_eq, which starts with LOCKED, averages
        residuals of loops that are still settling, and the model's does not.
+   * - top_shift_commit
+     - A commit landed with an integer window shift, variant S (make test):
+       the landing and its flag pass, but the CSI spread against the model is
+       1.37 dB RMS against the 1 dB limit, and design and model both give
+       7.64 dB MER where the perfect receiver gives 26.74 dB, as in
+       top_cross_d_skip. Both runs move the window by phase steps or shifts
+       on a channel with a delay step, and the probable cause, not
+       confirmed, is the noise measurement of the noise-weighted equalizer
+       over stored pilots that span the step, in design and model alike. It
+       passed before that equalizer.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
