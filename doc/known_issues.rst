@@ -220,8 +220,7 @@ Features not yet built or not tested
   removed (sync_bus.running), so the simulator was never built.
 - make gate-reset (Icarus from X) found m_axis_tuser and m_axis_tlast
   unknown after reset, because their registers had no reset. They are reset
-  now. The netlist run of make gate-reset after that fix is given in
-  implementation.rst, section "Gate level", where it was made.
+  now, but make gate-reset was not run again on a new netlist.
 
 Weaknesses
 ==========

@@ -157,7 +157,7 @@ was measured before the last change of the units it depends on says so.
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Layout, one unit at a time | every net routed, no DRC violation, no negative slack at WC and BC | none finished; jcs_loop stopped in detailed routing, +429 ps setup (WC) and +0.1 ps hold (BC) after global routing | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
-| Netlist from X in Icarus, control outputs after reset | all known | GATE_RESET | gate-reset |
+| Netlist from X in Icarus, control outputs after reset | all known | on the netlist of 61303a4: tvalid, pready, pslverr and irq known, tuser and tlast unknown until the first beat (missed); both are reset now, the netlist run was not repeated | gate-reset |
 | Netlist in the top-level testbench | passes | not run, flattening stops at a removed net (failed) | gate-top |
 
 The synthesis figures are taken with ideal clocks and no wires.
