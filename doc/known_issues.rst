@@ -17,13 +17,6 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_pair_m3g0
-     - Mode 3 guard 1/4 clean pair: in make test of this tree the run ended
-       six windows after LOCKED, before the model's first output symbol, so
-       no symbol was compared and the test failed. The pair runs now play
-       their whole file (dv/tb/top.mk), which was not rerun for this pair
-       before landing. top_pair_m2g0 failed the same way and passes with the
-       whole file.
    * - top_c_seeds_m2
      - Blind acquisition of mode 2 with all three seed sets loaded locks on
        the right pair with MER equal to the model (13.11 dB), but after 12.03
