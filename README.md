@@ -122,9 +122,12 @@ elaboration ended after 7 minutes. The 16 simulator builds and the unit
 tests ended after 57 minutes, of which the unit tests took 6 CPU-minutes.
 After 77 minutes, 119 of the 148 tests of make test and none of the 72 use
 case 3 trials had finished, using 20 CPU-minutes, and make formal and make
-mutants had not started, so this measurement misses the limit. No eight-core run of this
-split was made. Before the split, make test took 36 minutes on eight cores
-with about 175 CPU-minutes of simulation, 51 of them in the use case 3 trials.
+mutants had not started, so this measurement misses the limit. On eight
+cores, with the machine otherwise nearly idle, `.ci/run` on a clean clone of
+cb812f1 with an empty HOME took 36 minutes and 181 CPU-minutes up to the end
+of make test, and stopped there because four tests that were not yet on the
+known-issues list failed (they are listed now, and the pair runs play their
+whole file). make formal and make mutants were not part of that run.
 Under the same load a use case 3 trial took 17 CPU-seconds in mode 1 and a
 variant S top-level feature run 35 to 126 CPU-seconds.
 
