@@ -123,7 +123,7 @@ tests ended after 57 minutes, of which the unit tests took 6 CPU-minutes.
 After 77 minutes, 119 of the 148 tests of make test and none of the 72 use
 case 3 trials had finished, using 20 CPU-minutes, and make formal and make
 mutants had not started, so this measurement misses the limit. On eight
-cores, with the machine otherwise nearly idle, `.ci/run` on a clean clone of
+cores, with other runs keeping the load at about 10 to 13, `.ci/run` on a clean clone of
 cb812f1 with an empty HOME took 36 minutes and 181 CPU-minutes up to the end
 of make test, and stopped there because four tests that were not yet on the
 known-issues list failed (they are listed now, and the pair runs play their
