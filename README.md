@@ -154,7 +154,7 @@ was measured before the last change of the units it depends on says so.
 | Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 8 of 12 / 0 of 12, right pair in all (missed) | run-top_d_acq, run-top_d_acq_quiet |
 | jcs_acq, variant D with one branch at noise only, 72 trials | right pair | 71 of 72 within 6 symbols | acq-sweep-d |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
-| Proofs | closed | eight proofs, all unbounded; the whole jcs_fft accounting did not close and is not in make formal | formal |
+| Proofs | closed | eight proofs, all unbounded, 6.6 minutes on eight cores on 5f732f8; the whole jcs_fft accounting did not close and is not in make formal | formal |
 | Line / branch coverage, lowest unit (unit tests only) | 90% | 93.8% (jcs_loop) / 92.6% (jcs_eq); top-level phase and 22 of 68 cover points not measured | coverage |
 | Mutants | every row killed or proved equal | 17 killed, 3 proved equal, 10 not decided when the run was stopped | mutants |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
