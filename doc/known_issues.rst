@@ -167,10 +167,6 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make mutants did not finish on this release. The run was stopped after 19
-  minutes with 17 rows killed, 10 not decided (M22, M25 to M28, M30 to M34)
-  and the unmutated copy checked only for the ddc tests and pilot_s_echo.
-  M18, M20 and M29 are proved equal by dv/mutants/equiv/prove.
 - make coverage has not run to its end on this release. Its unit phase took
   20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
   and its top-level phase (eight tests) has not run since the testbench

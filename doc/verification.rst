@@ -217,24 +217,22 @@ times in its file, so both rows left, and M33 (jcs_acq, control) and M34
 (jcs_acq_corr, data) were drawn in their place. Rows whose lines only moved
 keep their text and carry the new line number.
 
-A run of make mutants with JOBS=2 was started on this release and stopped
-after 19 minutes, on a machine shared at a load average near 40, before it
-had finished. The table gives what it had decided. The run also took the
-last merge of jcs_loop into the copies of the rows started after it.
+make mutants on b1edcf4, from a clean clone on eight cores, took 8 minutes.
+Every listed test passed on the unmutated copy. M33 survived the first run on
+this tree, because only a branch that joins a running timeline reaches its
+line, and acq_rejoin, which kills it, was added to the acquisition tests of
+dv/mutants/tests.txt.
 
 ================= ===== ========================================================
 Outcome           Rows  Faults
 ================= ===== ========================================================
-Killed            17    M01 to M08, M10 to M12, M14 to M17, M21 and M23
-Proved equal      3     M18, M20 and M29 (dv/mutants/equiv/prove, rerun)
-Not decided       10    M22, M25 to M28, M30 to M34 (run stopped)
+Killed            27    every row but M18, M20 and M29
+Proved equal      3     M18, M20 and M29 (dv/mutants/equiv/prove)
 Waived            0
 Survived          0
 ================= ===== ========================================================
 
-The unmutated copy had passed the ddc tests and pilot_s_echo when the run
-was stopped, so the other kills are not yet checked against a passing
-unmutated test. M20 and M29 are proved by SAT on the mutated expression
+M20 and M29 are proved by SAT on the mutated expression
 beside its original, because the mutated bits are cut away by the width of
 the destination. M18, an extra generate pass that builds a bank whose read
 data is dropped, is proved on the whole jcs_fft_mem module with the fault

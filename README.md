@@ -156,7 +156,7 @@ was measured before the last change of the units it depends on says so.
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | eight proofs, all unbounded, 6.6 minutes on eight cores on 5f732f8; the whole jcs_fft accounting did not close and is not in make formal | formal |
 | Line / branch coverage, lowest unit (unit tests only) | 90% | 93.8% (jcs_loop) / 92.6% (jcs_eq); top-level phase and 22 of 68 cover points not measured | coverage |
-| Mutants | every row killed or proved equal | 17 killed, 3 proved equal, 10 not decided when the run was stopped | mutants |
+| Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived, 8 minutes on eight cores on b1edcf4 | mutants |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 343,654 cells, 139,726 um2, 28 macros, +827 ps | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Layout, one unit at a time | every net routed, no DRC violation, no negative slack at WC and BC | none finished; jcs_loop stopped in detailed routing, +429 ps setup (WC) and +0.1 ps hold (BC) after global routing | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
@@ -185,5 +185,5 @@ In short:
   error, and the CSI of three variant D runs leaves the model by more than
   1 dB RMS since LOCKED comes earlier.
 - No unit layout finished, the netlist has not passed the top-level test,
-  and make coverage and make mutants did not run to their end on this tree.
+  and make coverage did not run to its end on this tree.
 - CI is not shown to finish within 75 minutes on two cores.
