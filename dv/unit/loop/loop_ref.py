@@ -202,7 +202,7 @@ class LoopRef:
         self.enter_search(False, firmware=True)
 
     def confirmed(self, mode, guard, frac, peak=0):
-        self.primary, self.switch_count = 0, 0
+        self.primary, self.switch_count = peak, 0
         if self.state != SEARCH or not self.cfg.enable:
             return
         self.state = FREQ
@@ -211,7 +211,7 @@ class LoopRef:
         self.bcount = 0
 
     def change(self, peak=0):
-        self.primary, self.switch_count = 0, 0
+        self.primary, self.switch_count = peak, 0
         if self.state != SEARCH:
             self.enter_search(True)
 
@@ -1319,21 +1319,23 @@ def scenario_quality(b, fails):
     b.ref.reset()
     b.reset()
     b.confirm(0, 1, 0, 0.0, peak=1)
-    check(r.primary == 0, "primary at branch 0 after the confirmation", fails)
-    b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1, coherent=2)
-    check(r.primary == 0, "records outside TRACK leave the primary", fails)
-    b.symbol_step(coherent=2)
-    check(r.primary == 0, "one incoherent record keeps the primary", fails)
+    check(r.primary == 1, "primary at the peak branch after the confirmation", fails)
+    b.symbol_step(ioff=0, ioff_ok=1, phase=0, phase_ok=1, coherent=1)
+    check(r.primary == 1, "records outside TRACK leave the primary", fails)
+    b.symbol_step(coherent=1)
+    check(r.primary == 1, "one incoherent record keeps the primary", fails)
     b.symbol_step(coherent=3)
-    b.symbol_step(coherent=2)
-    check(r.primary == 0, "an interrupted run keeps the primary", fails)
-    b.symbol_step(coherent=2)
-    check(r.primary == 1, "two incoherent records in a row move the primary", fails)
+    b.symbol_step(coherent=1)
+    check(r.primary == 1, "an interrupted run keeps the primary", fails)
+    b.symbol_step(coherent=1)
+    check(r.primary == 0, "two incoherent records in a row move the primary", fails)
     b.symbol_step(coherent=0)
     b.symbol_step(coherent=0)
-    check(r.primary == 1, "no coherent branch keeps the primary", fails)
+    check(r.primary == 0, "no coherent branch keeps the primary", fails)
     b.change(peak=1)
-    check(r.primary == 0, "acq.change returns the primary to branch 0", fails)
+    check(r.primary == 1, "acq.change takes the peak branch", fails)
+    b.change(peak=0)
+    check(r.primary == 0, "a second acq.change takes the new peak branch", fails)
 
 
 def scenario_ambiguous(b, fails):
