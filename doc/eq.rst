@@ -184,35 +184,68 @@ with sigma^2 the noise power of one carrier observation. Both observations
 are pilots, so the boost and the sign are already removed from the
 comparison, and sigma^2 is the noise power of a data carrier as well.
 
-R and Np are smoothed over the measuring passes of the branch by a first-order
-filter, and the noise power is their ratio::
+R and Np are smoothed over the measuring passes of the branch by a
+first-order filter whose gain falls as measurements accumulate, and the noise
+power is their ratio::
 
-    first measurement:   Rs = R,                    Ns = Np
-    later measurements:  Rs = Rs + (R - Rs) / 8,    Ns = Ns + (Np - Ns) / 8
+    Rs = Rs + (R - Rs) * 2^-k,    Ns = Ns + (Np - Ns) * 2^-k
+
+    k = min(3, floor(log2 m)),    m = n for n <= P,   m = n - P for n > P
 
     sigma_b^2 = Rs / (2 Ns),    w_b = 1 / sigma_b^2 = 2 Ns / Rs
 
-The ratio of the two smoothed sums is the mean residual per pilot over the
-recent passes, weighted by their pilot counts, and it needs one reciprocal
-per branch and pass and no division by Np.
+where n counts the measuring passes of the branch since its noise power was
+last dropped (n = 1 for the first) and P is the warm-up length of section
+"Store rotation". With k = 0 the filter is loaded (Rs = R, Ns = Np), which
+happens at n = 1 and again at n = P + 1. The gains for m = 1, 2 to 3, 4 to 7
+and from 8 on are 1, 1/2, 1/4 and 1/8. The ratio of the two smoothed sums is
+the mean residual per pilot over the recent passes, weighted by their pilot
+counts, and it needs one reciprocal per branch and pass and no division by Np.
+
+The first P measurements compare pilots with entries written before LOCKED,
+while the loops were still settling, and they read up to several times the
+noise power. They give the branch a provisional
+weight, and the filter is loaded again from measurement P + 1, the first whose
+entries were all written in LOCKED. The falling gain then leaves the first
+values within a few passes, so a receiver that reaches LOCKED a few windows
+earlier or later comes to nearly the same noise power.
 
 A pass measures branch b when all of the following hold: the pass starts in
 LOCKED, the store of b is valid for the pass (section "Equalizer and
 combining"), the pass does not restart the warm-up count of b, b brought beats
-in the pass, and the pass is not cut by a restart. Every pilot of b in the pass
-then enters the sums, so every S(g) is an entry written within the branch's
-current warm-up. The branch has a measured noise power from the end of its
-first measuring pass. It loses it at every pass that starts outside LOCKED
-and whenever its warm-up count is cleared or restarted, and the next
-measurement is then loaded directly. In TRACK the loops still move the window
-and the carrier, and the residual of a strong branch reads many times its
-noise power then. Loaded into the filter, such a value would hold the strong
-branch's weight down for about 30 passes, so the measurement waits for
-LOCKED. The weight of a
-branch is taken when the first beat of a pass is accepted, so a measurement
-is used from the next pass on. The update ends at most 400 cycles after the
-last beat of the measuring pass, and the next pass must not start earlier
-(the bound checker asserts it).
+in the pass, the pass is not cut by a restart, and the pass does not follow a
+jump (below). Every pilot of b in the pass then enters the sums, so every S(g)
+is an entry written within the branch's current warm-up. The branch has a
+measured noise power from the end of its first measuring pass. It loses it at
+every pass that starts outside LOCKED and whenever its warm-up count is
+cleared or restarted, and n then starts again from 1. In TRACK the loops still
+move the window and the carrier, and the residual of a strong branch reads
+many times its noise power then, so the measurement waits for LOCKED. The
+weight of a branch is taken when the first beat of a pass is accepted, so a
+measurement is used from the next pass on. The update ends at most 400 cycles
+after the last beat of the measuring pass, and the next pass must not start
+earlier (the bound checker asserts it).
+
+A step of the channel, such as a change of path delay, makes every pilot of
+the next P passes differ from the entry it replaces, and the residual reads
+hundreds of times the noise power. jcs_loop reports such a step as a jump on
+the error record of the window where it appears (ctl.error_jump). Two rules
+keep the noise power of every branch at its value before the step:
+
+- When ctl.error_done comes with ctl.error_jump for the record of the last
+  pass (ctl.error_symbol equal to its symbol number) before the next pass
+  starts, the measurement of that pass is withdrawn. Every branch that the
+  pass measured returns to the Rs, Ns, weight, measured state and count n
+  that it had before the pass.
+- A pass whose symbol number is 1 to P - 1 above that of the newest record
+  reported as a jump measures no branch and keeps every noise power. These
+  are the passes that carry the discontinuity flag for the jump.
+
+A verdict that arrives after the next pass has started withdraws nothing. In
+steady operation the record of a window reaches jcs_loop before the next pass
+starts. Window moves, whole-sample shifts and commits need no such rule,
+because the store rotation refers every entry to the current window and a
+common phase step is removed with |C|.
 
 The design forms the sums exactly on the store mantissas: S(g) is aligned to
 the exponent e of the pass (an arithmetic right shift, or a left shift
