@@ -365,6 +365,35 @@ def window_moves(out, rows, eps, tolerance, failures):
         failures.append("no consecutive tracked windows to compare")
 
 
+def lock_windows(out, model):
+    """First window collected in LOCKED, design against model, for each run."""
+    design = []
+    path = out / "windows.txt"
+    if path.exists():
+        previous = None
+        for line in path.read_text().split("\n"):
+            f = line.split()
+            if len(f) < 6:
+                continue
+            number, state, start = int(f[0]), int(f[1]), float(f[2])
+            if state == 4 and (previous is None or previous[1] != 4 or number <= previous[0]):
+                design.append((number, start))
+            previous = (number, state)
+    reference = []
+    previous = None
+    for w in model["windows"]:
+        if w.state == 4 and (previous is None or previous.state != 4
+                             or w.number <= previous.number):
+            reference.append((w.number, w.start_adc))
+        previous = w
+    for k in range(max(len(design), len(reference))):
+        d = f"window {design[k][0]} (ADC sample {design[k][1]:.0f})" if k < len(design) \
+            else "none"
+        m = f"window {reference[k][0]} (ADC sample {reference[k][1]:.0f})" \
+            if k < len(reference) else "none"
+        print(f"first window in LOCKED, run {k}: design {d}, model {m}")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -423,6 +452,7 @@ def main():
     symbols = model["symbols"]
     paths = significant(sc.paths, sc.gc_threshold)
 
+    lock_windows(out, model)
     packets, order = read_stream(out / "stream.txt", args.scale)
     mapping = map_symbols(packets, order, symbols)
     measured = list(range(len(order)))[:args.after_lock] if args.after_lock else \

@@ -161,6 +161,8 @@ class DualModel(sync.SyncModel):
         self.coherent = list(range(len(adcs)))
         self.good = list(range(len(adcs)))
         self.weights = np.ones(self.count)
+        self.primary_branch = 0
+        self.incoherent_run = 0
         self.log = []
 
     # Branch set of each window ------------------------------------------------
@@ -200,9 +202,27 @@ class DualModel(sync.SyncModel):
         return stack
 
     def primary(self):
-        """Lowest branch with a valid store, coherent first, else the lowest in use."""
-        chosen = self.eq.stored or self.present
-        return chosen[0] if chosen else 0
+        return self.primary_branch
+
+    def on_confirm(self, origin, mode, guard, centre):
+        """Peak branch: the larger own guard correlation at the confirmed peak."""
+        n = ofdm.fft_size(mode)
+        ng = ofdm.guard_len(mode, guard)
+        end = int(round(centre)) + 1
+        power = [np.abs(np.sum(out[end - ng:end] * np.conj(out[end - ng - n:end - n]))) ** 2
+                 for out in self.outs]
+        self.primary_branch = int(np.argmax(power))
+        self.incoherent_run = 0
+
+    def on_record(self, state):
+        """Two records in a row with the primary incoherent beside a coherent branch."""
+        if self.primary_branch not in self.coherent and self.coherent:
+            self.incoherent_run += 1
+            if self.incoherent_run >= 2:
+                self.primary_branch = min(self.coherent)
+                self.incoherent_run = 0
+        else:
+            self.incoherent_run = 0
 
     # Commits -------------------------------------------------------------------
     def at_boundary(self, nco):
@@ -299,7 +319,7 @@ class DualModel(sync.SyncModel):
 
     def measure_offset(self, carriers, cfg, mode, search):
         magnitude = np.sum(np.abs(carriers[self.present]), axis=0)
-        return sync.integer_offset(magnitude, cfg, mode, search)
+        return sync.offset_scores(magnitude, cfg, mode, search)
 
     def measure_pattern(self, carriers, cfg, mode, symbol):
         return sync.pattern_energy(self.summed_magnitude(carriers), cfg, mode, symbol)

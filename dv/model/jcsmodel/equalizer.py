@@ -63,31 +63,45 @@ def warm_up(cfg):
 
 
 class NoiseMeter:
-    """Pilot residual against the stored observations, smoothed over passes."""
+    """Pilot residual against the stored observations, smoothed over passes.
 
-    SMOOTHING = 1 / 8
+    The filter gain falls from 1 to 1/8 as measurements accumulate, and the
+    filter is loaded again at measurement P + 1, the first whose stored
+    entries were all written in LOCKED.
+    """
 
-    def __init__(self):
+    def __init__(self, warm):
+        self.warm = warm
         self.clear()
 
     def clear(self):
         self.residual = None
         self.pilots = None
+        self.count = 0
 
     @property
     def measured(self):
         return self.residual is not None
+
+    def state(self):
+        return self.residual, self.pilots, self.count
+
+    def restore(self, state):
+        self.residual, self.pilots, self.count = state
 
     def update(self, new, old):
         """new and old are the pilots of one pass and the entries they replace."""
         total = np.sum(np.abs(new) ** 2) + np.sum(np.abs(old) ** 2)
         cross = np.abs(np.sum(new * np.conj(old)))
         residual = max(total - 2 * cross, 1e-30)
+        self.count += 1
+        m = self.count if self.count <= self.warm else self.count - self.warm
+        gain = 2.0 ** -min(3, int(np.floor(np.log2(m))))
         if self.residual is None:
             self.residual, self.pilots = residual, float(new.size)
         else:
-            self.residual += (residual - self.residual) * self.SMOOTHING
-            self.pilots += (new.size - self.pilots) * self.SMOOTHING
+            self.residual += (residual - self.residual) * gain
+            self.pilots += (new.size - self.pilots) * gain
 
     @property
     def weight(self):
@@ -116,7 +130,8 @@ class BranchEqualizer:
         self.choose = primary
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
-        self.meters = [NoiseMeter() for _ in range(branches)]
+        self.meters = [NoiseMeter(warm_up(cfg)) for _ in range(branches)]
+        self.before = {}
         self.count = [0] * branches
         self.present = present
         self.used = []
@@ -124,8 +139,12 @@ class BranchEqualizer:
         self.weights = {}
         self.passes = []
 
-    def update(self, carriers, symbol, phase, locked=True):
-        """One pass, locked when it starts in LOCKED."""
+    def update(self, carriers, symbol, phase, locked=True, measure=True):
+        """One pass, locked when it starts in LOCKED.
+
+        measure is False for the passes that follow a jump record within the
+        store span, which keep every noise power.
+        """
         carriers = np.atleast_2d(carriers)
         present = self.present()
         good = self.good() if self.good is not None else present
@@ -150,9 +169,12 @@ class BranchEqualizer:
         # Store, noise measurement and warm-up count of every branch
         sp = ofdm.sp_mask(self.cfg, self.mode, symbol, phase)
         slot = np.flatnonzero(sp) // self.cfg.shift
+        self.last_slot = slot
+        self.before = {}
         for b, store in enumerate(self.stores):
             if b in present:
-                if b in valid and locked:
+                if b in valid and locked and measure:
+                    self.before[b] = self.meters[b].state()
                     self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1
@@ -160,6 +182,12 @@ class BranchEqualizer:
                 self.count[b] = 0
                 self.meters[b].clear()
         self.passes.append((symbol, tuple(present), tuple(self.used)))
+
+    def withdraw(self):
+        """Noise powers back to their values before the last pass (a jump record)."""
+        for b, state in self.before.items():
+            self.meters[b].restore(state)
+        self.before = {}
 
     def turn(self, factor):
         for store in self.stores:

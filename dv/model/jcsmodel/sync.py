@@ -7,7 +7,7 @@ import numpy as np
 
 from . import ddc
 from . import ofdm
-from .equalizer import BranchEqualizer
+from .equalizer import BranchEqualizer, warm_up
 
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
@@ -48,6 +48,12 @@ class Settings:
     lock_count: int = 2
     loss_count: int = 8
     timeouts: tuple = (None, 4, 5, 16, None)
+    track_long: int = 32     # TRACK time-out while carrier and pattern are locked
+    ioff_margin: float = 9 / 8
+    phase_margin: float = 5 / 4
+    ioff_sum: int = 8        # FREQ symbols whose offset scores are summed
+    drift_limit: float = 0.5  # samples, largest change taken as window drift
+    short_profiles: int = 3  # TRACK boundaries with one-symbol profiles
     jump_thr: float = 8.0    # samples, open-loop slope against its average
     hold_symbols: int = 8    # guard centering held after a jump
 
@@ -214,13 +220,17 @@ def pattern_energy(carriers, cfg, mode, symbol):
     return energy
 
 
-def delay_profile(store, cfg, mode, threshold):
-    """Significant paths in samples from the strongest, within half the profile span."""
+def delay_profile(store, cfg, mode, threshold, period=2048):
+    """Significant paths in samples from the strongest, folded into one period.
+
+    The profile of one symbol's pilots repeats every 2048 / P points, so its
+    sweep covers that period around the strongest path.
+    """
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
     offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
-               + size // 2) % size - size // 2
+               + period // 2) % period - period // 2
     scale = (1 << mode) / cfg.shift
     return [round(o * scale) for o in offsets]
 
@@ -257,8 +267,8 @@ def resolve_sides(offsets, samples, guard_start, n, ng, span):
     return min(placed), max(placed)
 
 
-def integer_offset(carriers, cfg, mode, search):
-    """Offset whose continual-pilot positions hold the largest magnitude sum."""
+def offset_scores(carriers, cfg, mode, search):
+    """Continual-pilot magnitude sum of every candidate offset, -search to +search."""
     num = carriers.size
     table = cfg.cp[mode]
     metric = []
@@ -266,7 +276,32 @@ def integer_offset(carriers, cfg, mode, search):
         index = table + offset
         index = index[(index >= 0) & (index < num)]
         metric.append(np.sum(np.abs(carriers[index])))
-    return int(np.argmax(metric)) - search
+    return np.array(metric)
+
+
+def integer_offset(carriers, cfg, mode, search):
+    """Offset whose continual-pilot positions hold the largest magnitude sum."""
+    return int(np.argmax(offset_scores(carriers, cfg, mode, search))) - search
+
+
+def margin_ok(scores, margin):
+    """Best score at least margin times the runner-up and above it, first on a tie."""
+    order = np.argsort(-scores, kind="stable")
+    if scores.size < 2:
+        return bool(scores[order[0]] > 0)
+    best, second = scores[order[0]], scores[order[1]]
+    return bool(best > second and best >= margin * second)
+
+
+def shift_carriers(carriers, offset):
+    """Carriers as they are after an integer correction of offset spacings."""
+    out = np.zeros_like(carriers)
+    size = carriers.shape[-1]
+    if offset >= 0:
+        out[..., :size - offset] = carriers[..., offset:]
+    else:
+        out[..., -offset:] = carriers[..., :size + offset]
+    return out
 
 
 def energy_ratio(carriers, cfg, mode, symbol, phase):
@@ -290,7 +325,7 @@ class SyncModel:
 
     # Per-symbol measurements, replaced by combine.DualModel in variant D
     measure_timing = staticmethod(timing_error)
-    measure_offset = staticmethod(integer_offset)
+    measure_offset = staticmethod(offset_scores)
     measure_pattern = staticmethod(pattern_energy)
     measure_energy = staticmethod(energy_ratio)
     measure_carrier = staticmethod(carrier_error)
@@ -370,6 +405,31 @@ class SyncModel:
                 break
         return self.windows
 
+
+    # Hooks of variant D -------------------------------------------------------
+    def on_confirm(self, origin, mode, guard, centre):
+        """Primary branch at a confirmation, branch 0 in variant S."""
+
+    def on_record(self, state):
+        """Primary branch from the coherence of the records in TRACK and LOCKED."""
+
+    def place_paths(self, paths, short, guard_start, n, ng, guard):
+        """First and last path for guard centering, and whether a path was ambiguous.
+
+        One symbol's profile repeats every N/12 samples. At guards 1/8 and 1/4
+        any path off the lobe of the strongest one makes it unusable (first and
+        last None), at guard 1/16 a path beyond N/48 is placed by the guard
+        correlation. The whole store repeats every N/3 samples, which only
+        guard 1/4 has to resolve.
+        """
+        if short and guard <= 1:
+            if any(abs(o) > n / 1024 for o in paths):
+                return None, None, True
+            return min(paths), max(paths), False
+        span = n / (self.cfg.shift * (self.cfg.period if short else 1))
+        first, last = resolve_sides(paths, self.out, guard_start, n, ng, span)
+        return first, last, short and guard == 2 and any(abs(o) > n / 48 for o in paths)
+
     def run_once(self, max_windows):
         s = self.s
         origin = self.j
@@ -388,10 +448,13 @@ class SyncModel:
         if self.acquired is None:
             self.acquired = (time, mode, guard)
         self.runs.append((time, mode, guard))
+        self.on_confirm(origin, mode, guard, centre)
         n = ofdm.fft_size(mode)
         ng = ofdm.guard_len(mode, guard)
         period = n + ng
         lsb = ofdm.spacing_lsb(mode)
+        offsets = ofdm.carrier_offsets(mode)
+        one_period = 2048 // self.cfg.period
 
         # Rewind to the confirmation and load the fractional offset
         self.position -= 2.0 * (self.j - time)
@@ -405,7 +468,6 @@ class SyncModel:
         state = FREQ
         in_state = 0
         phase = 0
-        clean_from = 0
         acc = 0.0
         applied = []          # a(m), samples
         corrections = []      # c(m), samples
@@ -418,9 +480,21 @@ class SyncModel:
         slopes = []
         f_prev = 0.0
         r = 0.0
-        guard_far = False
-        profile_used = False
-        profile = None
+        scores = None         # offset scores summed over the FREQ symbols
+        scores_symbol = None
+        phase_from = 0        # first window whose pattern phase PHASE takes
+        landing = None        # window collected at the old NCO word
+        first_update = True
+        updated_prev = False
+        track_boundaries = 0
+        ambiguous = False
+        span = 0              # ctl.profile_symbols, 0 for the whole store
+        profile = None        # (first, last, one symbol, window) for the next record
+        gc_used = False
+        settled = True
+        drift = 0.0           # W(n), samples
+        drift_step = 0.0      # e
+        previous_terr = None  # (window, terr, A + r) of the last record
         detectors = [LockDetector(s) for _ in range(3)]
         eq = self.make_equalizer(self.cfg, mode)
         number = 0
@@ -435,6 +509,7 @@ class SyncModel:
                             int(round(applied[-1])) if applied else 0, acc)
             record.raw = carriers if self.keep_raw else None
             record.r = r
+            r_window = r
 
             # Boundary at the end of this window
             shift, step = 0, 0
@@ -453,43 +528,74 @@ class SyncModel:
             next_start = start + n + ng + shift
             pending = None
             in_state += 1
+            if state == TRACK:
+                track_boundaries += 1
+            span = 1 if (state == TRACK and track_boundaries <= s.short_profiles
+                         and not ambiguous) else 0
 
-            # Measurements of this symbol
+            # Measurements of this symbol, with r and W latched at its first
+            # carrier, after the boundary
             gains = self.loop_gains(state)
             if s.hold_window:
                 gains = dataclasses.replace(gains, t_kp=0.0, t_kd=0.0, r_k=0.0)
             nco = self.nco_corr[-1]
-            r_window = record.r
-            offsets = ofdm.carrier_offsets(mode)
-            rotated = carriers * np.exp(2j * np.pi * offsets * (ng / 2 + r_window) / n)
+            rotated = carriers * np.exp(2j * np.pi * offsets * (ng / 2 + r) / n)
+            record.drift = drift
 
             # Stored pilots and the previous continual pilots follow the window
-            # movement since their symbol, less the move of the set-point, so a
-            # store that spans a window shift stays consistent.
-            moved = acc + r_window
+            # movement since their symbol, A + r + W
+            moved = acc + r + drift
             if moved_prev is not None and moved != moved_prev:
                 turn = np.exp(2j * np.pi * offsets * (moved - moved_prev) / n)
                 eq.turn(turn)
                 if carrier_prev is not None:
                     carrier_prev = carrier_prev * turn
             moved_prev = moved
+            tracking = state in (TRACK, LOCKED)
+
             if state == FREQ:
-                offset = self.measure_offset(carriers, self.cfg, mode, s.search_range)
-                pending = (0, 0, self.rate, nco + offset * lsb, r)
-                clean_from = number + 2
-                state, in_state = PHASE, 0
+                # Offset scores summed over consecutive FREQ symbols of one attempt
+                new = self.measure_offset(carriers, self.cfg, mode, s.search_range)
+                if scores is not None and scores_symbol == number - 1 and scores[1] < s.ioff_sum:
+                    scores = (scores[0] + new, scores[1] + 1)
+                else:
+                    scores = (new, 1)
+                scores_symbol = number
+                if margin_ok(scores[0], s.ioff_margin):
+                    offset = int(np.argmax(scores[0])) - s.search_range
+                    energy = self.measure_pattern(shift_carriers(carriers, offset), self.cfg,
+                                                  mode, number)
+                    pending = (0, 0, self.rate, nco + offset * lsb, r)
+                    if self.cfg.period == 1 or margin_ok(energy, s.phase_margin):
+                        phase = int(np.argmax(energy))
+                        state, in_state = TRACK, 0
+                        landing = number + 1 if offset else None
+                    else:
+                        phase_from = number + 2
+                        state, in_state = PHASE, 0
+                drift_step = 0.0
+                previous_terr = None
             elif state == PHASE:
-                if number >= clean_from:
+                if number >= phase_from:
                     energy = self.measure_pattern(carriers, self.cfg, mode, number)
-                    phase = int(np.argmax(energy))
-                    state, in_state = TRACK, 0
-                    for d in detectors:
-                        d.clear()
-                    slopes, e_abs_prev, f_prev, carrier_prev = [], None, 0.0, None
-                    profile = None
-                    guard_far = False
-                    profile_used = False
-            else:
+                    if self.cfg.period == 1 or margin_ok(energy, s.phase_margin):
+                        phase = int(np.argmax(energy))
+                        state, in_state = TRACK, 0
+                        landing = None
+                drift_step = 0.0
+                previous_terr = None
+            if state == TRACK and record.state != TRACK and record.state != LOCKED:
+                # Entry to TRACK
+                for d in detectors:
+                    d.clear()
+                slopes, e_abs_prev, f_prev = [], None, 0.0
+                first_update, updated_prev = True, False
+                track_boundaries = 0
+                ambiguous = False
+                profile = None
+                gc_used, settled = False, True
+
+            if tracking:
                 terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
                 # No carrier error across a timing discontinuity of this window
                 cerr = None
@@ -499,87 +605,139 @@ class SyncModel:
                 ratio = self.measure_energy(carriers, self.cfg, mode, number, phase)
                 record.terr, record.cerr = terr, cerr if cerr is not None else float("nan")
 
-                # A channel step shows as a jump of the open-loop slope. Its store
-                # is mixed, and guard centering holds for the store span plus the
-                # lag of the profile.
+                # Window drift from the change of the error that A + r leaves
+                if previous_terr is not None and previous_terr[0] == number - 1:
+                    change = terr - previous_terr[1] - (acc + r - previous_terr[2])
+                    if abs(change) <= s.drift_limit:
+                        drift_step = change
+                previous_terr = (number, terr, acc + r)
+                drift += drift_step
+
+                # The window collected at the old NCO word is ignored by the
+                # loop, and so is the carrier error of the window after it.
+                ignored = number == landing
+                if landing is not None and number == landing + 1:
+                    cerr = None
+                self.on_record(state)
+
+                # Pilot store of the pass, and the profile for the next record
+                after_jump = bool(jumps) and 1 <= number - jumps[-1] < warm_up(self.cfg)
+                eq.update(rotated, number, phase, record.state == LOCKED, not after_jump)
+                new_profile = None
+                profile_symbols = span
+                if profile_symbols == 1 and eq.count[eq.primary] >= 1:
+                    one = np.zeros_like(eq.store)
+                    one[eq.last_slot] = eq.store[eq.last_slot]
+                    new_profile = (delay_profile(one, self.cfg, mode, s.gc_threshold,
+                                                 one_period), True)
+                elif profile_symbols == 0 and eq.profile_ready:
+                    new_profile = (delay_profile(eq.store, self.cfg, mode, s.gc_threshold),
+                                   False)
+
+                # A channel step shows as a jump of the open-loop slope. Its
+                # store is mixed, and guard centering holds for the store span
+                # plus the lag of the profile.
                 e_abs = terr - r
-                if e_abs_prev is not None:
+                if not ignored and e_abs_prev is not None and updated_prev:
                     jump = e_abs - e_abs_prev - corrections[-s.delay]
                     if abs(jump - (np.mean(slopes) if slopes else 0.0)) > s.jump_thr:
                         jumps.append(number)
+
+                        # The verdict reaches jcs_eq before the next pass, so
+                        # the noise measurement of this pass is withdrawn.
+                        eq.withdraw()
                 mixed = any(number - j < s.hold_symbols for j in jumps)
                 record.disc_timing = mixed
 
-                # Guard centering from the profile of the previous symbol
-                r_new = r
-                if profile is not None and not mixed:
-                    first, last = profile
-                    goal = float(np.clip(-(first + last) / 2, -ng / 2, ng / 2))
-                    guard_far = abs(goal - r) > s.terr_thr
-                    # One update moves r by at most N/64, so the next error,
-                    # which reads the move before the window follows, stays
-                    # inside the estimator's range.
-                    move = float(np.clip(gains.r_k * (-(first + last) / 2 - r), -n / 64, n / 64))
-                    r_new = float(np.clip(r + move, -ng / 2, ng / 2))
-                    self.trace.append((number, first, last, r_new))
-                    profile_used = True
-                eq.update(rotated, number, phase, record.state == LOCKED)
-                profile = None
-                if eq.profile_ready and not mixed:
-                    paths = delay_profile(eq.store, self.cfg, mode, s.gc_threshold)
-                    guard_start = start + r_window - ng / 2
-                    profile = resolve_sides(paths, self.out, guard_start, n, ng,
-                                            n / self.cfg.shift)
+                if not ignored:
 
-                # Timing controller with Smith predictor
-                in_flight = sum(applied[len(applied) - (s.delay - 1):]) if s.delay > 1 else 0.0
-                u = -gains.t_kp * (e_abs + r + in_flight) - (r_new - r)
-                total = int(np.clip(round(u * 4096), -2048 * 4096, 2047 * 4096))
-                cmd_shift = (total + 2048) >> 12
-                cmd_step = total - cmd_shift * 4096
+                    # Guard centering from the profile of the previous symbol
+                    r_new = r
+                    placed = None
+                    if profile is not None and not mixed:
+                        paths, short, source, guard_start = profile
+                        clean = landing is None or source >= landing + (1 if short else 4)
+                        if clean:
+                            placed = self.place_paths(paths, short, guard_start, n, ng, guard)
+                            # A one-symbol profile with an ambiguous path returns
+                            # the span to the whole store from the next boundary.
+                            if short and placed[2]:
+                                ambiguous = True
+                            placed = placed[:2] if placed[0] is not None else None
+                    if placed is not None:
+                        first, last = placed
+                        goal = float(np.clip(-(first + last) / 2, -ng / 2, ng / 2))
+                        settled = abs(goal - r) <= s.terr_thr
+                        # One update moves r by at most N/64, so the next
+                        # error, which reads the move before the window
+                        # follows, stays inside the estimator's range.
+                        move = float(np.clip(gains.r_k * (-(first + last) / 2 - r),
+                                             -n / 64, n / 64))
+                        r_new = float(np.clip(r + move, -ng / 2, ng / 2))
+                        self.trace.append((number, first, last, r_new))
+                        gc_used = True
 
-                # Farrow rate from the open-loop slope
-                rate = self.rate
-                if e_abs_prev is not None:
-                    slope = e_abs - e_abs_prev - corrections[-s.delay]
+                    # Timing controller with Smith predictor, drift over the
+                    # model delay included
                     average = np.mean(slopes) if slopes else 0.0
-                    if slopes and abs(slope - average) > 1.0:
-                        slope = average
-                    slopes = (slopes + [float(np.clip(slope, -2.0, 2.0))])[-s.slope_entries:]
-                if slopes:
-                    target = -np.mean(slopes) / period * 2 ** 32
-                    rate = self.rate + gains.t_kd * (target - self.rate)
-                e_abs_prev = e_abs
+                    residual = average + period * self.rate * 2.0 ** -32
+                    in_flight = sum(applied[len(applied) - (s.delay - 1):]) if s.delay > 1 else 0.0
+                    predicted = terr + in_flight + s.delay * residual
+                    gain = 1.0 if first_update else gains.t_kp
+                    u = -gain * predicted - (r_new - r)
+                    total = int(np.clip(round(u * 4096), -2048 * 4096, 2047 * 4096))
+                    cmd_shift = (total + 2048) >> 12
+                    cmd_step = total - cmd_shift * 4096
 
-                # Carrier PI in velocity form
-                if cerr is not None:
-                    f = cerr / (2 * np.pi) * n / period * lsb
-                    nco = nco + gains.c_ki * f + gains.c_kp * (f - f_prev)
-                    f_prev = f
-                pending = (cmd_shift, cmd_step, rate, nco, r_new)
+                    # Farrow rate from the open-loop slope
+                    rate = self.rate
+                    if e_abs_prev is not None and updated_prev:
+                        slope = e_abs - e_abs_prev - corrections[-s.delay]
+                        if slopes and abs(slope - average) > 1.0:
+                            slope = average
+                        slopes = (slopes + [float(np.clip(slope, -2.0, 2.0))])[-s.slope_entries:]
+                    if slopes:
+                        target = -np.mean(slopes) / period * 2 ** 32
+                        rate = self.rate + gains.t_kd * (target - self.rate)
+                    e_abs_prev = e_abs
+                    first_update, updated_prev = False, True
 
-                # Lock detectors
-                # In LOCKED the set-point move of the last boundary is no error
-                seen = terr - (r - r_window) if state == LOCKED else terr
-                detectors[0].update(abs(seen) <= s.terr_thr, abs(seen) > 2 * s.terr_thr)
-                if cerr is not None:
-                    detectors[1].update(abs(cerr) <= s.cerr_thr, abs(cerr) > 2 * s.cerr_thr)
-                detectors[2].update(ratio >= s.energy_thr, ratio < s.energy_thr * 7 / 8)
-                locked = all(d.locked for d in detectors)
-                # At guard 1/4 the first windows can lie outside the ISI-free
-                # region, so LOCKED waits for a profile there.
-                waiting = guard == 0 and not profile_used
-                if state == TRACK and locked and not guard_far and not waiting:
-                    state, in_state = LOCKED, 0
-                elif state == LOCKED and not locked:
-                    state = SEARCH
+                    # Carrier PI in velocity form
+                    if cerr is not None:
+                        f = cerr / (2 * np.pi) * n / period * lsb
+                        nco = nco + gains.c_ki * f + gains.c_kp * (f - f_prev)
+                        f_prev = f
+                    pending = (cmd_shift, cmd_step, rate, nco, r_new)
+
+                    # Lock detectors. TRACK judges the predicted error; in
+                    # LOCKED the set-point move of the last boundary is no error.
+                    seen = predicted if state == TRACK else terr - (r - r_window)
+                    detectors[0].update(abs(seen) <= s.terr_thr, abs(seen) > 2 * s.terr_thr)
+                    if cerr is not None:
+                        detectors[1].update(abs(cerr) <= s.cerr_thr,
+                                            abs(cerr) > 2 * s.cerr_thr)
+                    detectors[2].update(ratio >= s.energy_thr, ratio < s.energy_thr * 7 / 8)
+                    locked = all(d.locked for d in detectors)
+                    centred = gains.r_k == 0 or (gc_used and settled)
+                    if state == TRACK and locked and centred:
+                        state, in_state = LOCKED, 0
+                    elif state == LOCKED and not locked:
+                        state = SEARCH
+
+                profile = None
+                if new_profile is not None and not mixed:
+                    profile = new_profile + (number, start + r - ng / 2)
 
                 # Equalizer output
                 if record.state == LOCKED and state == LOCKED and eq.ready:
                     record.carriers, record.csi = eq.equalize(rotated)
                     record.output = True
-                carrier_prev = rotated
-            timeout = s.timeouts[state]
+            carrier_prev = rotated
+            if state == TRACK:
+                both = detectors[1].locked and detectors[2].locked
+                timeout = s.track_long if both else s.timeouts[TRACK]
+            else:
+                timeout = s.timeouts[state]
             if timeout is not None and in_state >= timeout and state != SEARCH:
                 state = SEARCH
             self.windows.append(record)
