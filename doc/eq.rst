@@ -204,48 +204,45 @@ counts, and it needs one reciprocal per branch and pass and no division by Np.
 
 The first P measurements compare pilots with entries written before LOCKED,
 while the loops were still settling, and they read up to several times the
-noise power. They give the branch a provisional
-weight, and the filter is loaded again from measurement P + 1, the first whose
-entries were all written in LOCKED. The falling gain then leaves the first
-values within a few passes, so a receiver that reaches LOCKED a few windows
-earlier or later comes to nearly the same noise power.
+noise power. They give the branch a provisional weight, and the filter is
+loaded again from measurement P + 1, the first whose entries were all written
+in LOCKED. The falling gain then leaves the first values within a few passes,
+so a receiver that reaches LOCKED a few windows earlier or later comes to
+nearly the same noise power.
 
 A pass measures branch b when all of the following hold: the pass starts in
 LOCKED, the store of b is valid for the pass (section "Equalizer and
 combining"), the pass does not restart the warm-up count of b, b brought beats
-in the pass, the pass is not cut by a restart, and the pass does not follow a
-jump (below). Every pilot of b in the pass then enters the sums, so every S(g)
-is an entry written within the branch's current warm-up. The branch has a
-measured noise power from the end of its first measuring pass. It loses it at
-every pass that starts outside LOCKED and whenever its warm-up count is
-cleared or restarted, and n then starts again from 1. In TRACK the loops still
-move the window and the carrier, and the residual of a strong branch reads
-many times its noise power then, so the measurement waits for LOCKED. The
-weight of a branch is taken when the first beat of a pass is accepted, so a
-measurement is used from the next pass on. The update ends at most 400 cycles
-after the last beat of the measuring pass, and the next pass must not start
-earlier (the bound checker asserts it).
+in the pass, and the pass is not cut by a restart. Every pilot of b in the
+pass then enters the sums, so every S(g) is an entry written within the
+branch's current warm-up. The branch has a measured noise power from the end
+of its first measuring pass. It loses it at every pass that starts outside
+LOCKED and whenever its warm-up count is cleared or restarted, and n then
+starts again from 1. In TRACK the loops still move the window and the carrier,
+and the residual of a strong branch reads many times its noise power then, so
+the measurement waits for LOCKED. The weight of a branch is taken when the
+first beat of a pass is accepted, so a measurement is used from the next pass
+on. The update ends at most 400 cycles after the last beat of the measuring
+pass, and the next pass must not start earlier (the bound checker asserts it).
 
 A step of the channel, such as a change of path delay, makes every pilot of
 the next P passes differ from the entry it replaces, and the residual reads
-hundreds of times the noise power. jcs_loop reports such a step as a jump on
-the error record of the window where it appears (ctl.error_jump). Two rules
-keep the noise power of every branch at its value before the step:
+hundreds of times the noise power. The loops need not report it, because a
+step of a few samples stays below the jump threshold of jcs_loop. A
+measurement of a branch that already has a measured noise power is therefore
+compared with it first. It is an outlier when::
 
-- When ctl.error_done comes with ctl.error_jump for the record of the last
-  pass (ctl.error_symbol equal to its symbol number) before the next pass
-  starts, the measurement of that pass is withdrawn. Every branch that the
-  pass measured returns to the Rs, Ns, weight, measured state and count n
-  that it had before the pass.
-- A pass whose symbol number is 1 to P - 1 above that of the newest record
-  reported as a jump measures no branch and keeps every noise power. These
-  are the passes that carry the discontinuity flag for the jump.
+    R * w_b > 16 Np
 
-A verdict that arrives after the next pass has started withdraws nothing. In
-steady operation the record of a window reaches jcs_loop before the next pass
-starts. Window moves, whole-sample shifts and commits need no such rule,
-because the store rotation refers every entry to the current window and a
-common phase step is removed with |C|.
+that is, when the residual per pilot exceeds eight times the smoothed one.
+An outlier does not enter the filter, and the branch keeps its noise power,
+weight and count n. Only the (P + 1)-th outlier in a row of measuring passes of
+the branch is taken, as a load (Rs = R, Ns = Np, n = 1), because a step of the
+channel has left the store after P passes and a residual that stays high is
+noise. A measurement that is not an outlier ends the row. Window moves,
+whole-sample shifts and commits need no such rule, because the store rotation
+refers every entry to the current window and a common phase step is removed
+with |C|.
 
 The design forms the sums exactly on the store mantissas: S(g) is aligned to
 the exponent e of the pass (an arithmetic right shift, or a left shift
