@@ -67,8 +67,12 @@ class NoiseMeter:
 
     The filter gain falls from 1 to 1/8 as measurements accumulate, and the
     filter is loaded again at measurement P + 1, the first whose stored
-    entries were all written in LOCKED.
+    entries were all written in LOCKED. A residual per pilot above eight
+    times the smoothed one is an outlier and stays out, unless it is the
+    (P + 1)-th in a row, which loads the filter.
     """
+
+    OUTLIER = 16
 
     def __init__(self, warm):
         self.warm = warm
@@ -78,22 +82,25 @@ class NoiseMeter:
         self.residual = None
         self.pilots = None
         self.count = 0
+        self.outliers = 0
 
     @property
     def measured(self):
         return self.residual is not None
-
-    def state(self):
-        return self.residual, self.pilots, self.count
-
-    def restore(self, state):
-        self.residual, self.pilots, self.count = state
 
     def update(self, new, old):
         """new and old are the pilots of one pass and the entries they replace."""
         total = np.sum(np.abs(new) ** 2) + np.sum(np.abs(old) ** 2)
         cross = np.abs(np.sum(new * np.conj(old)))
         residual = max(total - 2 * cross, 1e-30)
+        if self.measured and residual * self.weight > self.OUTLIER * new.size:
+            self.outliers += 1
+            if self.outliers <= self.warm:
+                return
+            self.residual, self.pilots, self.count, self.outliers = \
+                residual, float(new.size), 1, 0
+            return
+        self.outliers = 0
         self.count += 1
         m = self.count if self.count <= self.warm else self.count - self.warm
         gain = 2.0 ** -min(3, int(np.floor(np.log2(m))))
@@ -131,7 +138,6 @@ class BranchEqualizer:
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
         self.meters = [NoiseMeter(warm_up(cfg)) for _ in range(branches)]
-        self.before = {}
         self.count = [0] * branches
         self.present = present
         self.used = []
@@ -139,12 +145,8 @@ class BranchEqualizer:
         self.weights = {}
         self.passes = []
 
-    def update(self, carriers, symbol, phase, locked=True, measure=True):
-        """One pass, locked when it starts in LOCKED.
-
-        measure is False for the passes that follow a jump record within the
-        store span, which keep every noise power.
-        """
+    def update(self, carriers, symbol, phase, locked=True):
+        """One pass, locked when it starts in LOCKED."""
         carriers = np.atleast_2d(carriers)
         present = self.present()
         good = self.good() if self.good is not None else present
@@ -170,11 +172,9 @@ class BranchEqualizer:
         sp = ofdm.sp_mask(self.cfg, self.mode, symbol, phase)
         slot = np.flatnonzero(sp) // self.cfg.shift
         self.last_slot = slot
-        self.before = {}
         for b, store in enumerate(self.stores):
             if b in present:
-                if b in valid and locked and measure:
-                    self.before[b] = self.meters[b].state()
+                if b in valid and locked:
                     self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1
@@ -182,12 +182,6 @@ class BranchEqualizer:
                 self.count[b] = 0
                 self.meters[b].clear()
         self.passes.append((symbol, tuple(present), tuple(self.used)))
-
-    def withdraw(self):
-        """Noise powers back to their values before the last pass (a jump record)."""
-        for b, state in self.before.items():
-            self.meters[b].restore(state)
-        self.before = {}
 
     def turn(self, factor):
         for store in self.stores:

@@ -7,7 +7,7 @@ import numpy as np
 
 from . import ddc
 from . import ofdm
-from .equalizer import BranchEqualizer, warm_up
+from .equalizer import BranchEqualizer
 
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
@@ -621,8 +621,7 @@ class SyncModel:
                 self.on_record(state)
 
                 # Pilot store of the pass, and the profile for the next record
-                after_jump = bool(jumps) and 1 <= number - jumps[-1] < warm_up(self.cfg)
-                eq.update(rotated, number, phase, record.state == LOCKED, not after_jump)
+                eq.update(rotated, number, phase, record.state == LOCKED)
                 new_profile = None
                 profile_symbols = span
                 if profile_symbols == 1 and eq.count[eq.primary] >= 1:
@@ -642,10 +641,6 @@ class SyncModel:
                     jump = e_abs - e_abs_prev - corrections[-s.delay]
                     if abs(jump - (np.mean(slopes) if slopes else 0.0)) > s.jump_thr:
                         jumps.append(number)
-
-                        # The verdict reaches jcs_eq before the next pass, so
-                        # the noise measurement of this pass is withdrawn.
-                        eq.withdraw()
                 mixed = any(number - j < s.hold_symbols for j in jumps)
                 record.disc_timing = mixed
 
