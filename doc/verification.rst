@@ -29,12 +29,30 @@ equalizer, per symbol) and a second receiver that is given perfect timing and
 frequency. The second one sets the reference MER. Its self-check requires an
 MER above 35 dB on a clean signal.
 
+The model's synchronization follows the timeline of loop.rst. The FREQ
+record gives the integer offset with the 9/8 margin on scores summed over
+the FREQ symbols of one attempt, and the pattern phase from the same symbol
+with the 5/4 margin, so the block passes to TRACK after one window when both
+are confident. The window collected at the old NCO word is ignored by the
+loop, and the carrier error of the window after it is not used. The first
+timing update has a gain of 1.0, the Smith prediction carries the residual
+drift over the model delay, and in TRACK the timing detector judges the
+predicted error. The first three windows of TRACK give one-symbol profiles,
+the whole store follows, and LOCKED waits for a clean profile and a settled
+guard centering at every guard. In variant D the primary branch is the peak
+branch of the confirmation, taken as the branch with the larger own guard
+correlation at the confirmed peak, until two records in a row find it
+incoherent beside a coherent branch. The window drift W(n) of pilot.rst
+is added to A + r wherever stored pilots and continual pilots are turned.
+
 The model's equalizer follows eq.rst in both variants. Each branch keeps its
 own pilot store and warm-up count and measures its noise power from the
 residual of every pilot against the stored observation it replaces, after one
-common phase is removed, smoothed by 1/8 per measuring pass. It measures only
-on passes that start in LOCKED and drops the measurement on any other pass.
-The carriers of
+common phase is removed, smoothed by a filter whose gain falls from 1 to 1/8
+and which is loaded again at the measurement after the warm-up. A residual
+per pilot above eight times the smoothed one stays out of the filter unless
+it is the (P + 1)-th in a row. It measures only on passes that start in
+LOCKED and drops the measurement on any other pass. The carriers of
 the branches in use are combined with weights of one over the noise power,
 and CSI is the combined signal-to-noise ratio times CSI_SCALE / 256. A symbol
 is output in LOCKED once a branch has a valid store and a noise power

@@ -122,8 +122,12 @@ def cross(branches, delay):
 
 
 def quiet(branch):
-    """One branch receives noise only while its ADC strobes, the other the signal."""
-    sc = DualScenario(mode=0, guard=1, symbols=58, snr_db=25.0, ppm=6.0, cfo=-0.8,
+    """One branch receives noise only while its ADC strobes, the other the signal.
+
+    The file holds the 40 judged symbols after a lock that comes up to 20
+    windows after the first window.
+    """
+    sc = DualScenario(mode=0, guard=1, symbols=66, snr_db=25.0, ppm=6.0, cfo=-0.8,
                       branch_paths=[PATHS_A, PATHS_B], noise_only=(branch,),
                       seed=64 + 2 * branch, judged=40)
     return sc, Settings()
