@@ -88,14 +88,6 @@ The table lists the tests and figures that miss the requirements.
        comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
        confirmed, is the noise-only branch added into the offset search and
        the pattern energies without a weight (the jcs_pilot weakness below).
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes: the make
-       target stops the run after 8 packets while its scenario is judged on
-       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
-       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
-       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
-       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
-       samples, CSI spread 0.71 dB RMS.
    * - top_d_rejoin_b1
      - Since the noise-weighted equalizer, branch 1 is not combined again
        after its strobes return and firmware enables it: the design stays at
@@ -104,15 +96,6 @@ The table lists the tests and figures that miss the requirements.
        22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
        passed before. It was not rerun with the noise measured only in
        LOCKED (3840158).
-   * - top_c_drift_steps
-     - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
-       gain sets, so phase steps carry the drift and A grows by 20.76 samples
-       (DR-13). MER over the last 40 symbols is 18.42 dB against 23.22 dB of
-       the perfect receiver (limit 1.5 dB). The model gives the same 18.42
-       dB, because stored pilots are turned by the movement of A + r
-       although the channel did not move (the eq_drift weakness below). With
-       the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
-       within 0.03 dB of the perfect receiver.
    * - top_d_hold_m3
      - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
        from the middle of a packet (make acceptance). The stream checks pass:
