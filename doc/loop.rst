@@ -534,6 +534,14 @@ coherent branch at all leaves the primary where it is. Strobe activity never
 selects it. Reset sets branch 0, and a return to SEARCH keeps the last choice
 until the next confirmation.
 
+While the records in TRACK and LOCKED find every branch coherent, ctl.primary
+alternates between the primary branch and the other one at every record, so
+jcs_eq sends the grid channel of each branch every other symbol and the path
+scanner of jcs_pilot covers the paths of both (DR-18). The first such record
+selects the other branch, the next one the primary again, and any other record,
+a confirmation or acq.change returns ctl.primary to the primary branch. The
+choice between the branches described above is not affected.
+
 Carrier loop
 ============
 

@@ -60,6 +60,7 @@ module jcs_loop
   logic        [MAX_BRANCHES-1:0] branch_good_q;
   logic        [    BRANCH_W-1:0] primary_q;
   logic        [    SWITCH_W-1:0] switch_count_q;
+  logic                           grid_other_q;
   logic        [             1:0] span_q;
   logic        [             1:0] prof_span_q;
   logic                           short_failed_q;
@@ -558,6 +559,7 @@ module jcs_loop
       branch_good_q  <= '1;
       primary_q      <= '0;
       switch_count_q <= '0;
+      grid_other_q   <= 1'b0;
       span_q         <= '0;
       prof_span_q    <= '0;
       short_failed_q <= 1'b0;
@@ -593,6 +595,7 @@ module jcs_loop
       if (acq.confirmed || acq.change) begin
         primary_q      <= acq.peak_branch;
         switch_count_q <= '0;
+        grid_other_q   <= 1'b0;
       end
 
       if (enter_search) begin
@@ -745,6 +748,9 @@ module jcs_loop
         if (err.valid) begin
           err_pending_q <= 1'b1;
           err_late_q    <= 1'b0;
+          // With every branch coherent the grid branch alternates, so that
+          // guard centering sees the paths of both (DR-18)
+          grid_other_q <= tracking && (err.coherent == '1) && !grid_other_q;
           if (tracking) begin
             branch_good_q <= err.coherent;
             if (!err.coherent[primary_q] && switch_found) begin
@@ -873,7 +879,7 @@ module jcs_loop
   assign ctl.sp_phase_ok     = sp_phase_ok_q;
   assign ctl.timing_jump     = timing_jump_q;
   assign ctl.branch_good     = branch_good_q;
-  assign ctl.primary         = primary_q;
+  assign ctl.primary         = primary_q ^ BRANCH_W'(grid_other_q);
   assign ctl.profile_symbols = span_q;
   assign ctl.error_done      = error_done_q;
   assign ctl.error_symbol    = error_symbol_q;

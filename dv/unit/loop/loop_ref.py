@@ -127,6 +127,7 @@ class LoopRef:
         self.ev_lock = 0
         self.ev_unlock = 0
         self.primary = 0
+        self.grid_other = 0
         self.clear()
 
     def clear(self):
@@ -202,7 +203,7 @@ class LoopRef:
         self.enter_search(False, firmware=True)
 
     def confirmed(self, mode, guard, frac, peak=0):
-        self.primary, self.switch_count = peak, 0
+        self.primary, self.switch_count, self.grid_other = peak, 0, 0
         if self.state != SEARCH or not self.cfg.enable:
             return
         self.state = FREQ
@@ -211,7 +212,7 @@ class LoopRef:
         self.bcount = 0
 
     def change(self, peak=0):
-        self.primary, self.switch_count = peak, 0
+        self.primary, self.switch_count, self.grid_other = peak, 0, 0
         if self.state != SEARCH:
             self.enter_search(True)
 
@@ -302,10 +303,14 @@ class LoopRef:
                 (TRACK_LIMIT_LONG if self.det[1].flag and self.det[2].flag else TRACK_LIMIT):
             self.enter_search(True)
 
-    def error(self, e):
+    def error(self, e, again=False):
         m, g = self.mode, self.guard
         state_at_arrival = self.state
         e = dict(e, span=self.prof_span)
+        # Grid branch alternates while both branches are coherent, once per record
+        if not again:
+            self.grid_other = int(self.state in (TRACK, LOCKED) and e["coherent"] == 3
+                                  and not self.grid_other)
         if self.state in (TRACK, LOCKED):
             self.branch_good = e["coherent"]
             others = [b for b in range(2) if (e["coherent"] >> b) & 1 and b != self.primary]
@@ -327,7 +332,7 @@ class LoopRef:
                     self.store_wait = int(e["ioff"] != 0)
                     self.track_init()
                     if e["terr_ok"]:
-                        self.error(e)
+                        self.error(e, again=True)
                 else:
                     self.state = PHASE
             return
@@ -511,7 +516,7 @@ class Bench:
             (r.state, r.nco, r.rate, r.r, r.cmd_valid, r.shift, r.step,
              r.sp_phase, r.sp_phase_ok, lk[0], lk[1], lk[2],
              r.reacquire, r.ev_lock, r.ev_unlock, r.timing_jump, r.branch_good,
-             r.span, r.primary))
+             r.span, r.primary ^ r.grid_other))
         r.reacquire = r.ev_lock = r.ev_unlock = 0
 
     def config(self):
