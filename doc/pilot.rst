@@ -17,7 +17,8 @@ pattern phase, the pattern energy ratio and a coherence flag per branch. In
 variant D the timing and carrier errors of the two branches are combined with
 weights taken from each branch's measured pilot coherence. A separate path
 scans the delay profile that jcs_fft computes from the equalizer's grid
-channel and reports the first and last significant paths.
+channel and reports the first and last significant paths, in variant D over
+both branches.
 
 .. code-block:: text
 
@@ -38,7 +39,7 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, cfg.coh_threshold, restart,
                                continual-pilot table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
-ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r
+ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r, primary, profile_symbols
 car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not used)
 rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r + W(n))
 prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
@@ -476,12 +477,78 @@ rounded half away from zero, with the sign of j - 1024. m and s are those of
 the last symbol read completely when the profile's first point arrives, which
 is the symbol whose grid channel the profile comes from, and they are kept
 even if another symbol starts during the sweep. Paths more than half the
-profile span away from the strongest one are folded back. The result is ready 2,087 cycles after the
+profile span away from the strongest one are folded back. The result is ready 2,095 cycles after the
 last point and is reported with err.prof_ok set in the next error record, after
 which prof_ok is 0 again until a new profile has been scanned. A profile must
 not start while the previous sweep runs, which jcs_fft meets because profiles
 are a symbol apart, and the checker asserts it. A profile that starts anyway
 abandons the sweep and only the new profile is reported.
+
+Paths of two branches
+---------------------
+
+In variant D one window serves both branches, so guard centering must see
+the paths of both, while jcs_eq sends the grid channel of one branch per
+symbol, the branch named by ctl.primary at the symbol's first carrier.
+jcs_loop alternates ctl.primary between the branches after every record in
+ST_TRACK or ST_LOCKED that has both bits of err.coherent set (loop.rst,
+section "Branch quality"), so consecutive profiles come from alternate
+branches. A symbol is a pair symbol when the record before it was such a
+record. For the last profile of each branch the scanner keeps the strongest
+bin t, the first and last significant bins f and l relative to t, the symbol
+number, rot.desc.acc of the symbol, the mode, the pilot shift and P.
+
+The profile of pair symbol n from branch b is reported together with the
+profile kept for the other branch o, which came from symbol m. A window that
+moves d samples later against the signal shows every path d samples earlier,
+so the kept bins are moved by
+
+.. math::
+
+   \mathrm{move} = -\mathrm{round}\left(\frac{\mathrm{wrap}_{25}(\mathrm{acc}_n - \mathrm{acc}_m) \cdot s}{2^{12+m}}\right)
+
+bins, rounded half up, with acc = rot.desc.acc = A + r + W. With the
+distance of the two strongest bins D = wrap_11(t_o + move - t_b), the
+extents are
+
+.. math::
+
+   f = \min(f_b,\ D + f_o), \qquad l = \max(l_b,\ D + l_o)
+
+referred to the strongest bin of branch 0 (D is subtracted from both when b
+is 1) and converted to samples as above, so prof_first and prof_last
+measure from the strongest path of branch 0. The profile is reported only
+when all of the following hold, and err.prof_ok stays 0 otherwise:
+
+* o has a kept profile from symbol n - 1 or n - 2 with the same mode, pilot
+  shift and P;
+* the kept profile is clean (below);
+* \|move\| is below 1024 bins and \|D\| is at most the half span of the sweep.
+
+A profile of a symbol that is not a pair symbol is reported alone, as in
+variant S. That is the case when one branch is not coherent, whose paths
+jcs_eq does not combine, and for the first window in TRACK.
+
+The landing window L of an integer correction is the first symbol read in
+ST_TRACK or ST_LOCKED right after a symbol read in ST_FREQ whose record had
+ioff_ok set and a nonzero ioff. A profile of symbol n is clean unless L
+exists and n - L (modulo 2^16) is below the number of symbols in its span,
+ctl.profile_symbols at its first point with 0 and values at or above P
+counting as P. jcs_loop ignores the unclean profiles of the newest symbol by
+the same rule (loop.rst, section "Guard centering"). The scanner applies it
+to the kept profile, which the loop may have ignored. The union assumes that
+the timing loop holds the strongest path of branch 0 at the set-point, which
+holds when both branches see the same strongest path.
+
+With both branches coherent from TRACK entry and no integer correction, the
+profile of the landing window is reported alone with the record of window
+2 and the first union comes with the record of window 3, as the single
+profile does in variant S. After an integer correction, the record of the
+landing window is not coherent, the next window's profile comes from the
+same branch and is reported alone with the record of window 3, and the first
+union comes with the record of window 4. A whole-store profile whose partner
+holds the landing window is not reported, so the first union of two whole
+stores comes one record after the first clean whole store.
 
 Error record
 ============
@@ -516,7 +583,7 @@ Path                               Cycles         Measured in
 ================================== ============== ================================
 car to rot, every carrier          21             make run-pilot_s_rotator
 car.eos to err.valid               227 to 235     every pilot unit test
-prof.last to scan result           2,087          make run-pilot_s_profile
+prof.last to scan result           2,095          make run-pilot_s_profile
 ================================== ============== ================================
 
 Implementation floor
@@ -623,6 +690,11 @@ coherence        yes  mode 3 guard 1/8, A at 25 dB, three cases of four         
 exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only   energy within 2% of the reference on aligned
                       at a quarter of A's level with full-scale mantissas and     values, ioff and phase as in ioff
                       an exponent 2 below A's
+profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and   prof_ok and extents exact against the
+                      -3 dB on B, grid branch alternating, the window moving 2    reference's union of the two branches
+                      samples per symbol, an integer correction of 5 before
+                      the landing window, one- and whole-store spans, B at
+                      noise only for one symbol
 ================ ==== =========================================================== ================================================
 
 The bounds of the coherence test against branch A alone come from branch B's
@@ -661,7 +733,9 @@ B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB 
 B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence
 B with an echo: terr and cerr against A alone           0.0005 samples, 0.4 LSB    make run-pilot_d_coherence
 same on the first symbol after a break (weight 2^-3)    0.21 samples               make run-pilot_d_coherence
+echo on B alone, union of A and B, reported records     last path +58 samples      make run-pilot_d_profile_pair
 ======================================================= ========================== ==============================
 
 The tests do not cover a table longer than 240 entries, the integer offset
-search with spacings other than 12, or the scanner in D.
+search with spacings other than 12, or pairs of branches whose strongest paths
+differ.

@@ -52,6 +52,7 @@ module jcs_pilot
   logic                       c1_sp_phase_ok;
   logic signed [  TERR_W-1:0] c1_r;
   logic        [         7:0] c1_coh_threshold;
+  logic        [BRANCH_W-1:0] c1_grid_branch;
   pilot_cfg_t                 c1_pilot;
 
   // Carriers before the first start of symbol after a reset are dropped
@@ -83,6 +84,7 @@ module jcs_pilot
     c1_sp_phase_ok   <= ctl.sp_phase_ok;
     c1_r             <= ctl.r;
     c1_coh_threshold <= cfg.cfg.coh_threshold;
+    c1_grid_branch   <= (BRANCHES > 1) ? ctl.primary : '0;
   end
 
   assign c1_pilot = cfg.pilot[bank_select(c1_desc.bank)];
@@ -365,6 +367,17 @@ module jcs_pilot
   logic                       prof_ready;
   mode_e                      read_mode;
   logic        [PSHIFT_W-1:0] read_shift;
+  logic        [BRANCH_W-1:0] read_branch;
+  logic                       read_pair;
+  logic        [   SYM_W-1:0] read_symbol;
+  logic        [   ACC_W-1:0] read_acc;
+  logic        [BRANCH_W-1:0] symbol_branch;
+  logic                       symbol_pair;
+  logic                       pair_next;
+  logic                       freq_moved;
+  sync_state_e                last_state;
+  logic                       landing_valid;
+  logic        [   SYM_W-1:0] landing;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -374,37 +387,94 @@ module jcs_pilot
     end
   end
 
-  // Mode and pilot shift of the last symbol read completely, whose grid
-  // channel the next profile comes from
+  // Pair symbols: jcs_loop alternates the grid branch after every record in
+  // TRACK or LOCKED that found all branches coherent
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      pair_next <= 1'b0;
+    end else if (err.valid) begin
+      pair_next <= (BRANCHES > 1) && (err.coherent == '1) &&
+                   ((sym.state == ST_TRACK) || (sym.state == ST_LOCKED));
+    end
+  end
+
+  // Landing window of an integer correction, the first symbol read in TRACK
+  // after a FREQ record that moved the carrier
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      freq_moved    <= 1'b0;
+      last_state    <= ST_SEARCH;
+      landing_valid <= 1'b0;
+    end else begin
+      if (err.valid && (sym.state == ST_FREQ)) begin
+        freq_moved <= err.ioff_ok && (err.ioff != '0);
+      end
+      if (sym_start) begin
+        last_state <= c1_state;
+        if ((last_state == ST_FREQ) && ((c1_state == ST_TRACK) || (c1_state == ST_LOCKED))) begin
+          landing_valid <= freq_moved;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_start) begin
+      symbol_branch <= c1_grid_branch;
+      symbol_pair   <= pair_next;
+      if ((last_state == ST_FREQ) && ((c1_state == ST_TRACK) || (c1_state == ST_LOCKED))) begin
+        landing <= c1_desc.symbol;
+      end
+    end
+  end
+
+  // Parameters of the last symbol read completely, whose grid channel the
+  // next profile comes from
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       read_mode  <= MODE_1;
       read_shift <= PSHIFT_W'(3);
+      read_pair  <= 1'b0;
     end else if (late_valid && late_rec.eos) begin
       read_mode  <= sym.desc.mode;
       read_shift <= sym.shift;
+      read_pair  <= symbol_pair;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_valid && late_rec.eos) begin
+      read_branch <= symbol_branch;
+      read_symbol <= sym.desc.symbol;
+      read_acc    <= sym.rot_acc;
     end
   end
 
   assign prof.ready = prof_ready;
 
   jcs_pilot_scan u_scan (
-      .clk       (clk),
-      .rst_n     (unit_rst_n),
-      .in_valid  (prof.valid && prof_ready),
-      .in_index  (prof.index[GRID_W-1:0]),
-      .in_last   (prof.last),
-      .in_i      (prof.i),
-      .in_q      (prof.q),
-      .threshold (cfg.cfg.gc_threshold),
-      .mode      (read_mode),
-      .shift     (read_shift),
-      .period    (sym.period),
-      .span      (ctl.profile_symbols),
-      .taken     (prof_taken),
-      .result_new(prof_new),
-      .first     (prof_first),
-      .last      (prof_last)
+      .clk          (clk),
+      .rst_n        (unit_rst_n),
+      .in_valid     (prof.valid && prof_ready),
+      .in_index     (prof.index[GRID_W-1:0]),
+      .in_last      (prof.last),
+      .in_i         (prof.i),
+      .in_q         (prof.q),
+      .threshold    (cfg.cfg.gc_threshold),
+      .mode         (read_mode),
+      .shift        (read_shift),
+      .period       (sym.period),
+      .span         (ctl.profile_symbols),
+      .branch       (read_branch),
+      .pair         (read_pair),
+      .symbol       (read_symbol),
+      .acc          (read_acc),
+      .landing_valid(landing_valid),
+      .landing      (landing),
+      .taken        (prof_taken),
+      .result_new   (prof_new),
+      .first        (prof_first),
+      .last         (prof_last)
   );
 
   // ---------------------------------------------------------------------------

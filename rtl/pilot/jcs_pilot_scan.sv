@@ -16,6 +16,12 @@ module jcs_pilot_scan
     input  logic        [PSHIFT_W-1:0] shift,
     input  logic        [         2:0] period,
     input  logic        [         1:0] span,
+    input  logic        [BRANCH_W-1:0] branch,
+    input  logic                       pair,
+    input  logic        [   SYM_W-1:0] symbol,
+    input  logic        [   ACC_W-1:0] acc,
+    input  logic                       landing_valid,
+    input  logic        [   SYM_W-1:0] landing,
     input  logic                       taken,
     output logic                       result_new,
     output logic signed [ SHIFT_W-1:0] first,
@@ -29,6 +35,8 @@ module jcs_pilot_scan
   localparam int HALF = GRID_N / 2;
   localparam int DW = 16;
   localparam int QW = 14;
+  localparam int BW = GRID_W + 3;  // path extents of the union, bins
+  localparam int MOVE_W = ACC_W + PSHIFT_W + 1;
 
   // ---------------------------------------------------------------------------
   // Pass 1: power, store and strongest bin
@@ -77,10 +85,11 @@ module jcs_pilot_scan
     p3_power <= PW'(power_sum >> (SQ_W + 1 - PW));
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SCAN_IDLE,
     SCAN_COLLECT,
     SCAN_SWEEP,
+    SCAN_UNION,
     SCAN_CONVERT
   } scan_e;
 
@@ -90,6 +99,10 @@ module jcs_pilot_scan
   logic  [PSHIFT_W-1:0] held_shift;
   logic  [         2:0] held_period;
   logic  [         1:0] held_span;
+  logic  [BRANCH_W-1:0] held_branch;
+  logic                 held_pair;
+  logic  [   SYM_W-1:0] held_symbol;
+  logic  [   ACC_W-1:0] held_acc;
   logic  [  GRID_W-1:0] peak_index;
   logic  [   THR_W-1:0] peak_threshold;
 
@@ -156,23 +169,135 @@ module jcs_pilot_scan
   end
 
   // ---------------------------------------------------------------------------
+  // Union with the other branch
+  // ---------------------------------------------------------------------------
+  // Each profile is kept per branch. A profile of a pair symbol is reported
+  // with the extents of both branches, the other branch's profile taken from
+  // one or two symbols before, moved by the window movement since then and
+  // measured from the strongest bin of branch 0.
+  logic        [MAX_BRANCHES-1:0] kept_valid;
+  logic        [MAX_BRANCHES-1:0] kept_clean;
+  logic        [       SYM_W-1:0] kept_symbol   [MAX_BRANCHES];
+  logic        [       ACC_W-1:0] kept_acc      [MAX_BRANCHES];
+  logic        [      GRID_W-1:0] kept_peak     [MAX_BRANCHES];
+  logic signed [        GRID_W:0] kept_first    [MAX_BRANCHES];
+  logic signed [        GRID_W:0] kept_last     [MAX_BRANCHES];
+  mode_e                          kept_mode     [MAX_BRANCHES];
+  logic        [    PSHIFT_W-1:0] kept_shift    [MAX_BRANCHES];
+  logic        [             2:0] kept_period   [MAX_BRANCHES];
+
+  logic        [             3:0] union_step;
+  logic                           union_done;
+  logic                           union_report;
+  logic        [    BRANCH_W-1:0] other;
+  logic signed [        GRID_W:0] own_first;
+  logic signed [        GRID_W:0] own_last;
+  logic        [       SYM_W-1:0] age;
+  logic        [       SYM_W-1:0] since_landing;
+  logic        [             2:0] span_symbols;
+  logic                           own_clean;
+  logic                           other_usable;
+  logic signed [       ACC_W-1:0] acc_change;
+  logic signed [          BW-1:0] first_bins;
+  logic signed [          BW-1:0] last_bins;
+  logic signed [      MOVE_W-1:0] move_product;
+  logic signed [      MOVE_W-1:0] move_rounded;
+  logic        [      GRID_W-1:0] move;
+  logic                           move_far;
+  logic        [      GRID_W-1:0] other_peak;
+  logic signed [      GRID_W-1:0] peak_distance;
+  logic                           peak_near;
+  logic signed [          BW-1:0] other_first;
+  logic signed [          BW-1:0] other_last;
+  logic signed [          BW-1:0] union_first;
+  logic signed [          BW-1:0] union_last;
+  logic signed [          BW-1:0] reference;
+  logic signed [          BW-1:0] span_limit;
+
+  assign other = held_branch ^ BRANCH_W'(1);
+  assign own_first = $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF);
+  assign own_last = $signed({1'b0, last_offset}) - (GRID_W + 1)'(HALF);
+  assign span_symbols  = ((held_span == '0) || (3'(held_span) >= held_period)) ? held_period :
+                                                                                 3'(held_span);
+  assign own_clean = !landing_valid || (since_landing >= SYM_W'(span_symbols));
+  assign other_usable  = kept_valid[other] && kept_clean[other] && (age != '0) &&
+                         (age <= SYM_W'(2)) && (kept_mode[other] == held_mode) &&
+                         (kept_shift[other] == held_shift) && (kept_period[other] == held_period);
+  assign union_done = (union_step == 4'd7);
+  assign span_limit = $signed(BW'(half_span));
+
+  // A pass moved by d samples against the signal shows its paths d samples
+  // earlier, which is d * shift / 2^mode bins
+  always_ff @(posedge clk) begin
+    if (state != SCAN_UNION) begin
+      union_step <= '0;
+    end else if (!union_done) begin
+      union_step <= union_step + 1'b1;
+    end
+    age <= held_symbol - kept_symbol[other];
+    since_landing <= held_symbol - landing;
+    acc_change <= $signed(held_acc - kept_acc[other]);
+    move_product <= MOVE_W'(acc_change) * $signed({1'b0, held_shift});
+    move_rounded <= (move_product + $signed(
+        MOVE_W'(1) << (int'(held_mode) + 11)
+    )) >>> (int'(held_mode) + 12);
+    move <= GRID_W'(-move_rounded);
+    move_far <= (move_rounded >= MOVE_W'(HALF)) || (move_rounded <= -MOVE_W'(HALF));
+    other_peak <= kept_peak[other] + move;
+    peak_distance <= $signed(other_peak - peak_index);
+    peak_near <= (BW'(peak_distance) <= span_limit) && (BW'(peak_distance) >= -span_limit);
+    other_first <= BW'(peak_distance) + BW'(kept_first[other]);
+    other_last <= BW'(peak_distance) + BW'(kept_last[other]);
+    union_first <= (other_first < BW'(own_first)) ? other_first : BW'(own_first);
+    union_last <= (other_last > BW'(own_last)) ? other_last : BW'(own_last);
+    reference <= (held_branch == '0) ? '0 : BW'(peak_distance);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+    end else if ((state == SCAN_UNION) && union_done) begin
+      kept_valid[held_branch] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == SCAN_UNION) && union_done) begin
+      kept_clean[held_branch]  <= own_clean;
+      kept_symbol[held_branch] <= held_symbol;
+      kept_acc[held_branch]    <= held_acc;
+      kept_peak[held_branch]   <= peak_index;
+      kept_first[held_branch]  <= own_first;
+      kept_last[held_branch]   <= own_last;
+      kept_mode[held_branch]   <= held_mode;
+      kept_shift[held_branch]  <= held_shift;
+      kept_period[held_branch] <= held_period;
+      if (held_pair) begin
+        first_bins <= union_first - reference;
+        last_bins  <= union_last - reference;
+      end else begin
+        first_bins <= BW'(own_first);
+        last_bins  <= BW'(own_last);
+      end
+    end
+  end
+
+  assign union_report = !held_pair || (other_usable && !move_far && peak_near);
+
+  // ---------------------------------------------------------------------------
   // Conversion from bins to samples: bins * 2^mode / shift, rounded
   // ---------------------------------------------------------------------------
-  logic                   conv_start;
-  logic                   conv_done;
-  logic                   conv_second;
-  logic        [  QW-1:0] conv_quotient;
-  logic                   conv_overflow;
-  logic        [  DW-1:0] conv_dividend;
-  logic signed [GRID_W:0] first_bins;
-  logic signed [GRID_W:0] last_bins;
-  logic        [GRID_W:0] conv_mag;
-  logic        [    QW:0] conv_round;
+  logic          conv_start;
+  logic          conv_done;
+  logic          conv_second;
+  logic [QW-1:0] conv_quotient;
+  logic          conv_overflow;
+  logic [DW-1:0] conv_dividend;
+  logic [BW-1:0] conv_mag;
+  logic [  QW:0] conv_round;
 
-  assign first_bins = $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF);
-  assign last_bins = $signed({1'b0, last_offset}) - (GRID_W + 1)'(HALF);
-  assign conv_mag   = conv_second ? (last_bins[GRID_W] ? -last_bins : last_bins) :
-                                    (first_bins[GRID_W] ? -first_bins : first_bins);
+  assign conv_mag   = conv_second ? (last_bins[BW-1] ? -last_bins : last_bins) :
+                                    (first_bins[BW-1] ? -first_bins : first_bins);
   assign conv_round = ((QW + 1)'(conv_quotient) + 1'b1) >> 1;
 
   assign conv_dividend = DW'(conv_mag) << (int'(held_mode) + 1);
@@ -225,9 +350,18 @@ module jcs_pilot_scan
               found <= 1'b1;
             end
             if ((sweep >= sweep_end) && (read_pipe == '0)) begin
-              state       <= SCAN_CONVERT;
-              conv_start  <= 1'b1;
-              conv_second <= 1'b0;
+              state <= SCAN_UNION;
+            end
+          end
+          SCAN_UNION: begin
+            if (union_done) begin
+              if (union_report) begin
+                state       <= SCAN_CONVERT;
+                conv_start  <= 1'b1;
+                conv_second <= 1'b0;
+              end else begin
+                state <= SCAN_IDLE;
+              end
             end
           end
           SCAN_CONVERT: begin
@@ -256,6 +390,10 @@ module jcs_pilot_scan
       held_shift  <= shift;
       held_period <= period;
       held_span   <= span;
+      held_branch <= branch;
+      held_pair   <= pair;
+      held_symbol <= symbol;
+      held_acc    <= acc;
     end
     half_span <= sweep_half(held_period, held_span);
   end
@@ -292,9 +430,9 @@ module jcs_pilot_scan
   always_ff @(posedge clk) begin
     if (state == SCAN_CONVERT && conv_done) begin
       if (!conv_second) begin
-        first <= first_bins[GRID_W] ? -conv_value : conv_value;
+        first <= first_bins[BW-1] ? -conv_value : conv_value;
       end else begin
-        last <= last_bins[GRID_W] ? -conv_value : conv_value;
+        last <= last_bins[BW-1] ? -conv_value : conv_value;
       end
     end
   end

@@ -440,6 +440,62 @@ def scan_ref(pi, pq, threshold, mode, shift):
     return peak_index, result[0], result[1]
 
 
+def scan_bins(pi, pq, threshold, half=1024):
+    """Strongest bin and the first and last significant bins from it."""
+    a = np.asarray(pi, dtype=np.int64) >> 2
+    b = np.asarray(pq, dtype=np.int64) >> 2
+    power = (a * a + b * b) >> 15
+    peak_index = int(np.argmax(power))
+    peak = int(power[peak_index])
+    offsets = [j for j in range(-half, half)
+               if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
+    return peak_index, offsets[0], offsets[-1]
+
+
+def bins_to_samples(bins, mode, shift):
+    value = (((abs(bins) << (mode + 1)) // shift) + 1) >> 1
+    return -value if bins < 0 else value
+
+
+class UnionRef:
+    """Path extents of a pair of branches (pilot.rst, section "Delay-profile scanner")."""
+
+    def __init__(self, mode, shift, period=4):
+        self.mode, self.shift, self.period = mode, shift, period
+        self.kept = {}
+        self.landing = None
+
+    def half(self, span):
+        k = self.period if span == 0 or span >= self.period else span
+        return 1024 * k // self.period
+
+    def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span):
+        """Returns (reported, first, last) in samples."""
+        peak, first, last = scan_bins(pi, pq, threshold, self.half(span))
+        length = self.period if span == 0 or span >= self.period else span
+        clean = self.landing is None or (symbol - self.landing) % 65536 >= length
+        other = self.kept.get(1 - branch)
+        self.kept[branch] = dict(peak=peak, first=first, last=last, symbol=symbol, acc=acc,
+                                 clean=clean)
+        if not pair:
+            return True, bins_to_samples(first, self.mode, self.shift), \
+                bins_to_samples(last, self.mode, self.shift)
+        if other is None or not other["clean"] or (symbol - other["symbol"]) % 65536 not in (1, 2):
+            return False, 0, 0
+        change = (acc - other["acc"] + (1 << 24)) % (1 << 25) - (1 << 24)
+        move = -math.floor(change * self.shift / 2 ** (self.mode + 12) + 0.5)
+        if abs(move) >= 1024:
+            return False, 0, 0
+        distance = (other["peak"] + move - peak + 1024) % 2048 - 1024
+        if abs(distance) > self.half(span):
+            return False, 0, 0
+        union_first = min(first, distance + other["first"])
+        union_last = max(last, distance + other["last"])
+        reference = 0 if branch == 0 else distance
+        return True, bins_to_samples(union_first - reference, self.mode, self.shift), \
+            bins_to_samples(union_last - reference, self.mode, self.shift)
+
+
 # -----------------------------------------------------------------------------
 # Stimulus file
 # -----------------------------------------------------------------------------
@@ -501,6 +557,10 @@ class Stimulus:
         """A 2048-point profile followed by `idle` cycles."""
         self.file.write(f"F {idle}\n")
         self.file.writelines(f"Q {j} {pi[j]} {pq[j]}\n" for j in range(len(pi)))
+
+    def grid(self, branch, span):
+        """ctl.primary and ctl.profile_symbols for the next symbols."""
+        self.file.write(f"B {branch} {span}\n")
 
     def restart(self):
         self.file.write("R\nX\n")

@@ -714,6 +714,106 @@ def test_profile(args):
     return check.finish()
 
 
+def test_profile_pair(args):
+    """Union of the path extents of two branches whose grids alternate."""
+    pilots = ref.PilotSet()
+    rng = np.random.default_rng(29)
+    mode, guard, threshold = 0, 3, 26
+    first_symbol = 700
+    ng = ref.guard_len(mode, guard)
+    # Branch 0 with a -25 dB echo at 57.6 samples, branch 1 with the same echo
+    # at -3 dB, so only branch 1 shows it. The window moves 2 samples per
+    # symbol against the signal, so the profiles move 6 bins per symbol.
+    echo_bins = round(57.6 * pilots.shift / 2 ** mode)
+    amplitudes = {0: 10 ** (-25 / 20), 1: 10 ** (-3 / 20)}
+    # (state, carrier offset, grid branch, span, branch 1 noise only)
+    plan = [(ref.ST_FREQ, 5, 0, 1, False),
+            (ref.ST_TRACK, 0, 0, 1, False),   # landing window, alone
+            (ref.ST_TRACK, 0, 1, 1, False),   # other branch is the landing window
+            (ref.ST_TRACK, 0, 0, 1, False),   # union of two clean passes
+            (ref.ST_TRACK, 0, 1, 0, False),   # whole store holding the landing window
+            (ref.ST_TRACK, 0, 0, 0, False),   # other branch's store not clean
+            (ref.ST_TRACK, 0, 1, 0, False),
+            (ref.ST_LOCKED, 0, 0, 0, False),
+            (ref.ST_LOCKED, 0, 1, 0, True),   # branch 1 at noise only
+            (ref.ST_LOCKED, 0, 0, 0, False),  # not a pair symbol, reported alone
+            (ref.ST_LOCKED, 0, 0, 0, False)]
+    stim = ref.Stimulus(os.path.join(args.work, "profile_pair.stim"), pilots,
+                        threshold=threshold)
+    profiles = []
+    for n, (state, offset, grid, span, quiet) in enumerate(plan):
+        symbol = first_symbol + n
+        moved = 2.0 * n
+        x = ref.transmit(pilots, mode, symbol, 0, rng)
+        parts = []
+        for b in range(2):
+            paths = ((0.0, 1.0), (57.6, amplitudes[b]))
+            y = ref.receive(x, mode, -ng / 2 + moved, paths=paths, offset=offset, snr_db=30,
+                            rng=rng)
+            if b == 1 and quiet:
+                y = rng.normal(0, 1, len(y)) + 1j * rng.normal(0, 1, len(y))
+            parts.append(ref.quantize(y))
+        stim.grid(grid, span)
+        acc = round(moved * Q12)
+        stim.symbol(branch_list(parts, 2), symbol, mode, guard, acc=acc, state=state)
+        if state == ref.ST_FREQ:
+            profiles.append(None)
+            continue
+        main_bin = (40 - round(moved * pilots.shift / 2 ** mode)) % 2048
+        profile_paths = [(main_bin, 1.0)]
+        if amplitudes[grid] ** 2 * 256 >= threshold:
+            profile_paths.append(((main_bin + echo_bins) % 2048, amplitudes[grid]))
+        pi, pq = profile_points(rng, profile_paths)
+        stim.profile(pi, pq)
+        profiles.append((pi, pq, grid, symbol, acc, span))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "profile_pair", args.seed)
+    check = Check("path extents of two branches")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    if len(err) != len(plan):
+        return check.finish()
+    e = [ref.err_dict(row) for row in err]
+    check.expect(e[0]["ioff"] == 5 and e[0]["ioff_ok"] == 1, f"FREQ record {e[0]}")
+    for n, (state, _, _, _, quiet) in enumerate(plan):
+        if state != ref.ST_FREQ:
+            check.expect(e[n]["coherent"] == (1 if quiet else 3), f"record {n}: coherent flags")
+
+    # A symbol is a pair symbol when the record before it, in TRACK or LOCKED,
+    # found both branches coherent
+    union = ref.UnionRef(mode, pilots.shift, pilots.period)
+    expected = []
+    for n, profile in enumerate(profiles):
+        if profile is None:
+            expected.append(None)
+            continue
+        previous = plan[n - 1][0]
+        if previous == ref.ST_FREQ and e[n - 1]["ioff_ok"] and e[n - 1]["ioff"] != 0:
+            union.landing = profile[3]
+        pair = previous in (ref.ST_TRACK, ref.ST_LOCKED) and e[n - 1]["coherent"] == 3
+        pi, pq, grid, symbol, acc, span = profile
+        expected.append(union.profile(pi, pq, threshold, grid, pair, symbol, acc, span))
+    for n in range(1, len(plan)):
+        want = expected[n - 1]
+        got = e[n]
+        coherent = got["coherent"]
+        text = (f"record {n}: prof_ok {got['prof_ok']} first {got['prof_first']:+4d} "
+                f"last {got['prof_last']:+4d}, coherent {coherent:02b}")
+        if want is None:
+            print(text + " (no profile)")
+            check.expect(got["prof_ok"] == 0, f"record {n}: prof_ok without a profile")
+            continue
+        print(text + f" (reference {int(want[0])} {want[1]:+4d} {want[2]:+4d})")
+        check.expect(got["prof_ok"] == int(want[0]), f"record {n}: prof_ok")
+        if want[0]:
+            check.expect(got["prof_first"] == want[1] and got["prof_last"] == want[2],
+                         f"record {n}: extents")
+    # The union must show the echo of branch 1 wherever it is reported in a pair
+    last_samples = [w[2] for w in expected[2:8] if w is not None and w[0]]
+    check.expect(len(last_samples) >= 3 and all(v == 58 for v in last_samples),
+                 f"echo at 57.6 samples in the pair reports {last_samples}")
+    return check.finish()
+
+
 # -----------------------------------------------------------------------------
 # CORDIC accuracy
 # -----------------------------------------------------------------------------
@@ -1132,6 +1232,7 @@ TESTS = {
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,
+    "profile_pair": test_profile_pair,
     "cordic": test_cordic,
     "patterns": test_patterns,
     "coherence": test_coherence,

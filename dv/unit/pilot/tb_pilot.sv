@@ -165,6 +165,7 @@ module tb_pilot
     ctl_if.sp_phase    = '0;
     ctl_if.sp_phase_ok = 1'b0;
     ctl_if.profile_symbols = '0;
+    ctl_if.primary     = '0;
     car_if.valid       = 1'b0;
     car_if.sos         = 1'b0;
     car_if.eos         = 1'b0;
@@ -235,6 +236,11 @@ module tb_pilot
         "K": begin
           code = $fscanf(fd, "%d", value[0]);
           cfg_if.cfg.coh_threshold = 8'(value[0]);
+        end
+        "B": begin
+          code = $fscanf(fd, "%d %d", value[0], value[1]);
+          ctl_if.primary = BRANCH_W'(value[0]);
+          ctl_if.profile_symbols = 2'(value[1]);
         end
         "Y": begin
           code = $fscanf(

@@ -17,7 +17,8 @@ $(BUILD)/pilot/cordic/Vtb_pilot_cordic: $(PILOT_CORE)
 
 PILOT_S_TESTS := setpoint pullin echo ioff ioff_sum phase rotator profile patterns patterns_high seeds wrap \
                  coherence
-PILOT_D_TESTS := setpoint pullin echo ioff ioff_sum phase rotator patterns seeds wrap coherence exponent
+PILOT_D_TESTS := setpoint pullin echo ioff ioff_sum phase rotator patterns seeds wrap coherence exponent \
+                 profile_pair
 TESTS += pilot_cordic $(addprefix pilot_s_,$(PILOT_S_TESTS)) $(addprefix pilot_d_,$(PILOT_D_TESTS))
 
 run-pilot_cordic: $(BUILD)/pilot/cordic/Vtb_pilot_cordic
