@@ -259,12 +259,13 @@ DR-13 replaces that of DR-4.
        32 samples, 25 samples before the ISI-free region of the other branch,
        whose ISI then enters every combined carrier.
      - high
-     - Guard centering takes the paths of both branches, by a profile of each
-       branch every symbol or by alternating branches and keeping the union
-       of their path extents. Not built in this release.
+     - The grid branch alternates between coherent branches and the path
+       scanner reports the union of the last profile of each branch, moved
+       by the window movement between them (pilot.rst, section "Paths of two
+       branches", loop.rst, section "Branch quality").
      - top_d_dr18 (this channel, the checker's ISI-free region taken over the
-       significant paths of both branches) fails as a known failure: the
-       first locked window starts 25.5 samples before the region.
+       significant paths of both branches) passes. Every locked window
+       starts 2.08 to 2.67 samples inside the 6.4-sample region.
    * - DR-19
      - Time sharing sized at exactly 48 cycles per sample falls one sample
        behind at every extra sample of +20 ppm (about every 5.4 symbols in

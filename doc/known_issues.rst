@@ -69,12 +69,6 @@ The table lists the tests and figures that miss the requirements.
        confirmed, is the noise measurement of the noise-weighted equalizer
        over stored pilots that span the step, in design and model alike. It
        passed before that equalizer.
-   * - top_d_dr18
-     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
-       branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
-       25.5 samples before the ISI-free region of the two branches' paths,
-       because guard centering uses the profile of the primary branch alone.
-       Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -483,3 +477,9 @@ Weaknesses
   synchronous reset logic of every flip-flop with no register between the
   port and the units, so it needs a buffer tree that fits in the part of the
   period left after its input delay.
+- In variant D the scanner refers the union of the two branches' paths to
+  the strongest path of branch 0 (pilot.rst, section "Paths of two
+  branches"). Where the branches' strongest paths differ, guard centering
+  is placed as if the timing loop held branch 0's strongest path at the
+  set-point, which no test checks. The model guards from one branch's
+  profile, so top_d_dr18 compares MER only (design 25.23 dB, model 23.62 dB).
