@@ -196,8 +196,9 @@ DR-13 replaces that of DR-4.
      - pilot_s_rotator, pilot_d_rotator, eq_rotate and eq_drift (unit, pass),
        top_c_pullin_pos and top_c_pullin_neg (MER within 1.5 dB of the perfect
        receiver after the +-153.6-sample pull-in), top_c_drift (500 symbols at
-       +20 ppm) pass. top_c_drift_steps (drift left to phase steps) is a
-       known failure.
+       +20 ppm) pass. top_c_drift_steps (drift left to phase steps, turned
+       by A + r + W) passes with 22.92 dB against 23.22 dB of the perfect
+       receiver.
    * - DR-14
      - Variant D locked in mode 3 with antenna B disconnected while its ADC
        strobes. Its random pilot phases give a timing estimate with about 10

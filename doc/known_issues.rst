@@ -98,15 +98,6 @@ The table lists the tests and figures that miss the requirements.
        22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
        passed before. It was not rerun with the noise measured only in
        LOCKED (3840158).
-   * - top_c_drift_steps
-     - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
-       gain sets, so phase steps carry the drift and A grows by 20.76 samples
-       (DR-13). MER over the last 40 symbols is 18.42 dB against 23.22 dB of
-       the perfect receiver (limit 1.5 dB). The model gives the same 18.42
-       dB, because stored pilots are turned by the movement of A + r
-       although the channel did not move (the eq_drift weakness below). With
-       the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
-       within 0.03 dB of the perfect receiver.
    * - top_d_hold_m3
      - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
        from the middle of a packet (make acceptance). The stream checks pass:
