@@ -89,9 +89,9 @@ Use   Target                                     Measured                       
       with perfect timing and frequency          pass                                          run-top_uc1_neg
 3     correct mode and guard and LOCKED within   71 of 72 trials (98.6%), mode and guard       run-top_uc3
       12 symbols in at least 95% of trials       right in all, pass (m1g1_1 at 14.37)
-4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4
+4     within one sample 10 symbols after a       0.114 samples, pass                           run-top_uc4
       40-sample step
-4     overshoot under 25%                        0.25%, pass                                   run-top_uc4
+4     overshoot under 25%                        0.06%, pass                                   run-top_uc4
 4     every symbol after the block's verdict     31 to 36 flagged, pass (30, the first         run-top_uc4
       of a jump leaves flagged (stream.rst)      window after the step, need not be)
 ===== ========================================== ============================================= ================
@@ -101,9 +101,15 @@ centering, but in the first windows of TRACK the profile comes from the
 newest symbol's pilots alone (loop.rst). Use case 3 locked after 7.22 to
 11.55 symbols (median 9.57) in 71 trials. The miss, m1g1_1, returned from
 FREQ to SEARCH once and locked after 14.37 symbols. The figures of use cases
-1 and 3 come from make test on this tree, and those of use case 4 from an
-earlier run of this release.
+1 and 3 come from make test on this tree, and those of use case 4 from
+run-top_uc4 on 5446568, with the model of the lock timeline of loop.rst,
+where design and model lock in their sixth window and both give 8.13 dB over
+the run, the symbols whose pilot store spans the step included.
 
+With the model of the lock timeline of loop.rst and the window drift W(n)
+(7b1b3db), run-top_uc1_pos gave 20.85 dB against the model's 20.87 dB and
+20.96 dB for the perfect receiver, 0.0096 samples RMS, with the first window
+in LOCKED at ADC sample 1,336,797 in the design and 1,336,802 in the model.
 Use case 1 gave the same figures on 886405c. At +20 ppm the error is
 largest in the first symbols after lock, while the Farrow rate estimate still
 absorbs the drift, and the margin to 1/16 is small.

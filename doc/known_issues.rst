@@ -25,40 +25,22 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst, with the
-       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
-       its first output symbol in agc, against 21.05 dB for the ideal
-       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
-       met. With the noise measured from TRACK on, as first specified, the
-       model gave 15.67 dB in both runs, because the residual of the strong
-       branch reads 14 to 66 times its noise power while the loops pull in.
-       Neither run was repeated on the design with the noise-weighted
-       equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc). With the window drift
-       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
-       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
-       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
-       and 20 dB from the twelfth. The slower climb from 12.7 dB before
-       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
-       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
-       carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
-       against the model's 20.27 dB (same run set). Both still fail on the RMS
-       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
-       windows 0.0260 and 0.0255), which is the timing loop's.
-   * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
-     - The CSI of variant D leaves the model's combined SNR by more than the
-       1 dB RMS that check_d.py allows, while MER and timing pass. With the
-       timing lock of TRACK on the Smith-predicted error (b2824a4),
-       top_d_uc1_noise gives a spread of 1.34 dB against 0.46 dB before it.
-       With one-symbol profiles and the primary branch from the peak branch
-       (this tree), top_d_uc1_pos gives 1.37 dB (MER 25.14 dB against the
-       model's 25.04 dB and the ideal receiver's 25.32 dB, RMS timing error
-       0.0084 samples) and top_d_rejoin_b0 1.02 dB (MER 22.14 dB against
-       22.19 dB), where both passed before. The probable cause, not
-       confirmed, is that LOCKED now comes several windows before the model's,
-       so the noise measurement of jcs_eq, which starts with LOCKED, averages
-       residuals of loops that are still settling, and the model's does not.
+       (agc). run-top_d_uc1_low on 5446568 (model with the lock timeline of
+       loop.rst, W(n) and the noise filter of eq.rst with falling gain and
+       outliers, design before that noise filter and before DR-18) gives
+       20.08 dB against the model's 16.91 dB and 21.05 dB for the ideal
+       maximal-ratio receiver, and fails on the RMS timing error, 0.0865
+       samples against 1/16 (the model's windows 0.0420). The design's first
+       nine output windows (transmitted symbols 18 to 26) start 0.14 to 0.20
+       sample early, the model's 0.05 to 0.16, and both are within 0.03
+       sample from symbol 32 on. The model misses the ideal receiver by 4.1
+       dB, because it combines its first four output symbols (6.0 to 11.4
+       dB) with the provisional weights of eq.rst, section "Noise power",
+       whose residuals compare pilots with entries written in TRACK and
+       hold the strong branch's weight down. From its fifth output symbol
+       the model gives 20.89 dB over 40 symbols. agc was not rerun with this
+       model. Its last run gave 20.20 dB against the model's 20.27 dB and
+       0.0867 samples RMS (745c6cf).
    * - top_shift_commit
      - A commit landed with an integer window shift, variant S (make test):
        the landing and its flag pass, but the CSI spread against the model is
@@ -420,6 +402,14 @@ Weaknesses
   the design. The model's branch weights follow pilot.rst in floating point,
   without the 7-bit phasor, and it removes the window-movement ramp from the
   continual-pilot changes by a fit where jcs_pilot uses A(n).
+- The model's guard centering uses the grid profile of the primary branch
+  alone. The alternation of ctl.primary and the union of the two branches'
+  paths (loop.rst, section "Branch quality", and pilot.rst, section "Paths
+  of two branches") are not modelled, so a variant D run with different
+  paths on the two branches is not compared with a model of that rule. The
+  model's acquisition also runs on one branch that carries signal, and it
+  takes the peak branch as the branch with the larger own guard correlation
+  at the confirmed pulse centre.
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
   phase steps follow a drift that the Farrow rate has not removed, the store
   is turned although the channel did not move: at 20 ppm in mode 1 the MER
