@@ -43,14 +43,18 @@ The table lists the tests and figures that miss the requirements.
        0.0867 samples RMS (745c6cf).
    * - top_shift_commit
      - A commit landed with an integer window shift, variant S (make test):
-       the landing and its flag pass, but the CSI spread against the model is
-       1.37 dB RMS against the 1 dB limit, and design and model both give
-       7.64 dB MER where the perfect receiver gives 26.74 dB, as in
-       top_cross_d_skip. Both runs move the window by phase steps or shifts
-       on a channel with a delay step, and the probable cause, not
-       confirmed, is the noise measurement of the noise-weighted equalizer
-       over stored pilots that span the step, in design and model alike. It
-       passed before that equalizer.
+       the landing and its flag pass, and design and model both give 7.46 dB
+       MER where the perfect receiver gives 26.73 dB, but the CSI spread
+       against the model is 9.79 dB RMS (limit 1 dB, run-top_shift_commit on
+       4f041cd). The MER is lost on transmitted symbols 18 to 20 (model -2.7
+       to 0.2 dB, 26.2 to 26.9 dB on every other symbol), whose pilot store
+       spans the delay step of the channel at symbol 18, in design and model
+       alike, so the noise measurement is not its cause. The CSI differs
+       from symbol 19 on: the design's median CSI falls from 825 to 2 to 7
+       and climbs back to 25 by symbol 39, while the model, which leaves the
+       residual outliers of the step out of its noise filter (eq.rst,
+       section "Noise power"), holds 1,077 to 1,465. The design of this tree
+       does not have that rule yet.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
