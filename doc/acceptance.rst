@@ -214,10 +214,12 @@ test. The table lists them with the outcome of their last run.
 ===================== ======================================================= ====================
 Test                  Stimulus and checks                                     Outcome
 ===================== ======================================================= ====================
-top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pass, 21.82 dB
+top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pass, 21.80 dB
                       guard 1/8, 25 dB, use case 1 figures over 40 symbols    against 21.79 (model)
                       from the first output symbol, CSI against the model     and 21.84 (ideal),
-                                                                              0.0089 samples RMS
+                      (66-symbol file)                                        0.0100 samples RMS,
+                                                                              CSI spread 0.11 dB
+                                                                              (4f041cd)
 top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pass, LOCKED after
                       -10 dB, 5 dB SNR, every locked window inside the        15.27 symbols, no
                       ISI-free region of both paths (DR-16)                   window outside
