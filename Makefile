@@ -15,8 +15,24 @@ RTL_BASE   := rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
 CHECKERS   := $(sort $(wildcard dv/checkers/*.sv))
 
 # Verilator simulation build: $(call vbuild,dir,top,sources and flags)
+# The run-time library is compiled at -O2 too, because its assertion-control
+# and scheduler calls take about a fifth of a top-level run at its default -Os.
+# VSIM_OPT is lowered for builds whose runs take seconds (VSIM_QUICK, mutants).
+VSIM_OPT   ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+VSIM_QUICK := -MAKEFLAGS OPT_FAST=-O1
 VSIM_FLAGS := --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O2
+              -Wno-fatal -Wno-lint -Wno-style $(VSIM_OPT)
+
+# Compiler cache in the build folder, when ccache is installed. The run-time
+# library is then compiled once for every simulator and mutant copy, which
+# saves about 19 CPU-seconds per build. Paths below the checkout are hashed
+# relative to it, so the mutant copies share the cache of the main build.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       := ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_MAXSIZE ?= 2G
+endif
 define vbuild
 	@mkdir -p $(1)
 	@$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) -Mdir $(1) -o V$(2) $(3) > $(1)/build.log 2>&1 \
@@ -67,9 +83,13 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# The longest runs start first, so that the last jobs end close together
+TEST_FIRST := top_d_uc1_pos top_uc1_pos top_uc1_neg top_uc4 top_d_static_m3g8 top_range_pos
+TEST_ORDER  = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
+
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TEST_ORDER)) || true
 	@scripts/summary $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 # Sweeps, corners and the repeated runs of the other variant, outside CI

@@ -8,17 +8,19 @@ FORMAL_PROOFS := csr_seq csr_tables ddc_farrow acq_win fft_collect eq_stream loo
 .PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
-	@for p in $(FORMAL_PROOFS); do \
-	  dir=$(abspath $(BUILD))/formal/$$p; \
-	  test -f dv/formal/$$p.sby || { echo "formal: $$p.sby missing"; exit 1; }; \
-	  engine=$$(sed -n '/^\[engines\]/{n;p}' dv/formal/$$p.sby); \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+# One proof, JOBS of them at a time
+formal-%:
+	@dir=$(abspath $(BUILD))/formal/$*; \
+	  test -f dv/formal/$*.sby || { echo "formal: $*.sby missing"; exit 1; }; \
+	  engine=$$(sed -n '/^\[engines\]/{n;p}' dv/formal/$*.sby); \
 	  start=$$(date +%s); \
-	  (cd dv/formal && TMPDIR=/tmp sby -f -d $$dir $$p.sby) > $(BUILD)/formal/$$p.log 2>&1; \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -d $$dir $*.sby) > $(BUILD)/formal/$*.log 2>&1; \
 	  if [ "$$(cat $$dir/status 2>/dev/null | cut -d' ' -f1)" = PASS ]; then \
-	    echo "formal: $$p proved ($$engine, unbounded, $$(( $$(date +%s) - start )) s)"; \
+	    echo "formal: $* proved ($$engine, unbounded, $$(( $$(date +%s) - start )) s)"; \
 	  else \
-	    echo "formal: $$p not proved, last lines of $(BUILD)/formal/$$p.log:"; \
-	    tail -15 $(BUILD)/formal/$$p.log | sed 's/^/    /'; \
+	    echo "formal: $* not proved, last lines of $(BUILD)/formal/$*.log:"; \
+	    tail -15 $(BUILD)/formal/$*.log | sed 's/^/    /'; \
 	    exit 1; \
-	  fi; \
-	done
+	  fi
