@@ -139,14 +139,11 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
-- CI is not shown to finish within 75 minutes on two cores. The one
-  measurement (README, section "Build and test") ran on two cores shared
-  with other work and had built the 16 simulators and run the unit tests
-  after 57 minutes, most of it in the Verilator builds, and had not finished
-  make test after 77 minutes. Estimated from the CPU time of single runs,
-  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
-  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
-  every mutant.
+- CI is not shown to finish within 75 minutes on two cores. Estimated from
+  the CPU time of its parts (README, section "Build and test"), .ci/run
+  needs about 186 CPU-minutes, or about 95 minutes on two cores, on this
+  tree. The use-case figures at full size take about 96 of them and the
+  other top-level runs 39. No two-core run was made on this tree.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample

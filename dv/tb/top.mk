@@ -17,7 +17,7 @@ TOP_DELAY := 69
 
 $(TOP_SIM): $(TOP_LIST) $(TOP_RTL) $(CHECKERS) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
 	@test -n "$(TOP_LIST)" || { echo "top: rtl/jcs_s.f is missing"; exit 1; }
-	$(call vbuild,$(BUILD)/tb/s,tb_top,--timescale 1ns/1ps -f rtl/jcs_s.f $(CHECKERS) $(TB_SRC))
+	$(call vbuild,$(BUILD)/tb/s,tb_top,--timescale 1ns/1ps -f rtl/jcs_s.f $(CHECKERS) $(TB_SRC) $(VSIM_TOP))
 
 # -----------------------------------------------------------------------------
 # CI tests

@@ -10,7 +10,7 @@ $(TOP_SIM) $(TOP_SIM_D): $(TB_EXTRA)
 
 $(TOP_SIM_D): $(TOP_LIST_D) $(TOP_RTL_D) $(CHECKERS) $(TB_SRC)
 	@test -n "$(TOP_LIST_D)" || { echo "top: rtl/jcs_d.f is missing"; exit 1; }
-	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC))
+	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC) $(VSIM_TOP))
 
 # Model check of a run: carriers and MER by check_top.py, then by check_d.py
 # the CSI against the model's combined power, the flag on the first symbol of

@@ -114,22 +114,46 @@ same folder, and a test of the known-issues list fails without failing the
 target. CI runs neither make acceptance nor make coverage, make synth, make
 pnr or make model.
 
-CI must finish within 75 minutes on two cores. It was measured once, from a
-clean clone with an empty HOME, as `taskset -c 0,1 env JOBS=2 .ci/run` on the
-shared eight-core machine while other work kept its load at about 30, so the
-two cores were shared and every figure is an upper bound. Lint and
-elaboration ended after 7 minutes. The 16 simulator builds and the unit
-tests ended after 57 minutes, of which the unit tests took 6 CPU-minutes.
-After 77 minutes, 119 of the 148 tests of make test and none of the 72 use
-case 3 trials had finished, using 20 CPU-minutes, and make formal and make
-mutants had not started, so this measurement misses the limit. On eight
-cores, with other runs keeping the load at about 10 to 13, `.ci/run` on a clean clone of
-cb812f1 with an empty HOME took 36 minutes and 181 CPU-minutes up to the end
-of make test, and stopped there because four tests that were not yet on the
-known-issues list failed (they are listed now, and the pair runs play their
-whole file). make formal and make mutants were not part of that run.
-Under the same load a use case 3 trial took 17 CPU-seconds in mode 1 and a
-variant S top-level feature run 35 to 126 CPU-seconds.
+CI must finish within 75 minutes on two cores with JOBS=2. The simulators
+are built for that: every build compiles Verilator's run-time library at -O2
+and through ccache (installed by .ci/run), so the library is compiled once
+for all 16 simulators and the mutant copies. The two top-level simulators
+are built with Verilator's -O3 and link-time optimization, which inlines the
+library's assertion-control and scheduler calls. Their build takes 299
+CPU-seconds for both, and a top-level run takes 15% to 18% less CPU than
+before (uc3_m1g0_0 11.5 against 14.1 CPU-seconds, uc3_m3g0_0 44 against 52)
+with the same windows and timing dump byte for byte. make test starts its
+longest runs first. make formal runs its proofs JOBS at a time. make
+mutants builds each mutant's unit at -O1, and takes the unmutated results
+from make test when no tracked file changed after them.
+
+The CPU time of each part is listed below. The machine was shared and loaded
+(load 20 to 45) during these measurements, which inflates CPU time by 10% to
+20%.
+
+| Part | CPU-minutes | Source |
+| --- | --- | --- |
+| make lint elab | 0.4 | this tree |
+| 16 simulator builds | 11 (was 16.5) | each build timed on this tree, 3 and 5 of the tops and units |
+| make test, unit tests | 12 | eight-core run of cb812f1 |
+| make test, 72 use case 3 trials | 60 (was 69) | eight-core run of cb812f1, simulator part scaled by 0.83 |
+| make test, use cases 1, 2, 4 and the variant D combining runs | 37 (was 43) | the same |
+| make test, other top-level runs | 39 (was 46) | the same |
+| make formal | 3.5 | make formal JOBS=2 on this tree, csr_tables 3 of it |
+| make mutants | about 25 (was 52) | 14 of the 30 mutants run on this tree, 6.4 CPU-minutes, the rest estimated |
+
+The sum is about 186 CPU-minutes, so `.ci/run` on two cores is estimated at
+about 95 minutes, with the long single runs (top_d_uc1_pos 9 CPU-minutes,
+the jcs_acq mutant M33 8, csr_tables 3) placed early or in parallel. This
+estimate misses the limit by about 20 minutes. The use-case figures, the
+unit tests, the builds, lint, elaboration and the proofs take about 123
+CPU-minutes, so CI fits only if the other top-level runs and make mutants
+together take about 22 CPU-minutes instead of 64. make coverage is left out
+of CI because it builds every simulator again with coverage counters, and
+its unit phase alone took 20 CPU-minutes. On eight cores `.ci/run` on a clean clone of cb812f1 with an
+empty HOME took 36 minutes and 181 CPU-minutes up to the end of make test
+(measured). No two-core run was made on this tree, because the machine never
+fell below a load of 20.
 
 ## Measured results
 
