@@ -89,7 +89,7 @@ elab:
 # -----------------------------------------------------------------------------
 # The longest runs start first, so that the last jobs end close together
 TEST_FIRST := top_d_uc1_pos top_uc1_pos top_uc1_neg top_uc4 top_d_static_m3g8 top_range_pos
-TEST_ORDER  = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
+TEST_ORDER  = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results $(BUILD)/logs
