@@ -127,33 +127,33 @@ longest runs first. make formal runs its proofs JOBS at a time. make
 mutants builds each mutant's unit at -O1, and takes the unmutated results
 from make test when no tracked file changed after them.
 
-The CPU time of each part is listed below. The machine was shared and loaded
-(load 20 to 45) during these measurements, which inflates CPU time by 10% to
-20%.
+The CPU time of each part is listed below. The machine was shared, at a load
+of 20 to 45, while they were measured. Repeated runs of one binary varied by
+up to 35%, so each speed-up was measured on runs made at the same time.
 
 | Part | CPU-minutes | Source |
 | --- | --- | --- |
-| make lint elab | 0.4 | this tree |
-| 16 simulator builds | 11 (was 16.5) | each build timed on this tree, 3 and 5 of the tops and units |
+| make lint elab | 0.4 | measured on this tree |
+| 16 simulator builds | 11 (was 16.5) | each build measured on this tree, the units with the cached library estimated |
 | make test, unit tests | 12 | eight-core run of cb812f1 |
 | make test, 72 use case 3 trials | 60 (was 69) | eight-core run of cb812f1, simulator part scaled by 0.83 |
 | make test, use cases 1, 2, 4 and the variant D combining runs | 37 (was 43) | the same |
 | make test, other top-level runs | 39 (was 46) | the same |
-| make formal | 3.5 | make formal JOBS=2 on this tree, csr_tables 3 of it |
-| make mutants | about 25 (was 52) | 14 of the 30 mutants run on this tree, 6.4 CPU-minutes, the rest estimated |
+| make formal | 3.5 | make formal JOBS=2 on this tree |
+| make mutants | about 25 (was 52) | the 14 mutants of jcs_ddc, jcs_csr and jcs_eq run on this tree (6.4), the rest estimated from their tests |
 
-The sum is about 186 CPU-minutes, so `.ci/run` on two cores is estimated at
-about 95 minutes, with the long single runs (top_d_uc1_pos 9 CPU-minutes,
-the jcs_acq mutant M33 8, csr_tables 3) placed early or in parallel. This
-estimate misses the limit by about 20 minutes. The use-case figures, the
-unit tests, the builds, lint, elaboration and the proofs take about 123
-CPU-minutes, so CI fits only if the other top-level runs and make mutants
-together take about 22 CPU-minutes instead of 64. make coverage is left out
-of CI because it builds every simulator again with coverage counters, and
-its unit phase alone took 20 CPU-minutes. On eight cores `.ci/run` on a clean clone of cb812f1 with an
-empty HOME took 36 minutes and 181 CPU-minutes up to the end of make test
-(measured). No two-core run was made on this tree, because the machine never
-fell below a load of 20.
+The sum is about 186 CPU-minutes, so .ci/run on two cores is estimated at
+about 95 minutes. The longest single runs (top_d_uc1_pos 9 CPU-minutes, the
+jcs_acq mutant M33 7, the csr_tables proof 3) start early or beside other
+work. The estimate misses the limit by about 20 minutes. The use-case
+figures, the unit tests, the builds, lint, elaboration and the proofs take
+about 123 CPU-minutes, so CI fits only if the other top-level runs and make
+mutants together take about 22 CPU-minutes instead of 64. make coverage is
+left out of CI because it builds every simulator again with coverage
+counters, and its unit phase alone took 20 CPU-minutes. On eight cores,
+.ci/run on a clean clone of cb812f1 with an empty HOME took 36 minutes and
+181 CPU-minutes up to the end of make test (measured). No two-core run was
+made on this tree, because the load of the machine never fell below 20.
 
 ## Measured results
 
