@@ -38,9 +38,12 @@ The table lists the tests and figures that miss the requirements.
        dB) with the provisional weights of eq.rst, section "Noise power",
        whose residuals compare pilots with entries written in TRACK and
        hold the strong branch's weight down. From its fifth output symbol
-       the model gives 20.89 dB over 40 symbols. agc was not rerun with this
-       model. Its last run gave 20.20 dB against the model's 20.27 dB and
-       0.0867 samples RMS (745c6cf).
+       the model gives 20.89 dB over 40 symbols. run-top_d_uc1_agc on
+       4f041cd (the same model, design with DR-18) gives 20.51 dB against
+       the model's 16.97 dB and 21.05 dB for the ideal receiver, and fails on
+       the RMS timing error, 0.0793 samples (the model's windows 0.0415).
+       Its design reaches LOCKED one window later than the model (ADC sample
+       1,362,577 against 1,288,849).
    * - top_shift_commit
      - A commit landed with an integer window shift, variant S (make test):
        the landing and its flag pass, and design and model both give 7.46 dB
