@@ -120,9 +120,12 @@ and through ccache (installed by .ci/run), so the library is compiled once
 for all 16 simulators and the mutant copies. The two top-level simulators
 are built with Verilator's -O3 and link-time optimization, which inlines the
 library's assertion-control and scheduler calls. Their build takes 299
-CPU-seconds for both, and a top-level run takes 15% to 18% less CPU than
-before (uc3_m1g0_0 11.5 against 14.1 CPU-seconds, uc3_m3g0_0 44 against 52)
-with the same windows and timing dump byte for byte. make test starts its
+CPU-seconds for both, against 392 before, and a top-level run takes 15% to
+22% less CPU than before (uc3_m1g0_0 11.5 against 14.1 CPU-seconds,
+uc3_m3g0_0 64 against 83, d_mrc 41 against 49, each pair run at the same
+time) with the same window, timing and stream dumps byte for byte.
+top_uc1_pos prints the same figures as before (20.85 dB, RMS timing error
+0.0096 samples). make test starts its
 longest runs first. make formal runs its proofs JOBS at a time. make
 mutants builds each mutant's unit at -O1, and takes the unmutated results
 from make test when no tracked file changed after them.
