@@ -63,16 +63,26 @@ def warm_up(cfg):
 
 
 class NoiseMeter:
-    """Pilot residual against the stored observations, smoothed over passes."""
+    """Pilot residual against the stored observations, smoothed over passes.
 
-    SMOOTHING = 1 / 8
+    The filter gain falls from 1 to 1/8 as measurements accumulate, and the
+    filter is loaded again at measurement P + 1, the first whose stored
+    entries were all written in LOCKED. A residual per pilot above eight
+    times the smoothed one is an outlier and stays out, unless it is the
+    (P + 1)-th in a row, which loads the filter.
+    """
 
-    def __init__(self):
+    OUTLIER = 16
+
+    def __init__(self, warm):
+        self.warm = warm
         self.clear()
 
     def clear(self):
         self.residual = None
         self.pilots = None
+        self.count = 0
+        self.outliers = 0
 
     @property
     def measured(self):
@@ -83,11 +93,22 @@ class NoiseMeter:
         total = np.sum(np.abs(new) ** 2) + np.sum(np.abs(old) ** 2)
         cross = np.abs(np.sum(new * np.conj(old)))
         residual = max(total - 2 * cross, 1e-30)
+        if self.measured and residual * self.weight > self.OUTLIER * new.size:
+            self.outliers += 1
+            if self.outliers <= self.warm:
+                return
+            self.residual, self.pilots, self.count, self.outliers = \
+                residual, float(new.size), 1, 0
+            return
+        self.outliers = 0
+        self.count += 1
+        m = self.count if self.count <= self.warm else self.count - self.warm
+        gain = 2.0 ** -min(3, int(np.floor(np.log2(m))))
         if self.residual is None:
             self.residual, self.pilots = residual, float(new.size)
         else:
-            self.residual += (residual - self.residual) * self.SMOOTHING
-            self.pilots += (new.size - self.pilots) * self.SMOOTHING
+            self.residual += (residual - self.residual) * gain
+            self.pilots += (new.size - self.pilots) * gain
 
     @property
     def weight(self):
@@ -116,7 +137,7 @@ class BranchEqualizer:
         self.choose = primary
         self.mode = mode
         self.stores = [Equalizer(cfg, mode) for _ in range(branches)]
-        self.meters = [NoiseMeter() for _ in range(branches)]
+        self.meters = [NoiseMeter(warm_up(cfg)) for _ in range(branches)]
         self.count = [0] * branches
         self.present = present
         self.used = []
@@ -150,6 +171,7 @@ class BranchEqualizer:
         # Store, noise measurement and warm-up count of every branch
         sp = ofdm.sp_mask(self.cfg, self.mode, symbol, phase)
         slot = np.flatnonzero(sp) // self.cfg.shift
+        self.last_slot = slot
         for b, store in enumerate(self.stores):
             if b in present:
                 if b in valid and locked:
