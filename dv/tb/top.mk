@@ -113,8 +113,9 @@ run-top_uc3: $(addprefix run-,$(UC3_TRIALS))
 
 # The lock must come within 12 symbols. A trial file holds more, so a late
 # lock is reported with its time, and the run ends two windows after LOCKED.
+# No output is compared, so the model is not run.
 $(addprefix run-,$(UC3_TRIALS)): run-top_uc3_%: $(TOP_SIM)
-	@scripts/run_test top_uc3_$* $(TOP_RUN) top_uc3_$* uc3_$* $< \
+	@scripts/run_test top_uc3_$* $(TOP_RUN) --no-model top_uc3_$* uc3_$* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=0 +model_margin_db=100 \
 	  +end_after_lock=2 +verilator+seed+7 \
 	  -- --scale $(TOP_SCALE) --no-mer --min-symbols 0 --lock-within 12
