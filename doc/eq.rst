@@ -500,9 +500,9 @@ error of a noise weight.
 ================ ===== ====== ===================================================
 Test             Ratio Weight Scenario
 ================ ===== ====== ===================================================
-eq_static        0.20  0.0008 variant S, LOCKED, random TREADY (5/8 ready), random
+eq_static        0.20  0.0012 variant S, LOCKED, random TREADY (5/8 ready), random
                               gaps in rot.valid (1/8), 10 symbols
-eq_mrc           0.17  0.0007 variant D, branch B joins at symbol 2, both combined
+eq_mrc           0.17  0.0010 variant D, branch B joins at symbol 2, both combined
                               from symbol 7 after B's first noise measurement
                               (flag set on the branch-set change), then one pass
                               without branch B and one without branch A while
@@ -511,7 +511,7 @@ eq_mrc           0.17  0.0007 variant D, branch B joins at symbol 2, both combin
                               15 dropped, B alone at 16, both from 17)
 eq_busy          0.20  0.0010 TREADY held low for three symbol periods, three symbols
                               dropped busy, the stalled packet sent intact afterwards
-eq_unlocked      0.27  0.0016 TRACK and PHASE symbols dropped, warm-up restarted after
+eq_unlocked      0.27  0.0017 TRACK and PHASE symbols dropped, warm-up restarted after
                               PHASE, the noise measured again by the first LOCKED
                               pass after each (symbols 9 and 16 dropped for it),
                               commit and lock bits of desc.disc on symbols that
@@ -526,19 +526,19 @@ eq_mode2         0.12  0.0003 variant D, mode 2 (K = 2809), pilot bank 1 with bo
                               1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
 eq_pitch15       0.09  0.0004 variant D, spacing 30 and shift 15 (P = 2), the largest
                               shift, with carriers held above the last grid carrier
-eq_rotate        0.28  0.0009 mode 2, window 153.6 samples late for six symbols, pulled
+eq_rotate        0.28  0.0008 mode 2, window 153.6 samples late for six symbols, pulled
                               in at one boundary with desc.disc.timing, then r moved by
                               20.5 samples with the window following, then a step of
                               0.3 samples
-eq_drift         0.42  0.0009 mode 1, T starting 8191.7 samples and crossing its wrap,
+eq_drift         0.44  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
                               phase steps that correct 0.02 samples RMS of error and
                               follow a drift of 1 ppm, then 20 ppm, one symbol late
-eq_csi           0.48  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+eq_csi           0.41  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
                               commit, a symbol of the old generation after a commit,
                               desc.disc.timing held over P = 4 packets
-eq_grid_skip     0.18  0.0005 grid.ready held low over two passes, which send no
+eq_grid_skip     0.18  0.0006 grid.ready held low over two passes, which send no
                               transfer, and the held transfer completed afterwards
-eq_loss          0.17  0.0020 variant D, branch B missing from a pass listed in its
+eq_loss          0.17  0.0027 variant D, branch B missing from a pass listed in its
                               descriptor, with no discontinuity from upstream (output
                               from A, flag set by the unit), out of the
                               branch set for two windows, then back and combined
@@ -549,30 +549,36 @@ eq_loss          0.17  0.0020 variant D, branch B missing from a pass listed in 
 eq_turn_peak     0.35  0.0012 pilots near full scale turned by window moves of +-37.3
                               samples, 91 rotated entries taking one more exponent bit
                               (counted by the testbench, at least one required)
-eq_exponent_rise 0.20  0.0012 block exponent rising by four while the channel turns
+eq_exponent_rise 0.20  0.0049 block exponent rising by four while the channel turns
                               through every quadrant, so that older negative pilots
                               of the grid transfer are shifted right
 eq_verdict       0.21  0.0014 loop verdicts after every pass, jumps on the records of
                               symbols 5 and 10, desc.disc.timing on symbol 12 (flags
                               on 6 to 8 and 11 to 15)
-eq_rejoin_step   0.20  0.0010 variant D, branch B out for four windows and back, r
+eq_rejoin_step   0.20  0.0014 variant D, branch B out for four windows and back, r
                               moving by 0.59 sample per window with the window
                               following, then A + r stepping by 0.4 sample at the
                               second and third windows of B's warm-up
-eq_incoherent    0.50  0.0014 variant D, branch B noise only and marked incoherent by
+eq_incoherent    0.36  0.0014 variant D, branch B noise only and marked incoherent by
                               ctl.branch_good, then 20 dB below A, coherent from
                               symbol 8 and combined from 12 after its warm-up
                               and noise measurement, then
                               at full level with no branch coherent (both combined),
                               then only B coherent (B alone, primary for the grid)
-eq_noise_weight  0.27  0.0003 variant D, branch B with 10 dB more noise than A
-                              (weight ratio 8.7 to 10.4 in the reference),
+eq_noise_weight  0.27  0.0011 variant D, branch B with 10 dB more noise than A
+                              (weight ratio 8.7 to 10.7 in the reference),
                               B out for two windows and combined again after
                               its warm-up and measurement (symbol 16 from A
                               alone), grid branch from ctl.primary and profile
                               spans of one and two symbols. MER 26.2 to 27.2
                               dB combined, against 22.5 to 23.1 dB for the
                               reference with equal weights
+eq_channel_step  0.11  0.0016 variant D, a delay step of 3.6 samples on both
+                              branches at symbol 10 (MER -2.7 to 0.4 dB on
+                              symbols 10 to 12 while the store spans it), then
+                              20 dB more noise on branch B from symbol 18,
+                              13 outliers left out (at least 3 P required),
+                              B's noise taken at its fifth outlier in a row
 ================ ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
@@ -607,7 +613,7 @@ still holds the weak pilots, so its estimate is wrong for P symbols, and the
 design and the reference both read 15.0 dB there and about -7 to -9 dB at
 symbol 16, where B is combined alone.
 
-The nineteen tests took about 20 s of CPU time in one measured run, not counting
+The twenty tests took about 30 s of CPU time in one measured run, not counting
 the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass

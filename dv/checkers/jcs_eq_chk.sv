@@ -52,7 +52,16 @@ module jcs_eq_chk
 
     // Events
     input logic ev_drop_unlocked,
-    input logic ev_drop_busy
+    input logic ev_drop_busy,
+
+    // Pass trace (+eq_trace)
+    input logic [SYM_W-1:0] trace_symbol,
+    input logic [      2:0] trace_state,
+    input logic [     63:0] trace_warm,
+    input logic [      7:0] trace_measured,
+    input logic [      7:0] trace_measure,
+    input logic [     63:0] trace_mantissa,
+    input logic [     63:0] trace_exponent
 );
 
   localparam int IDX_LSB = SYM_W;
@@ -190,6 +199,23 @@ module jcs_eq_chk
     buffer_write |-> buffer_index == fill_index)
   else $error("jcs_eq: carrier %0d written, %0d expected", buffer_index, fill_index);
 
+  // ---------------------------------------------------------------------------
+  // Pass trace
+  // ---------------------------------------------------------------------------
+  bit trace;
+
+  initial trace = $test$plusargs("eq_trace");
+
+  always_ff @(posedge clk) begin
+    if (trace && rst_n && accept) begin
+      $display(
+          "eq_trace: symbol %0d state %0d warm %h measured %b measure %b usable %b good %b use %b weight %h exponent %h",
+          trace_symbol, trace_state, trace_warm[15:0], trace_measured[1:0], trace_measure[1:0],
+          ready_branches, branch_good, combine_branches, trace_mantissa[31:0],
+          trace_exponent[19:0]);
+    end
+  end
+
 endmodule
 
 bind jcs_eq jcs_eq_chk u_eq_chk (
@@ -229,5 +255,12 @@ bind jcs_eq jcs_eq_chk u_eq_chk (
     .combine_branches(combine_branches),
     .branch_good     (ctl.branch_good),
     .ev_drop_unlocked(stat.ev_drop_unlocked),
-    .ev_drop_busy    (stat.ev_drop_busy)
+    .ev_drop_busy    (stat.ev_drop_busy),
+    .trace_symbol    (in_symbol),
+    .trace_state     (3'(ctl.state)),
+    .trace_warm      (64'(warm)),
+    .trace_measured  (8'(measured)),
+    .trace_measure   (8'(measure_next)),
+    .trace_mantissa  (64'(u_noise.weight_mantissa)),
+    .trace_exponent  (64'(u_noise.weight_exponent))
 );

@@ -629,6 +629,7 @@ module jcs_eq
       .rst_n            (rst_n),
       .flush            (cfg.restart),
       .pass_start       (accept),
+      .period           (pass_period),
       .clear            (noise_clear),
       .update           (pass_done),
       .update_branches  (pass_measure & seen),

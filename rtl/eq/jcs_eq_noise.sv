@@ -16,6 +16,7 @@ module jcs_eq_noise
 
     // Pass control
     input logic                pass_start,
+    input logic [         2:0] period,
     input logic [BRANCHES-1:0] clear,
     input logic                update,
     input logic [BRANCHES-1:0] update_branches,
@@ -53,6 +54,8 @@ module jcs_eq_noise
   localparam int RX_W     = 10;
   localparam int R_W      = 17;
   localparam int M_W      = 16;
+  localparam int TAKEN_W  = 4;               // measurements since the last drop
+  localparam int LIMIT_W  = 2 * M_W + 1;     // outlier limit, top bit saturates
   // verilog_format: on
 
   typedef logic signed [V_W-1:0] vec_t;
@@ -85,6 +88,24 @@ module jcs_eq_noise
       end
     end
     return length;
+  endfunction
+
+  // Limit L such that product * 2^exponent > limit exactly when product > L,
+  // the top bit set when no 32-bit product exceeds it
+  function automatic logic [LIMIT_W-1:0] outlier_bound(logic [NS_W-1:0] limit,
+                                                       logic signed [RX_W-1:0] exponent);
+    logic [2*LIMIT_W-1:0] wide;
+    if (exponent >= 0) begin
+      return (exponent >= RX_W'(NS_W)) ? '0 : LIMIT_W'(limit >> exponent);
+    end
+    if (-exponent >= RX_W'(LIMIT_W)) begin
+      return {1'b1, {(LIMIT_W - 1) {1'b0}}};
+    end
+    wide = (2 * LIMIT_W)'(limit) << (-exponent);
+    if (wide >= (2 * LIMIT_W)'(1) << (LIMIT_W - 1)) begin
+      return {1'b1, {(LIMIT_W - 1) {1'b0}}};
+    end
+    return LIMIT_W'(wide);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -279,6 +300,9 @@ module jcs_eq_noise
     GAIN,
     RESIDUAL,
     RESIDUAL_NORM,
+    OUTLIER_PRODUCT,
+    OUTLIER_LIMIT,
+    OUTLIER_TEST,
     SMOOTH_ALIGN,
     SMOOTH_SUM,
     SMOOTH_NORM,
@@ -292,51 +316,64 @@ module jcs_eq_noise
     WEIGHT_NORM
   } step_e;
 
-  step_e                                step;
-  logic        [BRANCHES-1:0]           todo;
-  logic        [BRANCH_W-1:0]           branch;
-  logic        [  ITER_W-1:0]           iteration;
-  logic        [  WIDE_W-1:0]           total;
-  logic signed [  WIDE_W-1:0]           cross_re;
-  logic signed [  WIDE_W-1:0]           cross_im;
-  logic        [         5:0]           norm_shift;
-  logic        [    TN_W-1:0]           total_norm;
-  vec_t                                 vec_x;
-  vec_t                                 vec_y;
-  vec_t                                 gain_sum;
-  vec_t                                 residual;
-  rexp_t                                base_exponent;
-  rexp_t                                pilot_exponent;
-  logic        [    RM_W-1:0]           res_mantissa;
-  rexp_t                                res_exponent;
-  logic        [BRANCHES-1:0][RM_W-1:0] smooth_mantissa;
-  rexp_t                                smooth_exponent   [BRANCHES];
-  logic        [BRANCHES-1:0][NS_W-1:0] smooth_count;
-  logic        [    RM_W-1:0]           aligned_old;
-  logic        [    RM_W-1:0]           aligned_new;
-  rexp_t                                aligned_exponent;
-  logic        [    RM_W-1:0]           mixed;
-  logic        [     M_W-1:0]           recip_mantissa;
-  rexp_t                                recip_exponent;
-  logic        [     M_W-1:0]           count_norm;
-  logic        [         5:0]           count_length;
-  logic        [     R_W-1:0]           seed;
-  logic        [     R_W-1:0]           seed_q;
-  logic        [ M_W+R_W-1:0]           newton_product;
-  logic signed [     R_W-1:0]           newton_error;
-  logic signed [     2*R_W:0]           newton_correction;
-  logic        [     R_W-1:0]           recip;
-  logic        [ M_W+R_W-1:0]           weight_product;
-  logic                                 acc_busy;
-  logic        [BRANCH_W-1:0]           next_branch;
-  logic        [         5:0]           total_length;
-  logic        [         5:0]           residual_length;
-  logic        [         5:0]           mixed_length;
-  logic        [         5:0]           product_length;
-  rexp_t                                exponent_gap;
-  logic                                 shift_old;
+  step_e                                   step;
+  logic        [BRANCHES-1:0]              todo;
+  logic        [BRANCH_W-1:0]              branch;
+  logic        [  ITER_W-1:0]              iteration;
+  logic        [  WIDE_W-1:0]              total;
+  logic signed [  WIDE_W-1:0]              cross_re;
+  logic signed [  WIDE_W-1:0]              cross_im;
+  logic        [         5:0]              norm_shift;
+  logic        [    TN_W-1:0]              total_norm;
+  vec_t                                    vec_x;
+  vec_t                                    vec_y;
+  vec_t                                    gain_sum;
+  vec_t                                    residual;
+  rexp_t                                   base_exponent;
+  rexp_t                                   pilot_exponent;
+  logic        [    RM_W-1:0]              res_mantissa;
+  rexp_t                                   res_exponent;
+  logic        [BRANCHES-1:0][   RM_W-1:0] smooth_mantissa;
+  rexp_t                                   smooth_exponent   [BRANCHES];
+  logic        [BRANCHES-1:0][   NS_W-1:0] smooth_count;
+  logic        [    RM_W-1:0]              aligned_old;
+  logic        [    RM_W-1:0]              aligned_new;
+  rexp_t                                   aligned_exponent;
+  logic        [    RM_W-1:0]              mixed;
+  logic        [     M_W-1:0]              recip_mantissa;
+  rexp_t                                   recip_exponent;
+  logic        [     M_W-1:0]              count_norm;
+  logic        [         5:0]              count_length;
+  logic        [     R_W-1:0]              seed;
+  logic        [     R_W-1:0]              seed_q;
+  logic        [ M_W+R_W-1:0]              newton_product;
+  logic signed [     R_W-1:0]              newton_error;
+  logic signed [     2*R_W:0]              newton_correction;
+  logic        [     R_W-1:0]              recip;
+  logic        [ M_W+R_W-1:0]              weight_product;
+  logic                                    acc_busy;
+  logic        [BRANCH_W-1:0]              next_branch;
+  logic        [         5:0]              total_length;
+  logic        [         5:0]              residual_length;
+  logic        [         5:0]              mixed_length;
+  logic        [         5:0]              product_length;
+  rexp_t                                   exponent_gap;
+  logic                                    shift_old;
+  logic        [BRANCHES-1:0][TAKEN_W-1:0] taken;
+  logic        [   TAKEN_W:0]              take_index;
+  logic        [   TAKEN_W:0]              gain_index;
+  logic        [         1:0]              gain_shift;
+  logic        [BRANCHES-1:0][        2:0] outlier_row;
+  logic        [   2*M_W-1:0]              outlier_product;
+  rexp_t                                   outlier_exponent;
+  logic        [ LIMIT_W-1:0]              outlier_limit;
 
   assign acc_busy = |acc_valid;
+
+  // Filter gain 2^-k of this measurement, loaded again at measurement P + 1
+  assign take_index = (TAKEN_W + 1)'(taken[branch]) + 1'b1;
+  assign gain_index = (take_index > (TAKEN_W + 1)'(period)) ? take_index - (TAKEN_W + 1)'(period)
+                                                            : take_index;
 
   // One store LSB squared in the units of the residual
   vec_t residual_floor;
@@ -375,8 +412,16 @@ module jcs_eq_noise
       iteration       <= '0;
       weight_mantissa <= '0;
       weight_exponent <= '0;
+      taken           <= '0;
+      outlier_row     <= '0;
     end else begin
       measured <= measured & ~clear;
+      for (int b = 0; b < BRANCHES; b++) begin
+        if (clear[b]) begin
+          taken[b]       <= '0;
+          outlier_row[b] <= '0;
+        end
+      end
       case (step)
         IDLE: begin
           if (update && (update_branches != '0)) begin
@@ -401,7 +446,16 @@ module jcs_eq_noise
         end
         NORMALIZE: begin
           norm_shift <= (total_length > 6'(TN_W)) ? total_length - 6'(TN_W) : '0;
-          step       <= SHIFT;
+          if (gain_index >= (TAKEN_W + 1)'(8)) begin
+            gain_shift <= 2'd3;
+          end else if (gain_index >= (TAKEN_W + 1)'(4)) begin
+            gain_shift <= 2'd2;
+          end else if (gain_index >= (TAKEN_W + 1)'(2)) begin
+            gain_shift <= 2'd1;
+          end else begin
+            gain_shift <= 2'd0;
+          end
+          step <= SHIFT;
         end
         SHIFT: begin
           total_norm <= TN_W'(total >> norm_shift);
@@ -462,10 +516,39 @@ module jcs_eq_noise
             res_mantissa <= RM_W'(residual << (6'(RM_W) - residual_length));
             res_exponent <= base_exponent + rexp_t'(residual_length) - rexp_t'(RM_W);
           end
-          step <= SMOOTH_ALIGN;
+          step <= measured[branch] ? OUTLIER_PRODUCT : SMOOTH_ALIGN;
+        end
+        // R w > 16 Np marks a pass that compares pilots across a step of the
+        // channel rather than noise
+        OUTLIER_PRODUCT: begin
+          outlier_product <= res_mantissa[RM_W-1-:M_W] * weight_mantissa[branch];
+          outlier_exponent <= res_exponent + rexp_t'(RM_W - M_W - 15)
+                            + rexp_t'(weight_exponent[branch]);
+          step <= OUTLIER_LIMIT;
+        end
+        OUTLIER_LIMIT: begin
+          outlier_limit <= outlier_bound(NS_W'(pilots[branch]) << 4, outlier_exponent);
+          step          <= OUTLIER_TEST;
+        end
+        OUTLIER_TEST: begin
+          if (!outlier_limit[LIMIT_W-1] && (LIMIT_W'(outlier_product) > outlier_limit)) begin
+            if (outlier_row[branch] < 3'(period)) begin
+              outlier_row[branch] <= outlier_row[branch] + 1'b1;
+              step                <= PICK;
+            end else begin
+              // A residual that stays high past the store refill is noise
+              outlier_row[branch] <= '0;
+              taken[branch]       <= '0;
+              gain_shift          <= 2'd0;
+              step                <= SMOOTH_ALIGN;
+            end
+          end else begin
+            outlier_row[branch] <= '0;
+            step                <= SMOOTH_ALIGN;
+          end
         end
         SMOOTH_ALIGN: begin
-          if (!measured[branch]) begin
+          if (!measured[branch] || (gain_shift == 2'd0)) begin
             smooth_mantissa[branch] <= res_mantissa;
             smooth_exponent[branch] <= res_exponent;
             smooth_count[branch]    <= NS_W'(pilots[branch]) << 8;
@@ -492,9 +575,9 @@ module jcs_eq_noise
           end else begin
             new_part = (exponent_gap >= rexp_t'(RM_W)) ? '0 : aligned_new >> exponent_gap;
           end
-          mixed <= old_part - (old_part >> 3) + (new_part >> 3);
-          smooth_count[branch] <= smooth_count[branch] - (smooth_count[branch] >> 3)
-                                + (NS_W'(pilots[branch]) << 5);
+          mixed <= old_part - (old_part >> gain_shift) + (new_part >> gain_shift);
+          smooth_count[branch] <= smooth_count[branch] - (smooth_count[branch] >> gain_shift)
+                                + (NS_W'(pilots[branch]) << (4'd8 - 4'(gain_shift)));
           step <= SMOOTH_NORM;
         end
         SMOOTH_NORM: begin
@@ -533,6 +616,9 @@ module jcs_eq_noise
           weight_exponent[branch] <= WX_W'(rexp_t'(product_length) + rexp_t'(count_length)
                                          - recip_exponent - rexp_t'(55));
           measured[branch] <= 1'b1;
+          if (taken[branch] != '1) begin
+            taken[branch] <= taken[branch] + 1'b1;
+          end
           step <= PICK;
         end
         default: step <= IDLE;

@@ -18,7 +18,6 @@ CSI_MAX = 4095
 CSI_SCALE = 256         # reset value of the CSI_SCALE register
 CSI_FRAC = 8
 WEIGHT_TOLERANCE = 2.0 ** -5   # relative error of a noise weight
-SMOOTHING = 1.0 / 8
 TURN_ERROR = 3          # store mantissa LSB per part and rotation
 GRID_N = 2048
 FFT_MAX = (1 << 17) - 1
@@ -158,26 +157,48 @@ class Store:
 
 
 class Noise:
-    """Smoothed noise power of one branch: sigma^2 = Rs / (2 Ns)."""
+    """Smoothed noise power of one branch: sigma^2 = Rs / (2 Ns).
 
-    def __init__(self):
+    The filter gain is 2^-k with k = min(3, floor(log2 m)), m the index of the
+    measurement since the last drop, counted again from 1 after the first
+    period measurements. A measurement with R w > 16 Np is an outlier and is
+    left out, unless it is the (period + 1)-th in a row, which loads.
+    """
+
+    def __init__(self, period=4):
+        self.period = period
+        self.outliers = 0
         self.clear()
 
     def clear(self):
         self.measured = False
+        self.taken = 0
+        self.row = 0
         self.smooth_residual = 0.0
         self.smooth_count = 0.0
 
     def measure(self, residual, count):
         if count == 0:
             return
-        if not self.measured:
+        if self.measured and residual * self.weight() > 16 * count:
+            self.row += 1
+            self.outliers += 1
+            if self.row <= self.period:
+                return
+            self.taken = 0
+        self.row = 0
+        index = self.taken + 1
+        if index > self.period:
+            index -= self.period
+        gain = 2.0 ** -min(3, int(np.floor(np.log2(index))))
+        if not self.measured or gain == 1.0:
             self.smooth_residual = residual
             self.smooth_count = float(count)
         else:
-            self.smooth_residual += (residual - self.smooth_residual) * SMOOTHING
-            self.smooth_count += (count - self.smooth_count) * SMOOTHING
+            self.smooth_residual += (residual - self.smooth_residual) * gain
+            self.smooth_count += (count - self.smooth_count) * gain
         self.measured = True
+        self.taken = min(self.taken + 1, 15)
 
     def weight(self):
         return 2.0 * self.smooth_count / self.smooth_residual

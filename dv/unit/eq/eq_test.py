@@ -251,6 +251,25 @@ def scenario_noise_weight(seed):
     return s
 
 
+def scenario_channel_step(seed):
+    """A delay step of 3.6 samples on both branches, which the residual takes
+    for P outliers, then 20 dB more noise on branch B, taken at its fifth
+    outlier in a row."""
+    s = Scenario(2, seed)
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    s.min_outliers = 3 * eq_ref.pattern_period(s.spacing, s.shift)
+    for n in range(28):
+        if n == 10:
+            step = np.exp(-2j * np.pi * s.offsets * 3.6 / s.n_fft)
+            s.channel = [h * step for h in s.channel]
+        levels = {1: (1.0, 10.0)} if n >= 18 else None
+        s.add_pass(n, 3, levels=levels, shift_applied=(n % 3) - 1)
+        s.wait(8000 - 2 * s.count)
+    s.wait(6000)
+    return s
+
+
 def scenario_busy(seed):
     s = Scenario(1, seed)
     s.state(ST_LOCKED)
@@ -538,6 +557,7 @@ SCENARIOS = {
     "eq_rejoin_step": (scenario_rejoin_step, 27),
     "eq_exponent_rise": (scenario_exponent_rise, 28),
     "eq_noise_weight": (scenario_noise_weight, 29),
+    "eq_channel_step": (scenario_channel_step, 30),
 }
 
 
@@ -629,7 +649,7 @@ class Checker:
         goods = self.timeline("BG", (1 << s.branches) - 1)
         primaries = self.timeline("PR", 0)
         spans = self.timeline("SP", 0)
-        noises = [eq_ref.Noise() for _ in range(s.branches)]
+        noises = [eq_ref.Noise(period) for _ in range(s.branches)]
         residues = [[] for _ in range(s.branches)]
         self.pass_weights = []
 
@@ -789,6 +809,10 @@ class Checker:
                     rec["span"] = span
                 expected_grid.append((rec, (words, bound)))
 
+        outliers = sum(noise.outliers for noise in noises)
+        print(f"noise outliers left out: {outliers}")
+        if outliers < getattr(s, "min_outliers", 0):
+            self.error(f"{outliers} noise outliers, at least {s.min_outliers} expected")
         counts["out"] = len(self.packets)
         self.check_weights()
         self.check_packets(expected_packets)
