@@ -465,10 +465,12 @@ accumulators as two 24-bit halves in consecutive cycles, which is possible
 because the pilots of one branch are at least three cycles apart. The weight
 update runs after the last write-back of the pass, one step per cycle and one
 branch after the other: normalization of T and C, 26 vectoring iterations,
-the gain 2 / K as 12 signed shifts and adds, the residual, the smoothing, a
-seed lookup and one Newton step, and the weight product. It takes 55 cycles
-per branch (53 for a first measurement). In the unit tests the update ended at
-most 165 cycles after the last beat of its pass (eq_pitch15, two branches).
+the gain 2 / K as 12 signed shifts and adds, the residual, the outlier test
+(a 16 x 16 product of the residual and weight mantissas, a shifted limit and
+one compare), the smoothing, a seed lookup and one Newton step, and the
+weight product. It takes 58 cycles per branch (53 for a first measurement,
+fewer for an outlier). In the unit tests the update ended at most 171 cycles
+after the last beat of its pass (eq_pitch15, two branches).
 Every step is one add of at most 32 bits or one product of at
 most 18 x 18 bits.
 
