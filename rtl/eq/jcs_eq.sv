@@ -334,6 +334,7 @@ module jcs_eq
   logic [     BRANCHES-1:0][WM_W-1:0] noise_weight;
   logic [     BRANCHES-1:0][WX_W-1:0] noise_weight_exponent;
   logic [              1:0]           pass_span;
+  logic [      COUNT_W-1:0]           pass_period;
   logic [        GEN_W-1:0]           scale_generation;
   logic [             15:0]           scale_now;
   logic [             15:0]           scale_before;
@@ -727,7 +728,6 @@ module jcs_eq
   logic [BRANCHES-1:0][1:0] residue_pass;
   logic [BRANCHES-1:0][1:0] residue_last;
   logic [BRANCHES-1:0][1:0] residue_before;
-  logic [COUNT_W-1:0] pass_period;
 
   // Grid residue mod P of the first pilot of each branch's newest passes.
   // The first pilot lies below one spacing, so its grid index is the residue.
