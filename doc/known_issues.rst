@@ -46,29 +46,40 @@ The table lists the tests and figures that miss the requirements.
        against the model's 20.27 dB (same run set). Both still fail on the RMS
        timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
        windows 0.0260 and 0.0255), which is the timing loop's.
-   * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
+   * - top_d_uc1_noise, top_d_uc1_pos
      - The CSI of variant D leaves the model's combined SNR by more than the
-       1 dB RMS that check_d.py allows, while MER and timing pass. With the
-       timing lock of TRACK on the Smith-predicted error (b2824a4),
-       top_d_uc1_noise gives a spread of 1.34 dB against 0.46 dB before it.
-       With one-symbol profiles and the primary branch from the peak branch
-       (this tree), top_d_uc1_pos gives 1.37 dB (MER 25.14 dB against the
-       model's 25.04 dB and the ideal receiver's 25.32 dB, RMS timing error
-       0.0084 samples) and top_d_rejoin_b0 1.02 dB (MER 22.14 dB against
-       22.19 dB), where both passed before. The probable cause, not
-       confirmed, is that LOCKED now comes several windows before the model's,
-       so the noise measurement of jcs_eq, which starts with LOCKED, averages
-       residuals of loops that are still settling, and the model's does not.
+       1 dB RMS that check_d.py allows, while MER and timing pass.
+       top_d_uc1_pos gives 1.39 dB (MER 25.14 dB against the model's 25.04
+       dB and the ideal receiver's 25.32 dB) and top_d_uc1_noise 1.34 dB
+       (20.83 dB against 20.80 and 20.92 dB), run-top_d_uc1_pos and
+       run-top_d_uc1_noise on this tree. Symbol by symbol, the design's CSI
+       is within 0.3 dB of its final value from its first output symbol,
+       while the model's starts 3.6 to 3.8 dB lower and climbs for about 20
+       symbols, because the model's pilot residual stays up to 2.4 times its
+       final value for 15 passes after its LOCKED. The probable cause is the
+       model weakness below: the model turns stored pilots by A + r without
+       the drift W(n), so its store misfits while the Farrow rate settles.
+       The part that came from the design's earlier LOCKED is removed by the
+       noise filter of eq.rst (section "Noise power", gain falling from 1 to
+       1/8 and reload at measurement P + 1). Against a local copy of the
+       model that follows that section the spreads are 1.13 and 1.12 dB.
    * - top_shift_commit
      - A commit landed with an integer window shift, variant S (make test):
-       the landing and its flag pass, but the CSI spread against the model is
-       1.37 dB RMS against the 1 dB limit, and design and model both give
-       7.64 dB MER where the perfect receiver gives 26.74 dB, as in
-       top_cross_d_skip. Both runs move the window by phase steps or shifts
-       on a channel with a delay step, and the probable cause, not
-       confirmed, is the noise measurement of the noise-weighted equalizer
-       over stored pilots that span the step, in design and model alike. It
-       passed before that equalizer.
+       the landing and its flag pass, and MER equals the model's (7.64 dB
+       against 7.65 dB, run-top_shift_commit on this tree), but the CSI
+       spread against the model is 7.22 dB RMS against the 1 dB limit,
+       because the model does not yet follow eq.rst section "Noise power"
+       (outlier rule). Against a local copy of the model that follows it, the
+       same run gives 0.55 dB. The cause was the 3.6-sample delay step of the
+       channel at transmitted symbol 18: for the P = 4 passes whose store
+       spans it, the pilot residual read about 1,300 times the noise power,
+       and the 1/8 filter lowered CSI by 24 dB for some 30 symbols. jcs_loop
+       reports no jump for it (threshold 8 samples). The MER of 7.64 dB, where
+       the perfect receiver gives 26.74 dB, comes from transmitted symbols 18
+       to 20 alone (-2.7 to 0.2 dB in the model), whose estimate still holds
+       pilots of the old channel, as the newest-pilot store of eq.rst does.
+       The design gives 25.9 to 26.9 dB on every other symbol, so the window
+       moves themselves cost nothing.
    * - top_d_dr18
      - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
        branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
@@ -96,14 +107,6 @@ The table lists the tests and figures that miss the requirements.
        lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
        model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
        samples, CSI spread 0.71 dB RMS.
-   * - top_d_rejoin_b1
-     - Since the noise-weighted equalizer, branch 1 is not combined again
-       after its strobes return and firmware enables it: the design stays at
-       branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
-       the model combines both from symbol 33 (about 25 dB), so the run gives
-       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
-       passed before. It was not rerun with the noise measured only in
-       LOCKED (3840158).
    * - top_c_drift_steps
      - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
        gain sets, so phase steps carry the drift and A grows by 20.76 samples
@@ -113,28 +116,21 @@ The table lists the tests and figures that miss the requirements.
        although the channel did not move (the eq_drift weakness below). With
        the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
        within 0.03 dB of the perfect receiver.
-   * - top_d_hold_m3
-     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
-       from the middle of a packet (make acceptance). The stream checks pass:
-       every window left as one packet or one counted drop in the counters
-       read over APB, the stream resumed on carrier 0 of a later symbol with
-       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
-       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
-       That run used the 90-symbol use case 1 file, whose use case 1 count of
-       40 symbols it also failed. The test now plays its own 40-symbol file
-       without that count (d_hold_m3), which was not run before the release.
    * - top_cross_d_skip, top_cross_d_repeat
      - Variant D, a 3.3-sample delay step answered by phase steps, with a
        commit aimed at the window of a Farrow skip or repeat (make
-       acceptance). The corner case itself passes: 9 and 1 aimed commits
-       landed at their own boundaries with the skip or repeat, the first
-       changed symbols were flagged, the window shift on the stream matched
-       every window, and every window move matched the truth within 0.014
-       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
-       1.63 dB RMS against the model's combined power, limit 1 dB), and
-       design and model both give 7.27 dB MER where the perfect receiver gives
-       30.15 dB, with the noise-weighted equalizer of this release. The
-       variant S runs pass.
+       acceptance). The corner case itself passes: the aimed commits land at
+       their own boundaries with the skip or repeat, the first changed
+       symbols are flagged, the window shift on the stream matches every
+       window, and every window move matches the truth within 0.014 samples.
+       MER equals the model's (skip 7.23 dB against 7.24 dB, repeat 7.26 dB
+       against 7.27 dB, perfect receiver 30.18 and 30.15 dB,
+       run-top_cross_d_skip and run-top_cross_d_repeat on this tree), lowered
+       by the three symbols whose store spans the delay step as in
+       top_shift_commit. The runs fail check_d.py's CSI comparison (7.46 and
+       7.29 dB RMS) because the model does not yet follow eq.rst section
+       "Noise power" (outlier rule). Against a local copy of the model that
+       follows it, the same runs give 0.75 and 0.89 dB.
 
 Features not yet built or not tested
 ====================================
@@ -408,21 +404,19 @@ Weaknesses
   after it recovers, even if the record was a single miss near the threshold.
 - jcs_eq measures a branch's noise from the change of each pilot over the P
   symbols between two observations, after one common phase is removed. A
-  channel that changes within P symbols (Doppler, or a step of the channel
-  such as the one of use case 4) counts as noise, so that branch's weight
-  falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only. The same holds for a phase ramp across
-  the band while the loops still settle after LOCKED. In top_d_uc1_low
-  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
-  branch's weight is held down and the MER climbs from 10.2 dB at the first
-  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
-  against 20.75 dB for the model. Once settled the design holds 21 dB, the
-  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
-  where the model that combined by channel power alone read 12.3 dB. Against
-  the noise-weighted model, which also measures in TRACK, top_d_uc1_agc on
-  32f9320 reads 16.25 dB over 47 packets against the model's 17.07 dB.
-  Removing a phase slope as well as the common phase, or a smoothing that
-  follows a falling residual faster, would shorten the climb.
+  channel that changes slowly within P symbols (Doppler) or a phase ramp
+  across the band while the loops still settle counts as noise. A step of
+  the channel is left out as an outlier for P passes (eq.rst, section "Noise
+  power"), so the weights and CSI hold across it, but a real rise of the
+  noise by more than about 9 dB is taken only at the fifth pass, with the
+  branch at its old weight until then (eq_channel_step, 20 dB more noise on
+  one branch: 13.7 to 14.7 dB MER for five symbols, 26.1 dB after). A rise
+  below that is followed by the filter gain. The P - 1 symbols whose store
+  spans a channel step are equalized with pilots of both channels (-2.7 to
+  0.4 dB MER in eq_channel_step and top_shift_commit), in design and model
+  alike, and they carry no flag when jcs_loop reports no jump. Removing a
+  phase slope as well as the common phase would also keep timing wander out
+  of the residual.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
   which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
   one of them in LOCKED, one more than the store alone. A branch that

@@ -47,7 +47,7 @@ endif
 
 # Failing, each with its line in doc/known_issues.rst
 KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0 top_d_uc1_noise
-KNOWN_FAIL  += top_d_uc1_pos top_d_rejoin_b0 top_shift_commit
+KNOWN_FAIL  += top_d_uc1_pos top_shift_commit
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
@@ -120,7 +120,6 @@ run-top_cross_d_skip run-top_cross_d_repeat: run-top_cross_d_%: $(TOP_SIM_D)
 # variant D at mode 1 and mode 3. The drop counters are read over APB.
 TESTS      += top_d_hold_m1
 ACCEPTANCE += top_d_hold_m3
-KNOWN_FAIL += top_d_hold_m3
 
 run-top_d_hold_m1: $(TOP_SIM_D)
 	$(call top_d_run,top_d_hold_m1,d_mrc,+hold_low=250000 +hold_low_at=3 +hold_low_mid +check_counters +expect_busy_drops +min_packets=8 +verilator+seed+65,--min-symbols 8 --model-margin 0.5)
