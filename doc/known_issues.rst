@@ -52,7 +52,7 @@ The table lists the tests and figures that miss the requirements.
        top_d_uc1_pos gives 1.39 dB (MER 25.14 dB against the model's 25.04
        dB and the ideal receiver's 25.32 dB) and top_d_uc1_noise 1.34 dB
        (20.83 dB against 20.80 and 20.92 dB), run-top_d_uc1_pos and
-       run-top_d_uc1_noise on this tree. Symbol by symbol, the design's CSI
+       run-top_d_uc1_noise on 7a767de. Symbol by symbol, the design's CSI
        is within 0.3 dB of its final value from its first output symbol,
        while the model's starts 3.6 to 3.8 dB lower and climbs for about 20
        symbols, because the model's pilot residual stays up to 2.4 times its
@@ -110,7 +110,7 @@ The table lists the tests and figures that miss the requirements.
        window, and every window move matches the truth within 0.014 samples.
        MER equals the model's (skip 7.23 dB against 7.24 dB, repeat 7.26 dB
        against 7.27 dB, perfect receiver 30.18 and 30.15 dB,
-       run-top_cross_d_skip and run-top_cross_d_repeat on this tree), lowered
+       run-top_cross_d_skip and run-top_cross_d_repeat on 7a767de), lowered
        by the three symbols whose store spans the delay step as in
        top_shift_commit. The runs fail check_d.py's CSI comparison (7.46 and
        7.29 dB RMS) because the model does not yet follow eq.rst section
