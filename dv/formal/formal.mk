@@ -3,7 +3,8 @@
 # =============================================================================
 # A proof passes only when sby ends with PASS. A failed, undecided or
 # crashed run, or a proof file that is missing, fails the target.
-FORMAL_PROOFS := csr_seq csr_tables ddc_farrow acq_win fft_collect eq_stream loop_actuators pilot_order
+FORMAL_PROOFS := csr_seq csr_tables ddc_farrow acq_win fft_collect fft_account eq_stream loop_actuators \
+                 pilot_order
 
 .PHONY: formal
 formal:
