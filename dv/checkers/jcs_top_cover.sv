@@ -53,32 +53,48 @@ module jcs_top_cover
   // ---------------------------------------------------------------------------
   // Variant D: each branch lost, enabled again and combined again
   // ---------------------------------------------------------------------------
+  // The cover properties are written out per branch, because Verilator merges
+  // the counters of a cover property in a generate loop over its iterations.
   if (BRANCHES > 1) begin : g_return
-    for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
-      logic lost_seen;
-      logic enabled_again;
+    logic [1:0] lost_seen;
+    logic [1:0] enable_q;
+    logic [1:0] enable_rose;
+    logic [1:0] enabled_again;
+
+    for (genvar b = 0; b < 2; b++) begin : g_branch
+      assign enable_rose[b] = lost_seen[b] && branch_en[b] && !enable_q[b];
 
       always_ff @(posedge clk) begin
+        enable_q[b] <= branch_en[b];
         if (!rst_n) begin
-          lost_seen     <= 1'b0;
-          enabled_again <= 1'b0;
+          lost_seen[b]     <= 1'b0;
+          enabled_again[b] <= 1'b0;
         end else if (branch_lost[b]) begin
-          lost_seen     <= 1'b1;
-          enabled_again <= 1'b0;
-        end else if (lost_seen && branch_en[b] && !$past(branch_en[b])) begin
-          enabled_again <= 1'b1;
+          lost_seen[b]     <= 1'b1;
+          enabled_again[b] <= 1'b0;
+        end else if (enable_rose[b]) begin
+          enabled_again[b] <= 1'b1;
         end
       end
-
-      c_lost :
-      cover property (branch_lost[b]);
-
-      c_enabled_again :
-      cover property (lost_seen && branch_en[b] && !$past(branch_en[b]));
-
-      c_combined_again :
-      cover property (enabled_again && pass_written && combined[b]);
     end
+
+    c_lost_b0 :
+    cover property (branch_lost[0]);
+
+    c_lost_b1 :
+    cover property (branch_lost[1]);
+
+    c_enabled_again_b0 :
+    cover property (enable_rose[0]);
+
+    c_enabled_again_b1 :
+    cover property (enable_rose[1]);
+
+    c_combined_again_b0 :
+    cover property (enabled_again[0] && pass_written && combined[0]);
+
+    c_combined_again_b1 :
+    cover property (enabled_again[1] && pass_written && combined[1]);
   end
 
 endmodule
