@@ -167,21 +167,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage has not run to its end on this release. Its unit phase took
-  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
-  and its top-level phase (eight tests) has not run since the testbench
-  was made to build with coverage counters. The cover points of commits in
-  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
-  are therefore not measured, and no commit lands in FREQ or PHASE in any
-  test of the set (waived with that reason).
-- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
-  and top_pair_m2g2 of make test, which the coverage set leaves out.
-- The accounting of jcs_fft is proved for its collector only (fft_collect,
-  variant S): every window taken becomes one job, one counted overrun or,
-  cut short by an abort, nothing. That every job leaves the engine as one
-  output symbol is not proved. A proof of the whole unit with the buffer
-  memory cut out ran for 25 minutes under abc pdr without converging and is
-  not part of make formal.
+- make coverage costs about 43 CPU-minutes on this tree, against the 15
+  minutes meant for CI on two cores: about 19 for the simulator builds (12
+  for the unit testbenches, 6.8 for the top-level testbench of both
+  variants) and 25 for the runs, of which the ten top-level tests take 23.
+  The figures were taken from its builds and runs in batches, not from one
+  run of the target from start to end (verification.rst, section
+  "Coverage").
+- The top-level set of make coverage leaves 38 of the 73 cover points of the
+  test plan unreached, each waived with its reason in
+  dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,
+  PHASE or TRACK and gain, IF word and CSI commits in SEARCH, the FFT
+  overrun, the loss of lock and change of pair, the drop by a flush, and the
+  clearing of every interrupt bit but the refusal.
 - The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
   only. eq_stream proves the order, framing and accounting of the output
   beats but not their data, because the buffer RAM is cut out.

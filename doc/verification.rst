@@ -264,21 +264,22 @@ environment assumptions of the proof are assertions too.
 The table lists the proofs. A k-induction proof (smtbmc yices) is unbounded.
 The depth given is the induction length, and the harness states the
 strengthening invariants that make the property inductive. The times are the
-wall times of one make formal run on a machine shared with other jobs at a
-load average near 40. That run took 23 min 50 s of wall time and 4 min 44 s
-of CPU time, of which csr_tables took most.
+wall times of one make formal run on this tree, on a machine shared with
+other jobs at a load average near 40. That run took 28 min 41 s of wall time
+and 3 min 35 s of CPU time, and csr_tables took most of the wall time.
 
 ============== ========== ========================================== ============ ======== ======
 Proof          Unit       Property                                   Engine       Depth    Time
 ============== ========== ========================================== ============ ======== ======
-csr_seq        jcs_csr    commit landing rules                       abc pdr      none     5 s
-csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     1250 s
-ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     77 s
-acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        8 s
-fft_collect    jcs_fft    window accounting of the collector         smtbmc yices 6        13 s
-eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        37 s
-loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        10 s
-pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       30 s
+csr_seq        jcs_csr    commit landing rules                       abc pdr      none     11 s
+csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     1548 s
+ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     57 s
+acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        5 s
+fft_collect    jcs_fft    window accounting of the collector         smtbmc yices 6        10 s
+fft_account    jcs_fft    every window to one symbol or one drop     smtbmc yices 4        21 s
+eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        47 s
+loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        7 s
+pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       15 s
 ============== ========== ========================================== ============ ======== ======
 
 Commit sequencer and table engine
@@ -339,8 +340,24 @@ buffers it owns. It shows that every window taken becomes exactly one queued
 job, one counted overrun or, when an abort cuts it short, nothing, that at
 most two windows are open in the collector at once, and that the job queue
 never overflows. The checker is jcs_fft_collect_chk, which also asserts the
-engine's side of the environment in both variants. The engine's part of the
-accounting, from a job to one output symbol, is not proved (see Known issues).
+engine's side of the environment in both variants.
+
+Whole FFT accounting
+--------------------
+
+fft_account takes the whole jcs_fft of variant S. The buffer memory and the
+twiddle generator are cut out, so the words read from the buffers and the
+twiddles are free. Windows, aborts, soft restarts, delay-profile jobs and
+TREADY of the profile port are free, with the window framing of fft_collect.
+It shows that every window taken leaves the unit as exactly one output symbol
+(one first and one last carrier on the carrier port), one counted overrun or,
+when an abort cuts it short, nothing. No symbol leaves without a window. The
+strengthening invariants tie the sequencer state to the buffers the engine
+owns and to the carrier flags in flight in the operation register, the first
+four pipeline stages and the carrier port, and they include the collector
+invariants of fft_collect. The checker is jcs_fft_account_chk, bound to
+jcs_fft in every top-level test and in the coverage builds of the FFT unit
+tests. Variant D is not proved.
 
 Equalizer stream and accounting
 -------------------------------
@@ -384,18 +401,28 @@ and its start and end of symbol flags. The checker is jcs_pilot_order_chk.
 Coverage
 ========
 
-``make coverage`` (dv/coverage.mk) builds every unit testbench and the
+``make coverage`` (dv/coverage.mk) builds the unit testbenches and the
 top-level testbench of both variants with Verilator line, branch and user
-coverage, runs every unit test except the closed-loop drift runs of jcs_loop
-and eight top-level tests (top_stream, top_reset, top_refuse, top_dr2, top_uc2,
-top_d_uc2, top_d_rejoin_b0 and top_d_rejoin_b1), merges the counts with
-verilator_coverage and compares each unit with 90 % of its lines and
-branches. The checkers of the proved properties and the cover points are
+coverage, runs the unit tests of COV_UNIT_TESTS and the top-level tests of
+COV_TOP_TESTS, merges the counts with verilator_coverage and compares each
+unit with 90 % of its lines and branches. The unit tests of the set were
+chosen on this tree by leaving out the costliest unit tests one by one while
+the rest still reached every line and branch that all unit tests reach
+together. make test runs all of them. The top-level set holds
+top_stream, top_reset, top_refuse and top_uc2 of variant S, the use case 3
+trials of mode 1 at guards 1/4 and 1/16 (top_uc3_m1g0_0, top_uc3_m1g2_0),
+and top_d_uc2, top_d_hold_m1, top_d_rejoin_b0 and top_d_rejoin_b1 of
+variant D. The checkers of the proved properties and the cover points are
 added to every unit build, and a bind to a unit that a testbench does not
-hold is ignored. The testbench itself is built without counters. The report
-(scripts/coverage_report) lists every cover point with its count and fails
-on a point never hit unless dv/coverage_waivers.txt gives the hole a reason.
-The uncovered lines are written to $(BUILD)/cov/uncovered.txt.
+hold is ignored. The testbench itself is built without counters. Every run
+writes its counts to a folder of its own test under $(BUILD)/cov/data, so
+that the set can be judged test by test. The report
+(scripts/coverage_report) gives each unit's figures and fails on a unit below
+90 %. It lists the cover points of the test plan (checkers jcs_*_cover)
+counted on the top-level runs only, and the cover properties of the other
+checkers counted on every run, and it fails on a point never hit unless
+dv/coverage_waivers.txt gives the hole a reason. The uncovered lines are
+written to $(BUILD)/cov/uncovered.txt.
 
 Cover points
 ------------
@@ -424,46 +451,96 @@ jcs_top_cover     jcs_ofdm         TREADY stalls of 1, 2 to 63, 64 to 101,376
 Results
 -------
 
-The last run on this release was cut short. Its unit phase ran on the tree
-of this release before the final acquisition and pilot changes, took 32 min
-15 s of wall time with two jobs on a machine shared at a load average near
-40 and 20 min of CPU time, and gave the figures below. The top-level
-testbench did not build with coverage counters in that run (a counted
-function in a sensitivity list of the testbench), so its eight tests are
-missing from the figures. The build was fixed by leaving the testbench
-uncounted, but the top-level phase has not been run since. pilot_s_rotator,
-pilot_d_rotator and pilot_d_coherence failed in that run because their
-Python references changed under binaries built before the merge.
+The figures below were measured on this tree with the builds and the rules
+run-<test> of make coverage (COV_RUN set), on a machine shared at a load
+average of 25 to 40. The tests ran in batches with two jobs, every unit test
+of make test included, and the counts of the tests of COV_UNIT_TESTS and
+COV_TOP_TESTS were then merged and reported by the commands of make coverage.
+make coverage itself was not run from start to end. The unit tests left out
+of COV_UNIT_TESTS reach no line or branch that the set does not reach. The
+variant D testbench was built again after the cover points of each branch
+were written out, and its four tests ran on that build.
+
+The table gives the figures of each unit.
 
 =========== ============ ============== ========
 Unit        Lines (%)    Branches (%)   Waived
 =========== ============ ============== ========
 jcs_ddc     96.2         95.8           0
-jcs_acq     97.4         97.3           36
-jcs_fft     98.0         97.0           0
-jcs_pilot   98.6         97.5           0
-jcs_loop    93.8         96.7           0
-jcs_eq      96.0         92.6           0
+jcs_acq     97.4         97.2           36
+jcs_fft     98.4         97.8           0
+jcs_pilot   98.4         98.0           0
+jcs_loop    92.7         93.0           0
+jcs_eq      96.2         94.3           0
 jcs_csr     100.0        100.0          0
 common      100.0        100.0          0
 =========== ============ ============== ========
 
-Of the 68 cover points seen by the unit tests, 46 were hit. LOCKED was
-reached in 10 pairs (not mode 2 at guards 1/8 and 1/16). Every commit kind
-landed in SEARCH only, every refusal, interrupt edge and drop cause was hit.
-The commit kinds in FREQ and PHASE and the two mode 2 pairs are waived in
-dv/coverage_waivers.txt with their reasons. The commit kinds in TRACK and
-LOCKED, the stall lengths and the branch return of variant D are left for the
-top-level tests and are not waived. The CI target is meant to fit in about 15
-minutes on two cores, and the unit phase alone took 20 minutes of CPU time,
-so the set is still too large for that aim.
+Every unit meets 90 % of its lines and branches. The lowest are jcs_loop
+(92.7 % of lines, 93.0 % of branches) and jcs_eq (94.3 % of branches). Most of
+the lines left in jcs_loop are in jcs_loop_calc and most of those in jcs_eq
+in its top module, the noise unit and the combiner. Note that Verilator
+5.052 never counts a return statement inside a branch of a function, so the
+lookup tables and saturation returns of the units count as missed and the
+figures are lower bounds. The one exclusion of lines, in
+dv/coverage_waivers.txt, is the arctangent table of jcs_acq_cordic, which is
+called with generate constants and folded by the compiler.
 
-The exclusions of lines are in dv/coverage_waivers.txt, each with its reason.
-The only one is the arctangent table of jcs_acq_cordic, which is called with
-generate constants and folded by the compiler. Note that Verilator 5.052
-never counts a return statement inside a branch of a function, so the lookup
-tables and saturation returns of the units count as missed and the figures
-are lower bounds.
+The top-level set reaches 35 of the 73 cover points of the test plan.
+LOCKED is reached in the four pairs of mode 1. Every commit kind lands in
+LOCKED, and pilot tables and branch enables also land in SEARCH. Every
+refusal of the sequencer and every TREADY stall length is reached, and in
+variant D each branch is lost, enabled again and combined again. The drops
+while unlocked and while busy are reached. Five interrupt bits are raised
+(lock, landing, refusal, drop, branch lost) and the refusal bit is cleared.
+The 38 holes are waived in dv/coverage_waivers.txt with the reasons in the
+table. The seven cover properties of jcs_loop_chk, counted on every run, are
+all reached.
+
+=================================== ============================================
+Holes                               Reason
+=================================== ============================================
+LOCKED in modes 2 and 3 (8)         a mode 2 or 3 symbol is two or four times a
+                                    mode 1 symbol, so these locks are left to
+                                    the pair runs and use case 3 trials of make
+                                    test
+commits in FREQ, PHASE, TRACK (15)  no test of the set times a commit into these
+                                    states, which last a few windows each
+gain, IF, CSI commits in SEARCH     no test of the set changes them before lock
+                                    (top_dr2 of make test lands an IF word in
+                                    SEARCH)
+drop by a flush                     no run of the set dropped a symbol by a
+                                    flush, the soft restart of top_reset
+                                    included
+FFT overrun (drop, interrupt)       no top-level test overruns the FFT, which
+                                    fft_s_drops and fft_d_drops do
+unlock and pair change interrupts   no test of the set loses lock or changes the
+                                    pair while locked
+other interrupts cleared (4)        the top-level testbench clears only the
+                                    refusal bit, and csr_events and csr_commit
+                                    clear every bit
+=================================== ============================================
+
+The table gives the CPU time of the coverage runs. The builds are counted
+once for each testbench in the set.
+
+============================================ ==========
+Part                                         CPU (min)
+============================================ ==========
+Builds of the 11 unit testbenches of the set about 12
+Builds of the top-level testbench, S and D   6.8
+Runs of the 34 unit tests                    1.4
+Runs of the 10 top-level tests               23.3
+Total                                        about 43
+============================================ ==========
+
+The unit builds were measured as 11.8 CPU-minutes for eleven builds, of which
+two (the rejoin and CORDIC testbenches) are not in the set and two (jcs_csr
+and jcs_ddc) were built earlier and not measured. Every unit test of make
+test but acq_rejoin took 8.3 CPU-minutes in the same batches. The top-level
+runs take from 46 CPU-seconds (a use case 3 trial) to 207 (top_d_uc2), and
+the four variant D runs take 12 of the 23 minutes. The target is meant to fit in about 15
+minutes on two cores, which this set misses (see Known issues).
 
 Not run
 =======

@@ -5,8 +5,9 @@ COV_DIR       = $(abspath $(BUILD))/cov
 COV_TARGET   := 90
 COV_WAIVERS  := dv/coverage_waivers.txt
 
-# Unit tests: the smallest set found on this tree that reaches every line and
-# branch that all unit tests reach together. make test runs all of them.
+# Unit tests: the costliest unit tests were left out one by one, on this tree,
+# while the rest still reached every line and branch that all unit tests
+# reach together. make test runs all of them.
 COV_UNIT_TESTS := acq_branch_loss acq_echo acq_guard_change acq_pattern acq_shift \
                   csr_random csr_regs csr_reset csr_tables ddc_monitor ddc_nco \
                   eq_csi eq_exponent_rise eq_mode3 eq_mrc eq_noise_weight eq_restart eq_verdict \
@@ -17,10 +18,10 @@ COV_UNIT_TESTS := acq_branch_loss acq_echo acq_guard_change acq_pattern acq_shif
 
 # Top-level tests: lock in every guard of mode 1, TREADY stalls up to more
 # than a symbol, reset and soft restart, refusals, commits of every kind, and
-# the loss and return of each branch in variant D. The cover points are
-# counted on these runs only.
-COV_TOP_TESTS := top_stream top_reset top_refuse top_uc3_m1g0_0 top_uc3_m1g2_0 \
-                 top_d_uc2 top_d_rejoin_b0 top_d_rejoin_b1
+# the loss and return of each branch in variant D. The cover points of the
+# test plan are counted on these runs only.
+COV_TOP_TESTS := top_stream top_reset top_refuse top_uc2 top_uc3_m1g0_0 top_uc3_m1g2_0 \
+                 top_d_uc2 top_d_hold_m1 top_d_rejoin_b0 top_d_rejoin_b1
 COV_TESTS      = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
 
 # Checkers of the proved properties and the cover points, added to every unit
@@ -66,5 +67,5 @@ coverage:
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*/*.dat
 	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	@verilator_coverage --write $(COV_DIR)/top.dat $(COV_DIR)/data/*/tb_top_*.dat
-	@scripts/coverage_report $(COV_DIR)/merged.info $(COV_DIR)/top.dat $(COV_WAIVERS) $(COV_TARGET) \
-	  $(COV_DIR)/uncovered.txt
+	@scripts/coverage_report $(COV_DIR)/merged.info $(COV_DIR)/merged.dat $(COV_DIR)/top.dat $(COV_WAIVERS) \
+	  $(COV_TARGET) $(COV_DIR)/uncovered.txt
