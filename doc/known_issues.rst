@@ -127,7 +127,7 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage costs about 43 CPU-minutes on this tree, against the 15
+- make coverage costs about 43 CPU-minutes on 7a6f355, against the 15
   minutes meant for CI on two cores: about 19 for the simulator builds (12
   for the unit testbenches, 6.8 for the top-level testbench of both
   variants) and 25 for the runs, of which the ten top-level tests take 23.

@@ -424,7 +424,7 @@ top-level testbench of both variants with Verilator line, branch and user
 coverage, runs the unit tests of COV_UNIT_TESTS and the top-level tests of
 COV_TOP_TESTS, merges the counts with verilator_coverage and compares each
 unit with 90 % of its lines and branches. The unit tests of the set were
-chosen on this tree by leaving out the costliest unit tests one by one while
+chosen on 7a6f355 by leaving out the costliest unit tests one by one while
 the rest still reached every line and branch that all unit tests reach
 together. make test runs all of them. The top-level set holds
 top_stream, top_reset, top_refuse and top_uc2 of variant S, the use case 3
@@ -469,9 +469,10 @@ jcs_top_cover     jcs_ofdm         TREADY stalls of 1, 2 to 63, 64 to 101,376
 Results
 -------
 
-The figures below were measured on this tree with the builds and the rules
-run-<test> of make coverage (COV_RUN set), on a machine shared at a load
-average of 25 to 40. The tests ran in batches with two jobs, every unit test
+The figures below were measured on the RTL of 7a6f355, before the last
+changes of jcs_pilot and jcs_loop, with the builds and the rules run-<test>
+of make coverage (COV_RUN set), on a machine shared at a load average of 25
+to 40. The tests ran in batches with two jobs, every unit test
 of make test included, and the counts of the tests of COV_UNIT_TESTS and
 COV_TOP_TESTS were then merged and reported by the commands of make coverage.
 make coverage itself was not run from start to end. The unit tests left out

@@ -5,7 +5,7 @@ COV_DIR       = $(abspath $(BUILD))/cov
 COV_TARGET   := 90
 COV_WAIVERS  := dv/coverage_waivers.txt
 
-# Unit tests: the costliest unit tests were left out one by one, on this tree,
+# Unit tests: the costliest unit tests were left out one by one, on 7a6f355,
 # while the rest still reached every line and branch that all unit tests
 # reach together. make test runs all of them.
 COV_UNIT_TESTS := acq_branch_loss acq_echo acq_guard_change acq_pattern acq_shift \
