@@ -25,61 +25,36 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst, with the
-       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
-       its first output symbol in agc, against 21.05 dB for the ideal
-       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
-       met. With the noise measured from TRACK on, as first specified, the
-       model gave 15.67 dB in both runs, because the residual of the strong
-       branch reads 14 to 66 times its noise power while the loops pull in.
-       Neither run was repeated on the design with the noise-weighted
-       equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc). With the window drift
-       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
-       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
-       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
-       and 20 dB from the twelfth. The slower climb from 12.7 dB before
-       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
-       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
-       carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
-       against the model's 20.27 dB (same run set). Both still fail on the RMS
-       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
-       windows 0.0260 and 0.0255), which is the timing loop's.
-   * - top_d_uc1_noise, top_d_uc1_pos
-     - The CSI of variant D leaves the model's combined SNR by more than the
-       1 dB RMS that check_d.py allows, while MER and timing pass.
-       top_d_uc1_pos gives 1.39 dB (MER 25.14 dB against the model's 25.04
-       dB and the ideal receiver's 25.32 dB) and top_d_uc1_noise 1.34 dB
-       (20.83 dB against 20.80 and 20.92 dB), run-top_d_uc1_pos and
-       run-top_d_uc1_noise on 7a767de. Symbol by symbol, the design's CSI
-       is within 0.3 dB of its final value from its first output symbol,
-       while the model's starts 3.6 to 3.8 dB lower and climbs for about 20
-       symbols, because the model's pilot residual stays up to 2.4 times its
-       final value for 15 passes after its LOCKED. The probable cause is the
-       model weakness below: the model turns stored pilots by A + r without
-       the drift W(n), so its store misfits while the Farrow rate settles.
-       The part that came from the design's earlier LOCKED is removed by the
-       noise filter of eq.rst (section "Noise power", gain falling from 1 to
-       1/8 and reload at measurement P + 1). Against a local copy of the
-       model that follows that section the spreads are 1.13 and 1.12 dB.
+       (agc). run-top_d_uc1_low on 5446568 (model with the lock timeline of
+       loop.rst, W(n) and the noise filter of eq.rst with falling gain and
+       outliers, design before that noise filter and before DR-18) gives
+       20.08 dB against the model's 16.91 dB and 21.05 dB for the ideal
+       maximal-ratio receiver, and fails on the RMS timing error, 0.0865
+       samples against 1/16 (the model's windows 0.0420). The design's first
+       nine output windows (transmitted symbols 18 to 26) start 0.14 to 0.20
+       sample early, the model's 0.05 to 0.16, and both are within 0.03
+       sample from symbol 32 on. The model misses the ideal receiver by 4.1
+       dB, because it combines its first four output symbols (6.0 to 11.4
+       dB) with the provisional weights of eq.rst, section "Noise power",
+       whose residuals compare pilots with entries written in TRACK and
+       hold the strong branch's weight down. From its fifth output symbol
+       the model gives 20.89 dB over 40 symbols. agc was not rerun with this
+       model. Its last run gave 20.20 dB against the model's 20.27 dB and
+       0.0867 samples RMS (745c6cf).
    * - top_shift_commit
      - A commit landed with an integer window shift, variant S (make test):
-       the landing and its flag pass, and MER equals the model's (7.64 dB
-       against 7.65 dB, run-top_shift_commit on this tree), but the CSI
-       spread against the model is 7.22 dB RMS against the 1 dB limit,
-       because the model does not yet follow eq.rst section "Noise power"
-       (outlier rule). Against a local copy of the model that follows it, the
-       same run gives 0.55 dB. The cause was the 3.6-sample delay step of the
-       channel at transmitted symbol 18: for the P = 4 passes whose store
-       spans it, the pilot residual read about 1,300 times the noise power,
-       and the 1/8 filter lowered CSI by 24 dB for some 30 symbols. jcs_loop
-       reports no jump for it (threshold 8 samples). The MER of 7.64 dB, where
-       the perfect receiver gives 26.74 dB, comes from transmitted symbols 18
-       to 20 alone (-2.7 to 0.2 dB in the model), whose estimate still holds
-       pilots of the old channel, as the newest-pilot store of eq.rst does.
-       The design gives 25.9 to 26.9 dB on every other symbol, so the window
-       moves themselves cost nothing.
+       the landing and its flag pass, and design and model both give 7.46 dB
+       MER where the perfect receiver gives 26.73 dB, but the CSI spread
+       against the model is 9.79 dB RMS (limit 1 dB, run-top_shift_commit on
+       4f041cd). The MER is lost on transmitted symbols 18 to 20 (model -2.7
+       to 0.2 dB, 26.2 to 26.9 dB on every other symbol), whose pilot store
+       spans the delay step of the channel at symbol 18, in design and model
+       alike, so the noise measurement is not its cause. The CSI differs
+       from symbol 19 on: the design's median CSI falls from 825 to 2 to 7
+       and climbs back to 25 by symbol 39, while the model, which leaves the
+       residual outliers of the step out of its noise filter (eq.rst,
+       section "Noise power"), holds 1,077 to 1,465. The design of this tree
+       does not have that rule yet.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -93,14 +68,6 @@ The table lists the tests and figures that miss the requirements.
        comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
        confirmed, is the noise-only branch added into the offset search and
        the pattern energies without a weight (the jcs_pilot weakness below).
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes: the make
-       target stops the run after 8 packets while its scenario is judged on
-       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
-       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
-       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
-       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
-       samples, CSI spread 0.71 dB RMS.
    * - top_cross_d_skip, top_cross_d_repeat
      - Variant D, a 3.3-sample delay step answered by phase steps, with a
        commit aimed at the window of a Farrow skip or repeat (make
@@ -120,14 +87,11 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
-- CI is not shown to finish within 75 minutes on two cores. The one
-  measurement (README, section "Build and test") ran on two cores shared
-  with other work and had built the 16 simulators and run the unit tests
-  after 57 minutes, most of it in the Verilator builds, and had not finished
-  make test after 77 minutes. Estimated from the CPU time of single runs,
-  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
-  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
-  every mutant.
+- CI is not shown to finish within 75 minutes on two cores. Estimated from
+  the CPU time of its parts (README, section "Build and test"), .ci/run
+  needs about 186 CPU-minutes, or about 95 minutes on two cores, on this
+  tree. The use-case figures at full size take about 96 of them and the
+  other top-level runs 39. No two-core run was made on this tree.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
@@ -148,21 +112,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage has not run to its end on this release. Its unit phase took
-  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
-  and its top-level phase (eight tests) has not run since the testbench
-  was made to build with coverage counters. The cover points of commits in
-  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
-  are therefore not measured, and no commit lands in FREQ or PHASE in any
-  test of the set (waived with that reason).
-- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
-  and top_pair_m2g2 of make test, which the coverage set leaves out.
-- The accounting of jcs_fft is proved for its collector only (fft_collect,
-  variant S): every window taken becomes one job, one counted overrun or,
-  cut short by an abort, nothing. That every job leaves the engine as one
-  output symbol is not proved. A proof of the whole unit with the buffer
-  memory cut out ran for 25 minutes under abc pdr without converging and is
-  not part of make formal.
+- make coverage costs about 43 CPU-minutes on 7a6f355, against the 15
+  minutes meant for CI on two cores: about 19 for the simulator builds (12
+  for the unit testbenches, 6.8 for the top-level testbench of both
+  variants) and 25 for the runs, of which the ten top-level tests take 23.
+  The figures were taken from its builds and runs in batches, not from one
+  run of the target from start to end (verification.rst, section
+  "Coverage").
+- The top-level set of make coverage leaves 38 of the 73 cover points of the
+  test plan unreached, each waived with its reason in
+  dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,
+  PHASE or TRACK and gain, IF word and CSI commits in SEARCH, the FFT
+  overrun, the loss of lock and change of pair, the drop by a flush, and the
+  clearing of every interrupt bit but the refusal.
 - The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
   only. eq_stream proves the order, framing and accounting of the output
   beats but not their data, because the buffer RAM is cut out.
@@ -422,6 +384,14 @@ Weaknesses
   the design. The model's branch weights follow pilot.rst in floating point,
   without the 7-bit phasor, and it removes the window-movement ramp from the
   continual-pilot changes by a fit where jcs_pilot uses A(n).
+- The model's guard centering uses the grid profile of the primary branch
+  alone. The alternation of ctl.primary and the union of the two branches'
+  paths (loop.rst, section "Branch quality", and pilot.rst, section "Paths
+  of two branches") are not modelled, so a variant D run with different
+  paths on the two branches is not compared with a model of that rule. The
+  model's acquisition also runs on one branch that carries signal, and it
+  takes the peak branch as the branch with the larger own guard correlation
+  at the confirmed pulse centre.
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
   phase steps follow a drift that the Farrow rate has not removed, the store
   is turned although the channel did not move: at 20 ppm in mode 1 the MER
