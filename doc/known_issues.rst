@@ -41,20 +41,6 @@ The table lists the tests and figures that miss the requirements.
        the model gives 20.89 dB over 40 symbols. agc was not rerun with this
        model. Its last run gave 20.20 dB against the model's 20.27 dB and
        0.0867 samples RMS (745c6cf).
-   * - top_shift_commit
-     - A commit landed with an integer window shift, variant S (make test):
-       the landing and its flag pass, and design and model both give 7.46 dB
-       MER where the perfect receiver gives 26.73 dB, but the CSI spread
-       against the model is 9.79 dB RMS (limit 1 dB, run-top_shift_commit on
-       4f041cd). The MER is lost on transmitted symbols 18 to 20 (model -2.7
-       to 0.2 dB, 26.2 to 26.9 dB on every other symbol), whose pilot store
-       spans the delay step of the channel at symbol 18, in design and model
-       alike, so the noise measurement is not its cause. The CSI differs
-       from symbol 19 on: the design's median CSI falls from 825 to 2 to 7
-       and climbs back to 25 by symbol 39, while the model, which leaves the
-       residual outliers of the step out of its noise filter (eq.rst,
-       section "Noise power"), holds 1,077 to 1,465. The design of this tree
-       does not have that rule yet.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -68,21 +54,6 @@ The table lists the tests and figures that miss the requirements.
        comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
        confirmed, is the noise-only branch added into the offset search and
        the pattern energies without a weight (the jcs_pilot weakness below).
-   * - top_cross_d_skip, top_cross_d_repeat
-     - Variant D, a 3.3-sample delay step answered by phase steps, with a
-       commit aimed at the window of a Farrow skip or repeat (make
-       acceptance). The corner case itself passes: the aimed commits land at
-       their own boundaries with the skip or repeat, the first changed
-       symbols are flagged, the window shift on the stream matches every
-       window, and every window move matches the truth within 0.014 samples.
-       MER equals the model's (skip 7.23 dB against 7.24 dB, repeat 7.26 dB
-       against 7.27 dB, perfect receiver 30.18 and 30.15 dB,
-       run-top_cross_d_skip and run-top_cross_d_repeat on 7a767de), lowered
-       by the three symbols whose store spans the delay step as in
-       top_shift_commit. The runs fail check_d.py's CSI comparison (7.46 and
-       7.29 dB RMS) because the model does not yet follow eq.rst section
-       "Noise power" (outlier rule). Against a local copy of the model that
-       follows it, the same runs give 0.75 and 0.89 dB.
 
 Features not yet built or not tested
 ====================================
@@ -359,9 +330,12 @@ Weaknesses
   branch at its old weight until then (eq_channel_step, 20 dB more noise on
   one branch: 13.7 to 14.7 dB MER for five symbols, 26.1 dB after). A rise
   below that is followed by the filter gain. The P - 1 symbols whose store
-  spans a channel step are equalized with pilots of both channels (-2.7 to
-  0.4 dB MER in eq_channel_step and top_shift_commit), in design and model
-  alike, and they carry no flag when jcs_loop reports no jump. Removing a
+  spans a channel step are equalized with pilots of both channels, in design
+  and model alike, and they carry no flag when jcs_loop reports no jump
+  (-3.0 to 0.4 dB MER in eq_channel_step, top_shift_commit and
+  top_cross_d_skip). Over their runs top_shift_commit, top_cross_d_skip and
+  top_cross_d_repeat give 7.46, 6.86 and 6.90 dB, equal to the model, where
+  the perfect receiver gives 26.73 to 30.16 dB (this tree). Removing a
   phase slope as well as the common phase would also keep timing wander out
   of the residual.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,

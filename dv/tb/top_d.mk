@@ -47,7 +47,6 @@ endif
 
 # Failing, each with its line in doc/known_issues.rst
 KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc
-KNOWN_FAIL  += top_shift_commit
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
@@ -104,7 +103,6 @@ run-top_shift_commit: $(TOP_SIM)
 TOP_CROSS := $(foreach v,s d,$(foreach k,skip repeat,top_cross_$(v)_$(k)))
 TESTS     += top_cross_s_skip top_cross_s_repeat
 ACCEPTANCE += top_cross_d_skip top_cross_d_repeat
-KNOWN_FAIL += top_cross_d_skip top_cross_d_repeat
 CROSS_SIGN_skip   := 1
 CROSS_SIGN_repeat := -1
 
