@@ -282,22 +282,22 @@ environment assumptions of the proof are assertions too.
 The table lists the proofs. A k-induction proof (smtbmc yices) is unbounded.
 The depth given is the induction length, and the harness states the
 strengthening invariants that make the property inductive. The times are the
-wall times of one make formal run on this tree, on a machine shared with
-other jobs at a load average near 40. That run took 28 min 41 s of wall time
-and 3 min 35 s of CPU time, and csr_tables took most of the wall time.
+wall times of one make formal run on this tree, with the nine proofs run
+at once on eight cores shared with other jobs at a load average near 17.
+That run took 3 min 8 s of wall time and 3 min 7 s of CPU time.
 
 ============== ========== ========================================== ============ ======== ======
 Proof          Unit       Property                                   Engine       Depth    Time
 ============== ========== ========================================== ============ ======== ======
-csr_seq        jcs_csr    commit landing rules                       abc pdr      none     11 s
-csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     1548 s
-ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     57 s
-acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        5 s
-fft_collect    jcs_fft    window accounting of the collector         smtbmc yices 6        10 s
-fft_account    jcs_fft    every window to one symbol or one drop     smtbmc yices 4        21 s
-eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        47 s
-loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        7 s
-pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       15 s
+csr_seq        jcs_csr    commit landing rules                       abc pdr      none     9 s
+csr_tables     jcs_csr    pilot-table reads and grants               abc pdr      none     188 s
+ddc_farrow     jcs_ddc    Farrow advance and output strobes          abc pdr      none     35 s
+acq_win        jcs_acq    window length, order and spacing           smtbmc yices 6        11 s
+fft_collect    jcs_fft    window accounting of the collector         smtbmc yices 6        16 s
+fft_account    jcs_fft    every window to one symbol or one drop     smtbmc yices 4        28 s
+eq_stream      jcs_eq     stream protocol, beat order, accounting    smtbmc yices 8        39 s
+loop_actuators jcs_loop   actuators move only at boundaries          smtbmc yices 4        14 s
+pilot_order    jcs_pilot  carrier order through the unit             smtbmc yices 26       17 s
 ============== ========== ========================================== ============ ======== ======
 
 Commit sequencer and table engine
