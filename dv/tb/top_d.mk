@@ -63,8 +63,11 @@ run-top_d_branch_drop: $(TOP_SIM_D)
 run-top_d_mrc: $(TOP_SIM_D)
 	$(call top_d_run,top_d_mrc,d_mrc,+min_packets=8 +verilator+seed+61,--min-symbols 8 --model-margin 0.5)
 
+# Branch 1 is lost a few windows after LOCKED, and the run ends 14 windows
+# after LOCKED with ten symbols or more on branch 0 alone.
+run-top_d_drop_b1: DROP_END := +end_after_lock=14
 $(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
-	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 $(DROP_END) +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
 
 # Branch 0 at noise only while its ADC strobes: synchronization must run on
 # branch 1, chosen by quality (DR-14)
@@ -138,7 +141,7 @@ run-top_d_reset_ports: $(TOP_SIM_D)
 	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
 
 run-top_dr2: $(TOP_SIM)
-	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))
+	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +end_after_lock=12 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))
 
 run-top_refuse: $(TOP_SIM)
 	$(call top_d_run,top_refuse,ctl_s,+refuse +min_packets=8 +ready_percent=70 +verilator+seed+55,--min-symbols 8 --model-margin 0.5,,$(TOP_SIM))
