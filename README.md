@@ -139,19 +139,23 @@ up to 35%, so each speed-up was measured on runs made at the same time.
 | make lint elab | 0.4 | measured on this tree |
 | 16 simulator builds | 11 (was 16.5) | each build measured on this tree, the units with the cached library estimated |
 | make test, unit tests | 12 | eight-core run of cb812f1 |
-| make test, 72 use case 3 trials | 60 (was 69) | eight-core run of cb812f1, simulator part scaled by 0.83 |
+| make test, 72 use case 3 trials | 59 (was 69) | eight-core run of cb812f1, simulator part scaled by 0.83, less the model, which the trials no longer run (0.8 to 1.2 CPU-seconds per trial on this tree) |
 | make test, use cases 1, 2, 4 and the variant D combining runs | 37 (was 43) | the same |
-| make test, other top-level runs | 39 (was 46) | the same |
+| make test, other top-level runs | 38 (was 46) | the same, with top_dr2 and top_d_drop_b1 scaled by their short and full runs on this tree (47 against 63 and 57 against 78 CPU-seconds) |
 | make formal | 3.5 | make formal JOBS=2 on this tree |
-| make mutants | about 25 (was 52) | the 14 mutants of jcs_ddc, jcs_csr and jcs_eq run on this tree (6.4), the rest estimated from their tests |
+| make mutants | about 20 (was 52) | the 14 mutants of jcs_ddc, jcs_csr and jcs_eq run on this tree (6.4), the rest estimated from their tests, with M33 killed by the first test of jcs_acq |
 
-The sum is about 186 CPU-minutes, so .ci/run on two cores is estimated at
-about 95 minutes. The longest single runs (top_d_uc1_pos 9 CPU-minutes, the
-jcs_acq mutant M33 7, the csr_tables proof 3) start early or beside other
-work. The estimate misses the limit by about 20 minutes. The use-case
-figures, the unit tests, the builds, lint, elaboration and the proofs take
-about 123 CPU-minutes, so CI fits only if the other top-level runs and make
-mutants together take about 22 CPU-minutes instead of 64. make coverage is
+The sum is about 181 CPU-minutes, so .ci/run on two cores is estimated at
+about 90 minutes. The longest single runs (top_d_uc1_pos 9 CPU-minutes, the
+csr_tables proof 3) start early or beside other work. The estimate misses the
+limit by about 15 minutes. The use-case figures, the unit tests, the builds,
+lint, elaboration and the proofs take about 122 CPU-minutes, so CI fits only
+if the other top-level runs and make mutants together take about 22
+CPU-minutes instead of 58. Most of the other top-level runs need their whole
+file: the model locks near the end of the mode 3 pair files and of the skip
+and repeat files, top_range_pos measures ten symbols after a step at symbol
+26, top_reset_ports fits three acquisitions, and top_refuse has no count of
+its six refusals that would catch a run ended before them. make coverage is
 left out of CI because it builds every simulator again with coverage
 counters, and its unit phase alone took 20 CPU-minutes. On eight cores,
 .ci/run on a clean clone of cb812f1 with an empty HOME took 36 minutes and
