@@ -194,7 +194,7 @@ Time           Event
                ctl.profile_symbols = 1
 7 T + lambda   record of window 1: ignored (collected at the old NCO word)
 8 T + lambda   record of window 2: first timing update with gain 1.0, carrier error not
-               valid, profile of window 1 not clean
+               valid, no slope started, profile of window 1 not clean
 9 T            boundary 3: window 4 is the first window moved by the correction
 9 T + lambda   record of window 3: e_p good, first valid carrier error, first clean
                profile (window 2), guard centering settled
@@ -337,7 +337,15 @@ symbols that the loop's own corrections do not explain,
 
    o(n) = e_{abs}(n) - e_{abs}(n-1) - c(n-D+1)
 
-It is formed only when symbol n - 1 also produced a timing update. A slope that
+It is formed only when symbol n - 1 also produced a timing update, and never
+from the record of the window after the landing window of an integer correction
+(the record whose carrier error is not used, `Synchronization sequence`_).
+The error that opens the slope history is the only one that later slopes do
+not cancel, so it stays in ma until 16 slopes have passed. In variant D
+jcs_pilot weights the branches of that record by a continual-pilot comparison
+with the landing window, so a weak branch can enter its timing error at full
+weight (0.75 sample off in run-top_d_uc1_agc, which left the window 0.2 sample
+off for the first 8 symbols after LOCKED). A slope that
 differs from the current average ma by more than one sample (4096) is replaced
 by ma, so a window step does not disturb the rate, and the result is limited to
 +/-2 samples. A slope that differs from ma by more than 8 samples (32768) is a
@@ -696,7 +704,7 @@ exits      guard change (acq.change) in FREQ, PHASE and TRACK, signal SEARCH at 
            loss (no confident result, no pilots) in each, results     windows after each loss, unconfident results
            that are not confident followed by confident ones          retried on the next symbol
 timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on the record of window 5 (ioff 0) or 6 with
-           window -150 to +150 samples off, timing error on the       the whole store, window within 0.015
+           window -150 to +150 samples off, timing error on the       the whole store, window within 0.03
            offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
            first profile with record 5, an alias at -682 samples in   while the landing window is in the store, carrier
            it after an integer correction, garbage carrier errors     within 0.01 spacing after 12 windows

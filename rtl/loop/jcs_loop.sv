@@ -806,6 +806,7 @@ module jcs_loop
       .clear     (calc_clear),
       .timing_en (symbol_ok && err_terr_ok_q),
       .carrier_en(symbol_ok && carrier_ok),
+      .landing   (carrier_skip),
       .hold      (hold_q != '0),
       .busy      (calc_busy),
       .done      (calc_done),

@@ -12,6 +12,7 @@ module jcs_loop_calc
     input  logic clear,       // TRACK entry and SEARCH
     input  logic timing_en,
     input  logic carrier_en,
+    input  logic landing,     // window after the integer-offset landing
     input  logic hold,        // guard centering frozen
     output logic busy,
     output logic done,
@@ -195,6 +196,7 @@ module jcs_loop_calc
   logic                       carrier_q;
   logic                       slope_ok;
   logic                       first;
+  logic                       no_start;
   logic                       jump_now;
   logic signed [     E_W-1:0] error_abs;
   logic signed [     E_W-1:0] pending;
@@ -259,6 +261,7 @@ module jcs_loop_calc
       predicted   <= '0;
       jump        <= 1'b0;
       first       <= 1'b1;
+      no_start    <= 1'b0;
       slope       <= '0;
       deviation   <= '0;
       sum_next    <= '0;
@@ -295,6 +298,7 @@ module jcs_loop_calc
           if (start) begin
             timing_q <= timing_en;
             carrier_q <= carrier_en;
+            no_start <= landing;
             slope_ok <= timing_en && prev_ok && (symbol == prev_symbol + SYM_W'(1));
             cmd_ok <= 1'b0;
             jump <= 1'b0;
@@ -589,8 +593,11 @@ module jcs_loop_calc
           step_q   <= ST_DONE;
         end
 
+        // The error of the window after the landing starts no slope. In
+        // variant D its branch weights compare with the landing window, and a
+        // wrong first error would stay in the average for 16 symbols.
         ST_DONE: begin
-          prev_ok     <= timing_q;
+          prev_ok     <= timing_q && !no_start;
           prev_symbol <= symbol;
           prev_error  <= error_abs;
           done        <= 1'b1;

@@ -350,15 +350,15 @@ class LoopRef:
         # The whole store stays mixed until the fifth record, whatever the span
         if self.clean(dict(e, span=0)):
             self.store_wait = 0
-        cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
-                                        e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
+        after_landing = self.carrier_skip and e["symbol"] == (self.land_symbol + 1) & 0xFFFF
+        cerr_ok = e["cerr_ok"] and not after_landing
         self.carrier_skip = 0
 
         gains = self.gains()
         sym_ok = e["symbol"] == self.last_bsym
         timed = sym_ok and e["terr_ok"]
         if timed:
-            predicted = self.timing(e, gains)
+            predicted = self.timing(e, gains, after_landing)
         else:
             self.eabs_prev_valid = 0
         if sym_ok and cerr_ok:
@@ -401,7 +401,7 @@ class LoopRef:
         mix = (self.rate << (2 + g)) + self.rate
         return pend + self.delay() * (self.ma + rshift_round(mix, 11 + g - m))
 
-    def timing(self, e, gains):
+    def timing(self, e, gains, after_landing=False):
         m, g = self.mode, self.guard
         ng = guard_len(m, g)
         eabs = e["terr"] - self.r
@@ -462,7 +462,8 @@ class LoopRef:
             target = sat(-mulr(self.ma << (9 - m), GUARD_RECIP[g], 15), 24)
             self.rate_next = sat(self.rate + mulr(target - self.rate, gains["t_kd"], 14), 24)
         self.eabs_prev = eabs
-        self.eabs_prev_valid = 1
+        # The window after the landing starts no slope
+        self.eabs_prev_valid = int(not after_landing)
         self.prev_sym = e["symbol"]
         return ep
 
