@@ -22,30 +22,6 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, before one-symbol profiles
        (make acceptance, not rerun since). top_c_seeds_m1 passes.
-   * - top_d_uc1_low, top_d_uc1_agc
-     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
-       noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst, with the
-       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
-       its first output symbol in agc, against 21.05 dB for the ideal
-       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
-       met. With the noise measured from TRACK on, as first specified, the
-       model gave 15.67 dB in both runs, because the residual of the strong
-       branch reads 14 to 66 times its noise power while the loops pull in.
-       Neither run was repeated on the design with the noise-weighted
-       equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc). With the window drift
-       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
-       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
-       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
-       and 20 dB from the twelfth. The slower climb from 12.7 dB before
-       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
-       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
-       carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
-       against the model's 20.27 dB (same run set). Both still fail on the RMS
-       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
-       windows 0.0260 and 0.0255), which is the timing loop's.
    * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
      - The CSI of variant D leaves the model's combined SNR by more than the
        1 dB RMS that check_d.py allows, while MER and timing pass. With the
@@ -327,7 +303,12 @@ Weaknesses
   uses the average slope with the weight of the model delay, so the noise of
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
-  of that one record reaches the window in full.
+  of that one record reaches the window in full. After an integer correction
+  in variant D that record is the one whose branch weights jcs_pilot takes
+  from a continual-pilot comparison with the landing window, so a weak branch
+  can enter it at full weight (0.75 sample off in run-top_d_uc1_agc on
+  e705e99). The window then carries the error for two to three symbols, but
+  the Farrow rate no longer does, because that record starts no slope.
 - In TRACK the timing lock detector judges the Smith-predicted error, so it
   trusts the model delay of the delay table. With a model delay shorter than
   the transport delay the detector can count a window as corrected one record

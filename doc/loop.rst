@@ -344,7 +344,7 @@ The error that opens the slope history is the only one that later slopes do
 not cancel, so it stays in ma until 16 slopes have passed. In variant D
 jcs_pilot weights the branches of that record by a continual-pilot comparison
 with the landing window, so a weak branch can enter its timing error at full
-weight (0.75 sample off in run-top_d_uc1_agc, which left the window 0.2 sample
+weight (0.75 sample off in run-top_d_uc1_agc on e705e99, which left the window 0.2 sample
 off for the first 8 symbols after LOCKED). A slope that
 differs from the current average ma by more than one sample (4096) is replaced
 by ma, so a window step does not disturb the rate, and the result is limited to
@@ -707,13 +707,15 @@ timeline   phase with the integer offset, ioff 0, +3 and -2, first    LOCKED on 
            window -150 to +150 samples off, timing error on the       the whole store, window within 0.03
            offset symbol taken or not, mode 3 guard 1/8, -20 ppm,     sample of the set-point 12 windows after, r held
            first profile with record 5, an alias at -682 samples in   while the landing window is in the store, carrier
-           it after an integer correction, garbage carrier errors     within 0.01 spacing after 12 windows
-           marked valid on the two windows after the correction
+           it after an integer correction, garbage carrier errors     within 0.01 spacing after 12 windows, windows
+           marked valid on the two windows after the correction,      8 to 11 within 0.09 sample with the timing error
+           and a timing error 0.75 sample off on the record after     0.75 sample off
+           the landing window
 jump       channel step of 40 samples while locked with an echo at    one command flagged, r frozen for 8 boundaries,
            +80 and a false path in the profiles of 6 symbols          within 1 sample in 7 symbols, 0% overshoot, lock kept
 short      one-symbol profiles at guards 1/32 and 1/16, mode 1,       profile_symbols 1 in the first TRACK windows, LOCKED
            ioff 0, +3 and -2, an alias of the landing window, 10      on the record of window 3 (ioff 0) or 4, alias
-           ppm, and a path at -60 samples at guard 1/16 before and    ignored, r held without a side, -55.5 samples
+           ppm, and a path at -60 samples at guard 1/16 before and    ignored, r held without a side, -54.9 samples
            after the pulse shows a side                               with the side (target -55.5)
 quality    err.coherent in TRACK, in FREQ and across a return to      branch_good follows err.coherent in TRACK and LOCKED
            SEARCH, primary branch from coherence                      only, all ones after SEARCH, primary moved after two

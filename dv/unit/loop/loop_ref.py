@@ -576,7 +576,8 @@ class Bench:
 
     def make_error(self, x_window, cerr, symbol, override):
         r = self.ref
-        terr = sat(rshift_round(x_window, 20) + r.r +
+        offset = override.pop("terr_offset", 0)
+        terr = sat(rshift_round(x_window, 20) + r.r + offset +
                    round(self.rng.gauss(0, 1) * self.terr_noise * 4096), 24)
         e = err_fields(symbol=symbol, terr=terr, terr_ok=1, cerr=cerr,
                        cerr_ok=1, energy=self.energy, prof_ok=self.prof[0],
@@ -1152,8 +1153,12 @@ def scenario_exits(b, fails):
 def scenario_timeline(b, fails):
     """Pattern phase from the integer-offset symbol and the full first correction."""
     r = b.ref
-    for ioff, x0, want, terr_ok in ((3, 150.0, 7, 0), (0, -150.0, 6, 0), (0, 1.0, 6, 0),
-                                    (-2, 60.0, 7, 0), (3, 150.0, 7, 1), (0, -150.0, 6, 1)):
+    # The last case gives the record after the landing a timing error 0.75
+    # sample off, as a weak branch at full weight does in variant D
+    for ioff, x0, want, terr_ok, wrong in ((3, 150.0, 7, 0, 0), (0, -150.0, 6, 0, 0),
+                                           (0, 1.0, 6, 0, 0), (-2, 60.0, 7, 0, 0),
+                                           (3, 150.0, 7, 1, 0), (0, -150.0, 6, 1, 0),
+                                           (3, 150.0, 7, 0, 3072)):
         b.ref.reset()
         b.reset()
         b.prof = (0, 0, 0)
@@ -1175,7 +1180,7 @@ def scenario_timeline(b, fails):
             # integer correction its store still holds the landing window, and
             # it shows an alias at N/12.
             b.prof = (0, 0, 0) if k < 5 else (1, -682, 0) if (ioff != 0 and k == 5) else (1, 0, 0)
-            garbage = dict(cerr=60000) if (k == 2 and ioff != 0) else {}
+            garbage = dict(cerr=60000, terr_offset=wrong) if (k == 2 and ioff != 0) else {}
             b.symbol_step(**garbage)
             states.append(r.state)
             r_seen = max(r_seen, abs(r.r))
@@ -1198,6 +1203,10 @@ def scenario_timeline(b, fails):
               (ioff, x0, None if locked_at is None else locked_at - 1, want - 1), fails)
         check(abs(b.trace[-1][2]) < 0.25, "ioff %+d: window %.3f samples from the set-point" %
               (ioff, b.trace[-1][2]), fails)
+        if wrong:
+            late = max(abs(t[2]) for t in b.trace[-4:])
+            check(late < 0.1, "ioff %+d, error after the landing 0.75 sample off: windows 8 to "
+                  "11 within %.3f sample of the set-point" % (ioff, late), fails)
 
 
 def scenario_short(b, fails):
