@@ -45,12 +45,6 @@ The table lists the tests and figures that miss the requirements.
        confirmed, is the noise measurement of the noise-weighted equalizer
        over stored pilots that span the step, in design and model alike. It
        passed before that equalizer.
-   * - top_d_dr18
-     - Variant D, mode 1 guard 1/32, an echo at 57.6 samples at -25 dB on
-       branch 0 and -3 dB on branch 1 (DR-18): the first locked window starts
-       25.5 samples before the ISI-free region of the two branches' paths,
-       because guard centering uses the profile of the primary branch alone.
-       Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -80,15 +74,6 @@ The table lists the tests and figures that miss the requirements.
        22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
        passed before. It was not rerun with the noise measured only in
        LOCKED (3840158).
-   * - top_c_drift_steps
-     - Mode 1 guard 1/32 at +20 ppm for 500 symbols with t_kd zero in both
-       gain sets, so phase steps carry the drift and A grows by 20.76 samples
-       (DR-13). MER over the last 40 symbols is 18.42 dB against 23.22 dB of
-       the perfect receiver (limit 1.5 dB). The model gives the same 18.42
-       dB, because stored pilots are turned by the movement of A + r
-       although the channel did not move (the eq_drift weakness below). With
-       the Farrow rate on (top_c_drift) A moves 0.19 samples and the MER is
-       within 0.03 dB of the perfect receiver.
    * - top_d_hold_m3
      - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
        from the middle of a packet (make acceptance). The stream checks pass:
@@ -464,3 +449,9 @@ Weaknesses
   synchronous reset logic of every flip-flop with no register between the
   port and the units, so it needs a buffer tree that fits in the part of the
   period left after its input delay.
+- In variant D the scanner refers the union of the two branches' paths to
+  the strongest path of branch 0 (pilot.rst, section "Paths of two
+  branches"). Where the branches' strongest paths differ, guard centering
+  is placed as if the timing loop held branch 0's strongest path at the
+  set-point, which no test checks. The model guards from one branch's
+  profile, so top_d_dr18 compares MER only (design 25.23 dB, model 23.62 dB).
