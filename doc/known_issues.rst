@@ -22,6 +22,22 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, before one-symbol profiles
        (make acceptance, not rerun since). top_c_seeds_m1 passes.
+   * - top_d_uc1_low, top_d_uc1_agc
+     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+       noise floor (low) or brought to full scale by its own gain control
+       (agc). MER and timing now pass: 20.95 dB in both against the model's
+       20.30 dB and the ideal maximal-ratio receiver's 21.05 dB, RMS timing
+       error 0.0092 and 0.0098 samples (run-top_d_uc1_low, run-top_d_uc1_agc
+       on 5e8230c). The timing error of 0.087 samples before came from the
+       record after the integer-offset landing, whose branch weights let the
+       weak branch in at full weight and whose error then stayed in the Farrow
+       rate's slope average (loop.rst, section "Farrow rate"). Both runs fail
+       check_d.py's CSI comparison, 2.01 dB (agc) and 1.92 dB (low) RMS
+       against the 1 dB limit. On 5b9539f, before the grid branch alternated
+       between coherent branches and the scanner took the union of their
+       paths, both passed every check with a spread of 0.67 dB, so the
+       probable cause, not confirmed, is the alternating grid channel in the
+       noise measurement of jcs_eq.
    * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
      - The CSI of variant D leaves the model's combined SNR by more than the
        1 dB RMS that check_d.py allows, while MER and timing pass. With the

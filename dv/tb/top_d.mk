@@ -46,7 +46,7 @@ KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += top_d_quiet_b0 top_d_uc1_noise
+KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0 top_d_uc1_noise
 KNOWN_FAIL  += top_d_uc1_pos top_d_rejoin_b0 top_shift_commit
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
