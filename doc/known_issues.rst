@@ -25,22 +25,22 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). run-top_d_uc1_low on 5446568 (model with the lock timeline of
-       loop.rst, W(n) and the noise filter of eq.rst with falling gain and
-       outliers, design before that noise filter and before DR-18) gives
-       20.08 dB against the model's 16.91 dB and 21.05 dB for the ideal
-       maximal-ratio receiver, and fails on the RMS timing error, 0.0865
-       samples against 1/16 (the model's windows 0.0420). The design's first
-       nine output windows (transmitted symbols 18 to 26) start 0.14 to 0.20
-       sample early, the model's 0.05 to 0.16, and both are within 0.03
-       sample from symbol 32 on. The model misses the ideal receiver by 4.1
-       dB, because it combines its first four output symbols (6.0 to 11.4
-       dB) with the provisional weights of eq.rst, section "Noise power",
-       whose residuals compare pilots with entries written in TRACK and
-       hold the strong branch's weight down. From its fifth output symbol
-       the model gives 20.89 dB over 40 symbols. agc was not rerun with this
-       model. Its last run gave 20.20 dB against the model's 20.27 dB and
-       0.0867 samples RMS (745c6cf).
+       (agc). The RMS timing error passes since the record after the
+       integer-offset landing starts no slope of the Farrow rate (loop.rst,
+       section "Farrow rate"): 0.0092 samples (low) and 0.0098 samples (agc)
+       on 5e8230c against 0.0865 and 0.0871 before, the model's windows
+       0.0252. On 5e8230c both give 20.95 dB against the model's 20.30 dB
+       and the ideal maximal-ratio receiver's 21.05 dB, and both fail
+       check_d.py's CSI comparison, 1.92 dB (low) and 2.01 dB (agc) RMS
+       against the 1 dB limit. On 5b9539f, before the grid branch alternated
+       between coherent branches and the scanner took the union of their
+       paths, both passed every check with a spread of 0.67 dB. The probable
+       cause, not confirmed, is the alternating grid channel in the noise
+       measurement of jcs_eq. Neither was rerun with the model of the lock
+       timeline of loop.rst and the falling-gain noise filter of eq.rst, with
+       which run-top_d_uc1_low on 5446568 gave the model 16.91 dB, because
+       the model combines its first four output symbols with the provisional
+       weights of eq.rst, section "Noise power".
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -241,7 +241,12 @@ Weaknesses
   uses the average slope with the weight of the model delay, so the noise of
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
-  of that one record reaches the window in full.
+  of that one record reaches the window in full. After an integer correction
+  in variant D that record is the one whose branch weights jcs_pilot takes
+  from a continual-pilot comparison with the landing window, so a weak branch
+  can enter it at full weight (0.75 sample off in run-top_d_uc1_agc on
+  e705e99). The window then carries the error for two to three symbols, but
+  the Farrow rate no longer does, because that record starts no slope.
 - In TRACK the timing lock detector judges the Smith-predicted error, so it
   trusts the model delay of the delay table. With a model delay shorter than
   the transport delay the detector can count a window as corrected one record
