@@ -697,6 +697,10 @@ class SyncModel:
                     e_abs_prev = e_abs
                     first_update, updated_prev = False, True
 
+                    # The record after the landing window starts no slope
+                    if landing is not None and number == landing + 1:
+                        e_abs_prev = None
+
                     # Carrier PI in velocity form
                     if cerr is not None:
                         f = cerr / (2 * np.pi) * n / period * lsb
