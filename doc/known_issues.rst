@@ -372,7 +372,11 @@ Weaknesses
   alone. The alternation of ctl.primary and the union of the two branches'
   paths (loop.rst, section "Branch quality", and pilot.rst, section "Paths
   of two branches") are not modelled, so a variant D run with different
-  paths on the two branches is not compared with a model of that rule. The
+  paths on the two branches is not compared with a model of that rule.
+  Since the union, the design of variant D reaches LOCKED two windows after
+  the model in mode 1 (top_d_mrc and top_d_rejoin_b0 on 497bc8c, which
+  still pass) and one window after it in mode 3 (top_d_uc1_neg and
+  top_d_uc1_agc on 4f041cd), where both locked in the same window before. The
   model's acquisition also runs on one branch that carries signal, and it
   takes the peak branch as the branch with the larger own guard correlation
   at the confirmed pulse centre.
