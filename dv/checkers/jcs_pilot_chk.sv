@@ -22,6 +22,9 @@ module jcs_pilot_chk
     input logic        [MAX_BRANCHES-1:0] err_coherent,
     input logic                           err_ioff_ok,
     input logic                           err_phase_ok,
+    input logic                           err_prof_ok,
+    input logic signed [     SHIFT_W-1:0] err_prof_first,
+    input logic signed [     SHIFT_W-1:0] err_prof_last,
     input sync_state_e                    sym_state,
     input logic        [MAX_BRANCHES-1:0] sym_branches,
     input logic                           prof_valid,
@@ -167,6 +170,18 @@ module jcs_pilot_chk
     err_valid && err_phase_ok |-> (sym_state == ST_PHASE) || (sym_state == ST_FREQ && err_ioff_ok))
   else $error("jcs_pilot: phase_ok outside PHASE or without a confident offset");
 
+  // The union of two branches holds both strongest paths, so the reference
+  // path lies inside the reported extents whichever branch was newest
+  a_prof_extents :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    err_valid && err_prof_ok |-> (err_prof_first <= 0) && (err_prof_last >= 0))
+  else
+    $error(
+        "jcs_pilot: path extents %0d to %0d leave out the strongest path",
+        err_prof_first,
+        err_prof_last
+    );
+
   a_rot_framing :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
     rot_valid && rot_sos |-> symbols_out < symbols_in)
@@ -177,28 +192,31 @@ endmodule
 bind jcs_pilot jcs_pilot_chk #(
     .BRANCHES(BRANCHES)
 ) u_pilot_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .restart      (cfg.restart),
-    .car_valid    (car.valid),
-    .car_sos      (car.sos),
-    .car_eos      (car.eos),
-    .car_branch   (car.branch),
-    .car_index    (car.index),
-    .car_desc     (car.desc),
-    .rot_valid    (rot.valid),
-    .rot_sos      (rot.sos),
-    .rot_eos      (rot.eos),
-    .err_valid    (err.valid),
-    .err_coherent (err.coherent),
-    .err_ioff_ok  (err.ioff_ok),
-    .err_phase_ok (err.phase_ok),
-    .sym_state    (sym.state),
-    .sym_branches (sym.desc.branches),
-    .prof_valid   (prof.valid),
-    .prof_ready   (prof.ready),
-    .front_valid  (c6_valid),
-    .table_pending(table_pending),
-    .head_valid   (head_valid),
-    .scan_busy    (u_scan.state != u_scan.SCAN_IDLE && u_scan.state != u_scan.SCAN_COLLECT)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .restart       (cfg.restart),
+    .car_valid     (car.valid),
+    .car_sos       (car.sos),
+    .car_eos       (car.eos),
+    .car_branch    (car.branch),
+    .car_index     (car.index),
+    .car_desc      (car.desc),
+    .rot_valid     (rot.valid),
+    .rot_sos       (rot.sos),
+    .rot_eos       (rot.eos),
+    .err_valid     (err.valid),
+    .err_coherent  (err.coherent),
+    .err_ioff_ok   (err.ioff_ok),
+    .err_phase_ok  (err.phase_ok),
+    .err_prof_ok   (err.prof_ok),
+    .err_prof_first(err.prof_first),
+    .err_prof_last (err.prof_last),
+    .sym_state     (sym.state),
+    .sym_branches  (sym.desc.branches),
+    .prof_valid    (prof.valid),
+    .prof_ready    (prof.ready),
+    .front_valid   (c6_valid),
+    .table_pending (table_pending),
+    .head_valid    (head_valid),
+    .scan_busy     (u_scan.state != u_scan.SCAN_IDLE && u_scan.state != u_scan.SCAN_COLLECT)
 );
