@@ -505,15 +505,16 @@ bin t, the first and last significant bins f and l relative to t, the symbol
 number, rot.desc.acc of the symbol, the mode, the pilot shift and P.
 
 The profile of pair symbol n from branch b is reported together with the
-profile kept for the other branch o, which came from symbol m. A window that
+profile kept for the other branch o, which came from symbol j. A window that
 moves d samples later against the signal shows every path d samples earlier,
 so the kept bins are moved by
 
 .. math::
 
-   \mathrm{move} = -\mathrm{round}\left(\frac{\mathrm{wrap}_{25}(\mathrm{acc}_n - \mathrm{acc}_m) \cdot s}{2^{12+m}}\right)
+   \mathrm{move} = -\mathrm{round}\left(\frac{\mathrm{wrap}_{25}(\mathrm{acc}_n - \mathrm{acc}_j) \cdot s}{2^{12+m}}\right)
 
-bins, rounded half up, with acc = rot.desc.acc = A + r + W. With the
+bins, rounded half up, with acc = rot.desc.acc = A + r + W and m and s the
+mode and pilot shift of the conversion above. With the
 distance of the two strongest bins D = wrap_11(t_o + move - t_b), the
 extents are
 
@@ -549,12 +550,13 @@ holds when both branches see the same strongest path.
 With both branches coherent from TRACK entry and no integer correction, the
 profile of the landing window is reported alone with the record of window
 2 and the first union comes with the record of window 3, as the single
-profile does in variant S. After an integer correction, the record of the
-landing window is not coherent, the next window's profile comes from the
-same branch and is reported alone with the record of window 3, and the first
-union comes with the record of window 4. A whole-store profile whose partner
-holds the landing window is not reported, so the first union of two whole
-stores comes one record after the first clean whole store.
+profile does in variant S. After an integer correction the carriers of the
+landing window are still off by ioff, so its record is normally not
+coherent. The next window's profile then comes from the same branch and is
+reported alone with the record of window 3, and the first union comes with
+the record of window 4. A whole-store profile whose partner holds the
+landing window is not reported, so the first union of two whole stores
+comes one record after the first clean whole store.
 
 Error record
 ============
