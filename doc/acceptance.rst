@@ -89,9 +89,9 @@ Use   Target                                     Measured                       
       with perfect timing and frequency          pass                                          run-top_uc1_neg
 3     correct mode and guard and LOCKED within   71 of 72 trials (98.6%), mode and guard       run-top_uc3
       12 symbols in at least 95% of trials       right in all, pass (m1g1_1 at 14.37)
-4     within one sample 10 symbols after a       0.015 samples, pass                           run-top_uc4
+4     within one sample 10 symbols after a       0.114 samples, pass                           run-top_uc4
       40-sample step
-4     overshoot under 25%                        0.25%, pass                                   run-top_uc4
+4     overshoot under 25%                        0.06%, pass                                   run-top_uc4
 4     every symbol after the block's verdict     31 to 36 flagged, pass (30, the first         run-top_uc4
       of a jump leaves flagged (stream.rst)      window after the step, need not be)
 ===== ========================================== ============================================= ================
@@ -101,9 +101,15 @@ centering, but in the first windows of TRACK the profile comes from the
 newest symbol's pilots alone (loop.rst). Use case 3 locked after 7.22 to
 11.55 symbols (median 9.57) in 71 trials. The miss, m1g1_1, returned from
 FREQ to SEARCH once and locked after 14.37 symbols. The figures of use cases
-1 and 3 come from make test on this tree, and those of use case 4 from an
-earlier run of this release.
+1 and 3 come from make test on this tree, and those of use case 4 from
+run-top_uc4 on 5446568, with the model of the lock timeline of loop.rst,
+where design and model lock in their sixth window and both give 8.13 dB over
+the run, the symbols whose pilot store spans the step included.
 
+With the model of the lock timeline of loop.rst and the window drift W(n)
+(7b1b3db), run-top_uc1_pos gave 20.85 dB against the model's 20.87 dB and
+20.96 dB for the perfect receiver, 0.0096 samples RMS, with the first window
+in LOCKED at ADC sample 1,336,797 in the design and 1,336,802 in the model.
 Use case 1 gave the same figures on 886405c. At +20 ppm the error is
 largest in the first symbols after lock, while the Farrow rate estimate still
 absorbs the drift, and the margin to 1/16 is small.
@@ -208,10 +214,12 @@ test. The table lists them with the outcome of their last run.
 ===================== ======================================================= ====================
 Test                  Stimulus and checks                                     Outcome
 ===================== ======================================================= ====================
-top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pass, 21.82 dB
+top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pass, 21.80 dB
                       guard 1/8, 25 dB, use case 1 figures over 40 symbols    against 21.79 (model)
                       from the first output symbol, CSI against the model     and 21.84 (ideal),
-                                                                              0.0089 samples RMS
+                      (66-symbol file)                                        0.0100 samples RMS,
+                                                                              CSI spread 0.11 dB
+                                                                              (4f041cd)
 top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pass, LOCKED after
                       -10 dB, 5 dB SNR, every locked window inside the        15.27 symbols, no
                       ISI-free region of both paths (DR-16)                   window outside

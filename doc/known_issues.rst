@@ -25,50 +25,27 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The model of the noise-weighted combining of eq.rst, with the
-       noise measured only in LOCKED, gives 20.30 dB over the 40 symbols from
-       its first output symbol in agc, against 21.05 dB for the ideal
-       maximal-ratio receiver (gen_signal.py d_uc1_agc), so the figures can be
-       met. With the noise measured from TRACK on, as first specified, the
-       model gave 15.67 dB in both runs, because the residual of the strong
-       branch reads 14 to 66 times its noise power while the loops pull in.
-       Neither run was repeated on the design with the noise-weighted
-       equalizer in this release. Before it the design weighed by channel
-       power alone (11.98 dB against 12.26 dB in agc). With the window drift
-       W(n) of jcs_pilot (pilot.rst, section "Window drift") low gives 20.11
-       dB against the model's 15.60 dB and 21.05 dB for the perfect receiver
-       (run-top_d_uc1_low on 745c6cf), from 17.0 dB at the first output symbol
-       and 20 dB from the twelfth. The slower climb from 12.7 dB before
-       (61303a4) followed the Farrow rate, 52,193 at LOCKED against 85,899 for
-       20 ppm and 84,000 only 18 symbols later (+sync_trace): the phase steps
-       carried the remainder and jcs_eq turned the stored pilots by them,
-       while cerr stayed within its noise after LOCKED. agc gives 20.20 dB
-       against the model's 20.27 dB (same run set). Both still fail on the RMS
-       timing error, 0.0871 and 0.0867 samples against 1/16 (the model's
-       windows 0.0260 and 0.0255), which is the timing loop's.
-   * - top_d_uc1_noise, top_d_uc1_pos, top_d_rejoin_b0
-     - The CSI of variant D leaves the model's combined SNR by more than the
-       1 dB RMS that check_d.py allows, while MER and timing pass. With the
-       timing lock of TRACK on the Smith-predicted error (b2824a4),
-       top_d_uc1_noise gives a spread of 1.34 dB against 0.46 dB before it.
-       With one-symbol profiles and the primary branch from the peak branch
-       (this tree), top_d_uc1_pos gives 1.37 dB (MER 25.14 dB against the
-       model's 25.04 dB and the ideal receiver's 25.32 dB, RMS timing error
-       0.0084 samples) and top_d_rejoin_b0 1.02 dB (MER 22.14 dB against
-       22.19 dB), where both passed before. The probable cause, not
-       confirmed, is that LOCKED now comes several windows before the model's,
-       so the noise measurement of jcs_eq, which starts with LOCKED, averages
-       residuals of loops that are still settling, and the model's does not.
-   * - top_shift_commit
-     - A commit landed with an integer window shift, variant S (make test):
-       the landing and its flag pass, but the CSI spread against the model is
-       1.37 dB RMS against the 1 dB limit, and design and model both give
-       7.64 dB MER where the perfect receiver gives 26.74 dB, as in
-       top_cross_d_skip. Both runs move the window by phase steps or shifts
-       on a channel with a delay step, and the probable cause, not
-       confirmed, is the noise measurement of the noise-weighted equalizer
-       over stored pilots that span the step, in design and model alike. It
-       passed before that equalizer.
+       (agc). Since the record after the integer-offset landing starts no
+       slope of the Farrow rate (loop.rst, section "Farrow rate"), the RMS
+       timing error passes: 0.0092 samples (low) and 0.0098 samples (agc) on
+       5e8230c, against 0.0865 and 0.0793 samples before it (run-top_d_uc1_low
+       on 5446568, run-top_d_uc1_agc on 4f041cd). On 5e8230c both give
+       20.95 dB against 21.05 dB for the ideal maximal-ratio receiver and the
+       20.30 dB of the model before its lock timeline, and both fail
+       check_d.py's CSI comparison, 1.92 dB (low) and 2.01 dB (agc) RMS
+       against the 1 dB limit. On 5b9539f, before the grid branch alternated
+       between coherent branches and the scanner took the union of their
+       paths, both passed every check with a spread of 0.67 dB. The probable
+       cause, not confirmed, is the alternating grid channel in the noise
+       measurement of jcs_eq. The model of the lock timeline of loop.rst and
+       the noise filter of eq.rst (falling gain, outliers) misses the ideal
+       receiver by 4.1 dB (16.91 dB in low on 5446568, 16.97 dB in agc on
+       4f041cd), because it combines its first four output symbols (6.0 to
+       11.4 dB) with the provisional weights of eq.rst, section "Noise
+       power", whose residuals compare pilots with entries written in TRACK
+       and hold the strong branch's weight down. From its fifth output
+       symbol it gives 20.89 dB over 40 symbols. The design was not run
+       against that model after the slope rule.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
@@ -82,56 +59,15 @@ The table lists the tests and figures that miss the requirements.
        comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
        confirmed, is the noise-only branch added into the offset search and
        the pattern energies without a weight (the jcs_pilot weakness below).
-   * - top_d_quiet_b0
-     - Variant D with branch 0 at noise only while its ADC strobes: the make
-       target stops the run after 8 packets while its scenario is judged on
-       the use case 1 figures over 40 symbols, so check_d.py fails it. Run
-       with the parameters of top_d_quiet_b1 (40 packets, end 50 symbols after
-       lock) on 4e3daf5 it locks and gives 20.39 dB against 20.38 dB for the
-       model and 20.43 dB for the ideal receiver, RMS timing error 0.0082
-       samples, CSI spread 0.71 dB RMS.
-   * - top_d_rejoin_b1
-     - Since the noise-weighted equalizer, branch 1 is not combined again
-       after its strobes return and firmware enables it: the design stays at
-       branch 0 alone (21.3 to 22.5 dB on transmitted symbols 33 to 41) where
-       the model combines both from symbol 33 (about 25 dB), so the run gives
-       22.28 dB against the model's 23.17 dB (equalizer of aa38efa). It
-       passed before. It was not rerun with the noise measured only in
-       LOCKED (3840158).
-   * - top_d_hold_m3
-     - Variant D, mode 3, TREADY held low for 1,000,000 cycles (2.3 symbols)
-       from the middle of a packet (make acceptance). The stream checks pass:
-       every window left as one packet or one counted drop in the counters
-       read over APB, the stream resumed on carrier 0 of a later symbol with
-       the flag, and the MER was 24.96 dB against the model's 24.72 dB. The
-       run fails check_d.py's CSI comparison (spread 2.01 dB RMS, limit 1 dB).
-       That run used the 90-symbol use case 1 file, whose use case 1 count of
-       40 symbols it also failed. The test now plays its own 40-symbol file
-       without that count (d_hold_m3), which was not run before the release.
-   * - top_cross_d_skip, top_cross_d_repeat
-     - Variant D, a 3.3-sample delay step answered by phase steps, with a
-       commit aimed at the window of a Farrow skip or repeat (make
-       acceptance). The corner case itself passes: 9 and 1 aimed commits
-       landed at their own boundaries with the skip or repeat, the first
-       changed symbols were flagged, the window shift on the stream matched
-       every window, and every window move matched the truth within 0.014
-       samples. The runs fail check_d.py's CSI comparison (spread 1.58 and
-       1.63 dB RMS against the model's combined power, limit 1 dB), and
-       design and model both give 7.27 dB MER where the perfect receiver gives
-       30.15 dB, with the noise-weighted equalizer of this release. The
-       variant S runs pass.
 
 Features not yet built or not tested
 ====================================
 
-- CI is not shown to finish within 75 minutes on two cores. The one
-  measurement (README, section "Build and test") ran on two cores shared
-  with other work and had built the 16 simulators and run the unit tests
-  after 57 minutes, most of it in the Verilator builds, and had not finished
-  make test after 77 minutes. Estimated from the CPU time of single runs,
-  the 72 use case 3 trials need about 45 CPU-minutes and the use case 1, 2
-  and 4 runs of both variants 20 to 30, and make mutants builds a copy for
-  every mutant.
+- CI is not shown to finish within 75 minutes on two cores. Estimated from
+  the CPU time of its parts (README, section "Build and test"), .ci/run
+  needs about 186 CPU-minutes, or about 95 minutes on two cores, on this
+  tree. The use-case figures at full size take about 96 of them and the
+  other top-level runs 39. No two-core run was made on this tree.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample
@@ -152,21 +88,19 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage has not run to its end on this release. Its unit phase took
-  20 minutes of CPU time, beyond the 15 minutes on two cores meant for CI,
-  and its top-level phase (eight tests) has not run since the testbench
-  was made to build with coverage counters. The cover points of commits in
-  TRACK and LOCKED, of TREADY stalls and of the branch return in variant D
-  are therefore not measured, and no commit lands in FREQ or PHASE in any
-  test of the set (waived with that reason).
-- LOCKED in mode 2 at guards 1/8 and 1/16 is reached only by top_pair_m2g1
-  and top_pair_m2g2 of make test, which the coverage set leaves out.
-- The accounting of jcs_fft is proved for its collector only (fft_collect,
-  variant S): every window taken becomes one job, one counted overrun or,
-  cut short by an abort, nothing. That every job leaves the engine as one
-  output symbol is not proved. A proof of the whole unit with the buffer
-  memory cut out ran for 25 minutes under abc pdr without converging and is
-  not part of make formal.
+- make coverage costs about 43 CPU-minutes on 7a6f355, against the 15
+  minutes meant for CI on two cores: about 19 for the simulator builds (12
+  for the unit testbenches, 6.8 for the top-level testbench of both
+  variants) and 25 for the runs, of which the ten top-level tests take 23.
+  The figures were taken from its builds and runs in batches, not from one
+  run of the target from start to end (verification.rst, section
+  "Coverage").
+- The top-level set of make coverage leaves 38 of the 73 cover points of the
+  test plan unreached, each waived with its reason in
+  dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,
+  PHASE or TRACK and gain, IF word and CSI commits in SEARCH, the FFT
+  overrun, the loss of lock and change of pair, the drop by a flush, and the
+  clearing of every interrupt bit but the refusal.
 - The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
   only. eq_stream proves the order, framing and accounting of the output
   beats but not their data, because the buffer RAM is cut out.
@@ -312,7 +246,12 @@ Weaknesses
   uses the average slope with the weight of the model delay, so the noise of
   the first slopes reaches the window.
 - The first timing update after TRACK entry uses a gain of 1.0, so the noise
-  of that one record reaches the window in full.
+  of that one record reaches the window in full. After an integer correction
+  in variant D that record is the one whose branch weights jcs_pilot takes
+  from a continual-pilot comparison with the landing window, so a weak branch
+  can enter it at full weight (0.75 sample off in run-top_d_uc1_agc on
+  e705e99). The window then carries the error for two to three symbols, but
+  the Farrow rate no longer does, because that record starts no slope.
 - In TRACK the timing lock detector judges the Smith-predicted error, so it
   trusts the model delay of the delay table. With a model delay shorter than
   the transport delay the detector can count a window as corrected one record
@@ -393,21 +332,22 @@ Weaknesses
   after it recovers, even if the record was a single miss near the threshold.
 - jcs_eq measures a branch's noise from the change of each pilot over the P
   symbols between two observations, after one common phase is removed. A
-  channel that changes within P symbols (Doppler, or a step of the channel
-  such as the one of use case 4) counts as noise, so that branch's weight
-  falls until the smoothing (weight 1/8) has forgotten the change. The unit
-  tests use static channels only. The same holds for a phase ramp across
-  the band while the loops still settle after LOCKED. In top_d_uc1_low
-  (run-top_d_uc1_low on 3840158, measurement in LOCKED only) the strong
-  branch's weight is held down and the MER climbs from 10.2 dB at the first
-  output symbol to 21 dB about 30 symbols later, 15.80 dB over the run
-  against 20.75 dB for the model. Once settled the design holds 21 dB, the
-  ideal maximal-ratio figure, and so it did in top_d_uc1_agc on ad9016e,
-  where the model that combined by channel power alone read 12.3 dB. Against
-  the noise-weighted model, which also measures in TRACK, top_d_uc1_agc on
-  32f9320 reads 16.25 dB over 47 packets against the model's 17.07 dB.
-  Removing a phase slope as well as the common phase, or a smoothing that
-  follows a falling residual faster, would shorten the climb.
+  channel that changes slowly within P symbols (Doppler) or a phase ramp
+  across the band while the loops still settle counts as noise. A step of
+  the channel is left out as an outlier for P passes (eq.rst, section "Noise
+  power"), so the weights and CSI hold across it, but a real rise of the
+  noise by more than about 9 dB is taken only at the fifth pass, with the
+  branch at its old weight until then (eq_channel_step, 20 dB more noise on
+  one branch: 13.7 to 14.7 dB MER for five symbols, 26.1 dB after). A rise
+  below that is followed by the filter gain. The P - 1 symbols whose store
+  spans a channel step are equalized with pilots of both channels, in design
+  and model alike, and they carry no flag when jcs_loop reports no jump
+  (-3.0 to 0.4 dB MER in eq_channel_step, top_shift_commit and
+  top_cross_d_skip). Over their runs top_shift_commit, top_cross_d_skip and
+  top_cross_d_repeat give 7.46, 6.86 and 6.90 dB, equal to the model, where
+  the perfect receiver gives 26.73 to 30.16 dB (this tree). Removing a
+  phase slope as well as the common phase would also keep timing wander out
+  of the residual.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
   which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
   one of them in LOCKED, one more than the store alone. A branch that
@@ -428,6 +368,14 @@ Weaknesses
   the design. The model's branch weights follow pilot.rst in floating point,
   without the 7-bit phasor, and it removes the window-movement ramp from the
   continual-pilot changes by a fit where jcs_pilot uses A(n).
+- The model's guard centering uses the grid profile of the primary branch
+  alone. The alternation of ctl.primary and the union of the two branches'
+  paths (loop.rst, section "Branch quality", and pilot.rst, section "Paths
+  of two branches") are not modelled, so a variant D run with different
+  paths on the two branches is not compared with a model of that rule. The
+  model's acquisition also runs on one branch that carries signal, and it
+  takes the peak branch as the branch with the larger own guard correlation
+  at the confirmed pulse centre.
 - jcs_eq turns stored pilots by the movement of A + r since their symbol. When
   phase steps follow a drift that the Farrow rate has not removed, the store
   is turned although the channel did not move: at 20 ppm in mode 1 the MER

@@ -355,15 +355,15 @@ class LoopRef:
         # The whole store stays mixed until the fifth record, whatever the span
         if self.clean(dict(e, span=0)):
             self.store_wait = 0
-        cerr_ok = e["cerr_ok"] and not (self.carrier_skip and
-                                        e["symbol"] == (self.land_symbol + 1) & 0xFFFF)
+        after_landing = self.carrier_skip and e["symbol"] == (self.land_symbol + 1) & 0xFFFF
+        cerr_ok = e["cerr_ok"] and not after_landing
         self.carrier_skip = 0
 
         gains = self.gains()
         sym_ok = e["symbol"] == self.last_bsym
         timed = sym_ok and e["terr_ok"]
         if timed:
-            predicted = self.timing(e, gains)
+            predicted = self.timing(e, gains, after_landing)
         else:
             self.eabs_prev_valid = 0
         if sym_ok and cerr_ok:
@@ -406,7 +406,7 @@ class LoopRef:
         mix = (self.rate << (2 + g)) + self.rate
         return pend + self.delay() * (self.ma + rshift_round(mix, 11 + g - m))
 
-    def timing(self, e, gains):
+    def timing(self, e, gains, after_landing=False):
         m, g = self.mode, self.guard
         ng = guard_len(m, g)
         eabs = e["terr"] - self.r
@@ -467,7 +467,8 @@ class LoopRef:
             target = sat(-mulr(self.ma << (9 - m), GUARD_RECIP[g], 15), 24)
             self.rate_next = sat(self.rate + mulr(target - self.rate, gains["t_kd"], 14), 24)
         self.eabs_prev = eabs
-        self.eabs_prev_valid = 1
+        # The window after the landing starts no slope
+        self.eabs_prev_valid = int(not after_landing)
         self.prev_sym = e["symbol"]
         return ep
 
@@ -580,7 +581,8 @@ class Bench:
 
     def make_error(self, x_window, cerr, symbol, override):
         r = self.ref
-        terr = sat(rshift_round(x_window, 20) + r.r +
+        offset = override.pop("terr_offset", 0)
+        terr = sat(rshift_round(x_window, 20) + r.r + offset +
                    round(self.rng.gauss(0, 1) * self.terr_noise * 4096), 24)
         e = err_fields(symbol=symbol, terr=terr, terr_ok=1, cerr=cerr,
                        cerr_ok=1, energy=self.energy, prof_ok=self.prof[0],
@@ -1156,8 +1158,12 @@ def scenario_exits(b, fails):
 def scenario_timeline(b, fails):
     """Pattern phase from the integer-offset symbol and the full first correction."""
     r = b.ref
-    for ioff, x0, want, terr_ok in ((3, 150.0, 7, 0), (0, -150.0, 6, 0), (0, 1.0, 6, 0),
-                                    (-2, 60.0, 7, 0), (3, 150.0, 7, 1), (0, -150.0, 6, 1)):
+    # The last case gives the record after the landing a timing error 0.75
+    # sample off, as a weak branch at full weight does in variant D
+    for ioff, x0, want, terr_ok, wrong in ((3, 150.0, 7, 0, 0), (0, -150.0, 6, 0, 0),
+                                           (0, 1.0, 6, 0, 0), (-2, 60.0, 7, 0, 0),
+                                           (3, 150.0, 7, 1, 0), (0, -150.0, 6, 1, 0),
+                                           (3, 150.0, 7, 0, 3072)):
         b.ref.reset()
         b.reset()
         b.prof = (0, 0, 0)
@@ -1179,7 +1185,7 @@ def scenario_timeline(b, fails):
             # integer correction its store still holds the landing window, and
             # it shows an alias at N/12.
             b.prof = (0, 0, 0) if k < 5 else (1, -682, 0) if (ioff != 0 and k == 5) else (1, 0, 0)
-            garbage = dict(cerr=60000) if (k == 2 and ioff != 0) else {}
+            garbage = dict(cerr=60000, terr_offset=wrong) if (k == 2 and ioff != 0) else {}
             b.symbol_step(**garbage)
             states.append(r.state)
             r_seen = max(r_seen, abs(r.r))
@@ -1202,6 +1208,10 @@ def scenario_timeline(b, fails):
               (ioff, x0, None if locked_at is None else locked_at - 1, want - 1), fails)
         check(abs(b.trace[-1][2]) < 0.25, "ioff %+d: window %.3f samples from the set-point" %
               (ioff, b.trace[-1][2]), fails)
+        if wrong:
+            late = max(abs(t[2]) for t in b.trace[-4:])
+            check(late < 0.1, "ioff %+d, error after the landing 0.75 sample off: windows 8 to "
+                  "11 within %.3f sample of the set-point" % (ioff, late), fails)
 
 
 def scenario_short(b, fails):
