@@ -149,7 +149,7 @@ The sum is about 181 CPU-minutes, so .ci/run on two cores is estimated at
 about 90 minutes. The longest single runs (top_d_uc1_pos 9 CPU-minutes, the
 csr_tables proof 3) start early or beside other work. The estimate misses the
 limit by about 15 minutes. The use-case figures, the unit tests, the builds,
-lint, elaboration and the proofs take about 122 CPU-minutes, so CI fits only
+lint, elaboration and the proofs take about 123 CPU-minutes, so CI fits only
 if the other top-level runs and make mutants together take about 22
 CPU-minutes instead of 58. Most of the other top-level runs need their whole
 file: the model locks near the end of the mode 3 pair files and of the skip
