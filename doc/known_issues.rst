@@ -25,22 +25,27 @@ The table lists the tests and figures that miss the requirements.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The RMS timing error passes since the record after the
-       integer-offset landing starts no slope of the Farrow rate (loop.rst,
-       section "Farrow rate"): 0.0092 samples (low) and 0.0098 samples (agc)
-       on 5e8230c against 0.0865 and 0.0871 before, the model's windows
-       0.0252. On 5e8230c both give 20.95 dB against the model's 20.30 dB
-       and the ideal maximal-ratio receiver's 21.05 dB, and both fail
+       (agc). Since the record after the integer-offset landing starts no
+       slope of the Farrow rate (loop.rst, section "Farrow rate"), the RMS
+       timing error passes: 0.0092 samples (low) and 0.0098 samples (agc) on
+       5e8230c, against 0.0865 and 0.0793 samples before it (run-top_d_uc1_low
+       on 5446568, run-top_d_uc1_agc on 4f041cd). On 5e8230c both give
+       20.95 dB against 21.05 dB for the ideal maximal-ratio receiver and the
+       20.30 dB of the model before its lock timeline, and both fail
        check_d.py's CSI comparison, 1.92 dB (low) and 2.01 dB (agc) RMS
        against the 1 dB limit. On 5b9539f, before the grid branch alternated
        between coherent branches and the scanner took the union of their
        paths, both passed every check with a spread of 0.67 dB. The probable
        cause, not confirmed, is the alternating grid channel in the noise
-       measurement of jcs_eq. Neither was rerun with the model of the lock
-       timeline of loop.rst and the falling-gain noise filter of eq.rst, with
-       which run-top_d_uc1_low on 5446568 gave the model 16.91 dB, because
-       the model combines its first four output symbols with the provisional
-       weights of eq.rst, section "Noise power".
+       measurement of jcs_eq. The model of the lock timeline of loop.rst and
+       the noise filter of eq.rst (falling gain, outliers) misses the ideal
+       receiver by 4.1 dB (16.91 dB in low on 5446568, 16.97 dB in agc on
+       4f041cd), because it combines its first four output symbols (6.0 to
+       11.4 dB) with the provisional weights of eq.rst, section "Noise
+       power", whose residuals compare pilots with entries written in TRACK
+       and hold the strong branch's weight down. From its fifth output
+       symbol it gives 20.89 dB over 40 symbols. The design was not run
+       against that model after the slope rule.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
