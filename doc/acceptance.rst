@@ -223,8 +223,8 @@ top_d_quiet_b1        branch 1 at noise only while its ADC strobes, mode 1    pa
 top_echo_m1g32_weak   variant S, mode 1 guard 1/32, echo at 57.6 samples and  pass, LOCKED after
                       -10 dB, 5 dB SNR, every locked window inside the        15.27 symbols, no
                       ISI-free region of both paths (DR-16)                   window outside
-top_d_dr18            echo at 57.6 samples, -25 dB on branch 0 and -3 dB on   pass, 25.23 dB
-                      branch 1, ISI-free region of both branches' paths       against 23.62 (model)
+top_d_dr18            echo at 57.6 samples, -25 dB on branch 0 and -3 dB on   pass, 25.32 dB
+                      branch 1, ISI-free region of both branches' paths       against 23.64 (model)
                       (DR-18)                                                 and 25.49 (ideal)
 top_clean_m1, _m2,    one path, no noise and no offsets, guard 1/8, MER       pass, m1 54.81
 _m3                   within 1 dB of the model (the margin of the pair        against 43.15 dB,

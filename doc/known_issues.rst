@@ -421,4 +421,4 @@ Weaknesses
   branches"). Where the branches' strongest paths differ, guard centering
   is placed as if the timing loop held branch 0's strongest path at the
   set-point, which no test checks. The model guards from one branch's
-  profile, so top_d_dr18 compares MER only (design 25.23 dB, model 23.62 dB).
+  profile, so top_d_dr18 compares MER only (design 25.32 dB, model 23.64 dB).
