@@ -329,8 +329,9 @@ to 0. W and e are cleared by rst_n and cfg.restart only.
 When the phase steps carry the whole drift (mode 1 guard 1/32 at +20 ppm for
 500 symbols with t_kd zero, make run-top_c_drift_steps), A grows by 20.76
 samples while locked, and the MER over the last 40 symbols is 22.92 dB
-against 23.22 dB for the perfect receiver (limit 1.5 dB). The model, which
-turns its store by A + r alone, gives 18.42 dB on the same run.
+against 23.22 dB for the perfect receiver (limit 1.5 dB), measured on
+e705e99. The model of that tree turned its store by A + r alone and gave
+18.42 dB. The run was not repeated with the model that adds W(n).
 
 Carrier error
 =============
