@@ -22,11 +22,12 @@ read_liberty -lib $lib_dir/fakeram7_2048x39.lib
 read_verilog $::env(NETLIST)
 hierarchy -check -top jcs_ofdm
 
-# The units carry keep_hierarchy from synthesis
+# The units carry keep_hierarchy from synthesis. No clean-up runs before the
+# export below, because it would keep only one name of each net and drop the
+# bus names the testbench looks for (sync_bus.running).
 setattr -mod -unset keep_hierarchy
 flatten
 hierarchy -top jcs_ofdm
-opt_clean
 
 # -----------------------------------------------------------------------------
 # Nets seen by the top-level testbench, as output ports obs_<bus>_<field>
