@@ -115,8 +115,9 @@ Cells and area
 
 The table gives the cells and area of each unit, measured by
 ``make synth VARIANT=s`` and ``make synth``. The variant S run was made on
-commit 61303a4 of main, the sources of the layouts below. The variant D run
-was made earlier in this release, on older sources. Cells include
+commit e705e99 of main, whose RTL is that of commit 8b42f6d, the source of
+the layouts below. The variant D run was made earlier in this release, on
+older sources without the noise measurement of jcs_eq. Cells include
 buffers, inverters and macros, and the area is the Liberty area of the cells.
 A macro is 3,354 um\ :sup:`2`. The jcs_ddc figures of variant D count both
 instances.
@@ -125,14 +126,14 @@ instances.
 Unit        Cells S   Cells D   Area S            Area D
                                 (um\ :sup:`2`)    (um\ :sup:`2`)
 =========== ========= ========= ================= =================
-jcs_ddc     40,142    80,172    5,065             10,124
-jcs_acq     70,990    70,806    26,560            26,571
-jcs_fft     33,637    36,761    44,580            71,739
-jcs_pilot   87,282    110,613   21,772            24,794
-jcs_loop    22,077    21,880    2,830             2,812
-jcs_eq      71,370    83,758    33,170            38,184
-jcs_csr     18,156    17,577    5,750             5,718
-jcs_ofdm    343,654   421,567   139,726           179,942
+jcs_ddc     40,018    80,172    5,053             10,124
+jcs_acq     70,754    70,806    26,541            26,571
+jcs_fft     34,260    36,761    44,643            71,739
+jcs_pilot   87,322    110,613   21,815            24,794
+jcs_loop    22,555    21,880    2,892             2,812
+jcs_eq      105,447   83,758    37,456            38,184
+jcs_csr     18,231    17,577    5,768             5,718
+jcs_ofdm    378,587   421,567   144,167           179,942
 =========== ========= ========= ================= =================
 
 The top level adds no cells of its own.
@@ -150,20 +151,22 @@ and the paths to output ports.
 Unit        S (ps) D (ps) Worst path in variant D, start to end
 =========== ====== ====== ==============================================
 jcs_ddc     1054   1054   u_farrow horner to product
-jcs_acq     1063   1005   u_metric u_cordic x to y
-jcs_fft     1130   1206   u_datapath diff_re to part_high
-jcs_pilot   1033   826    u_vector stage_vec of one stage to the next
-jcs_loop    1299   1277   u_calc u_mul operand_q to part_hl
-jcs_eq      827    864    u_comb s14_shift to out_i
-jcs_csr     1694   1741   u_seq bank_shadow to cfg
-jcs_ofdm    827    826    the jcs_pilot path above
-Inputs      967    1011   paddr to u_csr cfg
-Outputs     1577   1577   u_eq u_out tvalid_q to m_axis_tvalid
+jcs_acq     1085   1005   u_metric u_cordic x to y
+jcs_fft     1331   1206   u_datapath diff_re to part_high
+jcs_pilot   920    826    u_vector stage_vec of one stage to the next
+jcs_loop    1330   1277   u_calc u_mul operand_q to part_hl
+jcs_eq      622    864    u_comb s14_shift to out_i
+jcs_csr     1701   1741   u_seq bank_shadow to cfg
+jcs_ofdm    622    826    the jcs_pilot path above
+Inputs      965    1011   paddr to u_csr cfg
+Outputs     1575   1577   u_eq u_out tvalid_q to m_axis_tvalid
 =========== ====== ====== ==============================================
 
-No path has a negative setup slack, so no path was sent back for pipelining.
-The worst hold slack at the slow corner is 22.3 ps in variant D and 29.5 ps in
-variant S, from the pwdata port to the restart flag of jcs_csr. Layout adds wire delay, clock
+In variant S the worst path of the design runs in the noise
+measurement of jcs_eq, from u_noise step to gain_sum. No path has a negative
+setup slack, so no path was sent back for pipelining. The worst hold slack at
+the slow corner is 22.3 ps in both variants, from the pwdata port to the
+restart flag of jcs_csr. Layout adds wire delay, clock
 skew and the buffering of large nets, so these slacks are upper bounds.
 
 Layout
@@ -173,22 +176,33 @@ Units
 -----
 
 Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
-copy of commit 61303a4 of main, in the order jcs_loop, jcs_csr, jcs_fft and
-jcs_ddc (the units under 60,000 cells). The flow places the unit's macros with
-MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
-repairs setup and hold at both corners and routes. scripts/pnr_check prints
-the figures of a finished run. Cells are the standard cells without tap,
-filler and decap cells, and utilization is the area of cells and macros over
-the core area. Wall time is summed and peak memory taken over the steps of the
-flow.
+clean copy of main, one layout at a time, in the order jcs_loop, jcs_csr,
+jcs_fft and jcs_ddc (the units under 60,000 cells). The flow places the unit's
+macros with MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the
+clock tree, repairs setup and hold at both corners and routes. scripts/pnr_check
+prints the figures of a finished run. Cells are the standard cells without
+tap, filler and decap cells, and utilization is the area of cells and macros
+over the core area. Wall time is summed and peak memory taken over the steps
+of the flow.
 
-The run of jcs_loop had not ended when this release was closed, so no unit
-has a routed result. Its detailed router was in its first iteration, 80%
-through the design with 2,694 violations still open, after about 2.3 hours of
-flow. jcs_csr, jcs_fft and jcs_ddc were not started, because one layout runs
-at a time on the machine and the jcs_loop run occupied it. The machine, shared
-with other jobs, showed a load average of 28 to 37 on its eight cores during
-the run, and global routing alone took 27 minutes.
+No unit has a routed result in this release. The table gives the state of
+each layout when the release was closed.
+
+=========== ========== ==================================================================
+Unit        Commit     State
+=========== ========== ==================================================================
+jcs_loop    8b42f6d    detailed routing, iteration 1 at 80% with 1,621 violations open at 22:00 UTC
+jcs_csr     none       not started, the machine runs one layout at a time
+jcs_fft     none       not started, for the same reason
+jcs_ddc     none       not started, for the same reason
+=========== ========== ==================================================================
+
+The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
+machine shared with eight simulation jobs, at a load average of 17 to 40 on
+its eight cores. Global routing took 24 minutes and the pin access of the
+detailed router 15 minutes. The unit has 2,305 port pins on a die of 86.3 um
+square, one pin per 0.15 um of its edge. An earlier run of jcs_loop (commit 61303a4) was stopped in the first
+detailed-routing iteration after 2.3 hours.
 
 The table gives the jcs_loop figures after global routing, the last stage the
 run finished. Timing is measured by
@@ -197,35 +211,41 @@ and wires estimated from the placement, and wall time and memory come from
 the flow's logs.
 
 ======================================= =====================================================
-Figure                                  jcs_loop, variant S, after global routing
+Figure                                  jcs_loop, variant S, 8b42f6d, after global routing
 ======================================= =====================================================
-Standard cells (without tap cells)      23,120
+Standard cells (without tap cells)      23,590
 Macros                                  0
-Cell area                               2,958 um\ :sup:`2`
-Utilization                             42.7% of a 6,929 um\ :sup:`2` core (85.4 um square die)
+Cell area                               3,020 um\ :sup:`2`
+Utilization                             42.7% of a 7,074 um\ :sup:`2` core (86.3 um square die)
 Ports                                   2,305 pins
-Setup WNS / TNS, WC                     +429.1 ps / 0 ps, sync.boundary to u_calc.pending[24]
-Setup WNS / TNS, BC                     +1,122.6 ps / 0 ps, sync.boundary to u_calc.pending[25]
-Hold WNS / TNS, WC                      +42.5 ps / 0 ps, acq.frac_word[28] to ctl.nco_corr[28]
-Hold WNS / TNS, BC                      +0.1 ps / 0 ps, sync.symbol[11] to land_symbol_q[11]
-Router DRC violations                   not measured, detailed routing not finished
-Unrouted nets                           all 23,472 signal nets until detailed routing ends
-Wall time                               0.70 h from synthesis to the end of global routing
-Peak memory                             0.83 GiB to global routing, 6.4 GiB so far in detailed routing
+Setup WNS / TNS, WC                     +399.6 ps / 0 ps, sync.boundary to u_calc.pending[24]
+Setup WNS / TNS, BC                     +1,119.0 ps / 0 ps, sync.boundary to u_calc.pending[24]
+Hold WNS / TNS, WC                      +40.9 ps / 0 ps, cfg.cfg[242] to gains_q[16]
+Hold WNS / TNS, BC                      -0.2 ps / -0.2 ps, acq.frac_word[15] to ctl.nco_corr[15]
+Router DRC violations                   not measured, 1,621 open in iteration 1 at 22:00 UTC
+Unrouted nets                           all 23,931 nets until detailed routing ends
+Wall time                               0.69 h from synthesis to the end of global routing
+Peak memory                             0.91 GiB to global routing, 7.3 GiB so far in detailed routing
 ======================================= =====================================================
 
 The worst setup paths start at input ports, which carry 854 ps of outside
-delay, and have more than 400 ps of margin at the slow corner. The hold
-slack at the fast corner is what the flow's hold repair leaves, with no
-margin, so the extracted parasitics of the routed design decide it.
+delay, and have about 400 ps of margin at the slow corner, so the unit needs
+no pipelining. The hold slack at the fast corner misses by 0.2 ps on a path
+from an input port, which carries 20 ps of outside delay, through one
+register stage of the carrier correction. The flow repairs hold with no margin
+(HOLD_SLACK_MARGIN unset), so the estimate after global routing can land on
+either side of zero. The extracted parasitics of the routed design decide
+it. A hold margin in config.mk would be the fix, and it is a setting of the
+flow, not of the RTL.
 
 Units not laid out
 ------------------
 
-jcs_acq, jcs_pilot and jcs_eq have 70,990, 87,282 and 71,370 cells in variant
-S, above the roughly 60,000 cells that a layout fits in 18 GiB on ASAP7. They
-were not laid out. The table gives the five largest parts of each, measured by
-``make contributors VARIANT=s`` on the netlist of ``make synth VARIANT=s``.
+jcs_acq, jcs_pilot and jcs_eq have 70,754, 87,322 and 105,447 cells in
+variant S, above the roughly 60,000 cells that a layout fits in 18 GiB on
+ASAP7. They were not laid out. The table gives the five largest parts of each,
+measured by ``make contributors VARIANT=s`` on the netlist of
+``make synth VARIANT=s`` (commit e705e99).
 Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
@@ -234,31 +254,32 @@ indices).
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
 =========== =========================== ======== ====== ===========================================
-jcs_acq     u_peak                      31,981   45.1%  twelve peak trackers and streaks, one pair
+jcs_acq     u_peak                      32,012   45.2%  twelve peak trackers and streaks, one pair
                                                         per cycle, state of every pair in flip-flops
-jcs_acq     u_corr                      19,538   27.5%  lag products and the running sums of the
+jcs_acq     u_corr                      19,366   27.4%  lag products and the running sums of the
                                                         twelve pairs (acc_re, acc_im, acc_pow:
-                                                        9,019 cells)
-jcs_acq     u_metric                    16,680   23.5%  normalization, CORDIC (u_cordic.x alone
-                                                        5,231 cells), divider
-jcs_acq     u_win                       2,054    2.9%   window generator
-jcs_acq     unit level                  737      1.0%   branch inputs, state machine, status
-jcs_pilot   u_search                    30,403   34.8%  33 candidate scores and their history,
+                                                        9,036 cells)
+jcs_acq     u_metric                    16,658   23.5%  normalization, CORDIC (u_cordic.x alone
+                                                        5,019 cells), divider
+jcs_acq     u_win                       1,982    2.8%   window generator
+jcs_acq     unit level                  736      1.0%   branch inputs, state machine, status
+jcs_pilot   u_search                    30,218   34.6%  33 candidate scores and their history,
                                                         16 residue energies, best-pattern registers
-jcs_pilot   u_rotate (stage_rot)        14,017   16.1%  rotation CORDIC unrolled for one carrier
+jcs_pilot   u_rotate (stage_rot)        13,373   15.3%  rotation CORDIC unrolled for one carrier
                                                         per cycle
-jcs_pilot   u_vector (stage_vec)        11,887   13.6%  vectoring CORDIC unrolled for one carrier
+jcs_pilot   u_vector (stage_vec)        11,724   13.4%  vectoring CORDIC unrolled for one carrier
                                                         per cycle
-jcs_pilot   u_slope                     11,568   13.3%  weighted slope, branch coherence squares
-jcs_pilot   u_setup                     6,734    7.7%   symbol parameters
-jcs_eq      u_est                       34,772   48.7%  lookahead FIFO in flip-flops (u_wait.mem
-                                                        8,940 cells), head register, store rotation
+jcs_pilot   u_slope                     11,500   13.2%  weighted slope, branch coherence squares
+jcs_pilot   u_setup                     7,007    8.0%   symbol parameters
+jcs_eq      u_est                       34,611   32.8%  lookahead FIFO in flip-flops (u_wait.mem
+                                                        8,960 cells), head register, store rotation
                                                         CORDIC, interpolation
-jcs_eq      u_comb                      29,138   40.8%  complex products, alignment, reciprocal
+jcs_eq      u_comb                      33,356   31.6%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
-jcs_eq      unit level                  3,390    4.7%   input register, pass rules, events
-jcs_eq      u_grid                      2,160    3.0%   grid read sequence
-jcs_eq      u_out                       1,910    2.7%   output buffer control, stream FIFO
+jcs_eq      u_noise                     29,795   28.3%  pilot noise power and combining weight per
+                                                        branch
+jcs_eq      unit level                  3,550    3.4%   input register, pass rules, events
+jcs_eq      u_grid                      2,173    2.1%   grid read sequence
 =========== =========================== ======== ====== ===========================================
 
 The plan's throughput rules are that a unit on the sample path finishes each
@@ -290,8 +311,11 @@ Gate-level simulation
 =====================
 
 Both runs take the variant S netlist of ``make synth VARIANT=s`` (commit
-61303a4 of main, 1_2_yosys.v of the flow) and model the macro with
+e705e99 of main, 1_2_yosys.v of the flow) and model the macro with
 syn/fakeram7_2048x39.sv. They are outside CI.
+
+Reset from X
+------------
 
 ``make gate-reset`` simulates the netlist in Icarus with the platform's cell
 models (verilog/stdcell, the RVT files and empty.v), without any random
@@ -302,24 +326,25 @@ m_axis_tlast, m_axis_tuser, pready, pslverr and irq are known. In that time it
 waits out the table clear, reads CTRL and the unmapped address 0xF00, and
 strobes the ADC every six cycles.
 
-The table gives the result.
+The run passes, as the table shows. It took 10 minutes and 3.7 GiB.
 
 ================ ============================== ======================================
 Output           Unknown cycles after reset     Note
 ================ ============================== ======================================
 m_axis_tvalid    0 of 2,104
+m_axis_tlast     0 of 2,104
+m_axis_tuser     0 of 2,104
 pready           0 of 2,104                     CTRL read 0x00000030, 0xF00 read with
 pslverr          0 of 2,104                     pslverr high, both without wait state
 irq              0 of 2,104
-m_axis_tlast     2,104 of 2,104                 register without reset in jcs_eq_out
-m_axis_tuser     2,104 of 2,104                 register without reset in jcs_eq_out
 ================ ============================== ======================================
 
-The run fails. m_axis_tuser and m_axis_tlast are loaded only when a beat
-leaves the stream FIFO and have no reset, so they stay unknown until the
-first packet. The specification gives them no meaning before TVALID
-(interface.rst, "Reset"), but the release requires every control output to be
-known after reset, so the two registers of rtl/eq/jcs_eq_out.sv need a reset.
+An earlier netlist (commit 61303a4) left m_axis_tlast and m_axis_tuser
+unknown in all 2,104 cycles, because their registers in jcs_eq_out had no
+reset. Both are reset in this release.
+
+Top-level test
+--------------
 
 ``make gate-top`` runs the stimulus of top_pair_m1g1 (mode 1, guard 1/8, 18
 symbols, the first symbols after lock checked against the model) through the
@@ -330,9 +355,15 @@ the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
 around the netlist, and Verilator builds it as make test builds the RTL.
 
-The run did not complete in this release, so it counts as failed. The
-flattening stops at sync_bus.running: synthesis removed that net, and no wire
-of a unit port carries it either, so syn/gate_flat.tcl finds nothing to
-export and ends with an error. The Verilator build and the run of about two
-million cycles were therefore not reached. A stand-in checked against a stub
-of the netlist passes Verilator lint with the testbench.
+The exports are taken before any clean-up of the flat netlist. A clean-up
+keeps one name per net, and the names it keeps are mostly those of unit
+ports, so bus names such as sync_bus.running were lost and the flattening
+stopped. On the netlist of commit e705e99 the flattening passes in 11 minutes
+and 7.1 GiB and writes a flat netlist of 80 MB.
+
+The test has no verdict in this release and counts as failed. Verilator
+translated the stand-in with the flat netlist in 20 minutes and 5 GiB and
+wrote 540 MB of C++ source in eight compile units. With -O2 and four jobs
+on the loaded machine the compile, started at 21:42 UTC, had finished none
+of them at 22:00 UTC, so neither the simulator nor the run of the pair_m1g1
+stimulus was reached.

@@ -151,25 +151,28 @@ Features not yet built or not tested
   proved at the top level.
 - No unit is laid out. make pnr UNIT=<unit> lays out one unit from the one
   config.mk and SDC (implementation.rst, section "Layout"). The jcs_loop run
-  (variant S, 23,120 cells) was stopped in its first detailed-routing pass,
-  at 80% with 2,694 violations open, after 2.3 hours on a machine shared
-  with the simulation runs. After global routing it had +429 ps setup slack
-  at the slow corner and +0.1 ps hold slack at the fast corner, with no
-  negative slack (make pnr-sta UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The
-  layouts of jcs_csr, jcs_fft and jcs_ddc were not started. So no unit has
-  a measured router DRC count, routed-net count or post-route slack.
-- jcs_acq (70,990 cells), jcs_pilot (87,282) and jcs_eq (71,370) are above
+  on 8b42f6d (variant S, 23,590 cells) had not ended when this release was
+  closed. It was in detailed routing, iteration 1 at 80% with 1,621
+  violations open at 22:00 UTC. After global routing it had +399.6 ps setup
+  slack at the slow corner and -0.2 ps hold slack at the fast corner, on a path from the
+  input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop VARIANT=s
+  STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN
+  in config.mk is the next step if the routed design keeps that slack. The
+  layouts of jcs_csr, jcs_fft and jcs_ddc were not started, because the
+  machine runs one layout at a time. So no unit has a measured router DRC
+  count, routed-net count or post-route slack.
+- jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
 - The synthesized netlist has not passed the top-level test (make gate-top).
-  Flattening the netlist for Verilator stops at a net that synthesis
-  removed (sync_bus.running), so the simulator was never built.
-- make gate-reset (Icarus from X) found m_axis_tuser and m_axis_tlast
-  unknown after reset, because their registers had no reset. They are reset
-  now, but make gate-reset was not run again on a new netlist.
+  On the netlist of e705e99 the flattening passes and Verilator translates
+  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
+  compile of the 540 MB of generated source (eight units, -O2) had finished
+  none of them at 22:00 UTC, so the test has no verdict and counts as
+  failed.
 
 Weaknesses
 ==========
