@@ -113,9 +113,9 @@ Features not yet built or not tested
   on 8b42f6d (variant S, 23,590 cells) had not ended when this release was
   closed. It was in detailed routing, iteration 1 at 80% with 1,621
   violations open at 22:00 UTC. After global routing it had +399.6 ps setup
-  slack at the slow corner and -0.2 ps hold slack at the fast corner, on a path from the
-  input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop VARIANT=s
-  STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN
+  slack at the slow corner and -0.2 ps hold slack at the fast corner, on a
+  path from the input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop
+  VARIANT=s STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN
   in config.mk is the next step if the routed design keeps that slack. The
   layouts of jcs_csr, jcs_fft and jcs_ddc were not started, because the
   machine runs one layout at a time. So no unit has a measured router DRC
