@@ -379,7 +379,9 @@ Weaknesses
   Since the union, the design of variant D reaches LOCKED two windows after
   the model in mode 1 (top_d_mrc and top_d_rejoin_b0 on 497bc8c, which
   still pass) and one window after it in mode 3 (top_d_uc1_neg and
-  top_d_uc1_agc on 4f041cd), where both locked in the same window before. The
+  top_d_uc1_agc on 4f041cd). Before it the design locked with the model in
+  mode 3 (top_d_uc1_pos) and one window before it in mode 1
+  (top_d_rejoin_b0 on 5446568). The
   model's acquisition also runs on one branch that carries signal, and it
   takes the peak branch as the branch with the larger own guard correlation
   at the confirmed pulse centre.
