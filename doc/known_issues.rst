@@ -22,8 +22,10 @@ The table lists the tests and figures that miss the requirements.
        the right pair with MER equal to the model (13.11 dB), but after 12.03
        symbols against the 12 the test allows, before one-symbol profiles
        (make acceptance, not rerun since). top_c_seeds_m1 passes.
-   * - top_d_uc1_low, top_d_uc1_agc
-     - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+   * - top_d_uc1_low
+     - top_d_uc1_agc passes on 497bc8c (20.93 dB against the model's 16.58
+       dB and 21.05 dB for the ideal receiver, 0.0098 samples RMS, CSI
+       spread 0.85 dB) and left this list. Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
        (agc). Since the record after the integer-offset landing starts no
        slope of the Farrow rate (loop.rst, section "Farrow rate"), the RMS
