@@ -191,7 +191,7 @@ each layout when the release was closed.
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
-jcs_loop    8b42f6d    detailed routing, iteration 1 at 80% with 1,621 violations open at 22:00 UTC
+jcs_loop    8b42f6d    detailed routing, iteration 2 at 60% with 391 violations open at 22:07 UTC (4,977 after iteration 0, 596 after iteration 1)
 jcs_csr     none       not started, the machine runs one layout at a time
 jcs_fft     none       not started, for the same reason
 jcs_ddc     none       not started, for the same reason
@@ -222,7 +222,7 @@ Setup WNS / TNS, WC                     +399.6 ps / 0 ps, sync.boundary to u_cal
 Setup WNS / TNS, BC                     +1,119.0 ps / 0 ps, sync.boundary to u_calc.pending[24]
 Hold WNS / TNS, WC                      +40.9 ps / 0 ps, cfg.cfg[242] to gains_q[16]
 Hold WNS / TNS, BC                      -0.2 ps / -0.2 ps, acq.frac_word[15] to ctl.nco_corr[15]
-Router DRC violations                   not measured, 1,621 open in iteration 1 at 22:00 UTC
+Router DRC violations                   not measured, 391 open in iteration 2 at 22:07 UTC
 Unrouted nets                           all 23,931 nets until detailed routing ends
 Wall time                               0.69 h from synthesis to the end of global routing
 Peak memory                             0.91 GiB to global routing, 7.3 GiB so far in detailed routing

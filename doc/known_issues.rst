@@ -111,8 +111,8 @@ Features not yet built or not tested
 - No unit is laid out. make pnr UNIT=<unit> lays out one unit from the one
   config.mk and SDC (implementation.rst, section "Layout"). The jcs_loop run
   on 8b42f6d (variant S, 23,590 cells) had not ended when this release was
-  closed. It was in detailed routing, iteration 1 at 80% with 1,621
-  violations open at 22:00 UTC. After global routing it had +399.6 ps setup
+  closed. It was in detailed routing, iteration 2 at 60% with 391
+  violations open at 22:07 UTC (596 after iteration 1). After global routing it had +399.6 ps setup
   slack at the slow corner and -0.2 ps hold slack at the fast corner, on a
   path from the input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop
   VARIANT=s STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN

@@ -190,7 +190,7 @@ was measured before the last change of the units it depends on says so.
 | Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived, 8 minutes on eight cores on b1edcf4 | mutants |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
-| Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | none finished; jcs_loop (8b42f6d) still in detailed routing at 22:00 UTC (iteration 1, 1,621 violations open), +399.6 ps setup (WC) and -0.2 ps hold (BC) after global routing; jcs_csr, jcs_fft and jcs_ddc not started (one layout at a time); jcs_acq, jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
+| Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | none finished; jcs_loop (8b42f6d) still in detailed routing at 22:07 UTC (iteration 2, 391 violations open, 596 after iteration 1), +399.6 ps setup (WC) and -0.2 ps hold (BC) after global routing; jcs_csr, jcs_fft and jcs_ddc not started (one layout at a time); jcs_acq, jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
 | Netlist from X in Icarus, control outputs after reset | all known | all six known in every one of 2,104 cycles, netlist of e705e99 | gate-reset |
 | Netlist in the top-level testbench | passes | no verdict (failed): flattening passes on e705e99, the C++ compile of the simulator had finished none of its eight units at 22:00 UTC | gate-top |
 
