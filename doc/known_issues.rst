@@ -36,11 +36,13 @@ The table lists the tests and figures that miss the requirements.
        between coherent branches and the scanner took the union of their
        paths, both passed every check with a spread of 0.67 dB. The probable
        cause, not confirmed, is the alternating grid channel in the noise
-       measurement of jcs_eq. Neither was rerun with the model of the lock
-       timeline of loop.rst and the falling-gain noise filter of eq.rst, with
-       which run-top_d_uc1_low on 5446568 gave the model 16.91 dB, because
-       the model combines its first four output symbols with the provisional
-       weights of eq.rst, section "Noise power".
+       measurement of jcs_eq. With the model of the lock timeline of
+       loop.rst and the falling-gain noise filter of eq.rst, agc gives 20.93
+       dB against the model's 16.97 dB and the ideal receiver's 21.05 dB, RMS
+       timing error 0.0098 samples, and a CSI spread of 3.67 dB
+       (run-top_d_uc1_agc on bed74ab), the model combining its first four
+       output symbols with the provisional weights of eq.rst, section "Noise
+       power". low was not rerun on that tree.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets (make acceptance). top_d_acq, both branches
        at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
