@@ -363,8 +363,11 @@ peak. acq.peak_branch carries it with acq.confirmed and acq.change. It is the
 branch whose own guard correlation is the larger at the confirmed peak, which
 is the branch that carries the signal when the other one has noise only. The
 comparison uses the correlation and not the energy E, because a dead antenna
-behind a strobing ADC can deliver as much noise energy as a live one. In
-variant S acq.peak_branch is 0.
+behind a strobing ADC can deliver as much noise energy as a live one.
+jcs_loop makes it ctl.primary, and jcs_pilot runs the integer offset search
+and the pattern phase on that branch alone until the pilot coherence of each
+branch is known (pilot.rst, section "Integer carrier offset"). In variant S
+acq.peak_branch is 0.
 
 State machine
 -------------

@@ -38,7 +38,7 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if.tbl pilot[desc.bank], cfg.gc_threshold, cfg.coh_threshold, restart,
                                continual-pilot table reads (tbl_rd, tbl_bank, tbl_addr, tbl_data)
-ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r
+ctl             jcs_ctl_if     state, sp_phase, sp_phase_ok, r, primary, profile_symbols
 car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not used)
 rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r + W(n))
 prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
@@ -364,17 +364,27 @@ otherwise:
 Integer carrier offset
 ======================
 
-Magnitudes of different branches are added only after they are aligned to the
-block exponent of the lead branch. A carrier of a branch with exponent e is
-taken as
+The offset search and the pattern energies of the next section take one
+branch, the searched branch b_s. It is ctl.primary, latched at the first
+carrier, when the symbol carries that branch, and the lead branch otherwise.
+jcs_loop sets ctl.primary to acq.peak_branch at every confirmation, the
+branch with the larger guard correlation at the confirmed peak, and keeps it
+through FREQ and PHASE. The other branch is left out because its quality is
+not known before the offset and the pattern are. A noise-only branch whose
+ADC still strobes adds about the same magnitude to every candidate, so adding
+it pulls both margins towards one. In variant S b_s is branch 0.
+
+Magnitudes of different branches are compared only after they are aligned to
+the block exponent of the lead branch. A carrier of a branch with exponent e
+is taken as
 
 .. math::
 
    |Y| = \mathrm{mag} \cdot 2^{e - e_{lead}}
 
 in 22 bits, shifted left by at most 3 and saturated beyond, and shifted right
-without rounding otherwise. Both the offset search and the energies of the
-next section use this aligned magnitude.
+without rounding otherwise. The offset search and the energies of the next
+section use this aligned magnitude.
 
 While the state latched at the first carrier is ST_FREQ, the unit scores every
 candidate offset d from -16 to +16 carrier spacings against the continual-pilot
@@ -382,7 +392,7 @@ table:
 
 .. math::
 
-   M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} \sum_{b} |Y_b(c + d)|
+   M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} |Y_{b_s}(c + d)|
 
 The largest score wins, and a tie keeps the lower d. err.ioff = d means the
 carriers appear d indices above their nominal positions, which jcs_loop
@@ -403,14 +413,14 @@ carries disc.restart) opens a new sum. The margin is taken on the sums. The
 pattern energies are not summed, and the pattern of a FREQ record comes from
 that symbol alone.
 The search needs no look-ahead: an entry c is scored when index c + 16 has
-passed, from a 33-entry history of the magnitudes summed over the branches,
+passed, from a 33-entry history of the magnitudes of b_s,
 and sixteen empty indices are shifted in after the last carrier.
 
 Pattern phase and energy ratio
 ==============================
 
-With the power p(k) = floor(\|Y\| / 64)^2 of the aligned magnitude summed over
-the branches, the energy of candidate pattern j = 0 .. P - 1 is the sum of p
+With the power p(k) = floor(\|Y_{b_s}\| / 64)^2 of the aligned magnitude of
+the searched branch, the energy of candidate pattern j = 0 .. P - 1 is the sum of p
 over the carriers with k mod S_p = j s. The strongest candidate j* gives
 
 .. math::
@@ -625,6 +635,11 @@ exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only 
                       an exponent 2 below A's
 ================ ==== =========================================================== ================================================
 
+In D, ioff, ioff_sum and phase set ctl.primary to each branch in turn, and
+the other branch carries noise only in half of the symbols (ioff) or attempts
+(ioff_sum, phase). Their reference searches the primary branch alone.
+exponent keeps ctl.primary on A.
+
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
 estimate has a standard deviation of about 0.011 samples over 468 differences
@@ -649,11 +664,11 @@ pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the trut
 largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
 same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
 integer offset at 5 dB SNR, accepted with the margin    19 of 21, all correct      make run-pilot_s_ioff
-same in D                                               20 of 21, all correct      make run-pilot_d_ioff
+same in D, primary branch alone                         18 of 21, all correct      make run-pilot_d_ioff
 pattern phase with the offset in the same symbol        19 of 19 accepted offsets  make run-pilot_s_ioff
 summed offset accepted within 1, 2 and 3 symbols        14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
 same with every symbol alone (reference only)           14, 18, 18 of 20 attempts  make run-pilot_s_ioff_sum
-summed offset in D within 1, 2 and 3 symbols            15, 16, 17 of 20 attempts  make run-pilot_d_ioff_sum
+summed offset in D within 1, 2 and 3 symbols            9, 14, 16 of 20 attempts   make run-pilot_d_ioff_sum
 wrong offset accepted (summed)                          0 of 60 records (S and D)  make run-pilot_s_ioff_sum
 pattern phase with the summed offset                    50 of 52 accepted records  make run-pilot_s_ioff_sum
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence

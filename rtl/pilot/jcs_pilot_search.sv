@@ -8,6 +8,7 @@ module jcs_pilot_search
     input  logic                       clk,
     input  logic                       rst_n,
     input  sym_t                       sym,
+    input  logic        [BRANCH_W-1:0] primary,
     input  logic                       in_valid,
     input  car_rec_t                   in_rec,
     input  logic        [   MAG_W-1:0] in_mag,
@@ -67,7 +68,28 @@ module jcs_pilot_search
   end
 
   // ---------------------------------------------------------------------------
-  // Magnitude per carrier index, summed over the branches
+  // Searched branch
+  // ---------------------------------------------------------------------------
+  // The search takes the primary branch alone when the symbol carries it, and
+  // the lead branch otherwise. Adding a noise-only branch would raise every
+  // score by the same amount and pull both margins towards one.
+  logic [BRANCH_W-1:0] search_branch;
+  logic [BRANCH_W-1:0] sos_branch;
+  logic                take;
+
+  assign sos_branch = sym.desc.branches[primary] ? primary : a_rec.branch;
+  assign take = (a_rec.branch == (a_rec.sos ? sos_branch : search_branch));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_branch <= '0;
+    end else if (a_valid && a_rec.sos) begin
+      search_branch <= sos_branch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Magnitude per carrier index of the searched branch
   // ---------------------------------------------------------------------------
   logic              push;
   logic              push_cp;
@@ -86,9 +108,9 @@ module jcs_pilot_search
   always_ff @(posedge clk) begin
     if (a_valid) begin
       if (a_rec.first) begin
-        partial    <= HIST_W'(a_mag);
+        partial    <= take ? HIST_W'(a_mag) : '0;
         partial_cp <= a_rec.cp;
-      end else begin
+      end else if (take) begin
         partial <= partial + HIST_W'(a_mag);
       end
     end
@@ -109,7 +131,7 @@ module jcs_pilot_search
   logic [ HIST_W-1:0] history    [CANDIDATES];
   logic [     SPAN:0] cp_history;
   logic               pushed;
-  logic [ TOTAL_W-1:0] score      [CANDIDATES];
+  logic [TOTAL_W-1:0] score      [CANDIDATES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,12 +178,12 @@ module jcs_pilot_search
   // follow each other without a break and in the same mode, because the
   // integer offset cannot change before the loop accepts it. Any descriptor
   // break, the first window after a confirmation included, starts again.
-  logic               last_freq;
-  logic [  SYM_W-1:0] last_symbol;
-  mode_e              last_mode;
-  logic               carry_on;
-  logic               summed_max;
-  logic [        2:0] summed;
+  logic              last_freq;
+  logic  [SYM_W-1:0] last_symbol;
+  mode_e             last_mode;
+  logic              carry_on;
+  logic              summed_max;
+  logic  [      2:0] summed;
 
   assign carry_on = run_freq && last_freq && (sym.desc.symbol == last_symbol + 1'b1) &&
                     (sym.desc.mode == last_mode) && !sym.desc.disc.restart &&
@@ -208,6 +230,7 @@ module jcs_pilot_search
   logic [          2:0] power_pattern;
   logic [SPACING_W-1:0] power_residue;
   logic [ BRANCH_W-1:0] power_branch;
+  logic                 power_take;
   logic [ ENERGY_W-1:0] residue_energy[RESIDUES];
   logic [ ENERGY_W-1:0] pattern_energy[       4];
   logic [   POW_IN-1:0] mag_short;
@@ -221,6 +244,7 @@ module jcs_pilot_search
     power_pattern <= a_rec.pattern;
     power_residue <= a_rec.residue;
     power_branch  <= a_rec.branch;
+    power_take    <= take;
   end
 
   always_ff @(posedge clk) begin
@@ -246,7 +270,9 @@ module jcs_pilot_search
         residue_energy[residue] <= '0;
       end
     end else if (power_valid) begin
-      residue_energy[power_residue] <= residue_energy[power_residue] + ENERGY_W'(power);
+      if (power_take) begin
+        residue_energy[power_residue] <= residue_energy[power_residue] + ENERGY_W'(power);
+      end
       if (power_sp) begin
         energy_sp[power_branch] <= energy_sp[power_branch] + ENERGY_W'(power);
         count_sp[power_branch]  <= count_sp[power_branch] + 1'b1;
@@ -255,7 +281,7 @@ module jcs_pilot_search
         energy_other[power_branch] <= energy_other[power_branch] + ENERGY_W'(power);
         count_other[power_branch]  <= count_other[power_branch] + 1'b1;
       end
-      if (!power_pattern[2]) begin
+      if (power_take && !power_pattern[2]) begin
         pattern_energy[power_pattern[1:0]] <= pattern_energy[power_pattern[1:0]] + ENERGY_W'(power);
       end
     end

@@ -65,6 +65,19 @@ def complex_of(parts):
     return [yi + 1j * yq for yi, yq in parts]
 
 
+def searched(values, primary):
+    """The branches that the offset search and the pattern energies take."""
+    return [values[primary]] if len(values) > 1 else values
+
+
+def quiet_other(args, number):
+    """In D the branch other than the primary one carries noise only on every
+    other pair of symbols, and the primary branch alternates."""
+    primary = number % args.branches
+    quiet = args.branches > 1 and number % 4 >= 2
+    return primary, (1 - primary if quiet else None)
+
+
 # -----------------------------------------------------------------------------
 # Timing error at the set-point, all twelve pairs
 # -----------------------------------------------------------------------------
@@ -213,19 +226,21 @@ def test_ioff(args):
         for d in offsets + [None]:
             phase = int(rng.integers(0, pilots.period))
             start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
+            primary, quiet = quiet_other(args, symbol)
             parts = []
-            for _ in range(args.branches):
+            for b in range(args.branches):
                 x = ref.transmit(pilots, mode, symbol, phase, rng)
-                if d is None:
+                if d is None or b == quiet:
                     x = np.zeros_like(x)
                 y = ref.receive(x, mode, start, offset=d or 0, snr_db=5,
                                 common=rng.uniform(0, 6.3), rng=rng)
                 parts.append(ref.quantize(y))
             # every symbol opens its own attempt, so no score is carried over
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
-                        phase_ok=0, state=ref.ST_FREQ, disc=DISC_RESTART)
-            want, ratio = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
-            pattern = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
+                        phase_ok=0, state=ref.ST_FREQ, disc=DISC_RESTART, primary=primary)
+            used = searched(complex_of(parts), primary)
+            want, ratio = ref.ioff_ref(used, pilots, mode, detail=True)
+            pattern = ref.phase_ref(used, pilots, mode, symbol % pilots.period,
                                     detail=True, offset=want)
             expected.append((mode, d, want, ratio, phase, pattern))
             symbol += 1
@@ -286,13 +301,14 @@ def test_ioff_sum(args):
             phase = int(rng.integers(0, pilots.period))
             start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
             common = rng.uniform(0, 6.3)
+            primary, quiet = quiet_other(args, attempt)
             history = []
             rows = []
             for step in range(3):
                 parts = []
-                for _ in range(args.branches):
+                for b in range(args.branches):
                     x = ref.transmit(pilots, mode, symbol, phase, rng)
-                    if noise:
+                    if noise or b == quiet:
                         x = np.zeros_like(x)
                     y = ref.receive(x, mode, start, offset=d, common=common)
                     y = ref.fractional(y, mode, eps)
@@ -302,11 +318,13 @@ def test_ioff_sum(args):
                     parts.append(ref.quantize(y))
                 disc = DISC_RESTART if step == 0 and attempt != 1 else 0
                 stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
-                            phase=phase, phase_ok=0, state=ref.ST_FREQ, disc=disc)
-                history.append(complex_of(parts))
-                alone = ref.ioff_ref(complex_of(parts), pilots, mode, detail=True)
+                            phase=phase, phase_ok=0, state=ref.ST_FREQ, disc=disc,
+                            primary=primary)
+                used = searched(complex_of(parts), primary)
+                history.append(used)
+                alone = ref.ioff_ref(used, pilots, mode, detail=True)
                 summed = ref.ioff_sum_ref(history, pilots, mode)
-                pattern = ref.phase_ref(complex_of(parts), pilots, mode,
+                pattern = ref.phase_ref(used, pilots, mode,
                                         symbol % pilots.period, detail=True, offset=summed[0])
                 rows.append((summed, alone, pattern))
                 symbol += 1
@@ -379,10 +397,11 @@ def test_phase(args):
         tracking = trial % 2 == 1
         silent = trial >= 12
         snr = 5 if not tracking else 20
+        primary, quiet = quiet_other(args, trial // 2)
         parts = []
-        for _ in range(args.branches):
+        for b in range(args.branches):
             x = ref.transmit(pilots, mode, symbol, true_phase, rng)
-            if silent:
+            if silent or b == quiet:
                 x = np.zeros_like(x)
             y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + rng.uniform(-3, 3),
                             snr_db=snr, common=rng.uniform(0, 6.3), rng=rng)
@@ -390,12 +409,12 @@ def test_phase(args):
         ctl_phase = true_phase if tracking else int(rng.integers(0, pilots.period))
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
                     state=ref.ST_TRACK if tracking else ref.ST_PHASE, phase=ctl_phase,
-                    phase_ok=int(tracking))
+                    phase_ok=int(tracking), primary=primary)
         _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
                                         ctl_phase, 0.0, detail=True)
         energy = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase, weights)
-        want, ratio = ref.phase_ref(complex_of(parts), pilots, mode, symbol % pilots.period,
-                                    detail=True)
+        want, ratio = ref.phase_ref(searched(complex_of(parts), primary), pilots, mode,
+                                    symbol % pilots.period, detail=True)
         expected.append((symbol, mode, true_phase, tracking, silent, energy, want, ratio))
         symbol = (symbol + 1) % 65536
     stim.close()
@@ -1095,8 +1114,9 @@ def test_exponent(args):
         energy = ref.energy_ref(values, pilots, mode, symbol, ctl_phase, weights)
         mantissa = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
         plan.append((symbol, mode, state, d, true_phase, energy, mantissa,
-                     ref.ioff_ref(values, pilots, mode, detail=True),
-                     ref.phase_ref(values, pilots, mode, symbol % pilots.period, detail=True)))
+                     ref.ioff_ref(searched(values, 0), pilots, mode, detail=True),
+                     ref.phase_ref(searched(values, 0), pilots, mode, symbol % pilots.period,
+                                   detail=True)))
         symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "exponent", args.seed)

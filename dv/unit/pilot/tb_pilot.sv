@@ -165,6 +165,7 @@ module tb_pilot
     ctl_if.sp_phase    = '0;
     ctl_if.sp_phase_ok = 1'b0;
     ctl_if.profile_symbols = '0;
+    ctl_if.primary     = '0;
     car_if.valid       = 1'b0;
     car_if.sos         = 1'b0;
     car_if.eos         = 1'b0;
@@ -239,7 +240,7 @@ module tb_pilot
         "Y": begin
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
@@ -253,7 +254,8 @@ module tb_pilot
               value[10],
               value[11],
               value[12],
-              value[13]
+              value[13],
+              value[14]
           );
           car_if.desc.symbol = SYM_W'(value[0]);
           car_if.desc.mode = mode_e'(value[1]);
@@ -268,6 +270,7 @@ module tb_pilot
           ctl_if.sp_phase = 2'(value[9]);
           ctl_if.sp_phase_ok = value[10][0];
           ctl_if.r = TERR_W'(value[11]);
+          ctl_if.primary = BRANCH_W'(value[14]);
           mode = value[1];
           last_branch = value[12];
           first = 1;
