@@ -341,6 +341,7 @@ module jcs_pilot
       .clk         (clk),
       .rst_n       (unit_rst_n),
       .sym         (sym),
+      .primary     ((BRANCHES > 1) ? ctl.primary : '0),
       .in_valid    (late_valid),
       .in_rec      (late_rec),
       .in_mag      (late_mag),
