@@ -17,11 +17,6 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_c_seeds_m2
-     - Blind acquisition of mode 2 with all three seed sets loaded locks on
-       the right pair with MER equal to the model (13.11 dB), but after 12.03
-       symbols against the 12 the test allows, before one-symbol profiles
-       (make acceptance, not rerun since). top_c_seeds_m1 passes.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
@@ -76,18 +71,24 @@ The table lists the tests and figures that miss the requirements.
        because guard centering uses the profile of the primary branch alone.
        Guard centering from both branches is not built.
    * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets (make acceptance). top_d_acq, both branches
-       at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
-       and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
-       timeline before one-symbol profiles (run before 057cf38).
-       top_d_acq_quiet, one branch at noise only: 0 of 12 trials. Every
-       trial confirms the right pair
-       after five symbols, but FREQ times out and returns to SEARCH (m1g3,
-       m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
-       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g0, m3g2), or LOCKED
-       comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
-       confirmed, is the noise-only branch added into the offset search and
-       the pattern energies without a weight (the jcs_pilot weakness below).
+     - Variant D acquisition sets, one trial per pair (make acceptance,
+       run-top_d_acq and run-top_d_acq_quiet on 0eb8e65). top_d_acq, both
+       branches at 5 dB: 11 of 12 trials lock on the right pair within 12
+       symbols. The miss is m1g2, LOCKED after 14.59 symbols, whose first
+       attempt ends in the FREQ time-out. With the magnitudes of both branches
+       added, as before, the same trial locks after 10.59 symbols (a
+       diagnostic build of this tree), so this miss is the cost of searching
+       the primary branch alone. top_d_acq_quiet, one branch at noise
+       only: 11 of 12. The miss is m1g3, LOCKED after 15.25 symbols, whose
+       first attempt also ends in the FREQ time-out. Its primary branch gave
+       per-symbol score ratios of 1.036, 1.052 and 1.145, and their sum stayed
+       below the 9/8 margin. Both misses are mode 1, whose 60 table entries
+       leave the search at 5 dB on one branch near its margin (section
+       "Weaknesses"). With the magnitudes of both branches added, as before,
+       the same three symbols give ratios of 1.025, 1.005 and 1.109, because
+       the noise-only branch adds about 0.55 of the signal branch's score to
+       every candidate (a diagnostic build of this tree traced on m1g3 only),
+       and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
    * - top_d_quiet_b0
      - Variant D with branch 0 at noise only while its ADC strobes: the make
        target stops the run after 8 packets while its scenario is judged on
@@ -264,10 +265,17 @@ Weaknesses
   jumps. A change of more than half a sample per symbol is not followed, and
   a channel whose delay moves by itself is followed like a drift, which is
   what the pilot store needs.
-- jcs_pilot adds the branches in use without coherence weights in the offset
-  search and the pattern energies, because the pilot coherence is not valid
-  before the offset and the pattern are known, so a noise-only branch in D
-  lowers both margins.
+- In variant D jcs_pilot runs the offset search and the pattern phase on the
+  primary branch alone (pilot.rst, section "Integer carrier offset"), because
+  the pilot coherence of a branch is not known before the offset and the
+  pattern are. With two good branches the search therefore gives up the
+  averaging of the second one (9, 14 and 16 of 20 attempts within 1, 2 and 3
+  symbols in pilot_d_ioff_sum, where half the attempts have the other branch
+  at noise only), and a primary branch that acq.peak_branch names wrongly
+  leaves FREQ to its time-out. Keeping a second set of scores for the sum of
+  the branches, and taking whichever set reaches its margin, would keep both
+  cases. It is not built. The variant D model still adds the magnitudes of
+  every branch in its offset search and pattern energies.
 - jcs_pilot weights the branches by the square of their variance ratio in
   powers of two, which is not inverse-variance weighting: a branch 3 dB below
   the other gets 1/4 where 1/2 would be optimal for the carrier error. The
@@ -287,7 +295,7 @@ Weaknesses
 - At 5 dB, 2 of 21 single-symbol integer-offset searches miss the 9/8 margin
   (pilot_s_ioff). jcs_pilot now sums the offset scores over the FREQ symbols
   of one attempt, and with residues up to 0.45 spacing 1 of 20 attempts still
-  has no offset after three symbols (pilot_s_ioff_sum, 3 of 20 in
+  has no offset after three symbols (pilot_s_ioff_sum, 4 of 20 in
   pilot_d_ioff_sum). A residue near 0.5 spacing leaves two neighbouring
   offsets equal, and summing cannot separate them. The pattern energies are
   not summed. FREQ records never carry terr_ok, because the pilot positions

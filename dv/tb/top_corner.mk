@@ -13,7 +13,7 @@ C_TESTS     := top_c_echo_appear $(C_SWEEP) top_c_step_m1_pos top_c_step_m1_neg 
 ACCEPTANCE  += $(C_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
-KNOWN_FAIL  += top_c_drift_steps top_c_seeds_m2
+KNOWN_FAIL  += top_c_drift_steps
 
 .PHONY: top-c-corners
 top-c-corners:
