@@ -237,6 +237,11 @@ module tb_pilot
           code = $fscanf(fd, "%d", value[0]);
           cfg_if.cfg.coh_threshold = 8'(value[0]);
         end
+        "B": begin
+          code = $fscanf(fd, "%d %d", value[0], value[1]);
+          ctl_if.primary = BRANCH_W'(value[0]);
+          ctl_if.profile_symbols = 2'(value[1]);
+        end
         "Y": begin
           code = $fscanf(
               fd,
