@@ -520,14 +520,14 @@ class Stimulus:
 
     def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
                state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None,
-               reset_at=None, pattern=None, exponents=None, primary=0):
+               reset_at=None, pattern=None, exponents=None, primary=None):
         """One symbol; branches is a list of (branch number, yi, yq).
 
         With restart_at (reset_at), a soft restart (rst_n) is pulsed after that
         carrier index and no error record is awaited. mask overrides the descriptor
         branch set. pattern is the window count mod P, by default the symbol
         number mod P. exponents gives each branch's block exponent (default 3).
-        primary is ctl.primary, the branch that the offset search takes."""
+        primary sets ctl.primary from this symbol on (None keeps it)."""
         if mask is None:
             mask = 0
             for b, _, _ in branches:
@@ -538,7 +538,7 @@ class Stimulus:
             exponents = [3] * len(branches)
         self.file.write(f"Y {symbol} {mode} {guard} {acc % (1 << 25)} {bank} {mask} {disc} "
                         f"{shift} {state} {phase} {phase_ok} {r_q12} {branches[-1][0]} "
-                        f"{pattern} {primary}\n")
+                        f"{pattern} {-1 if primary is None else primary}\n")
         k_total = num_carriers(mode)
         count = len(branches)
         gaps = (self.rng.random(k_total * count) < self.gap_prob) * \

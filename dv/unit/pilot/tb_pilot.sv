@@ -275,7 +275,7 @@ module tb_pilot
           ctl_if.sp_phase = 2'(value[9]);
           ctl_if.sp_phase_ok = value[10][0];
           ctl_if.r = TERR_W'(value[11]);
-          ctl_if.primary = BRANCH_W'(value[14]);
+          if (value[14] >= 0) ctl_if.primary = BRANCH_W'(value[14]);
           mode = value[1];
           last_branch = value[12];
           first = 1;
