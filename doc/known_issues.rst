@@ -66,7 +66,8 @@ The table lists the tests and figures that miss the requirements.
        passed before that equalizer.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
-       run-top_d_acq and run-top_d_acq_quiet on 0eb8e65). top_d_acq, both
+       run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
+       centering from both branches was merged). top_d_acq, both
        branches at 5 dB: 11 of 12 trials lock on the right pair within 12
        symbols. The miss is m1g2, LOCKED after 14.59 symbols, whose first
        attempt ends in the FREQ time-out. With the magnitudes of both branches
