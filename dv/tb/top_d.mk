@@ -10,7 +10,7 @@ $(TOP_SIM) $(TOP_SIM_D): $(TB_EXTRA)
 
 $(TOP_SIM_D): $(TOP_LIST_D) $(TOP_RTL_D) $(CHECKERS) $(TB_SRC)
 	@test -n "$(TOP_LIST_D)" || { echo "top: rtl/jcs_d.f is missing"; exit 1; }
-	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC))
+	$(call vbuild,$(BUILD)/tb/d,tb_top,--timescale 1ns/1ps -GBRANCHES=2 -f rtl/jcs_d.f $(CHECKERS) $(TB_SRC) $(VSIM_TOP))
 
 # Model check of a run: carriers and MER by check_top.py, then by check_d.py
 # the CSI against the model's combined power, the flag on the first symbol of
@@ -46,8 +46,7 @@ KNOWN_FAIL  += $(TOP_D_TESTS)
 endif
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc top_d_quiet_b0 top_d_uc1_noise
-KNOWN_FAIL  += top_d_uc1_pos top_d_rejoin_b0 top_shift_commit
+KNOWN_FAIL  += top_d_uc1_low top_d_uc1_agc
 
 run-top_d_static_m3g8: $(TOP_SIM_D)
 	@scripts/run_test top_d_static_m3g8 $(TOP_RUN) top_d_static_m3g8 static_m3g8 $< \
@@ -64,8 +63,11 @@ run-top_d_branch_drop: $(TOP_SIM_D)
 run-top_d_mrc: $(TOP_SIM_D)
 	$(call top_d_run,top_d_mrc,d_mrc,+min_packets=8 +verilator+seed+61,--min-symbols 8 --model-margin 0.5)
 
+# Branch 1 is lost a few windows after LOCKED, and the run ends 14 windows
+# after LOCKED with ten symbols or more on branch 0 alone.
+run-top_d_drop_b1: DROP_END := +end_after_lock=14
 $(addprefix run-,$(TOP_D_DROP)): run-%: $(TOP_SIM_D)
-	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
+	$(call top_d_run,$*,$(subst top_,,$*),+min_packets=8 $(DROP_END) +verilator+seed+63,--min-symbols 8 --model-margin 0.5)
 
 # Branch 0 at noise only while its ADC strobes: synchronization must run on
 # branch 1, chosen by quality (DR-14)
@@ -104,7 +106,6 @@ run-top_shift_commit: $(TOP_SIM)
 TOP_CROSS := $(foreach v,s d,$(foreach k,skip repeat,top_cross_$(v)_$(k)))
 TESTS     += top_cross_s_skip top_cross_s_repeat
 ACCEPTANCE += top_cross_d_skip top_cross_d_repeat
-KNOWN_FAIL += top_cross_d_skip top_cross_d_repeat
 CROSS_SIGN_skip   := 1
 CROSS_SIGN_repeat := -1
 
@@ -120,7 +121,6 @@ run-top_cross_d_skip run-top_cross_d_repeat: run-top_cross_d_%: $(TOP_SIM_D)
 # variant D at mode 1 and mode 3. The drop counters are read over APB.
 TESTS      += top_d_hold_m1
 ACCEPTANCE += top_d_hold_m3
-KNOWN_FAIL += top_d_hold_m3
 
 run-top_d_hold_m1: $(TOP_SIM_D)
 	$(call top_d_run,top_d_hold_m1,d_mrc,+hold_low=250000 +hold_low_at=3 +hold_low_mid +check_counters +expect_busy_drops +min_packets=8 +verilator+seed+65,--min-symbols 8 --model-margin 0.5)
@@ -141,7 +141,7 @@ run-top_d_reset_ports: $(TOP_SIM_D)
 	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
 
 run-top_dr2: $(TOP_SIM)
-	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))
+	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +end_after_lock=12 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))
 
 run-top_refuse: $(TOP_SIM)
 	$(call top_d_run,top_refuse,ctl_s,+refuse +min_packets=8 +ready_percent=70 +verilator+seed+55,--min-symbols 8 --model-margin 0.5,,$(TOP_SIM))
