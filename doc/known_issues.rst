@@ -17,45 +17,51 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_c_seeds_m2
-     - Blind acquisition of mode 2 with all three seed sets loaded locks on
-       the right pair with MER equal to the model (13.11 dB), but after 12.03
-       symbols against the 12 the test allows, before one-symbol profiles
-       (make acceptance, not rerun since). top_c_seeds_m1 passes.
    * - top_d_uc1_low, top_d_uc1_agc
      - Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
-       (agc). The RMS timing error passes since the record after the
-       integer-offset landing starts no slope of the Farrow rate (loop.rst,
-       section "Farrow rate"): 0.0092 samples (low) and 0.0098 samples (agc)
-       on 5e8230c against 0.0865 and 0.0871 before, the model's windows
-       0.0252. On 5e8230c both give 20.95 dB against the model's 20.30 dB
-       and the ideal maximal-ratio receiver's 21.05 dB, and both fail
+       (agc). Since the record after the integer-offset landing starts no
+       slope of the Farrow rate (loop.rst, section "Farrow rate"), the RMS
+       timing error passes: 0.0092 samples (low) and 0.0098 samples (agc) on
+       5e8230c, against 0.0865 and 0.0793 samples before it (run-top_d_uc1_low
+       on 5446568, run-top_d_uc1_agc on 4f041cd). On 5e8230c both give
+       20.95 dB against 21.05 dB for the ideal maximal-ratio receiver and the
+       20.30 dB of the model before its lock timeline, and both fail
        check_d.py's CSI comparison, 1.92 dB (low) and 2.01 dB (agc) RMS
        against the 1 dB limit. On 5b9539f, before the grid branch alternated
        between coherent branches and the scanner took the union of their
        paths, both passed every check with a spread of 0.67 dB. The probable
        cause, not confirmed, is the alternating grid channel in the noise
-       measurement of jcs_eq. With the model of the lock timeline of
-       loop.rst and the falling-gain noise filter of eq.rst, agc gives 20.93
-       dB against the model's 16.97 dB and the ideal receiver's 21.05 dB, RMS
-       timing error 0.0098 samples, and a CSI spread of 3.67 dB
-       (run-top_d_uc1_agc on bed74ab), the model combining its first four
-       output symbols with the provisional weights of eq.rst, section "Noise
-       power". low was not rerun on that tree.
+       measurement of jcs_eq. The model of the lock timeline of loop.rst and
+       the noise filter of eq.rst (falling gain, outliers) misses the ideal
+       receiver by 4.1 dB (16.91 dB in low on 5446568, 16.97 dB in agc on
+       4f041cd), because it combines its first four output symbols (6.0 to
+       11.4 dB) with the provisional weights of eq.rst, section "Noise
+       power", whose residuals compare pilots with entries written in TRACK
+       and hold the strong branch's weight down. From its fifth output
+       symbol it gives 20.89 dB over 40 symbols. Against that model agc gives
+       20.93 dB, RMS timing error 0.0098 samples and a CSI spread of 3.67 dB
+       (run-top_d_uc1_agc on bed74ab). low was not run against it.
    * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets (make acceptance). top_d_acq, both branches
-       at 5 dB: 8 of 12 trials lock within 12 symbols, and m1g0, m1g2, m2g3
-       and m3g2 lock on the right pair after 12.14 to 12.59 symbols, the
-       timeline before one-symbol profiles (run before 057cf38).
-       top_d_acq_quiet, one branch at noise only: 0 of 12 trials. Every
-       trial confirms the right pair
-       after five symbols, but FREQ times out and returns to SEARCH (m1g3,
-       m2g1 and m2g3 twice, m1g0 and m2g2 once), or TRACK does not lock in
-       the 18 symbols of the file (m1g0, m1g2, m2g0, m3g0, m3g2), or LOCKED
-       comes after 12.18 to 15.26 symbols (m1g1, m2g2, m3g1, m3g3). A probable cause, not
-       confirmed, is the noise-only branch added into the offset search and
-       the pattern energies without a weight (the jcs_pilot weakness below).
+     - Variant D acquisition sets, one trial per pair (make acceptance,
+       run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
+       centering from both branches was merged). top_d_acq, both
+       branches at 5 dB: 11 of 12 trials lock on the right pair within 12
+       symbols. The miss is m1g2, LOCKED after 14.59 symbols, whose first
+       attempt ends in the FREQ time-out. With the magnitudes of both branches
+       added, as before, the same trial locks after 10.59 symbols (a
+       diagnostic build of this tree), so this miss is the cost of searching
+       the primary branch alone. top_d_acq_quiet, one branch at noise
+       only: 11 of 12. The miss is m1g3, LOCKED after 15.25 symbols, whose
+       first attempt also ends in the FREQ time-out. Its primary branch gave
+       per-symbol score ratios of 1.036, 1.052 and 1.145, and their sum stayed
+       below the 9/8 margin. Both misses are mode 1, whose 60 table entries
+       leave the search at 5 dB on one branch near its margin (section
+       "Weaknesses"). With the magnitudes of both branches added, as before,
+       the same three symbols give ratios of 1.025, 1.005 and 1.109, because
+       the noise-only branch adds about 0.55 of the signal branch's score to
+       every candidate (a diagnostic build of this tree traced on m1g3 only),
+       and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
 
 Features not yet built or not tested
 ====================================
@@ -107,25 +113,28 @@ Features not yet built or not tested
   proved at the top level.
 - No unit is laid out. make pnr UNIT=<unit> lays out one unit from the one
   config.mk and SDC (implementation.rst, section "Layout"). The jcs_loop run
-  (variant S, 23,120 cells) was stopped in its first detailed-routing pass,
-  at 80% with 2,694 violations open, after 2.3 hours on a machine shared
-  with the simulation runs. After global routing it had +429 ps setup slack
-  at the slow corner and +0.1 ps hold slack at the fast corner, with no
-  negative slack (make pnr-sta UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The
-  layouts of jcs_csr, jcs_fft and jcs_ddc were not started. So no unit has
-  a measured router DRC count, routed-net count or post-route slack.
-- jcs_acq (70,990 cells), jcs_pilot (87,282) and jcs_eq (71,370) are above
+  on 8b42f6d (variant S, 23,590 cells) had not ended when this release was
+  closed. It was in detailed routing, iteration 1 at 80% with 1,621
+  violations open at 22:00 UTC. After global routing it had +399.6 ps setup
+  slack at the slow corner and -0.2 ps hold slack at the fast corner, on a
+  path from the input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop
+  VARIANT=s STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN
+  in config.mk is the next step if the routed design keeps that slack. The
+  layouts of jcs_csr, jcs_fft and jcs_ddc were not started, because the
+  machine runs one layout at a time. So no unit has a measured router DRC
+  count, routed-net count or post-route slack.
+- jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
 - The synthesized netlist has not passed the top-level test (make gate-top).
-  Flattening the netlist for Verilator stops at a net that synthesis
-  removed (sync_bus.running), so the simulator was never built.
-- make gate-reset (Icarus from X) found m_axis_tuser and m_axis_tlast
-  unknown after reset, because their registers had no reset. They are reset
-  now, but make gate-reset was not run again on a new netlist.
+  On the netlist of e705e99 the flattening passes and Verilator translates
+  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
+  compile of the 540 MB of generated source (eight units, -O2) had finished
+  none of them at 22:00 UTC, so the test has no verdict and counts as
+  failed.
 
 Weaknesses
 ==========
@@ -180,10 +189,17 @@ Weaknesses
   jumps. A change of more than half a sample per symbol is not followed, and
   a channel whose delay moves by itself is followed like a drift, which is
   what the pilot store needs.
-- jcs_pilot adds the branches in use without coherence weights in the offset
-  search and the pattern energies, because the pilot coherence is not valid
-  before the offset and the pattern are known, so a noise-only branch in D
-  lowers both margins.
+- In variant D jcs_pilot runs the offset search and the pattern phase on the
+  primary branch alone (pilot.rst, section "Integer carrier offset"), because
+  the pilot coherence of a branch is not known before the offset and the
+  pattern are. With two good branches the search therefore gives up the
+  averaging of the second one (9, 14 and 16 of 20 attempts within 1, 2 and 3
+  symbols in pilot_d_ioff_sum, where half the attempts have the other branch
+  at noise only), and a primary branch that acq.peak_branch names wrongly
+  leaves FREQ to its time-out. Keeping a second set of scores for the sum of
+  the branches, and taking whichever set reaches its margin, would keep both
+  cases. It is not built. The variant D model still adds the magnitudes of
+  every branch in its offset search and pattern energies.
 - jcs_pilot weights the branches by the square of their variance ratio in
   powers of two, which is not inverse-variance weighting: a branch 3 dB below
   the other gets 1/4 where 1/2 would be optimal for the carrier error. The
@@ -203,7 +219,7 @@ Weaknesses
 - At 5 dB, 2 of 21 single-symbol integer-offset searches miss the 9/8 margin
   (pilot_s_ioff). jcs_pilot now sums the offset scores over the FREQ symbols
   of one attempt, and with residues up to 0.45 spacing 1 of 20 attempts still
-  has no offset after three symbols (pilot_s_ioff_sum, 3 of 20 in
+  has no offset after three symbols (pilot_s_ioff_sum, 4 of 20 in
   pilot_d_ioff_sum). A residue near 0.5 spacing leaves two neighbouring
   offsets equal, and summing cannot separate them. The pattern energies are
   not summed. FREQ records never carry terr_ok, because the pilot positions
@@ -369,7 +385,13 @@ Weaknesses
   alone. The alternation of ctl.primary and the union of the two branches'
   paths (loop.rst, section "Branch quality", and pilot.rst, section "Paths
   of two branches") are not modelled, so a variant D run with different
-  paths on the two branches is not compared with a model of that rule. The
+  paths on the two branches is not compared with a model of that rule.
+  Since the union, the design of variant D reaches LOCKED two windows after
+  the model in mode 1 (top_d_mrc and top_d_rejoin_b0 on 497bc8c, which
+  still pass) and one window after it in mode 3 (top_d_uc1_neg and
+  top_d_uc1_agc on 4f041cd). Before it the design locked with the model in
+  mode 3 (top_d_uc1_pos) and one window before it in mode 1
+  (top_d_rejoin_b0 on 5446568). The
   model's acquisition also runs on one branch that carries signal, and it
   takes the peak branch as the branch with the larger own guard correlation
   at the confirmed pulse centre.
@@ -418,4 +440,4 @@ Weaknesses
   branches"). Where the branches' strongest paths differ, guard centering
   is placed as if the timing loop held branch 0's strongest path at the
   set-point, which no test checks. The model guards from one branch's
-  profile, so top_d_dr18 compares MER only (design 25.23 dB, model 23.62 dB).
+  profile, so top_d_dr18 compares MER only (design 25.32 dB, model 23.64 dB).
