@@ -245,7 +245,7 @@ module tb_pilot
         "Y": begin
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
@@ -259,7 +259,8 @@ module tb_pilot
               value[10],
               value[11],
               value[12],
-              value[13]
+              value[13],
+              value[14]
           );
           car_if.desc.symbol = SYM_W'(value[0]);
           car_if.desc.mode = mode_e'(value[1]);
@@ -274,6 +275,7 @@ module tb_pilot
           ctl_if.sp_phase = 2'(value[9]);
           ctl_if.sp_phase_ok = value[10][0];
           ctl_if.r = TERR_W'(value[11]);
+          if (value[14] >= 0) ctl_if.primary = BRANCH_W'(value[14]);
           mode = value[1];
           last_branch = value[12];
           first = 1;
