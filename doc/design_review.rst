@@ -166,9 +166,7 @@ DR-13 replaces that of DR-4.
      - pilot_s_seeds and pilot_d_seeds (three different seed sets loaded,
        signs right in every segment of every mode), top_c_seeds_m1 and
        top_c_seeds_m2 (blind acquisition of modes 1 and 2 with all three sets
-       loaded), top_uc3 (different sets per mode). All pass but
-       top_c_seeds_m2, which locks on the right pair 0.03 symbols after its
-       limit (known-issues list).
+       loaded), top_uc3 (different sets per mode). All pass.
    * - DR-12
      - FREQ, PHASE and TRACK had only a success exit. A guard change, a false
        confirmation or a wrong integer offset during acquisition held the

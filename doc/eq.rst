@@ -44,7 +44,7 @@ cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart
                                cfg.csi_scale, cfg.generation
 ctl             jcs_ctl_if     state, branch_good, primary, profile_symbols,
                                error_done, error_symbol, error_jump
-rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r),
+rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r + W),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
 stat            jcs_stat_if    ev_symbol_out, ev_drop_unlocked, ev_drop_busy,
@@ -118,8 +118,9 @@ Store rotation
 --------------
 
 jcs_pilot removes the ramp of Ng/2 + r from every symbol and passes the sum
-T = A + r of the window's accumulated correction A and guard-centering offset
-r in desc.acc, in 1/4096 sample modulo 2^25. A stored observation is referred
+T = A + r + W of the window's accumulated correction A, guard-centering offset
+r and window drift W (pilot.rst, section "Window drift") in desc.acc, in
+1/4096 sample modulo 2^25. A stored observation is referred
 to the window of its own symbol. Before the current pass uses it, it is
 turned to the current window::
 
@@ -374,7 +375,9 @@ Grid channel
 
 The grid branch of a pass is ctl.primary, sampled when the first beat of the
 pass is accepted (the branch of jcs_loop's choice by correlation energy, then
-by pilot quality). In variant S it is branch 0. After the last beat of a pass
+by pilot quality, which alternates between the coherent branches in TRACK and
+LOCKED so that each branch gives a profile every other symbol). In variant S
+it is branch 0. After the last beat of a pass
 that started in TRACK or LOCKED, if the grid branch brought beats in the
 pass, has a valid store including this pass and no grid transfer was in
 progress when the pass started, the unit sends the store of the grid branch

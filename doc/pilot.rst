@@ -331,7 +331,7 @@ When the phase steps carry the whole drift (mode 1 guard 1/32 at +20 ppm for
 samples while locked, and the MER over the last 40 symbols is 22.92 dB
 against 23.22 dB for the perfect receiver (limit 1.5 dB), measured on
 e705e99. The model of that tree turned its store by A + r alone and gave
-18.42 dB. The run was not repeated with the model that adds W(n).
+18.42 dB. The model that adds W(n) gives 22.91 dB on the same run.
 
 Carrier error
 =============
