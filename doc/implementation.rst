@@ -185,58 +185,59 @@ tap, filler and decap cells, and utilization is the area of cells and macros
 over the core area. Wall time is summed and peak memory taken over the steps
 of the flow.
 
-No unit has a routed result in this release. The table gives the state of
-each layout when the release was closed.
+jcs_loop is the one unit with a routed result in this release. The table
+gives the state of each layout when the release was closed.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
-jcs_loop    8b42f6d    detailed routing, iteration 2 at 60% with 391 violations open at 22:07 UTC (4,977 after iteration 0, 596 after iteration 1)
+jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
 jcs_csr     none       not started, the machine runs one layout at a time
 jcs_fft     none       not started, for the same reason
 jcs_ddc     none       not started, for the same reason
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
-machine shared with eight simulation jobs, at a load average of 17 to 40 on
-its eight cores. Global routing took 24 minutes and the pin access of the
-detailed router 15 minutes. The unit has 2,305 port pins on a die of 86.3 um
-square, one pin per 0.15 um of its edge. An earlier run of jcs_loop (commit 61303a4) was stopped in the first
-detailed-routing iteration after 2.3 hours.
+machine shared with eight simulation jobs, at a load average of 8 to 47 on
+its eight cores. Global routing took 24 minutes and detailed routing 1.6
+hours, in which the router's violations fell from 4,977 after its first
+iteration to none. The unit has 2,305 port pins on a die of 86.3 um square,
+one pin per 0.15 um of its edge.
 
-The table gives the jcs_loop figures after global routing, the last stage the
-run finished. Timing is measured by
-``make pnr-sta UNIT=jcs_loop VARIANT=s STAGE=5_1_grt`` with propagated clocks
-and wires estimated from the placement, and wall time and memory come from
-the flow's logs.
+The table gives the jcs_loop figures of ``make pnr UNIT=jcs_loop VARIANT=s``,
+as scripts/pnr_check prints them from the routed design with parasitics
+estimated by the flow. Wall time and memory come from the flow's logs.
 
 ======================================= =====================================================
-Figure                                  jcs_loop, variant S, 8b42f6d, after global routing
+Figure                                  jcs_loop, variant S, 8b42f6d, routed
 ======================================= =====================================================
 Standard cells (without tap cells)      23,590
 Macros                                  0
 Cell area                               3,020 um\ :sup:`2`
 Utilization                             42.7% of a 7,074 um\ :sup:`2` core (86.3 um square die)
 Ports                                   2,305 pins
-Setup WNS / TNS, WC                     +399.6 ps / 0 ps, sync.boundary to u_calc.pending[24]
-Setup WNS / TNS, BC                     +1,119.0 ps / 0 ps, sync.boundary to u_calc.pending[24]
-Hold WNS / TNS, WC                      +40.9 ps / 0 ps, cfg.cfg[242] to gains_q[16]
-Hold WNS / TNS, BC                      -0.2 ps / -0.2 ps, acq.frac_word[15] to ctl.nco_corr[15]
-Router DRC violations                   not measured, 391 open in iteration 2 at 22:07 UTC
-Unrouted nets                           all 23,931 nets until detailed routing ends
-Wall time                               0.69 h from synthesis to the end of global routing
-Peak memory                             0.91 GiB to global routing, 7.3 GiB so far in detailed routing
+Routed nets                             23,931 of 23,931
+Router DRC violations                   0
+Setup WNS / TNS, WC                     +368.1 ps / 0 ps, sync.boundary to u_calc.pending[24]
+Setup WNS / TNS, BC                     +1,104.0 ps / 0 ps, sync.boundary to u_calc.pending[24]
+Hold WNS / TNS, WC                      +76.2 ps / 0 ps, inside u_calc.u_mul (shift_q)
+Hold WNS / TNS, BC                      +33.3 ps / 0 ps, rst_n to ctl.error_symbol[11]
+Wall time                               2.38 h over 19 steps
+Peak memory                             7.3 GiB, in detailed routing
 ======================================= =====================================================
 
 The worst setup paths start at input ports, which carry 854 ps of outside
-delay, and have about 400 ps of margin at the slow corner, so the unit needs
-no pipelining. The hold slack at the fast corner misses by 0.2 ps on a path
-from an input port, which carries 20 ps of outside delay, through one
-register stage of the carrier correction. The flow repairs hold with no margin
-(HOLD_SLACK_MARGIN unset), so the estimate after global routing can land on
-either side of zero. The extracted parasitics of the routed design decide
-it. A hold margin in config.mk would be the fix, and it is a setting of the
-flow, not of the RTL.
+delay, and have more than 360 ps of margin at the slow corner, so the unit
+needs no pipelining. After global routing the estimate had shown -0.2 ps of
+hold slack at the fast corner on a path from acq.frac_word (make pnr-sta
+UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The routed design repairs it, and no
+hold margin was set in config.mk.
+
+Two later changes of jcs_loop are not in this layout: the grid branch that
+alternates between coherent branches (seven lines of jcs_loop.sv) and the
+record after the integer-offset landing that starts no slope of the Farrow
+rate (one register and one gate in jcs_loop_calc). Both keep the timing
+structure, and the unit was not laid out again after them.
 
 Units not laid out
 ------------------

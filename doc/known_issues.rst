@@ -113,18 +113,12 @@ Features not yet built or not tested
   between two boundaries and none while the controller still works on the
   previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
   proved at the top level.
-- No unit is laid out. make pnr UNIT=<unit> lays out one unit from the one
-  config.mk and SDC (implementation.rst, section "Layout"). The jcs_loop run
-  on 8b42f6d (variant S, 23,590 cells) had not ended when this release was
-  closed. It was in detailed routing, iteration 2 at 60% with 391
-  violations open at 22:07 UTC (596 after iteration 1). After global routing it had +399.6 ps setup
-  slack at the slow corner and -0.2 ps hold slack at the fast corner, on a
-  path from the input port acq.frac_word[15] (make pnr-sta UNIT=jcs_loop
-  VARIANT=s STAGE=5_1_grt). The flow repairs hold with no margin, so a HOLD_SLACK_MARGIN
-  in config.mk is the next step if the routed design keeps that slack. The
-  layouts of jcs_csr, jcs_fft and jcs_ddc were not started, because the
-  machine runs one layout at a time. So no unit has a measured router DRC
-  count, routed-net count or post-route slack.
+- Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
+  routed every net with no router DRC violation and no negative slack at
+  either corner (implementation.rst, section "Layout"), before two small
+  changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
+  jcs_fft and jcs_ddc were not started, because the machine runs one layout
+  at a time and the jcs_loop run took 2.4 hours.
 - jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
