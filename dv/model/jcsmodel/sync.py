@@ -116,6 +116,17 @@ def pair_metric(r, n, ng):
     return p, metric
 
 
+def pulse_centre(metric, index, level, ng):
+    """Centre of the run at or above level around index, clipped to Ng either side."""
+    lo = index
+    while lo > max(0, index - ng) and metric[lo - 1] >= level:
+        lo -= 1
+    hi = index
+    while hi < min(metric.size - 1, index + ng) and metric[hi + 1] >= level:
+        hi += 1
+    return lo + (hi - lo) // 2
+
+
 def acquire(r, settings):
     """Earliest confirmed pair: (sample index, mode, guard, centre, frac).
 
@@ -134,6 +145,7 @@ def acquire(r, settings):
             seg = metric[b * period:(b + 1) * period]
             peak = int(np.argmax(seg))
             events.append(((b + 1) * period, mode, guard, b, peak, float(seg[peak])))
+        metrics[(mode, guard)] += (ng,)
     events.sort()
 
     last = {}
@@ -147,16 +159,23 @@ def acquire(r, settings):
         last[pair] = value
         if pair in done:
             continue
-        p, metric, period = metrics[pair]
-        ng = ofdm.guard_len(mode, guard)
+        p, metric, period, ng = metrics[pair]
         good = value >= max(settings.floor, settings.acq_factor * largest)
         previous = history[pair]
         if previous and good and previous[-1][2]:
-            move = (peak - previous[-1][0] + period // 2) % period - period // 2
+            # The streak follows the pulse centre, not the highest sample,
+            # because a wrong guard of the right mode has a plateau whose
+            # highest sample can stay put while the plateau moves.
+            level = settings.acq_factor * previous[-1][1]
+            move = (pulse_centre(metric, b * period + peak, level, ng) - b * period
+                    - previous[-1][4] + period // 2) % period - period // 2
             run[pair] = run[pair] + 1 if abs(move) <= max(2, ng // 4) else 0
         elif not good:
             run[pair] = 0
-        previous.append((peak, value, good, b))
+        level = settings.acq_factor * previous[-1][1] if previous else None
+        centre_now = peak if level is None else \
+            pulse_centre(metric, b * period + peak, level, ng) - b * period
+        previous.append((peak, value, good, b, centre_now))
         if run[pair] + 1 >= settings.confirm:
             recent = previous[-settings.confirm:]
             score = np.mean([h[1] for h in recent])
@@ -171,7 +190,7 @@ def acquire(r, settings):
     count = min(len(recent), 1 << settings.average)
     centres = []
     corr = 0j
-    for peak, value, _, b in recent[-count:]:
+    for peak, value, _, b, _ in recent[-count:]:
         index = b * period + peak
         lo = index
         while lo > 0 and metric[lo - 1] >= 0.5 * value:
