@@ -351,10 +351,13 @@ Weaknesses
   below that is followed by the filter gain. The P - 1 symbols whose store
   spans a channel step are equalized with pilots of both channels, in design
   and model alike, and they carry no flag when jcs_loop reports no jump
-  (-3.0 to 0.4 dB MER in eq_channel_step, top_shift_commit and
-  top_cross_d_skip). Over their runs top_shift_commit, top_cross_d_skip and
+  (-3.1 to 0.4 dB MER in eq_channel_step, top_shift_commit, top_cross_s_skip
+  and top_cross_d_skip). Over their runs top_shift_commit, top_cross_d_skip and
   top_cross_d_repeat give 7.46, 6.86 and 6.90 dB, equal to the model, where
-  the perfect receiver gives 26.73 to 30.16 dB (this tree). Removing a
+  the perfect receiver gives 26.73 to 30.16 dB (this tree). top_cross_s_skip
+  and top_cross_s_repeat give 6.94 and 6.98 dB against 6.96 dB for the model
+  and 26.84 dB for the perfect receiver (make run-top_cross_s_skip,
+  run-top_cross_s_repeat, this tree). Removing a
   phase slope as well as the common phase would also keep timing wander out
   of the residual.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
