@@ -151,6 +151,7 @@ def acquire(r, settings):
     last = {}
     history = {pair: [] for pair in PAIRS}
     run = {pair: 0 for pair in PAIRS}
+    first_centre = {}
     candidates = []
     done = set()
     for time, mode, guard, b, peak, value in events:
@@ -162,19 +163,22 @@ def acquire(r, settings):
         p, metric, period, ng = metrics[pair]
         good = value >= max(settings.floor, settings.acq_factor * largest)
         previous = history[pair]
-        if previous and good and previous[-1][2]:
-            # The streak follows the pulse centre, not the highest sample,
-            # because a wrong guard of the right mode has a plateau whose
-            # highest sample can stay put while the plateau moves.
+
+        # The streak follows the pulse centre, not the highest sample, because
+        # a wrong guard of the right mode has a plateau whose highest sample
+        # can stay put while the plateau moves. The projection steps from the
+        # pulse centre of the first peak of the streak.
+        centre_now = peak
+        if previous:
             level = settings.acq_factor * previous[-1][1]
-            move = (pulse_centre(metric, b * period + peak, level, ng) - b * period
-                    - previous[-1][4] + period // 2) % period - period // 2
+            centre_now = pulse_centre(metric, b * period + peak, level, ng) - b * period
+        if previous and good and previous[-1][2]:
+            move = (centre_now - first_centre[pair] + period // 2) % period - period // 2
             run[pair] = run[pair] + 1 if abs(move) <= max(2, ng // 4) else 0
         elif not good:
             run[pair] = 0
-        level = settings.acq_factor * previous[-1][1] if previous else None
-        centre_now = peak if level is None else \
-            pulse_centre(metric, b * period + peak, level, ng) - b * period
+        if good and run[pair] == 0:
+            first_centre[pair] = centre_now
         previous.append((peak, value, good, b, centre_now))
         if run[pair] + 1 >= settings.confirm:
             recent = previous[-settings.confirm:]
