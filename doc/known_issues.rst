@@ -155,7 +155,12 @@ Weaknesses
 - The model's acquisition takes the specification's threshold rule (half the
   largest last peak of all pairs) but places the first window from the
   half-height centres of the confirming pulses, not from the averaged apex
-  positions, and its streak rule compares peaks only within each pair.
+  positions, and its streak rule compares peaks only within each pair. It
+  takes one peak per period-long block of the metric rather than running the
+  tracker sample by sample, so pulse centres that wander by about Ng/4 around
+  a two-path pulse can delay its confirmation. In top_echo_m1g32 the model
+  confirms three symbols after the design and locks at ADC sample 302,033
+  against 251,353 (make run-top_echo_m1g32, this tree).
 - The model turns stored pilots and the previous continual pilots by the
   movement of A + r, where the design adds the drift W(n) of jcs_pilot, so a
   drift carried by phase steps rather than by the Farrow rate is turned in
