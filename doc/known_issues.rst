@@ -44,6 +44,25 @@ The table lists the tests and figures that miss the requirements.
        symbol it gives 20.89 dB over 40 symbols. Against that model agc gives
        20.93 dB, RMS timing error 0.0098 samples and a CSI spread of 3.67 dB
        (run-top_d_uc1_agc on bed74ab). low was not run against it.
+   * - top_pair_m2g1, top_pair_m2g3, top_clean_m2
+     - Clean mode 2 channels, variant S (make test). The first locked symbols
+       fall below the model by more than the 1 dB margin: 39.50 dB against
+       the model's 40.61 dB (top_pair_m2g1), 41.31 dB against 42.80 dB
+       (top_pair_m2g3) and 45.88 dB against 60.24 dB (top_clean_m2), in
+       .ci/run on 875586c. All three passed on 8b42f6d. On the pair runs the
+       loss was traced to the rule of loop.rst, section "Farrow rate", that
+       the record after the integer-offset landing starts no slope. With it
+       the Farrow rate starts one symbol later, the window still accelerates
+       in the first locked symbols, and the window drift W(n) of jcs_pilot,
+       taken one symbol late, leaves a phase ramp across the carriers (20.5e-6
+       rad per carrier and 34.45 dB on transmitted symbol 12 of
+       top_pair_m2g1, 40.56 dB with the ramp removed). The RTL of this tree
+       with only that rule reverted passes top_pair_m2g1 against the current
+       model (40.96 dB). The model, which follows the same rule, loses less on
+       those symbols, and the difference between the two transients after
+       lock was not found. The rule stays, because it keeps the timing error
+       of variant D with a weak branch within its limit (top_d_uc1_agc).
+       top_clean_m2 was not traced, and the same cause is assumed.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard

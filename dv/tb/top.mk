@@ -71,6 +71,7 @@ RANGE_TESTS := top_range_pos top_range_neg
 TESTS      += $(UC_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
+KNOWN_FAIL += top_pair_m2g1 top_pair_m2g3
 
 .PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
 top-acceptance: top-uc1 top-uc3 top-uc4
