@@ -623,6 +623,12 @@ run-top_pair_m3g0 43.27 dB 40.69 dB 56.35 dB  44.4, 43.3 dB
 run-top_clean_m2  51.99 dB 50.03 dB 59.35 dB  53.5, 55.3 dB
 ================= ======== ======== ========= ================
 
+The figures were taken before the model added the window drift W(n) and before
+the slope rule of loop.rst, section "Farrow rate". In .ci/run on 875586c
+run-top_clean_m2 gives 45.88 dB against the model's 60.24 dB and fails its 1
+dB margin (known_issues.rst). run-top_clean_m1 and run-top_clean_m3 give 59.30
+and 52.87 dB against the model's 51.99 and 43.65 dB in the same run.
+
 The floor lies ahead of the FFT. The transform adds noise 77 to 80 dB below
 the signal (fft.rst, section "Accuracy"). The timing and carrier errors of
 the unit equal the model's estimators applied to the design's own FFT output
