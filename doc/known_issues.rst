@@ -112,13 +112,11 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage costs about 43 CPU-minutes on 7a6f355, against the 15
-  minutes meant for CI on two cores: about 19 for the simulator builds (12
-  for the unit testbenches, 6.8 for the top-level testbench of both
-  variants) and 25 for the runs, of which the ten top-level tests take 23.
-  The figures were taken from its builds and runs in batches, not from one
-  run of the target from start to end (verification.rst, section
-  "Coverage").
+- make coverage takes 38 CPU-minutes (12.5 minutes on six cores, run from
+  start to end on 875586c), most of it in the simulator builds with coverage
+  counters and the ten top-level runs. On two cores it would take CI past its
+  time limit, so .ci/run makes it only on a machine with four or more cores
+  and prints that it was not run otherwise.
 - The top-level set of make coverage leaves 38 of the 73 cover points of the
   test plan unreached, each waived with its reason in
   dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,

@@ -469,16 +469,10 @@ jcs_top_cover     jcs_ofdm         TREADY stalls of 1, 2 to 63, 64 to 101,376
 Results
 -------
 
-The figures below were measured on the RTL of 7a6f355, before the last
-changes of jcs_pilot and jcs_loop, with the builds and the rules run-<test>
-of make coverage (COV_RUN set), on a machine shared at a load average of 25
-to 40. The tests ran in batches with two jobs, every unit test
-of make test included, and the counts of the tests of COV_UNIT_TESTS and
-COV_TOP_TESTS were then merged and reported by the commands of make coverage.
-make coverage itself was not run from start to end. The unit tests left out
-of COV_UNIT_TESTS reach no line or branch that the set does not reach. The
-variant D testbench was built again after the cover points of each branch
-were written out, and its four tests ran on that build.
+The figures below were measured by make coverage, run from start to end on a
+clean clone of 875586c with six jobs (12.5 minutes, 38 CPU-minutes). The unit
+tests left out of COV_UNIT_TESTS reach no line or branch that the set does
+not reach (measured on 7a6f355).
 
 The table gives the figures of each unit.
 
@@ -488,15 +482,15 @@ Unit        Lines (%)    Branches (%)   Waived
 jcs_ddc     96.2         95.8           0
 jcs_acq     97.4         97.2           36
 jcs_fft     98.4         97.8           0
-jcs_pilot   98.4         98.0           0
+jcs_pilot   98.5         98.3           0
 jcs_loop    92.7         93.0           0
-jcs_eq      96.2         94.3           0
+jcs_eq      95.4         93.2           0
 jcs_csr     100.0        100.0          0
 common      100.0        100.0          0
 =========== ============ ============== ========
 
 Every unit meets 90 % of its lines and branches. The lowest are jcs_loop
-(92.7 % of lines, 93.0 % of branches) and jcs_eq (94.3 % of branches). Most of
+(92.7 % of lines, 93.0 % of branches) and jcs_eq (93.2 % of branches). Most of
 the lines left in jcs_loop are in jcs_loop_calc and most of those in jcs_eq
 in its top module, the noise unit and the combiner. Note that Verilator
 5.052 never counts a return statement inside a branch of a function, so the
@@ -558,16 +552,17 @@ two (the rejoin and CORDIC testbenches) are not in the set and two (jcs_csr
 and jcs_ddc) were built earlier and not measured. Every unit test of make
 test but acq_rejoin took 8.3 CPU-minutes in the same batches. The top-level
 runs take from 46 CPU-seconds (a use case 3 trial) to 207 (top_d_uc2), and
-the four variant D runs take 12 of the 23 minutes. The target is meant to fit in about 15
-minutes on two cores, which this set misses (see Known issues).
+the four variant D runs take 12 of the 23 minutes. These parts were measured
+in batches on 7a6f355, before the top-level simulators were built with -O3
+and link-time optimization. The whole target took 38 CPU-minutes on
+875586c, too long for CI on two cores (see Known issues).
 
 Not run
 =======
 
-SymbiYosys proofs of units other than jcs_csr, layout (make pnr) and
-gate-level simulation of a synthesized netlist were not run for this release.
-make coverage runs outside the CI command because of its wall time. The full
-acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs, one
+Layout was run for jcs_loop alone, and the synthesized netlist has run only
+the reset test of make gate-reset (implementation.rst). make coverage runs in
+CI only on a machine with four or more cores. The full acceptance runs of use cases 1, 3 and 4 run in make test as parallel jobs, one
 process per trial (acceptance.rst), and use case 2 runs as top_uc2 and
 top_d_uc2. Their misses are known failures and stand in the known-issues
 list.

@@ -74,19 +74,20 @@ one source tree through the parameter BRANCHES of the top level jcs_ofdm.
 ## Build and test
 
 The test command is `make lint elab test formal mutants`, which .ci/run calls
-after installing the Python packages. It needs Verilator 5.052, slang, Yosys
-with read_slang, SymbiYosys, GNU make, g++ and Python 3.11 with NumPy and
-SciPy.
+after installing the Python packages and ccache. On a machine with four or
+more cores .ci/run then runs `make coverage`. It needs Verilator 5.052, slang,
+Yosys with read_slang, SymbiYosys, GNU make, g++ and Python 3.11 with NumPy
+and SciPy.
 
 | Target | What it does |
 | --- | --- |
 | make lint | Verilator -Wall and slang on both variants; waivers in rtl/lint with their reasons |
 | make elab | Yosys read_slang on both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test | every unit test, the use-case figures at full size and every other top-level feature at a short size, as parallel fixed-seed jobs; prints `N passed, N failed` |
-| make acceptance | the corner set, the echo-delay sweep and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
-| make formal | SymbiYosys proofs of eight properties: the commit sequencer and table engine of jcs_csr, the Farrow advance of jcs_ddc, the window spacing of jcs_acq, the collector accounting of jcs_fft, the carrier order of jcs_pilot, the actuator rule of jcs_loop and the output stream and accounting of jcs_eq (doc/verification.rst) |
+| make acceptance | the corner set, the echo-delay sweep, the variant D acquisition sets and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
+| make formal | SymbiYosys proofs of nine properties: the commit sequencer and table engine of jcs_csr, the Farrow advance of jcs_ddc, the window spacing of jcs_acq, the collector accounting and the whole-unit accounting of jcs_fft, the carrier order of jcs_pilot, the actuator rule of jcs_loop and the output stream and accounting of jcs_eq (doc/verification.rst) |
 | make mutants | the mutant table's faults, each on a copy, against its unit's tests |
-| make coverage | line, branch and cover-point coverage per unit against 90%, unit tests and a short top-level set (outside CI, not run to its end on this tree) |
+| make coverage | line, branch and cover-point coverage per unit against 90%, from the unit tests and ten top-level runs (in CI on four or more cores) |
 | make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
 | make ram-map | macro tiling test of the RAM wrapper |
 | make pnr UNIT=jcs_loop | the OpenROAD flow of one unit through routing, timed at both corners and checked by scripts/pnr_check (outside CI) |
@@ -106,93 +107,69 @@ top_shift_commit, top_cross_s_skip, top_cross_s_repeat, top_echo_m1g32,
 top_stream, top_d_hold_m1, top_d_branch_drop).
 
 make acceptance runs what CI leaves out: the synchronization corner set and
-the echo-delay sweep (dv/tb/top_corner.mk), the variant D use case 1 runs at
--20 ppm and with a weak or noise-only second branch, the branch events and
-reset test on the other branch or variant, top_range_neg, top_cross_d_skip,
-top_cross_d_repeat and top_d_hold_m3. Both targets write their results to the
-same folder, and a test of the known-issues list fails without failing the
-target. CI runs neither make acceptance nor make coverage, make synth, make
-pnr or make model.
+the echo-delay sweep (dv/tb/top_corner.mk), the variant D acquisition sets,
+the variant D use case 1 runs at -20 ppm and with a weak or noise-only second
+branch, the branch events and reset test on the other branch or variant,
+top_range_neg, top_cross_d_skip, top_cross_d_repeat and top_d_hold_m3. Both
+targets write their results to the same folder, and a test of the
+known-issues list fails without failing the target. CI runs neither make
+acceptance nor make synth, make pnr or make model.
 
-CI must finish within 75 minutes on two cores with JOBS=2. The simulators
-are built for that: every build compiles Verilator's run-time library at -O2
-and through ccache (installed by .ci/run), so the library is compiled once
-for all 16 simulators and the mutant copies. The two top-level simulators
-are built with Verilator's -O3 and link-time optimization, which inlines the
-library's assertion-control and scheduler calls. Their build takes 299
-CPU-seconds for both, against 392 before, and a top-level run takes 15% to
-22% less CPU than before (uc3_m1g0_0 11.5 against 14.1 CPU-seconds,
-uc3_m3g0_0 64 against 83, d_mrc 41 against 49, each pair run at the same
-time) with the same window, timing and stream dumps byte for byte.
-top_uc1_pos prints the same figures as before (20.85 dB, RMS timing error
-0.0096 samples). make test starts its
-longest runs first. make formal runs its proofs JOBS at a time. make
-mutants builds each mutant's unit at -O1, and takes the unmutated results
-from make test when no tracked file changed after them.
+Every simulator build compiles Verilator's run-time library at -O2 through
+ccache, and the two top-level simulators are built with Verilator's -O3 and
+link-time optimization, which cuts the CPU time of a top-level run by 15% to
+22% with the same window, timing and stream dumps. make test starts its
+longest runs first, make formal runs its proofs JOBS at a time, and make
+mutants builds each mutant's unit at -O1 and takes the unmutated results from
+make test when no tracked file changed after them.
 
-The CPU time of each part is listed below. The machine was shared, at a load
-of 20 to 45, while they were measured. Repeated runs of one binary varied by
-up to 35%, so each speed-up was measured on runs made at the same time.
+CI must finish within 75 minutes on two cores with JOBS=2. The table gives
+the runs of .ci/run made on commit 875586c from a clean clone with an empty
+HOME, each pinned to its own cores with taskset while the other ran beside it.
+In the six-core run make test failed on five tests, since fixed in the model or
+listed as known issues, so its make formal, make mutants and make coverage
+were run after it on the same clone.
 
-| Part | CPU-minutes | Source |
-| --- | --- | --- |
-| make lint elab | 0.4 | measured on this tree |
-| 16 simulator builds | 11 (was 16.5) | each build measured on this tree, the units with the cached library estimated |
-| make test, unit tests | 12 | eight-core run of cb812f1 |
-| make test, 72 use case 3 trials | 59 (was 69) | eight-core run of cb812f1, simulator part scaled by 0.83, less the model, which the trials no longer run (0.8 to 1.2 CPU-seconds per trial on this tree) |
-| make test, use cases 1, 2, 4 and the variant D combining runs | 37 (was 43) | the same |
-| make test, other top-level runs | 38 (was 46) | the same, with top_dr2 and top_d_drop_b1 scaled by their short and full runs on this tree (47 against 63 and 57 against 78 CPU-seconds) |
-| make formal | 3.5 | make formal JOBS=2 on this tree |
-| make mutants | about 20 (was 52) | the 14 mutants of jcs_ddc, jcs_csr and jcs_eq run on this tree (6.4), the rest estimated from their tests, with M33 killed by the first test of jcs_acq |
+| Run | Cores | Wall time | CPU time |
+| --- | --- | --- | --- |
+| lint, elab and make test | 6 | 30.7 minutes | 125 CPU-minutes |
+| make formal and make mutants | 6 | 6.0 minutes | 14.5 CPU-minutes |
+| make coverage | 6 | 12.5 minutes | 38 CPU-minutes |
+| .ci/run, JOBS=2 | 2 | TWO_CORE | not measured |
 
-The sum is about 181 CPU-minutes, so .ci/run on two cores is estimated at
-about 90 minutes. The longest single runs (top_d_uc1_pos 9 CPU-minutes, the
-csr_tables proof 3) start early or beside other work. The estimate misses the
-limit by about 15 minutes. The use-case figures, the unit tests, the builds,
-lint, elaboration and the proofs take about 123 CPU-minutes, so CI fits only
-if the other top-level runs and make mutants together take about 22
-CPU-minutes instead of 58. Most of the other top-level runs need their whole
-file: the model locks near the end of the mode 3 pair files and of the skip
-and repeat files, top_range_pos measures ten symbols after a step at symbol
-26, top_reset_ports fits three acquisitions, and top_refuse has no count of
-its six refusals that would catch a run ended before them. make coverage is
-left out of CI because it builds every simulator again with coverage
-counters, and its unit phase alone took 20 CPU-minutes. On eight cores,
-.ci/run on a clean clone of cb812f1 with an empty HOME took 36 minutes and
-181 CPU-minutes up to the end of make test (measured). No two-core run was
-made on this tree, because the load of the machine never fell below 20.
-
+TWO_CORE_TEXT
 ## Measured results
 
-The table gives the figures measured on this tree or on the commit named in
-doc/acceptance.rst, each with the make target that measured it. A figure that
-was measured before the last change of the units it depends on says so.
+The table gives the figures measured on this tree, each with the make target
+that measured it. "CI run" is the six-core .ci/run on 875586c, whose RTL is
+that of this tree. A figure taken on another commit names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0096 / 0.0074 samples | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.85 / 20.87 dB against the model's 20.85 / 20.85 dB and the perfect receiver's 20.96 / 20.94 dB | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, variant D, +20 ppm | as variant S | 25.14 dB against the model's 25.04 and the ideal maximal-ratio receiver's 25.32 dB, RMS 0.0084 samples; CSI spread 1.37 dB against 1 dB (missed) | run-top_d_uc1_pos |
-| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as variant S | 20.11 / 20.20 dB against the ideal receiver's 21.05 dB, RMS timing error 0.0871 / 0.0867 samples (missed), before the lock changes | run-top_d_uc1_low, run-top_d_uc1_agc |
-| Use case 1, variant D, one branch at noise only | as variant S | branch 1: 21.82 dB, model 21.78, ideal 21.84, RMS 0.0089 samples; branch 0: 20.39 dB, model 20.38, ideal 20.43 | run-top_d_quiet_b1, run-top_d_quiet_b0 |
-| Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample | run-top_uc2, run-top_d_uc2 |
-| Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 14.1 symbols, 21.75 dB after the change against the perfect receiver's 21.79 dB | run-top_uc2_guard |
-| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%), right pair in all, LOCKED after 7.22 to 11.55 symbols (median 9.57); m1g1_1 after 14.37 | run-top_uc3 |
-| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25% | pass, with the flag rule of doc/stream.rst | run-top_uc4 |
-| Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside | run-top_echo_m1g32_weak |
-| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 54.81 / 51.99 / 54.57 dB against the model's 43.15 / 50.03 / 46.33 dB | run-top_clean_m1, _m2, _m3 |
-| Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth | run-top_cross_s_skip, run-top_cross_s_repeat |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 8 of 12 / 0 of 12, right pair in all (missed) | run-top_d_acq, run-top_d_acq_quiet |
-| jcs_acq, variant D with one branch at noise only, 72 trials | right pair | 71 of 72 within 6 symbols | acq-sweep-d |
+| Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0104 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.85 / 20.88 dB against the model's 20.87 / 20.88 dB and the perfect receiver's 20.96 / 20.94 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 25.11 dB against the model's 25.09 and the ideal maximal-ratio receiver's 25.32 dB, RMS 0.0094 samples, CSI spread 0.11 dB (CI run) | run-top_d_uc1_pos |
+| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | D_WEAK | run-top_d_uc1_low, run-top_d_uc1_agc |
+| Use case 1, variant D, one branch at noise only | as above | branch 1: 21.80 dB, model 21.79, ideal 21.84 (CI run); branch 0: 20.27 dB, model 20.28, ideal 20.33 (d7b8257) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
+| Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
+| Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.72 dB against the perfect receiver's 21.76 dB (CI run) | run-top_uc2_guard |
+| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
+| Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25% | pass, with the flag rule of doc/stream.rst (CI run) | run-top_uc4 |
+| Guard centering from both branches (DR-18) | every locked window in the ISI-free region of both branches | pass, 25.32 dB against the perfect receiver's 25.49 dB (CI run) | run-top_d_dr18 |
+| Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
+| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 59.30 / 45.88 / 52.87 dB against the model's 51.99 / 60.24 / 43.65 dB, mode 2 missed (CI run) | run-top_clean_m1, _m2, _m3 |
+| Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
+| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | DRIFT | run-top_c_drift_steps |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | D_ACQ | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
-| Proofs | closed | eight proofs, all unbounded, 6.6 minutes on eight cores on 5f732f8; the whole jcs_fft accounting did not close and is not in make formal | formal |
-| Line / branch coverage, lowest unit (unit tests only) | 90% | 93.8% (jcs_loop) / 92.6% (jcs_eq); top-level phase and 22 of 68 cover points not measured | coverage |
-| Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived, 8 minutes on eight cores on b1edcf4 | mutants |
+| Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 220 s | formal |
+| Line / branch coverage, lowest unit | 90% | 92.7% lines and 93.0% branches (jcs_loop), every unit at 90% or more; 35 of 73 test-plan cover points, the 38 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
+| Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived (CI run) | mutants |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
-| Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | none finished; jcs_loop (8b42f6d) still in detailed routing at 22:07 UTC (iteration 2, 391 violations open, 596 after iteration 1), +399.6 ps setup (WC) and -0.2 ps hold (BC) after global routing; jcs_csr, jcs_fft and jcs_ddc not started (one layout at a time); jcs_acq, jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s, pnr-sta |
+| Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | jcs_loop (8b42f6d): 23,931 of 23,931 nets routed, 0 DRC violations, setup +368.1 / +1,104.0 ps and hold +76.2 / +33.3 ps at WC / BC; jcs_csr, jcs_fft and jcs_ddc not laid out; jcs_acq, jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s |
 | Netlist from X in Icarus, control outputs after reset | all known | all six known in every one of 2,104 cycles, netlist of e705e99 | gate-reset |
-| Netlist in the top-level testbench | passes | no verdict (failed): flattening passes on e705e99, the C++ compile of the simulator had finished none of its eight units at 22:00 UTC | gate-top |
+| Netlist in the top-level testbench | passes | no verdict (failed): flattening passes on e705e99, the C++ compile of the simulator did not finish | gate-top |
 
 The synthesis figures are taken with ideal clocks and no wires.
 doc/implementation.rst gives the figures per unit, and doc/acceptance.rst the
@@ -202,19 +179,19 @@ use-case runs in detail.
 
 The known-issues list is doc/known_issues.rst. This tree is not release 1.0.
 A release needs every unit laid out with no negative slack, the netlist
-through the top-level test, guard centering from both branches of variant D
-and a CI run shown within its limit on two cores, and none of these is done.
-In short:
+through the top-level test and a CI run within its limit on two cores, and
+none of these is done. In short:
 
-- Variant D acquisition with one branch at noise only locks late or not at
-  all, and four of the twelve variant D acquisition trials lock after 12
-  symbols.
-- Guard centering of variant D uses the primary branch's delay profile alone,
-  so a strong echo on the other branch can leave the shared window outside
-  that branch's ISI-free region (top_d_dr18).
-- Variant D with a branch 20 dB below the other misses the use case 1 timing
-  error, and the CSI of three variant D runs leaves the model by more than
-  1 dB RMS since LOCKED comes earlier.
-- No unit layout finished, the netlist has not passed the top-level test,
-  and make coverage did not run to its end on this tree.
-- CI is not shown to finish within 75 minutes on two cores.
+- Only jcs_loop is laid out. jcs_acq, jcs_pilot and jcs_eq are above the size
+  that the flow lays out in 24 GiB, and jcs_csr, jcs_fft and jcs_ddc were not
+  started. The netlist has not passed the top-level test.
+- CI does not fit 75 minutes on two cores (table above).
+- The clean mode 2 runs (top_pair_m2g1, top_pair_m2g3, top_clean_m2) fall
+  below the model on their first locked symbols since the Farrow-rate slope
+  rule after the integer landing.
+- In variant D one mode 1 trial of each acquisition set locks after 12
+  symbols, and the CSI of the weak-branch use case 1 runs leaves the model by
+  more than 1 dB RMS.
+- The symbols whose pilot store spans a step of the channel are equalized
+  with pilots of both channels and come out near 0 dB, unflagged, in design
+  and model alike.
