@@ -17,10 +17,11 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_d_uc1_low
-     - top_d_uc1_agc passes on 497bc8c (20.93 dB against the model's 16.58
+   * - top_d_uc1_low, top_d_uc1_agc
+     - top_d_uc1_agc passed on 497bc8c (20.93 dB against the model's 16.58
        dB and 21.05 dB for the ideal receiver, 0.0098 samples RMS, CSI
-       spread 0.85 dB) and left this list. Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
+       spread 0.85 dB), before the outlier rule of jcs_eq, and failed the CSI
+       comparison on bed74ab (below), so it stays on this list. Use case 1 in variant D with branch 1 20 dB below branch 0, on the same
        noise floor (low) or brought to full scale by its own gain control
        (agc). Since the record after the integer-offset landing starts no
        slope of the Farrow rate (loop.rst, section "Farrow rate"), the RMS
