@@ -149,7 +149,7 @@ that of this tree. A figure taken on another commit names it.
 | Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0104 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.85 / 20.88 dB against the model's 20.87 / 20.88 dB and the perfect receiver's 20.96 / 20.94 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 25.11 dB against the model's 25.09 and the ideal maximal-ratio receiver's 25.32 dB, RMS 0.0094 samples, CSI spread 0.11 dB (CI run) | run-top_d_uc1_pos |
-| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | D_WEAK | run-top_d_uc1_low, run-top_d_uc1_agc |
+| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0092 / 0.0098 samples, 20.95 dB against the ideal receiver's 21.05 dB (5e8230c); CSI against the model 1.92 / 2.01 dB RMS (5e8230c) and 3.67 dB in agc (bed74ab), missed | run-top_d_uc1_low, run-top_d_uc1_agc |
 | Use case 1, variant D, one branch at noise only | as above | branch 1: 21.80 dB, model 21.79, ideal 21.84 (CI run); branch 0: 20.27 dB, model 20.28, ideal 20.33 (d7b8257) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
 | Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
 | Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.72 dB against the perfect receiver's 21.76 dB (CI run) | run-top_uc2_guard |
@@ -159,8 +159,8 @@ that of this tree. A figure taken on another commit names it.
 | Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
 | Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 59.30 / 45.88 / 52.87 dB against the model's 51.99 / 60.24 / 43.65 dB, mode 2 missed (CI run) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
-| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | DRIFT | run-top_c_drift_steps |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | D_ACQ | run-top_d_acq, run-top_d_acq_quiet |
+| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.92 dB against 23.22 dB (e705e99) | run-top_c_drift_steps |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 1972f2e), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 220 s | formal |
 | Line / branch coverage, lowest unit | 90% | 92.7% lines and 93.0% branches (jcs_loop), every unit at 90% or more; 35 of 73 test-plan cover points, the 38 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
