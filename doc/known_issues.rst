@@ -88,11 +88,12 @@ The table lists the tests and figures that miss the requirements.
 Features not yet built or not tested
 ====================================
 
-- CI is not shown to finish within 75 minutes on two cores. Estimated from
-  the CPU time of its parts (README, section "Build and test"), .ci/run
-  needs about 186 CPU-minutes, or about 95 minutes on two cores, on this
-  tree. The use-case figures at full size take about 96 of them and the
-  other top-level runs 39. No two-core run was made on this tree.
+- CI does not finish within 75 minutes on two cores. .ci/run on 875586c with
+  JOBS=2, pinned to two cores, took 77.9 minutes for lint, elaboration and
+  make test and 8.9 minutes for make formal and make mutants, about 87 in all
+  without make coverage (README, section "Build and test"). The use-case
+  figures at full size take most of make test, the 72 use case 3 trials
+  about 50 CPU-minutes of its 142.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample

@@ -135,9 +135,14 @@ were run after it on the same clone.
 | lint, elab and make test | 6 | 30.7 minutes | 125 CPU-minutes |
 | make formal and make mutants | 6 | 6.0 minutes | 14.5 CPU-minutes |
 | make coverage | 6 | 12.5 minutes | 38 CPU-minutes |
-| .ci/run, JOBS=2 | 2 | TWO_CORE | not measured |
+| lint, elab and make test, JOBS=2 | 2 | 77.9 minutes | 142 CPU-minutes |
+| make formal and make mutants, JOBS=2 | 2 | 8.9 minutes | 14.5 CPU-minutes |
 
-TWO_CORE_TEXT
+On two cores .ci/run therefore takes about 87 minutes without make coverage,
+which it leaves out there, and misses the 75-minute limit. The use-case
+figures at full size take most of make test: the 72 use case 3 trials alone
+take about 50 CPU-minutes. On the final commit of this tree .ci/run passed
+on six cores with make test at 154 passed and none failed.
 ## Measured results
 
 The table gives the figures measured on this tree, each with the make target
