@@ -125,10 +125,11 @@ make test when no tracked file changed after them.
 
 CI must finish within 75 minutes on two cores with JOBS=2. The table gives
 the runs of .ci/run made on commit 875586c from a clean clone with an empty
-HOME, each pinned to its own cores with taskset while the other ran beside it.
-In the six-core run make test failed on five tests, since fixed in the model or
-listed as known issues, so its make formal, make mutants and make coverage
-were run after it on the same clone.
+HOME, each pinned to its own cores with taskset. The two-core run had its
+cores to itself, while the six-core run shared its cores with a layout and a
+make acceptance run. In both runs make test failed on five tests, since fixed
+in the model or listed as known issues, so make formal, make mutants and, on
+six cores, make coverage were run after it on the same clone.
 
 | Run | Cores | Wall time | CPU time |
 | --- | --- | --- | --- |
@@ -141,8 +142,10 @@ were run after it on the same clone.
 On two cores .ci/run therefore takes about 87 minutes without make coverage,
 which it leaves out there, and misses the 75-minute limit. The use-case
 figures at full size take most of make test: the 72 use case 3 trials alone
-take about 50 CPU-minutes. On the final commit of this tree .ci/run passed
-on six cores with make test at 154 passed and none failed.
+take about 50 CPU-minutes. On the final commit of this tree (ea0d25d and
+later documents) .ci/run on six cores passed make test with 154 passed and
+none failed, make formal and make mutants.
+
 ## Measured results
 
 The table gives the figures measured on this tree, each with the make target
