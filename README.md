@@ -143,8 +143,9 @@ On two cores .ci/run therefore takes about 87 minutes without make coverage,
 which it leaves out there, and misses the 75-minute limit. The use-case
 figures at full size take most of make test: the 72 use case 3 trials alone
 take about 50 CPU-minutes. On the final commit of this tree (ea0d25d and
-later documents) .ci/run on six cores passed make test with 154 passed and
-none failed, make formal and make mutants.
+later documents) .ci/run on six cores passed from start to end in 50.2
+minutes, make test with 154 passed and none failed, make formal, make
+mutants and make coverage.
 
 ## Measured results
 
