@@ -140,88 +140,197 @@ module jcs_eq_noise
 
   assign old_distance = (HEXP_W + 1)'(pair_old_exponent) - (HEXP_W + 1)'(pair_new_exponent);
 
-  logic [6:1] acc_valid;
-  logic [BRANCH_W-1:0] acc_branch[6:1];
-  logic [HEXP_W-1:0] acc_exponent[6:1];
+  // ---------------------------------------------------------------------------
+  // Pilot terms, three product phases per pilot on three multipliers
+  // ---------------------------------------------------------------------------
+  typedef logic signed [OLD_W-1:0] factor_t;
+
+  typedef struct packed {
+    logic [BRANCH_W-1:0]     branch;
+    logic [HEXP_W-1:0]       exponent;
+    logic signed [HM_W-1:0]  new_i;
+    logic signed [HM_W-1:0]  new_q;
+    logic signed [OLD_W-1:0] old_i;
+    logic signed [OLD_W-1:0] old_q;
+  } pair_t;
+
+  typedef enum logic [1:0] {
+    PHASE_SQUARE,
+    PHASE_REAL,
+    PHASE_IMAG
+  } phase_e;
+
+  // Stage 1, aligned pair
+  logic  s1_valid;
+  pair_t s1_pair;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      acc_valid <= '0;
+      s1_valid <= 1'b0;
     end else begin
-      acc_valid <= {acc_valid[5:1], pair_valid};
+      s1_valid <= pair_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    acc_branch[1]   <= pair_branch;
-    acc_exponent[1] <= pair_new_exponent;
-    for (int s = 2; s <= 6; s++) begin
-      acc_branch[s]   <= acc_branch[s-1];
-      acc_exponent[s] <= acc_exponent[s-1];
+    s1_pair <= '{
+        branch: pair_branch,
+        exponent: pair_new_exponent,
+        new_i: pair_new_i,
+        new_q: pair_new_q,
+        old_i: align_old(pair_old_i, old_distance),
+        old_q: align_old(pair_old_q, old_distance)
+    };
+  end
+
+  // Operands of the weight update
+  logic    operand_load;
+  factor_t operand_a;
+  factor_t operand_b;
+
+  // Pilot in work and one held behind it. Variant D brings the pilots of both
+  // branches of a carrier back to back, and the next pilot follows at least
+  // six beats after the first because the pilot shift is at least 3, so one
+  // held pilot is enough (the bound checker asserts it).
+  logic   work_valid;
+  logic   work_next;
+  pair_t  work;
+  phase_e phase;
+  logic   held_valid;
+  pair_t  held;
+
+  assign work_next = !work_valid || (phase == PHASE_IMAG);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      work_valid <= 1'b0;
+      held_valid <= 1'b0;
+      phase      <= PHASE_IMAG;
+    end else if (work_next) begin
+      work_valid <= held_valid || s1_valid;
+      held_valid <= held_valid && s1_valid;
+      phase      <= (held_valid || s1_valid) ? PHASE_SQUARE : PHASE_IMAG;
+    end else begin
+      held_valid <= held_valid || s1_valid;
+      phase      <= phase_e'(phase + 1'b1);
     end
   end
 
-  // Stage 1, aligned pair
-  logic signed [ HM_W-1:0] s1_new_i;
-  logic signed [ HM_W-1:0] s1_new_q;
-  logic signed [OLD_W-1:0] s1_old_i;
-  logic signed [OLD_W-1:0] s1_old_q;
+  always_ff @(posedge clk) begin
+    if (work_next && (held_valid || s1_valid)) begin
+      work <= held_valid ? held : s1_pair;
+    end else if (operand_load) begin
+      work.old_i <= operand_a;
+      work.old_q <= operand_b;
+    end
+    if (s1_valid && (held_valid || !work_next)) begin
+      held <= s1_pair;
+    end
+  end
+
+  // Phase     product 0    product 1    product 2
+  // square    Yi Yi        Yq Yq        Si Si
+  // real      Yi Si        Yq Sq        Sq Sq
+  // imag      Yi Sq        Yq Si        Si Sq
+  // The weight update runs while no pilot is in work, with the phase at imag,
+  // and uses product 2 for its own products with the operands in Si and Sq.
+  factor_t factor_0;
+  factor_t factor_1;
+  factor_t factor_2;
+  factor_t factor_3;
+
+  always_comb begin
+    case (phase)
+      PHASE_SQUARE: begin
+        factor_0 = factor_t'(work.new_i);
+        factor_1 = factor_t'(work.new_q);
+        factor_2 = work.old_i;
+        factor_3 = work.old_i;
+      end
+      PHASE_REAL: begin
+        factor_0 = work.old_i;
+        factor_1 = work.old_q;
+        factor_2 = work.old_q;
+        factor_3 = work.old_q;
+      end
+      default: begin
+        factor_0 = work.old_q;
+        factor_1 = work.old_i;
+        factor_2 = work.old_i;
+        factor_3 = work.old_q;
+      end
+    endcase
+  end
+
+  localparam int PROD_W = HM_W + OLD_W;
+  localparam int SQUARE_W = 2 * OLD_W;
+  localparam int SUM_W = PROD_W + 1;
+  localparam int TERM_W = SQUARE_W + 2;
+
+  logic [5:2] term_valid;
+  logic [BRANCH_W-1:0] term_branch[5:2];
+  logic [HEXP_W-1:0] term_exponent[4:2];
+  phase_e term_phase[4:2];
 
   always_ff @(posedge clk) begin
-    s1_new_i <= pair_new_i;
-    s1_new_q <= pair_new_q;
-    s1_old_i <= align_old(pair_old_i, old_distance);
-    s1_old_q <= align_old(pair_old_q, old_distance);
+    if (!rst_n || flush) begin
+      term_valid <= '0;
+    end else begin
+      term_valid <= {term_valid[4:2], work_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    term_branch[2]   <= work.branch;
+    term_exponent[2] <= work.exponent;
+    term_phase[2]    <= phase;
+    for (int s = 3; s <= 4; s++) begin
+      term_exponent[s] <= term_exponent[s-1];
+      term_phase[s]    <= term_phase[s-1];
+    end
+    for (int s = 3; s <= 5; s++) begin
+      term_branch[s] <= term_branch[s-1];
+    end
   end
 
   // Stage 2, products
-  logic [2*HM_W-1:0] s2_new_ii;
-  logic [2*HM_W-1:0] s2_new_qq;
-  logic [2*OLD_W-1:0] s2_old_ii;
-  logic [2*OLD_W-1:0] s2_old_qq;
-  logic signed [HM_W+OLD_W-1:0] s2_cross_ii;
-  logic signed [HM_W+OLD_W-1:0] s2_cross_qq;
-  logic signed [HM_W+OLD_W-1:0] s2_cross_qi;
-  logic signed [HM_W+OLD_W-1:0] s2_cross_iq;
+  logic signed [  PROD_W-1:0] s2_product_0;
+  logic signed [  PROD_W-1:0] s2_product_1;
+  logic signed [SQUARE_W-1:0] s2_product_2;
 
   always_ff @(posedge clk) begin
-    s2_new_ii   <= (2 * HM_W)'(s1_new_i * s1_new_i);
-    s2_new_qq   <= (2 * HM_W)'(s1_new_q * s1_new_q);
-    s2_old_ii   <= (2 * OLD_W)'(s1_old_i * s1_old_i);
-    s2_old_qq   <= (2 * OLD_W)'(s1_old_q * s1_old_q);
-    s2_cross_ii <= s1_new_i * s1_old_i;
-    s2_cross_qq <= s1_new_q * s1_old_q;
-    s2_cross_qi <= s1_new_q * s1_old_i;
-    s2_cross_iq <= s1_new_i * s1_old_q;
+    s2_product_0 <= work.new_i * factor_0;
+    s2_product_1 <= work.new_q * factor_1;
+    s2_product_2 <= factor_2 * factor_3;
   end
 
-  // Stage 3, |Y|^2, |S|^2 and Y conj(S)
-  localparam int CROSS_W = HM_W + OLD_W + 1;
-  localparam int TOTAL_W = 2 * OLD_W + 2;
-
-  logic        [   2*HM_W:0] s3_new_power;
-  logic        [  2*OLD_W:0] s3_old_power;
-  logic signed [CROSS_W-1:0] s3_cross_re;
-  logic signed [CROSS_W-1:0] s3_cross_im;
+  // Stage 3, product pair and square
+  logic signed [   SUM_W-1:0] s3_pair;
+  logic signed [SQUARE_W-1:0] s3_square;
 
   always_ff @(posedge clk) begin
-    s3_new_power <= (2 * HM_W + 1)'(s2_new_ii) + (2 * HM_W + 1)'(s2_new_qq);
-    s3_old_power <= (2 * OLD_W + 1)'(s2_old_ii) + (2 * OLD_W + 1)'(s2_old_qq);
-    s3_cross_re  <= CROSS_W'(s2_cross_ii) + CROSS_W'(s2_cross_qq);
-    s3_cross_im  <= CROSS_W'(s2_cross_qi) - CROSS_W'(s2_cross_iq);
+    if (term_phase[2] == PHASE_IMAG) begin
+      s3_pair   <= SUM_W'(s2_product_1) - SUM_W'(s2_product_0);
+      s3_square <= '0;
+    end else begin
+      s3_pair   <= SUM_W'(s2_product_0) + SUM_W'(s2_product_1);
+      s3_square <= s2_product_2;
+    end
   end
 
-  // Stage 4, pilot term of T, everything widened to the accumulator
+  // Stage 4, phase term of T, Re C and Im C, widened to the accumulator
   logic        [WIDE_W-1:0] s4_total;
   logic signed [WIDE_W-1:0] s4_cross_re;
   logic signed [WIDE_W-1:0] s4_cross_im;
+  logic signed [TERM_W-1:0] square_pair;
+
+  assign square_pair = (term_phase[3] == PHASE_SQUARE) ? TERM_W'(s3_pair) : '0;
 
   always_ff @(posedge clk) begin
-    s4_total    <= WIDE_W'(TOTAL_W'(s3_new_power) + TOTAL_W'(s3_old_power));
-    s4_cross_re <= WIDE_W'(s3_cross_re);
-    s4_cross_im <= WIDE_W'(s3_cross_im);
+    s4_total    <= WIDE_W'(square_pair + TERM_W'(s3_square));
+    s4_cross_re <= (term_phase[3] == PHASE_REAL) ? WIDE_W'(s3_pair) : '0;
+    s4_cross_im <= (term_phase[3] == PHASE_IMAG) ? WIDE_W'(s3_pair) : '0;
   end
-
   // ---------------------------------------------------------------------------
   // Accumulators, lower half in stage 5 and upper half in stage 6
   // ---------------------------------------------------------------------------
@@ -243,9 +352,9 @@ module jcs_eq_noise
   logic [HALF_W:0] sum_im;
 
   always_comb begin
-    sum_total = (HALF_W + 1)'(low[acc_branch[4]].total) + (HALF_W + 1)'(s4_total[HALF_W-1:0]);
-    sum_re = (HALF_W + 1)'(low[acc_branch[4]].cross_re) + (HALF_W + 1)'(s4_cross_re[HALF_W-1:0]);
-    sum_im = (HALF_W + 1)'(low[acc_branch[4]].cross_im) + (HALF_W + 1)'(s4_cross_im[HALF_W-1:0]);
+    sum_total = (HALF_W + 1)'(low[term_branch[4]].total) + (HALF_W + 1)'(s4_total[HALF_W-1:0]);
+    sum_re = (HALF_W + 1)'(low[term_branch[4]].cross_re) + (HALF_W + 1)'(s4_cross_re[HALF_W-1:0]);
+    sum_im = (HALF_W + 1)'(low[term_branch[4]].cross_im) + (HALF_W + 1)'(s4_cross_im[HALF_W-1:0]);
   end
 
   always_ff @(posedge clk) begin
@@ -256,19 +365,21 @@ module jcs_eq_noise
         pilots[b] <= '0;
       end
     end else begin
-      if (acc_valid[4]) begin
-        low[acc_branch[4]] <= '{
+      if (term_valid[4]) begin
+        low[term_branch[4]] <= '{
             total: sum_total[HALF_W-1:0],
             cross_re: sum_re[HALF_W-1:0],
             cross_im: sum_im[HALF_W-1:0]
         };
-        pilots[acc_branch[4]] <= pilots[acc_branch[4]] + 1'b1;
+        if (term_phase[4] == PHASE_SQUARE) begin
+          pilots[term_branch[4]] <= pilots[term_branch[4]] + 1'b1;
+        end
       end
-      if (acc_valid[5]) begin
-        high[acc_branch[5]] <= '{
-            total: high[acc_branch[5]].total + s5_high.total + HALF_W'(s5_carry[2]),
-            cross_re: high[acc_branch[5]].cross_re + s5_high.cross_re + HALF_W'(s5_carry[1]),
-            cross_im: high[acc_branch[5]].cross_im + s5_high.cross_im + HALF_W'(s5_carry[0])
+      if (term_valid[5]) begin
+        high[term_branch[5]] <= '{
+            total: high[term_branch[5]].total + s5_high.total + HALF_W'(s5_carry[2]),
+            cross_re: high[term_branch[5]].cross_re + s5_high.cross_re + HALF_W'(s5_carry[1]),
+            cross_im: high[term_branch[5]].cross_im + s5_high.cross_im + HALF_W'(s5_carry[0])
         };
       end
     end
@@ -281,8 +392,8 @@ module jcs_eq_noise
         cross_re: s4_cross_re[WIDE_W-1:HALF_W],
         cross_im: s4_cross_im[WIDE_W-1:HALF_W]
     };
-    if (acc_valid[4]) begin
-      pass_exponent[acc_branch[4]] <= acc_exponent[4];
+    if (term_valid[4]) begin
+      pass_exponent[term_branch[4]] <= term_exponent[4];
     end
   end
 
@@ -327,7 +438,10 @@ module jcs_eq_noise
   logic        [    TN_W-1:0]              total_norm;
   vec_t                                    vec_x;
   vec_t                                    vec_y;
-  vec_t                                    gain_sum;
+  vec_t                                    x_shifted;
+  vec_t                                    y_next;
+  logic        [         4:0]              x_shift;
+  logic                                    y_subtract;
   vec_t                                    residual;
   rexp_t                                   base_exponent;
   rexp_t                                   pilot_exponent;
@@ -346,9 +460,10 @@ module jcs_eq_noise
   logic        [         5:0]              count_length;
   logic        [     R_W-1:0]              seed;
   logic        [     R_W-1:0]              seed_q;
+  logic signed [     2*R_W:0]              product;
   logic        [ M_W+R_W-1:0]              newton_product;
-  logic signed [     R_W-1:0]              newton_error;
   logic signed [     2*R_W:0]              newton_correction;
+  logic signed [     R_W-1:0]              newton_error;
   logic        [     R_W-1:0]              recip;
   logic        [ M_W+R_W-1:0]              weight_product;
   logic                                    acc_busy;
@@ -368,7 +483,14 @@ module jcs_eq_noise
   rexp_t                                   outlier_exponent;
   logic        [ LIMIT_W-1:0]              outlier_limit;
 
-  assign acc_busy = |acc_valid;
+  // The gain steps sum K x / 2 in vec_y, through the shifter and adder of the
+  // vectoring steps
+  assign x_shift = (step == GAIN) ? GAIN_SHIFT[iteration[3:0]] : iteration;
+  assign x_shifted = vec_x >>> x_shift;
+  assign y_subtract = (step == GAIN) ? GAIN_MINUS[GAIN_N-1-int'(iteration[3:0])] : !vec_y[V_W-1];
+  assign y_next = y_subtract ? vec_y - x_shifted : vec_y + x_shifted;
+
+  assign acc_busy = s1_valid || held_valid || work_valid || (term_valid != '0);
 
   // Filter gain 2^-k of this measurement, loaded again at measurement P + 1
   assign take_index = (TAKEN_W + 1)'(taken[branch]) + 1'b1;
@@ -389,10 +511,45 @@ module jcs_eq_noise
     end
   end
 
-  assign total_length    = bit_length(total);
-  assign residual_length = bit_length(WIDE_W'(residual));
-  assign mixed_length    = bit_length(WIDE_W'(mixed));
-  assign product_length  = bit_length(WIDE_W'(weight_product));
+  assign total_length      = bit_length(total);
+  assign residual_length   = bit_length(WIDE_W'(residual));
+  assign mixed_length      = bit_length(WIDE_W'(mixed));
+  assign product_length    = bit_length(WIDE_W'(weight_product));
+
+  // Products of the outlier test, the Newton step and the weight, each with
+  // its operands loaded one step ahead
+  assign product           = (2 * R_W + 1)'(s2_product_2);
+  assign outlier_product   = product[2*M_W-1:0];
+  assign newton_product    = product[M_W+R_W-1:0];
+  assign newton_correction = product[2*R_W:0];
+  assign weight_product    = product[M_W+R_W-1:0];
+
+  always_comb begin
+    operand_load = 1'b1;
+    case (step)
+      OUTLIER_PRODUCT: begin
+        operand_a = factor_t'(res_mantissa[RM_W-1-:M_W]);
+        operand_b = factor_t'(weight_mantissa[branch]);
+      end
+      SEED_LOOKUP: begin
+        operand_a = factor_t'(recip_mantissa);
+        operand_b = factor_t'(seed);
+      end
+      NEWTON_ERROR: begin
+        operand_a = factor_t'(seed_q);
+        operand_b = factor_t'(newton_error);
+      end
+      NEWTON_SUM: begin
+        operand_a = factor_t'(count_norm);
+        operand_b = factor_t'(recip);
+      end
+      default: begin
+        operand_load = 1'b0;
+        operand_a    = factor_t'(count_norm);
+        operand_b    = factor_t'(recip);
+      end
+    endcase
+  end
 
   jcs_eq_recip_rom u_rom (
       .index(recip_mantissa[M_W-2-:7]),
@@ -403,6 +560,8 @@ module jcs_eq_noise
   logic signed [M_W+R_W:0] newton_difference;
 
   assign newton_difference = (M_W + R_W + 1)'(33'h0_8000_0000) - $signed({1'b0, newton_product});
+  assign newton_error      = R_W'(newton_difference >>> 8);
+  assign recip             = seed_q + R_W'(newton_correction >>> 23);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -446,6 +605,7 @@ module jcs_eq_noise
         end
         NORMALIZE: begin
           norm_shift <= (total_length > 6'(TN_W)) ? total_length - 6'(TN_W) : '0;
+          iteration  <= (total_length > 6'(TN_W)) ? ITER_W'(total_length - 6'(TN_W)) : '0;
           if (gain_index >= (TAKEN_W + 1)'(8)) begin
             gain_shift <= 2'd3;
           end else if (gain_index >= (TAKEN_W + 1)'(4)) begin
@@ -457,13 +617,18 @@ module jcs_eq_noise
           end
           step <= SHIFT;
         end
+        // One bit per cycle, to avoid three 48-bit shifters
         SHIFT: begin
-          total_norm <= TN_W'(total >> norm_shift);
-          vec_x <= vec_t'(cross_re >>> norm_shift) <<< GUARD;
-          vec_y <= vec_t'(cross_im >>> norm_shift) <<< GUARD;
-          base_exponent <= rexp_t'(pilot_exponent) + rexp_t'(pilot_exponent) + rexp_t'(norm_shift)
-                         - rexp_t'(GUARD);
-          step <= HALF_PLANE;
+          if (iteration != '0) begin
+            iteration <= iteration - 1'b1;
+          end else begin
+            total_norm <= TN_W'(total);
+            vec_x <= vec_t'(cross_re) <<< GUARD;
+            vec_y <= vec_t'(cross_im) <<< GUARD;
+            base_exponent <= rexp_t'(pilot_exponent) + rexp_t'(pilot_exponent)
+                           + rexp_t'(norm_shift) - rexp_t'(GUARD);
+            step <= HALF_PLANE;
+          end
         end
         // C is turned into the right half-plane first, which keeps |C|
         HALF_PLANE: begin
@@ -477,31 +642,26 @@ module jcs_eq_noise
         VECTOR: begin
           if (!vec_y[V_W-1]) begin
             vec_x <= vec_x + (vec_y >>> iteration);
-            vec_y <= vec_y - (vec_x >>> iteration);
           end else begin
             vec_x <= vec_x - (vec_y >>> iteration);
-            vec_y <= vec_y + (vec_x >>> iteration);
           end
+          vec_y <= y_next;
           iteration <= iteration + 1'b1;
           if (iteration == ITER_W'(ITER - 1)) begin
             iteration <= '0;
-            gain_sum  <= '0;
+            vec_y     <= '0;
             step      <= GAIN;
           end
         end
         GAIN: begin
-          if (GAIN_MINUS[GAIN_N-1-int'(iteration[3:0])]) begin
-            gain_sum <= gain_sum - (vec_x >>> GAIN_SHIFT[iteration[3:0]]);
-          end else begin
-            gain_sum <= gain_sum + (vec_x >>> GAIN_SHIFT[iteration[3:0]]);
-          end
+          vec_y <= y_next;
           iteration <= iteration + 1'b1;
           if (iteration == ITER_W'(GAIN_N - 1)) begin
             step <= RESIDUAL;
           end
         end
         RESIDUAL: begin
-          residual <= (vec_t'(total_norm) <<< GUARD) - gain_sum;
+          residual <= (vec_t'(total_norm) <<< GUARD) - vec_y;
           step     <= RESIDUAL_NORM;
         end
         RESIDUAL_NORM: begin
@@ -521,7 +681,6 @@ module jcs_eq_noise
         // R w > 16 Np marks a pass that compares pilots across a step of the
         // channel rather than noise
         OUTLIER_PRODUCT: begin
-          outlier_product <= res_mantissa[RM_W-1-:M_W] * weight_mantissa[branch];
           outlier_exponent <= res_exponent + rexp_t'(RM_W - M_W - 15)
                             + rexp_t'(weight_exponent[branch]);
           step <= OUTLIER_LIMIT;
@@ -592,24 +751,19 @@ module jcs_eq_noise
           step <= NEWTON_PRODUCT;
         end
         NEWTON_PRODUCT: begin
-          newton_product <= recip_mantissa * seed_q;
-          step           <= NEWTON_ERROR;
+          step <= NEWTON_ERROR;
         end
         NEWTON_ERROR: begin
-          newton_error <= R_W'(newton_difference >>> 8);
-          step         <= NEWTON_CORRECT;
+          step <= NEWTON_CORRECT;
         end
         NEWTON_CORRECT: begin
-          newton_correction <= $signed({1'b0, seed_q}) * newton_error;
-          step              <= NEWTON_SUM;
+          step <= NEWTON_SUM;
         end
         NEWTON_SUM: begin
-          recip <= seed_q + R_W'(newton_correction >>> 23);
-          step  <= WEIGHT_PRODUCT;
+          step <= WEIGHT_PRODUCT;
         end
         WEIGHT_PRODUCT: begin
-          weight_product <= count_norm * recip;
-          step           <= WEIGHT_NORM;
+          step <= WEIGHT_NORM;
         end
         WEIGHT_NORM: begin
           weight_mantissa[branch] <= WM_W'(weight_product >> (product_length - 6'(WM_W)));
@@ -633,6 +787,10 @@ module jcs_eq_noise
       cross_re       <= {high[next_branch].cross_re, low[next_branch].cross_re};
       cross_im       <= {high[next_branch].cross_im, low[next_branch].cross_im};
       pilot_exponent <= rexp_t'(pass_exponent[next_branch]);
+    end else if ((step == SHIFT) && (iteration != '0)) begin
+      total    <= total >> 1;
+      cross_re <= cross_re >>> 1;
+      cross_im <= cross_im >>> 1;
     end
   end
 

@@ -3,7 +3,8 @@
 # =============================================================================
 EQ_RTL := rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rotate.sv rtl/eq/jcs_eq_noise.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv \
           rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv rtl/eq/jcs_eq.sv
-EQ_SRC := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv $(EQ_RTL) \
+EQ_SRC := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv dv/checkers/jcs_eq_noise_chk.sv \
+          $(EQ_RTL) \
           dv/unit/eq/tb_eq.sv
 EQ_RUN := $(PYTHON) dv/unit/eq/eq_test.py --build $(BUILD)/eq
 
