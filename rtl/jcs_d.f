@@ -15,6 +15,7 @@ rtl/if/jcs_sync_if.sv
 rtl/if/jcs_win_if.sv
 rtl/common/jcs_fifo.sv
 rtl/common/jcs_ram_sp.sv
+rtl/common/jcs_ram_rf.sv
 rtl/ddc/jcs_ddc.sv
 rtl/ddc/jcs_ddc_farrow.sv
 rtl/ddc/jcs_ddc_fir.sv
@@ -60,6 +61,7 @@ rtl/eq/jcs_eq_out.sv
 rtl/eq/jcs_eq_recip_rom.sv
 rtl/eq/jcs_eq_rotate.sv
 rtl/eq/jcs_eq_noise.sv
+rtl/eq/jcs_eq_wait.sv
 rtl/csr/jcs_csr.sv
 rtl/csr/jcs_csr_events.sv
 rtl/csr/jcs_csr_seq.sv

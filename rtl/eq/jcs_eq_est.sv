@@ -405,7 +405,7 @@ module jcs_eq_est
   assign push_entry.has_right         = beat_has_right;
   assign push_entry.phase             = beat_phase;
 
-  jcs_fifo #(
+  jcs_eq_wait #(
       .WIDTH(ENTRY_W),
       .DEPTH(FIFO_DEPTH)
   ) u_wait (
@@ -422,7 +422,7 @@ module jcs_eq_est
   );
 
   // The head sits in a register of its own, so the release decision does not
-  // follow the FIFO read multiplexer in the same cycle.
+  // follow the FIFO read path in the same cycle.
   assign pop  = head_valid && (produced[head.beat.branch] >= head_need);
   assign load = !fifo_empty && (!head_valid || pop);
 

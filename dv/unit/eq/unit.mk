@@ -1,11 +1,12 @@
 # =============================================================================
 # unit.mk : jcs_eq unit tests
 # =============================================================================
-EQ_RTL := rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rotate.sv rtl/eq/jcs_eq_noise.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv \
-          rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv rtl/eq/jcs_eq.sv
-EQ_SRC := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv dv/checkers/jcs_eq_noise_chk.sv \
-          $(EQ_RTL) \
-          dv/unit/eq/tb_eq.sv
+EQ_RTL := rtl/common/jcs_ram_rf.sv rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rotate.sv rtl/eq/jcs_eq_noise.sv \
+          rtl/eq/jcs_eq_wait.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv \
+          rtl/eq/jcs_eq.sv
+EQ_CHK := dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv dv/checkers/jcs_eq_noise_chk.sv \
+          dv/checkers/jcs_eq_wait_chk.sv
+EQ_SRC := $(RTL_BASE) $(EQ_CHK) $(EQ_RTL) dv/unit/eq/tb_eq.sv
 EQ_RUN := $(PYTHON) dv/unit/eq/eq_test.py --build $(BUILD)/eq
 
 $(BUILD)/eq/s/Vtb_eq: $(EQ_SRC)
