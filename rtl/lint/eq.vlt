@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'fifo_count'*
 // Write-back queues drain at twice the rate they fill (pilot shift of 3 or more)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'write_back_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'write_back_count'*"
+
+// The last register-file macro of a row is wider than the words it holds
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jcs_ram_rf.sv" -match "*'tile_rdata'*"
