@@ -443,6 +443,8 @@ Memory           Size                   Macros (fakeram7_2048x39)
 ================ ====================== ==========================================
 Pilot store      BRANCHES x 2048 x 38   one per branch
 Output buffer    5617 x 44              six (three rows of two)
+Lookahead FIFO   (16 x BRANCHES + 21)   none, two fakeregfile_64x64 side by side
+                 x 73                   when JCS_ASAP7_REGFILE is defined
 ================ ====================== ==========================================
 
 Each branch's pilot store takes one read per grid carrier of its pass and one
@@ -458,23 +460,48 @@ FIFO holds 16 * BRANCHES + 21 beats, which covers a pilot shift of 15 and the
 so that the release decision starts from a flop. An entry is 73 bits wide
 because it carries the position within the grid step (4 bits) instead of the
 16-bit interpolation fraction, which is formed after the head register. The
-FIFO is thus 3,869 bits in variant D, below the 4,096 bits above which an
-array must map to a RAM macro. The interpolation takes 6
-stages after that register and the combiner 16 stages.
+FIFO is thus 3,869 bits in variant D. It is kept in a two-port register file
+(jcs_ram_rf), which is read in every cycle at the entry that will be the
+front in the next cycle. An entry written in that same cycle is not yet in
+the register file and is taken from a bypass register instead, so the front
+is available as early as from flip-flops. The bound checker jcs_eq_wait_chk
+compares the front with a reference queue in every simulation. The
+interpolation takes 6 stages after that register and the combiner 16 stages.
 
-The noise unit forms the pilot terms in four stages (alignment, eight
-products of at most 18 x 18 bits, two sums) and adds them into 48-bit
-accumulators as two 24-bit halves in consecutive cycles, which is possible
-because the pilots of one branch are at least three cycles apart. The weight
-update runs after the last write-back of the pass, one step per cycle and one
-branch after the other: normalization of T and C, 26 vectoring iterations,
-the gain 2 / K as 12 signed shifts and adds, the residual, the outlier test
-(a 16 x 16 product of the residual and weight mantissas, a shifted limit and
-one compare), the smoothing, a seed lookup and one Newton step, and the
-weight product. It takes 58 cycles per branch (53 for a first measurement,
-fewer for an outlier). In the unit tests the update ended at most 171 cycles
-after the last beat of its pass (eq_pitch15, two branches).
-Every step is one add of at most 32 bits or one product of at
+The noise unit aligns each pilot pair in one stage and forms its eight
+products on three multipliers of at most 18 x 18 bits in three consecutive
+cycles, as the table shows. The products of each cycle are summed in two
+stages and added into 48-bit accumulators as two 24-bit halves in
+consecutive cycles. A pilot that arrives while the multipliers are busy
+waits in one register. One is enough because a branch has at most one pilot
+in three consecutive carriers, and in variant D the pilots of the two
+branches of a carrier arrive back to back and the next pilot comes at least
+six beats after the first. The bound checker jcs_eq_noise_chk asserts that
+the register never overflows.
+
+The table gives the products of each cycle, with Y the new pilot and S the
+turned entry.
+
+====== ================ ================ ==================================
+Cycle  Product 0        Product 1        Product 2
+====== ================ ================ ==================================
+1      Re Y * Re Y      Im Y * Im Y      Re S * Re S
+2      Re Y * Re S      Im Y * Im S      Im S * Im S
+3      Re Y * Im S      Im Y * Re S      unused, weight update when idle
+====== ================ ================ ==================================
+
+The weight update runs after the last write-back of the pass, while no
+pilot is in the multipliers, one step per cycle and one branch after the
+other: normalization of T and C by one bit per cycle, 26 vectoring
+iterations, the gain 2 / K as 12 signed shifts and adds on the shifter and
+adder of the vectoring, the residual, the outlier test (a 16 x 16 product of
+the residual and weight mantissas, a shifted limit and one compare), the
+smoothing, a seed lookup and one Newton step, and the weight product. Its
+four products are formed by the third multiplier of the pilot terms. It
+takes 58 cycles per branch plus one for each bit of the normalization shift
+(53 for a first measurement, fewer for an outlier). In the unit tests the
+update ended at most 178 cycles after the last beat of its pass (eq_pitch15,
+two branches). Every step is one add of at most 32 bits or one product of at
 most 18 x 18 bits.
 
 Verification
