@@ -45,25 +45,56 @@ The table lists the tests and figures that miss the requirements.
        symbol it gives 20.89 dB over 40 symbols. Against that model agc gives
        20.93 dB, RMS timing error 0.0098 samples and a CSI spread of 3.67 dB
        (run-top_d_uc1_agc on bed74ab). low was not run against it.
-   * - top_pair_m2g1, top_pair_m2g3, top_clean_m2
-     - Clean mode 2 channels, variant S (make test). The first locked symbols
-       fall below the model by more than the 1 dB margin: 39.50 dB against
-       the model's 40.61 dB (top_pair_m2g1), 41.31 dB against 42.80 dB
-       (top_pair_m2g3) and 45.88 dB against 60.24 dB (top_clean_m2), in
-       .ci/run on 875586c. All three passed on 8b42f6d. On the pair runs the
-       loss was traced to the rule of loop.rst, section "Farrow rate", that
-       the record after the integer-offset landing starts no slope. With it
-       the Farrow rate starts one symbol later, the window still accelerates
-       in the first locked symbols, and the window drift W(n) of jcs_pilot,
-       taken one symbol late, leaves a phase ramp across the carriers (20.5e-6
-       rad per carrier and 34.45 dB on transmitted symbol 12 of
-       top_pair_m2g1, 40.56 dB with the ramp removed). The RTL of this tree
-       with only that rule reverted passes top_pair_m2g1 against the current
-       model (40.96 dB). The model, which follows the same rule, loses less on
-       those symbols, and the difference between the two transients after
-       lock was not found. The rule stays, because it keeps the timing error
-       of variant D with a weak branch within its limit (top_d_uc1_agc).
-       top_clean_m2 was not traced, and the same cause is assumed.
+   * - top_pair_m2g1, top_pair_m2g3
+     - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
+       offset, variant S (make test). The first locked symbols fall below the
+       model by more than the 1 dB margin: 39.50 dB against 40.61 dB
+       (run-top_pair_m2g1) and 41.31 dB against 42.80 dB (run-top_pair_m2g3)
+       on a151b17. Both passed on 8b42f6d, before the slope rule of loop.rst,
+       section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1
+       (diagnostic build of a151b17) shows jcs_loop following its
+       specification on every record, and the difference lies in its inputs.
+       The first slope spans windows 3 and 4, and window 4 is the first one
+       moved by a command. Its timing error deviates from the bias of windows
+       2 and 3 by -20/4096 sample in the design and by +11/4096 in the model,
+       so the first slope is -115/4096 sample in the design and -83/4096 in
+       the model against a drift of -94/4096. The Farrow rate after records 4
+       to 6 is 13085, 15901 and 17273 in the design and 9480, 12327 and
+       14370 in the model. The unexplained window movement u of jcs_pilot
+       therefore falls from -99 to -26 (1/4096 sample) over windows 5 to 7
+       in the design and from -100 to -57 in the model. W(n) includes u up to
+       the previous symbol only, so a pilot stored from window m is turned
+       wrongly by u(n) - u(m), up to 89/4096 sample on window 7 (transmitted
+       symbol 12, 34.45 dB against the model's 42.09 dB). The six compared
+       symbols lie in this settling in both (34 to 54 dB in the design, 38
+       to 44 dB in the model), so the outcome turns on the timing readings
+       of the first tracked windows. Two changes were tried in diagnostic
+       builds and not kept. With the slope rule applied only to a record that
+       combines two coherent branches, and the model changed alike,
+       run-top_pair_m2g1 passes (40.96 dB against 41.27 dB) and
+       run-top_pair_m2g3 still fails (42.36 dB against 43.46 dB). A model in
+       which W(n) also carries the movement that the Farrow rate adds to the
+       next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
+       symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
+   * - top_clean_m2
+     - Clean mode 2 channel without offsets, variant S (make test). The
+       design gives 45.88 dB against the model's 60.24 dB
+       (run-top_clean_m2 on a151b17). The slope rule plays no part, because
+       the integer offset is 0 and no landing window exists. The loss is a
+       carrier transient. After jcs_acq the first carrier error is -480 LSB
+       (2^18 per turn) per symbol in the design and +96 in the model, and the
+       first window lies 21.4 samples from the set-point in the design and
+       0.99 in the model. That timing error puts LOCKED one record later
+       than in the model, and the shift that removes it invalidates the
+       carrier error of record 3. The carrier errors of records 4 to 9 are
+       -267, -213, -185, -146, -113 and -83 LSB in the design and 51, 32, 21,
+       15, 11 and 7 in the model. Those of records 4 to 7 agree within 3 LSB
+       with the carrier PI of loop.rst run by hand from the error of record 1,
+       so jcs_loop follows its specification here. Pilots up to three symbols
+       old carry the phase that the residual offset leaves, and the design's
+       output symbols 7 to 11 give 42.5 to 52.0 dB against the model's 56.0
+       to 65.7 dB. The difference comes from the acquisition, whose
+       fractional offset stays within its own limit of 0.05 carrier spacing.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
