@@ -52,5 +52,25 @@ export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 export ADDER_MAP_FILE     =
 
-export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# A core sized from the cell area alone is too small for a unit with few cells
+# and tall macros (166.6 um), and leaves the standard cells of jcs_fft spread
+# thin. Such a unit gets a fixed die (width and height in um) that holds its
+# macros with their halo and its standard cells at about a third of the
+# remaining area. The core keeps a 1 um margin on every side.
+JCS_DIE_jcs_csr_s         = 62 182
+JCS_DIE_jcs_csr_d         = 62 182
+JCS_DIE_jcs_fft_s         = 302 214
+JCS_DIE_jcs_fft_d         = 262 392
+JCS_DIE                   = $(JCS_DIE_$(UNIT)_$(VARIANT))
+
+ifeq ($(JCS_DIE),)
+export CORE_UTILIZATION   = 40
+else
+export DIE_AREA          := 0 0 $(JCS_DIE)
+export CORE_AREA         := 1 1 $(foreach side,$(JCS_DIE),$(shell echo $$(($(side) - 1))))
+endif
