@@ -46,8 +46,29 @@ Top parameter          BRANCHES = 2 (D, default) or 1 (S), of jcs_ofdm or jcs_ff
 Memory limit           SYNTH_MEMORY_MAX_BITS = 4096 (flow default)
 Macros                 fakeram7_2048x39 in ADDITIONAL_LEFS and ADDITIONAL_LIBS
 Corners                CORNER = WC (SS libraries), CORNERS = WC BC
-Floorplan              CORE_UTILIZATION = 40, PLACE_DENSITY = 0.55, MACRO_PLACE_HALO = 2 2
+Floorplan              CORE_UTILIZATION = 40, or a fixed die for jcs_csr and jcs_fft,
+                       PLACE_DENSITY = 0.55, MACRO_PLACE_HALO = 2 2
 ====================== =====================================================================
+
+A core sized from the cell area at 40% utilization is 121 um wide for
+jcs_csr, too small for its macro of 20.3 by 166.6 um, and would leave the
+standard cells of jcs_fft at 7% density, because its macros make up 90% of its
+area. These two units get a fixed die instead, sized so that the macros fit
+with their halo and the standard cells fill about a third of the remaining
+core. The core keeps a margin of 1 um inside the die. Every other unit keeps
+the utilization setting, which gives jcs_acq, jcs_pilot and jcs_eq a core of
+more than 230 um square, taller than the macro. The table gives the fixed dies.
+
+=========== ========= ============= ============= =========================
+Unit        Variant   Die (um)      Macros        Standard-cell density
+=========== ========= ============= ============= =========================
+jcs_csr     S and D   62 x 182      1             36% (S)
+jcs_fft     S         302 x 214     12            32%
+jcs_fft     D         262 x 392     20            25%
+=========== ========= ============= ============= =========================
+
+Standard-cell density is the cell area of synthesis over the core area left
+after the macros and their halos.
 
 rtl/common/jcs_ram_fakeram.sv is not in the file lists, so config.mk adds it.
 The macro is read from its Liberty view, and the platform's Verilog model of

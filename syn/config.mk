@@ -74,3 +74,10 @@ else
 export DIE_AREA          := 0 0 $(JCS_DIE)
 export CORE_AREA         := 1 1 $(foreach side,$(JCS_DIE),$(shell echo $$(($(side) - 1))))
 endif
+
+# The macro placer put the twelve macros of jcs_fft in two staggered groups,
+# and the power grid then failed on a sliver of rows between them (PDN-0179).
+# Its macros are placed in plain rows instead.
+ifeq ($(UNIT),jcs_fft)
+export MACRO_PLACEMENT_TCL = $(JCS_ROOT)/syn/macro_rows.tcl
+endif
