@@ -131,6 +131,17 @@ read data of a macro is compared only in the cycle after the read, because the
 output of a real macro during idle and write cycles is not defined by the
 Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 
+jcs_ram_rf is a two-port register file with one write and one registered
+read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
+fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
+64 words, with every write mask bit set, and otherwise it is built from
+flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
+and 53 in variant D) is its only user and takes two macros. The define and
+the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
+builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
+takes the read address and write at the same clock edge, and a read of the
+word being written returns the old word, which jcs_eq_wait never uses.
+
 Cells and area
 ==============
 
