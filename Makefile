@@ -178,6 +178,11 @@ GATE_NETLIST ?= $(abspath $(BUILD))/flow_s/results/asap7/jcs_ofdm_s/base/1_2_yos
 GATE_DIR      = $(BUILD)/gate
 GATE_FLAT     = $(GATE_DIR)/jcs_ofdm_gate.v
 GATE_SIM      = $(GATE_DIR)/top/Vtb_top
+GATE_MK       = $(GATE_DIR)/top/Vtb_top.mk
+GATE_JOBS    ?= 2
+GATE_OPT     ?= -O0
+GATE_VFLAGS   = --cc --exe --main --timing --assert -j $(GATE_JOBS) --output-groups 0 \
+                --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SRC      = rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) dv/checkers/jcs_top_chk.sv \
@@ -192,10 +197,21 @@ $(GATE_NETLIST):
 $(GATE_FLAT): $(GATE_NETLIST) syn/gate_flat.tcl
 	@mkdir -p $(GATE_DIR)
 	NETLIST=$< OUT=$(abspath $@) TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flat.log -c syn/gate_flat.tcl \
-	  > /dev/null || { tail -20 $(GATE_DIR)/flat.log; exit 1; }
+	  > /dev/null || { rm -f $@; tail -20 $(GATE_DIR)/flat.log; exit 1; }
 
-$(GATE_SIM): $(GATE_SRC) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
-	$(call vbuild,$(GATE_DIR)/top,tb_top,--timescale 1ns/1ps $(GATE_SRC) $(TB_SRC))
+# Every generated file is compiled on its own with a precompiled header. The
+# grouped compile units of the RTL build did not finish at -O2, and most of a
+# unit's time went into the 15 MB class header.
+$(GATE_MK): $(GATE_SRC) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
+	@rm -rf $(GATE_DIR)/top
+	@mkdir -p $(GATE_DIR)/top
+	$(VERILATOR) $(GATE_VFLAGS) --top-module tb_top -Mdir $(GATE_DIR)/top -o Vtb_top \
+	  --timescale 1ns/1ps $(GATE_SRC) $(TB_SRC) > $(GATE_DIR)/top/build.log 2>&1 \
+	  || { rm -f $@; tail -40 $(GATE_DIR)/top/build.log; exit 1; }
+
+$(GATE_SIM): $(GATE_MK)
+	$(MAKE) -C $(GATE_DIR)/top -f Vtb_top.mk -j $(GATE_JOBS) OPT_FAST=$(GATE_OPT) OPT_GLOBAL=-O2 \
+	  OBJCACHE= > $(GATE_DIR)/top/compile.log 2>&1 || { tail -20 $(GATE_DIR)/top/compile.log; exit 1; }
 
 # One locked mode 1 run of the top-level testbench against the model
 gate-top: $(GATE_SIM)
