@@ -70,8 +70,23 @@ foreach net $observed {
     }
   }
   close $fd
+  # A port of a unit keeps its whole vector under one name
+  # (u_farrow.out_i), so its width is read from the wire itself.
   if {$scalar && [llength $bits] == 0} {
-    add -output $port 1
+    tee -q -o $list_file dump w:$pattern
+    set width 0
+    set fd [open $list_file]
+    foreach line [split [read $fd] "\n"] {
+      if {[regexp {^\s*wire\s+(.*?)\s*(\S+)$} $line -> options name] && $name eq "\\$net"} {
+        set width 1
+        regexp {width (\d+)} $options -> width
+      }
+    }
+    close $fd
+    if {$width == 0} {
+      error "gate_flat: width of net $net not found in the netlist"
+    }
+    add -output $port $width
     connect -nomap -nounset -set $port "\\$net"
     continue
   }
