@@ -177,6 +177,13 @@ written since the last flush reads as zero, which makes the leaving term equal
 to the term that entered, so the sums never drift. The 32-bit width holds the
 largest sum of 2048 full-scale terms.
 
+Every sample updates the twelve pairs in order on consecutive cycles, so each
+kind of sum is held in a ring of twelve registers that turns one place per
+update. The pair being updated is at the head and its new sum enters at the
+tail, where the metric pipeline reads it in the next cycle. Between samples
+the ring rests with pair k in entry k. The ring needs no read multiplexer and
+no write decoder, and a reset or flush clears every entry.
+
 Delay memory schedule
 ---------------------
 
@@ -257,6 +264,14 @@ near the threshold can stretch it far from the pulse. The pulse center of an
 emitted peak is start + floor((end - start) / 2) of the clipped run, or the
 candidate's own position for the first peak of a pair (P_k = 0). For the
 correct pair the center is the last sample of a symbol.
+
+The trackers and the streaks below hold their state in rings like those of
+the running sums. The tracker ring turns as each metric passes the first
+stage of the tracker pipeline, and the streak ring turns five stages later
+for every pair, whether it emitted a peak or not. The run threshold is
+written one cycle after its pair left the head, into the entry that the pair
+then holds. Both rings rest before the next sample starts, and the threshold
+G and the qualification, which compare all twelve pairs, read them there.
 
 Threshold and confirmation
 --------------------------
@@ -556,7 +571,9 @@ The testbench (dv/unit/acq) feeds Fs samples from files written by its own
 NumPy generator (ISDB-T-like symbols with the invented pilot set, AWGN with the
 SNR taken over the full Fs band, a carrier offset and a random start). Expected
 values come from a floating-point reference of the algorithm above
-(dv/unit/acq/acq_ref.py). Checks compare the design's first window start with
+(dv/unit/acq/acq_ref.py). The bound checker jcs_acq_ring_chk asserts that
+every sample visits the twelve pairs in order on consecutive cycles at the
+sums and at the trackers, and that the rings rest when a sample starts. Checks compare the design's first window start with
 the reference within 2 samples, frac_word within 2.5e-4 carrier spacing, the
 metric within 64 LSB, the window start against the generated guard (within
 [0, Ng] of its start) and the frac offset against the generated offset within

@@ -480,6 +480,9 @@ module jcs_acq_corr
     dlt_pow  <= signed'((TERM_W + 1)'(enter_pow[trm_pair[3:2]])) - signed'((TERM_W + 1)'(trm_pow));
   end
 
+  // The pairs are updated in order on consecutive cycles, so each sum turns
+  // in a ring, the pair under update at the head and its new sum entering at
+  // the tail, where the output reads it in the next cycle.
   logic signed [31:0] acc_re [NUM_PAIRS];
   logic signed [31:0] acc_im [NUM_PAIRS];
   logic        [31:0] acc_pow[NUM_PAIRS];
@@ -492,9 +495,14 @@ module jcs_acq_corr
         acc_pow[p] <= '0;
       end
     end else if (dlt_valid) begin
-      acc_re[dlt_pair]  <= acc_re[dlt_pair] + 32'(dlt_re);
-      acc_im[dlt_pair]  <= acc_im[dlt_pair] + 32'(dlt_im);
-      acc_pow[dlt_pair] <= acc_pow[dlt_pair] + 32'(dlt_pow);
+      for (int p = 0; p < NUM_PAIRS - 1; p++) begin
+        acc_re[p]  <= acc_re[p+1];
+        acc_im[p]  <= acc_im[p+1];
+        acc_pow[p] <= acc_pow[p+1];
+      end
+      acc_re[NUM_PAIRS-1]  <= acc_re[0] + 32'(dlt_re);
+      acc_im[NUM_PAIRS-1]  <= acc_im[0] + 32'(dlt_im);
+      acc_pow[NUM_PAIRS-1] <= acc_pow[0] + 32'(dlt_pow);
     end
   end
 
@@ -531,9 +539,9 @@ module jcs_acq_corr
 
   assign sum_valid  = out_valid;
   assign sum_pair   = out_pair;
-  assign sum_re     = acc_re[out_pair];
-  assign sum_im     = acc_im[out_pair];
-  assign sum_energy = acc_pow[out_pair];
+  assign sum_re     = acc_re[NUM_PAIRS-1];
+  assign sum_im     = acc_im[NUM_PAIRS-1];
+  assign sum_energy = acc_pow[NUM_PAIRS-1];
 
   // ---------------------------------------------------------------------------
   // Correlation of branch 1 alone
@@ -568,13 +576,17 @@ module jcs_acq_corr
           acc_im1[p] <= '0;
         end
       end else if (dlt_valid) begin
-        acc_re1[dlt_pair] <= acc_re1[dlt_pair] + 32'(dlt_re1);
-        acc_im1[dlt_pair] <= acc_im1[dlt_pair] + 32'(dlt_im1);
+        for (int p = 0; p < NUM_PAIRS - 1; p++) begin
+          acc_re1[p] <= acc_re1[p+1];
+          acc_im1[p] <= acc_im1[p+1];
+        end
+        acc_re1[NUM_PAIRS-1] <= acc_re1[0] + 32'(dlt_re1);
+        acc_im1[NUM_PAIRS-1] <= acc_im1[0] + 32'(dlt_im1);
       end
     end
 
-    assign sum1_re = acc_re1[out_pair];
-    assign sum1_im = acc_im1[out_pair];
+    assign sum1_re = acc_re1[NUM_PAIRS-1];
+    assign sum1_im = acc_im1[NUM_PAIRS-1];
   end
 
 endmodule

@@ -102,45 +102,56 @@ module jcs_acq_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Tracker state, one entry per pair
+  // Pair state rings
   // ---------------------------------------------------------------------------
-  logic                       tr_in_run     [NUM_PAIRS];
-  time_t                      tr_run_start  [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_cand_rho   [NUM_PAIRS];
-  time_t                      tr_cand_time  [NUM_PAIRS];
-  logic signed [   ANG_W-1:0] tr_cand_angle [NUM_PAIRS];
-  logic                       tr_cand_branch[NUM_PAIRS];
-  time_t                      tr_cand_start [NUM_PAIRS];
-  time_t                      tr_cand_end   [NUM_PAIRS];
-  logic                       tr_cand_open  [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_last_peak  [NUM_PAIRS];
-  logic        [METRIC_W-1:0] tr_thr_run    [NUM_PAIRS];
+  // Every sample visits the twelve pairs in order on consecutive cycles, so
+  // the state of each pair lives in a ring that turns one place per visit.
+  // The pair under update is always at the head and its new state enters at
+  // the tail, and between samples the ring rests with pair p at entry p.
+  typedef struct packed {
+    logic                in_run;
+    time_t               run_start;
+    logic [METRIC_W-1:0] cand_rho;
+    time_t               cand_time;
+    logic [ANG_W-1:0]    cand_angle;
+    logic                cand_branch;
+    time_t               cand_start;
+    time_t               cand_end;
+    logic                cand_open;
+    logic [METRIC_W-1:0] last_peak;
+    logic [METRIC_W-1:0] thr_run;
+  } tracker_t;
 
-  logic        [ COUNT_W-1:0] cs_count      [NUM_PAIRS];
-  time_t                      cs_proj       [NUM_PAIRS];
-  logic signed [ SUM_P_W-1:0] cs_sum_p      [NUM_PAIRS];
-  logic signed [   ANG_W-1:0] cs_angle0     [NUM_PAIRS];
-  logic signed [ SUM_A_W-1:0] cs_sum_angle  [NUM_PAIRS];
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    time_t              proj;
+    logic [SUM_P_W-1:0] sum_p;
+    logic [ANG_W-1:0]   angle0;
+    logic [SUM_A_W-1:0] sum_angle;
+  } streak_t;
+
+  tracker_t                tr        [NUM_PAIRS];
+  streak_t                 cs        [NUM_PAIRS];
 
   // ---------------------------------------------------------------------------
   // Highest recent peak and per-sample snapshot
   // ---------------------------------------------------------------------------
-  // The snapshot is taken with pair 0 of every sample, so every pair of that
-  // sample is judged against the same values.
-  logic        [METRIC_W-1:0] group_max     [        3];
-  logic        [METRIC_W-1:0] all_max;
-  logic        [METRIC_W-1:0] snap_max;
-  logic        [METRIC_W-1:0] snap_peak     [NUM_PAIRS];
-  logic        [ COUNT_W-1:0] snap_count    [NUM_PAIRS];
-  logic        [METRIC_W-1:0] thr_valid;
+  // The snapshot is taken with pair 0 of every sample, while both rings rest,
+  // so every pair of that sample is judged against the same values.
+  logic     [METRIC_W-1:0] group_max [        3];
+  logic     [METRIC_W-1:0] all_max;
+  logic     [METRIC_W-1:0] snap_max;
+  logic     [METRIC_W-1:0] snap_peak [NUM_PAIRS];
+  logic     [ COUNT_W-1:0] snap_count[NUM_PAIRS];
+  logic     [METRIC_W-1:0] thr_valid;
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < 3; g++) begin
       logic [METRIC_W-1:0] m;
-      m = tr_last_peak[4*g];
+      m = tr[4*g].last_peak;
       for (int k = 1; k < 4; k++) begin
-        if (tr_last_peak[4*g+k] > m) begin
-          m = tr_last_peak[4*g+k];
+        if (tr[4*g+k].last_peak > m) begin
+          m = tr[4*g+k].last_peak;
         end
       end
       group_max[g] <= m;
@@ -167,8 +178,8 @@ module jcs_acq_peak
     end else if (met_valid && met_pair == 4'd0) begin
       snap_max <= all_max;
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        snap_peak[p]  <= tr_last_peak[p];
-        snap_count[p] <= cs_count[p];
+        snap_peak[p]  <= tr[p].last_peak;
+        snap_count[p] <= cs[p].count;
       end
     end
   end
@@ -182,27 +193,26 @@ module jcs_acq_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: tracker state of the pair
+  // Stage 1: comparisons against the tracker state of the pair
   // ---------------------------------------------------------------------------
+  // While stage 1 holds a pair, that pair is at the head and the arriving one
+  // is next to it.
+  logic        [METRIC_W-1:0] met_thr_run;
+  logic        [METRIC_W-1:0] met_cand_rho;
+  time_t                      met_cand_time;
   logic                       s1_valid;
   logic        [         3:0] s1_pair;
   time_t                      s1_time;
   logic        [METRIC_W-1:0] s1_rho;
   logic signed [   ANG_W-1:0] s1_angle;
   logic                       s1_branch;
-  logic                       s1_cand_branch;
-  logic                       s1_in_run;
-  time_t                      s1_run_start;
-  logic        [METRIC_W-1:0] s1_cand_rho;
-  time_t                      s1_cand_time;
-  logic signed [   ANG_W-1:0] s1_cand_angle;
-  time_t                      s1_cand_start;
-  time_t                      s1_cand_end;
-  logic                       s1_cand_open;
-  logic        [METRIC_W-1:0] s1_last_peak;
   logic                       s1_above;
   logic                       s1_higher;
   logic                       s1_due;
+
+  assign met_thr_run   = s1_valid ? tr[1].thr_run : tr[0].thr_run;
+  assign met_cand_rho  = s1_valid ? tr[1].cand_rho : tr[0].cand_rho;
+  assign met_cand_time = s1_valid ? tr[1].cand_time : tr[0].cand_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -213,50 +223,44 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    s1_pair        <= met_pair;
-    s1_time        <= met_time;
-    s1_rho         <= met_rho;
-    s1_angle       <= met_angle + ANG_W'(nco_corr <<< met_pair[3:2]);
-    s1_in_run      <= tr_in_run[met_pair];
-    s1_run_start   <= tr_run_start[met_pair];
-    s1_cand_rho    <= tr_cand_rho[met_pair];
-    s1_cand_time   <= tr_cand_time[met_pair];
-    s1_cand_angle  <= tr_cand_angle[met_pair];
-    s1_branch      <= met_branch;
-    s1_cand_branch <= tr_cand_branch[met_pair];
-    s1_cand_start  <= tr_cand_start[met_pair];
-    s1_cand_end    <= tr_cand_end[met_pair];
-    s1_cand_open   <= tr_cand_open[met_pair];
-    s1_last_peak   <= tr_last_peak[met_pair];
-    s1_above       <= met_rho >= tr_thr_run[met_pair];
-    s1_higher      <= met_rho > tr_cand_rho[met_pair];
-    s1_due         <= met_time - tr_cand_time[met_pair] == pair_period(met_pair) >> 1;
+    s1_pair   <= met_pair;
+    s1_time   <= met_time;
+    s1_rho    <= met_rho;
+    s1_angle  <= met_angle + ANG_W'(nco_corr <<< met_pair[3:2]);
+    s1_branch <= met_branch;
+    s1_above  <= met_rho >= met_thr_run;
+    s1_higher <= met_rho > met_cand_rho;
+    s1_due    <= met_time - met_cand_time == pair_period(met_pair) >> 1;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1 logic: pulse run, candidate and emission
   // ---------------------------------------------------------------------------
-  logic  above;
-  time_t run_start_next;
-  logic  new_cand;
-  logic  emit;
-  time_t cand_start_next;
-  time_t cand_end_next;
-  logic  cand_open_next;
+  tracker_t head;
+  tracker_t head_next;
+  logic     above;
+  time_t    run_start_next;
+  logic     new_cand;
+  logic     emit;
+  time_t    cand_start_next;
+  time_t    cand_end_next;
+  logic     cand_open_next;
+
+  assign head = tr[0];
 
   always_comb begin
     above           = s1_above;
-    run_start_next  = (above && !s1_in_run) ? s1_time : s1_run_start;
+    run_start_next  = (above && !head.in_run) ? s1_time : head.run_start;
     new_cand        = s1_higher;
     emit            = !new_cand && s1_due;
-    cand_start_next = s1_cand_start;
-    cand_end_next   = s1_cand_end;
-    cand_open_next  = s1_cand_open;
+    cand_start_next = head.cand_start;
+    cand_end_next   = head.cand_end;
+    cand_open_next  = head.cand_open;
     if (new_cand) begin
       cand_start_next = above ? run_start_next : s1_time;
       cand_end_next   = s1_time;
       cand_open_next  = above;
-    end else if (s1_cand_open) begin
+    end else if (head.cand_open) begin
       if (above) begin
         cand_end_next = s1_time;
       end else begin
@@ -265,41 +269,27 @@ module jcs_acq_peak
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        tr_in_run[p]      <= 1'b0;
-        tr_run_start[p]   <= '0;
-        tr_cand_rho[p]    <= '0;
-        tr_cand_time[p]   <= '0;
-        tr_cand_angle[p]  <= '0;
-        tr_cand_branch[p] <= 1'b0;
-        tr_cand_start[p]  <= '0;
-        tr_cand_end[p]    <= '0;
-        tr_cand_open[p]   <= 1'b0;
-        tr_last_peak[p]   <= '0;
+  always_comb begin
+    head_next           = head;
+    head_next.in_run    = above;
+    head_next.run_start = run_start_next;
+    if (emit) begin
+      head_next.cand_rho   = '0;
+      head_next.cand_time  = s1_time;
+      head_next.cand_start = s1_time;
+      head_next.cand_end   = s1_time;
+      head_next.cand_open  = 1'b0;
+      head_next.last_peak  = head.cand_rho;
+    end else begin
+      if (new_cand) begin
+        head_next.cand_rho    = s1_rho;
+        head_next.cand_time   = s1_time;
+        head_next.cand_angle  = s1_angle;
+        head_next.cand_branch = s1_branch;
       end
-    end else if (s1_valid) begin
-      tr_in_run[s1_pair]    <= above;
-      tr_run_start[s1_pair] <= run_start_next;
-      if (emit) begin
-        tr_cand_rho[s1_pair]   <= '0;
-        tr_cand_time[s1_pair]  <= s1_time;
-        tr_cand_start[s1_pair] <= s1_time;
-        tr_cand_end[s1_pair]   <= s1_time;
-        tr_cand_open[s1_pair]  <= 1'b0;
-        tr_last_peak[s1_pair]  <= s1_cand_rho;
-      end else begin
-        if (new_cand) begin
-          tr_cand_rho[s1_pair] <= s1_rho;
-          tr_cand_time[s1_pair] <= s1_time;
-          tr_cand_angle[s1_pair] <= s1_angle;
-          tr_cand_branch[s1_pair] <= s1_branch;
-        end
-        tr_cand_start[s1_pair] <= cand_start_next;
-        tr_cand_end[s1_pair]   <= cand_end_next;
-        tr_cand_open[s1_pair]  <= cand_open_next;
-      end
+      head_next.cand_start = cand_start_next;
+      head_next.cand_end   = cand_end_next;
+      head_next.cand_open  = cand_open_next;
     end
   end
 
@@ -328,25 +318,37 @@ module jcs_acq_peak
 
   always_ff @(posedge clk) begin
     s2_pair      <= s1_pair;
-    s2_peak      <= s1_cand_rho;
-    s2_first     <= s1_last_peak == '0;
-    s2_cand_time <= s1_cand_time;
+    s2_peak      <= head.cand_rho;
+    s2_first     <= head.last_peak == '0;
+    s2_cand_time <= head.cand_time;
     s2_start     <= cand_start_next;
     s2_end       <= cand_end_next;
     s2_guard     <= pair_guard(s1_pair);
-    s2_angle     <= s1_cand_angle;
-    s2_branch    <= s1_cand_branch;
+    s2_angle     <= head.cand_angle;
+    s2_branch    <= head.cand_branch;
   end
 
   assign thr_run_product = s2_peak * acq_cfg.threshold;
 
+  // Tracker ring. The run threshold of the stage 2 pair is written where that
+  // pair went in the cycle before, one place further on if the ring turns.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        tr_thr_run[p] <= '0;
+        tr[p] <= '0;
       end
-    end else if (s2_valid) begin
-      tr_thr_run[s2_pair] <= thr_run_product[METRIC_W+7:8];
+    end else begin
+      if (s1_valid) begin
+        for (int p = 0; p < NUM_PAIRS - 1; p++) begin
+          tr[p] <= tr[p+1];
+        end
+        tr[NUM_PAIRS-1] <= head_next;
+      end
+      if (s2_valid && s1_valid) begin
+        tr[NUM_PAIRS-2].thr_run <= thr_run_product[METRIC_W+7:8];
+      end else if (s2_valid) begin
+        tr[NUM_PAIRS-1].thr_run <= thr_run_product[METRIC_W+7:8];
+      end
     end
   end
 
@@ -471,8 +473,39 @@ module jcs_acq_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: streak state of the pair
+  // Stage 4: projection of the pair
   // ---------------------------------------------------------------------------
+  // The streak ring turns with every pair visit in stage 5, emitted or not.
+  // The pair of stage 3 is as many places from the head as stages 4 and 5
+  // hold visits.
+  localparam int VISIT_STAGES = 6;
+
+  logic  [VISIT_STAGES-1:0] visit;
+  logic                     s4_visit;
+  logic                     s5_visit;
+  time_t                    s3_proj;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      visit <= '0;
+    end else begin
+      visit <= {visit[VISIT_STAGES-2:0], s1_valid};
+    end
+  end
+
+  assign s4_visit = visit[VISIT_STAGES-2];
+  assign s5_visit = visit[VISIT_STAGES-1];
+
+  always_comb begin
+    if (s5_visit) begin
+      s3_proj = cs[2].proj;
+    end else if (s4_visit) begin
+      s3_proj = cs[1].proj;
+    end else begin
+      s3_proj = cs[0].proj;
+    end
+  end
+
   logic                       s4_valid;
   logic        [         3:0] s4_pair;
   logic        [METRIC_W-1:0] s4_peak;
@@ -482,11 +515,6 @@ module jcs_acq_peak
   logic signed [   ANG_W-1:0] s4_angle;
   logic                       s4_branch;
   time_t                      s4_expected;
-  time_t                      s4_proj;
-  logic        [ COUNT_W-1:0] s4_count;
-  logic signed [ SUM_P_W-1:0] s4_sum_p;
-  logic signed [   ANG_W-1:0] s4_angle0;
-  logic signed [ SUM_A_W-1:0] s4_sum_angle;
   time_t                      s4_tol;
 
   always_ff @(posedge clk) begin
@@ -505,12 +533,7 @@ module jcs_acq_peak
     s4_cand_time <= s3_cand_time;
     s4_angle     <= s3_angle;
     s4_branch    <= s3_branch;
-    s4_expected  <= cs_proj[s3_pair] + pair_period(s3_pair);
-    s4_proj      <= cs_proj[s3_pair];
-    s4_count     <= cs_count[s3_pair];
-    s4_sum_p     <= cs_sum_p[s3_pair];
-    s4_angle0    <= cs_angle0[s3_pair];
-    s4_sum_angle <= cs_sum_angle[s3_pair];
+    s4_expected  <= s3_proj + pair_period(s3_pair);
     s4_tol       <= pair_guard(s3_pair) >> 2;
   end
 
@@ -524,18 +547,13 @@ module jcs_acq_peak
   logic        [METRIC_W-1:0] s5_peak;
   logic                       s5_good;
   logic                       s5_better;
-  logic                       s5_consistent;
+  logic                       s5_near;
   logic signed [ SUM_P_W-1:0] s5_place_expected;
   logic signed [ SUM_P_W-1:0] s5_place_center;
   time_t                      s5_center;
   logic signed [   ANG_W-1:0] s5_angle;
   logic                       s5_branch;
   time_t                      s5_expected;
-  time_t                      s5_proj;
-  logic        [ COUNT_W-1:0] s5_count;
-  logic signed [ SUM_P_W-1:0] s5_sum_p;
-  logic signed [   ANG_W-1:0] s5_angle0;
-  logic signed [ SUM_A_W-1:0] s5_sum_angle;
 
   always_comb begin
     deviation = signed'(s4_center - s4_expected);
@@ -556,34 +574,42 @@ module jcs_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    s5_pair <= s4_pair;
-    s5_peak <= s4_peak;
-    s5_good <= s4_good;
-    s5_better <= better;
-    s5_consistent <= (s4_count != '0) && (deviation <= signed'(s4_tol))
-                   && (deviation >= -signed'(s4_tol));
+    s5_pair           <= s4_pair;
+    s5_peak           <= s4_peak;
+    s5_good           <= s4_good;
+    s5_better         <= better;
+    s5_near           <= (deviation <= signed'(s4_tol)) && (deviation >= -signed'(s4_tol));
     s5_place_expected <= SUM_P_W'(signed'(s4_cand_time - s4_expected));
-    s5_place_center <= SUM_P_W'(signed'(s4_cand_time - s4_center));
-    s5_center <= s4_center;
-    s5_angle <= s4_angle;
-    s5_branch <= s4_branch;
-    s5_expected <= s4_expected;
-    s5_proj <= s4_proj;
-    s5_count <= s4_count;
-    s5_sum_p <= s4_sum_p;
-    s5_angle0 <= s4_angle0;
-    s5_sum_angle <= s4_sum_angle;
+    s5_place_center   <= SUM_P_W'(signed'(s4_cand_time - s4_center));
+    s5_center         <= s4_center;
+    s5_angle          <= s4_angle;
+    s5_branch         <= s4_branch;
+    s5_expected       <= s4_expected;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 5 logic: streak update
   // ---------------------------------------------------------------------------
+  streak_t                   streak;
+  streak_t                   streak_next;
+  logic        [COUNT_W-1:0] s5_count;
+  time_t                     s5_proj;
+  logic signed [SUM_P_W-1:0] s5_sum_p;
+  logic signed [  ANG_W-1:0] s5_angle0;
+  logic signed [SUM_A_W-1:0] s5_sum_angle;
   logic        [COUNT_W-1:0] count_next;
   time_t                     proj_next;
   logic signed [SUM_P_W-1:0] sum_p_next;
   logic signed [  ANG_W-1:0] angle0_next;
   logic signed [SUM_A_W-1:0] sum_angle_next;
   logic signed [  ANG_W-1:0] angle_step;
+
+  assign streak       = cs[0];
+  assign s5_count     = streak.count;
+  assign s5_proj      = streak.proj;
+  assign s5_sum_p     = streak.sum_p;
+  assign s5_angle0    = streak.angle0;
+  assign s5_sum_angle = streak.sum_angle;
 
   always_comb begin
     angle_step     = s5_angle - s5_angle0;
@@ -594,7 +620,7 @@ module jcs_acq_peak
     sum_angle_next = s5_sum_angle;
     if (!s5_good) begin
       count_next = '0;
-    end else if (s5_consistent) begin
+    end else if (s5_count != '0 && s5_near) begin
       count_next = (s5_count == '1) ? s5_count : s5_count + 1'b1;
       proj_next  = s5_expected;
       if (s5_count < COUNT_W'(MAX_PLACE)) begin
@@ -612,21 +638,28 @@ module jcs_acq_peak
     end
   end
 
+  always_comb begin
+    streak_next = streak;
+    if (s5_valid) begin
+      streak_next.count     = count_next;
+      streak_next.proj      = proj_next;
+      streak_next.sum_p     = sum_p_next;
+      streak_next.angle0    = angle0_next;
+      streak_next.sum_angle = sum_angle_next;
+    end
+  end
+
+  // Streak ring
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        cs_count[p]     <= '0;
-        cs_proj[p]      <= '0;
-        cs_sum_p[p]     <= '0;
-        cs_angle0[p]    <= '0;
-        cs_sum_angle[p] <= '0;
+        cs[p] <= '0;
       end
-    end else if (s5_valid) begin
-      cs_count[s5_pair]     <= count_next;
-      cs_proj[s5_pair]      <= proj_next;
-      cs_sum_p[s5_pair]     <= sum_p_next;
-      cs_angle0[s5_pair]    <= angle0_next;
-      cs_sum_angle[s5_pair] <= sum_angle_next;
+    end else if (s5_visit) begin
+      for (int p = 0; p < NUM_PAIRS - 1; p++) begin
+        cs[p] <= cs[p+1];
+      end
+      cs[NUM_PAIRS-1] <= streak_next;
     end
   end
 

@@ -3,7 +3,7 @@
 # =============================================================================
 ACQ_RTL  := $(sort $(wildcard rtl/acq/*.sv))
 ACQ_SRC  := $(RTL_BASE) dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv \
-            $(ACQ_RTL) dv/unit/acq/tb_acq.sv
+            dv/checkers/jcs_acq_ring_chk.sv $(ACQ_RTL) dv/unit/acq/tb_acq.sv
 ACQ_PY   := dv/unit/acq/acq_test.py dv/unit/acq/acq_ref.py dv/unit/acq/acq_signal.py
 ACQ_RUN   = $(PYTHON) dv/unit/acq/acq_test.py
 ACQ_JOBS ?= 4
@@ -29,8 +29,8 @@ ACQ_DDC_RTL := rtl/ddc/jcs_ddc_coef_pkg.sv rtl/ddc/jcs_ddc_monitor.sv rtl/ddc/jc
                rtl/ddc/jcs_ddc_mixer.sv rtl/ddc/jcs_ddc_fir.sv rtl/ddc/jcs_ddc_farrow.sv \
                rtl/ddc/jcs_ddc.sv
 ACQ_REJOIN_SRC := $(RTL_BASE) $(ACQ_DDC_RTL) dv/checkers/jcs_ddc_chk.sv dv/checkers/jcs_fifo_chk.sv \
-                  dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv $(ACQ_RTL) \
-                  dv/unit/acq/tb_rejoin.sv
+                  dv/checkers/jcs_acq_chk.sv dv/checkers/jcs_acq_pipe_chk.sv dv/checkers/jcs_acq_ring_chk.sv \
+                  $(ACQ_RTL) dv/unit/acq/tb_rejoin.sv
 TESTS += acq_rejoin
 
 $(BUILD)/acq/rejoin/Vtb_rejoin: $(ACQ_REJOIN_SRC)
