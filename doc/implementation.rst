@@ -138,6 +138,17 @@ jcs_ofdm    378,587   421,567   144,167           179,942
 
 The top level adds no cells of its own.
 
+jcs_acq was made smaller after these runs by holding its per-pair state in
+rings (acq.rst, sections "Running sums" and "Peak trackers"). Its synthesis
+as a design of its own, the flow's synth step with UNIT=jcs_acq VARIANT=s as
+``make pnr`` runs it, gives 54,329 cells and 24,672 um\ :sup:`2` on commit
+dc7d100, against 70,543 cells and 26,511 um\ :sup:`2` for the same step on
+the sources of e705e99. Variant D was not synthesized again. On that netlist
+the worst setup slack at the slow corner is 437 ps, on a path from the
+cfg.cfg input port (854 ps of outside delay) through the threshold multiply
+into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
+The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
+
 Timing at synthesis
 ===================
 
@@ -255,15 +266,16 @@ indices).
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
 =========== =========================== ======== ====== ===========================================
-jcs_acq     u_peak                      32,012   45.2%  twelve peak trackers and streaks, one pair
-                                                        per cycle, state of every pair in flip-flops
-jcs_acq     u_corr                      19,366   27.4%  lag products and the running sums of the
+jcs_acq     u_peak                      22,659   41.7%  twelve peak trackers and streaks, one pair
+                                                        per cycle, state in two rings (tr 9,141
+                                                        cells, cs 5,034)
+jcs_acq     u_corr                      15,668   28.8%  lag products and the running sums of the
                                                         twelve pairs (acc_re, acc_im, acc_pow:
-                                                        9,036 cells)
-jcs_acq     u_metric                    16,658   23.5%  normalization, CORDIC (u_cordic.x alone
-                                                        5,019 cells), divider
-jcs_acq     u_win                       1,982    2.8%   window generator
-jcs_acq     unit level                  736      1.0%   branch inputs, state machine, status
+                                                        5,343 cells)
+jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u_cordic.x alone
+                                                        4,621 cells), divider
+jcs_acq     u_win                       2,036    3.7%   window generator
+jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
 jcs_pilot   u_search                    30,218   34.6%  33 candidate scores and their history,
                                                         16 residue energies, best-pattern registers
 jcs_pilot   u_rotate (stage_rot)        13,373   15.3%  rotation CORDIC unrolled for one carrier
@@ -291,11 +303,14 @@ cycles per branch carrier in variant D.
 In jcs_acq the work is already shared in time. The trackers, the sums and the
 metric pipeline handle one pair per cycle, twelve pairs within the 21-cycle
 access schedule of a sample, so the throughput needs one metric pipeline and
-one tracker pipeline and no more. Most of the remaining cells hold the state
-of the twelve pairs in flip-flops, with a 12-to-1 read multiplexer and a write
-decoder per field. Apart from the threshold G and the qualification, which
-compare all twelve pairs at once, that state is read and written for one pair
-per cycle and could move to register-file macros.
+one tracker pipeline and no more. The per-pair state turns in rings, one
+place per pair visit, so it needs no read multiplexer or write decoder. The
+jcs_acq rows of the table come from ``make contributors`` run on the unit's
+own netlist of commit dc7d100 (54,329 cells), and the unit is below the
+layout limit. Most of its remaining cells are the flip-flops of the 2,988
+ring bits of u_peak and the 1,152 of u_corr, each with its shift enable and
+synchronous clear, and the unrolled CORDIC, divider and products, which the
+throughput needs. The unit has not been laid out.
 
 The throughput of jcs_pilot and jcs_eq does not need the unrolled datapaths,
 because the plan leaves 22 to 25 cycles per branch carrier in variant D, but

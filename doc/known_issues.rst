@@ -138,7 +138,12 @@ Features not yet built or not tested
   changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
   jcs_fft and jcs_ddc were not started, because the machine runs one layout
   at a time and the jcs_loop run took 2.4 hours.
-- jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
+- jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
+  synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
+  dc7d100), below the size the flow lays out on this machine, but it has not
+  been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
+  was not synthesized again.
+- jcs_pilot (87,322 cells) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
