@@ -199,9 +199,9 @@ $(GATE_FLAT): $(GATE_NETLIST) syn/gate_flat.tcl
 	NETLIST=$< OUT=$(abspath $@) TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flat.log -c syn/gate_flat.tcl \
 	  > /dev/null || { rm -f $@; tail -20 $(GATE_DIR)/flat.log; exit 1; }
 
-# Every generated file is compiled on its own with a precompiled header. The
-# grouped compile units of the RTL build did not finish at -O2, and most of a
-# unit's time went into the 15 MB class header.
+# Every generated file is compiled on its own with the precompiled class
+# header, at -O0. The grouped units of the RTL build did not finish at -O2,
+# and -O1 adds about 50 s to each of the 206 files.
 $(GATE_MK): $(GATE_SRC) $(TB_SRC) $(wildcard $(TB_DIR)/*.svh)
 	@rm -rf $(GATE_DIR)/top
 	@mkdir -p $(GATE_DIR)/top
