@@ -316,15 +316,14 @@ jcs_pilot   u_vector (stage_vec)        11,724   13.4%  vectoring CORDIC unrolle
                                                         per cycle
 jcs_pilot   u_slope                     11,500   13.2%  weighted slope, branch coherence squares
 jcs_pilot   u_setup                     7,007    8.0%   symbol parameters
-jcs_eq      u_est                       34,611   32.8%  lookahead FIFO in flip-flops (u_wait.mem
-                                                        8,960 cells), head register, store rotation
-                                                        CORDIC, interpolation
-jcs_eq      u_comb                      33,356   31.6%  complex products, alignment, reciprocal
+jcs_eq      u_comb                      33,393   41.9%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
-jcs_eq      u_noise                     29,795   28.3%  pilot noise power and combining weight per
-                                                        branch
-jcs_eq      unit level                  3,550    3.4%   input register, pass rules, events
-jcs_eq      u_grid                      2,173    2.1%   grid read sequence
+jcs_eq      u_est                       20,531   25.8%  store rotation CORDIC (u_rotate.x 3,231
+                                                        cells), interpolation, head register
+jcs_eq      u_noise                     18,067   22.7%  pilot terms on three multipliers, weight
+                                                        update
+jcs_eq      unit level                  3,461    4.3%   input register, pass rules, events
+jcs_eq      u_grid                      2,235    2.8%   grid read sequence
 =========== =========================== ======== ====== ===========================================
 
 The plan's throughput rules are that a unit on the sample path finishes each
@@ -352,8 +351,27 @@ store rotation and the combiner of jcs_eq must take one carrier per cycle. A
 ready on the carrier interface and a read-out spread over the symbol would let
 an iterative CORDIC of nine cycles replace each unrolled one and let the 33
 scores of the integer offset search share a few adders. The lookahead FIFO of
-jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
-register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
+jcs_eq is below the 4,096-bit macro limit but is kept in a register file.
+These are changes to the units' architecture and were not made here.
+
+The jcs_eq rows of the table come from scripts/cell_contributors (the script
+of ``make contributors``) run on the unit's own netlist of ``make synth
+UNIT=jcs_eq VARIANT=s`` on the RTL of commit ccaaf16, with JCS_ASAP7_REGFILE
+and the LEF and Liberty files of fakeregfile_64x64 given on the make command
+line (79,643 cells, two fakeregfile_64x64 and seven fakeram7_2048x39 macros).
+The synth target stops at its whole-design timing step for a unit, so the
+cells are read from the flow's synth_stat.txt. The unit has two changes
+against commit e705e99. The noise unit shares its multipliers in time (eq.rst,
+section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
+and the lookahead FIFO sits in register-file macros, which removes the 8,939
+cells of u_wait.mem and the read multiplexer that the head register claimed.
+With only the first change (commit 214281d, FIFO in flip-flops) the unit has
+93,944 cells. The worst setup slack of both netlists at 2563 ps, timed by
+OpenSTA at the slow corner with syn/constraint.sdc, is positive (91 ps and 102
+ps, from the cfg.restart port to u_noise, whose input delay takes a third of
+the period, and 794 ps and 801 ps between registers). The unit stays above
+60,000 cells because u_comb, the store rotation and the interpolation take one
+carrier per cycle, which the carrier interface needs.
 
 Gate-level simulation
 =====================

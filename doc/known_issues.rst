@@ -180,6 +180,15 @@ Features not yet built or not tested
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
+- jcs_eq on its own has 93,944 cells in variant S with the noise unit shared
+  in time (make synth UNIT=jcs_eq VARIANT=s, commit 214281d), and 79,643 with
+  its lookahead FIFO in two fakeregfile_64x64 macros as well (RTL of commit
+  ccaaf16, with JCS_ASAP7_REGFILE and the macro's LEF and Liberty files given
+  on the make command line). Both stay above the 60,000 cells a layout fits,
+  because u_comb (33,393 cells), the store rotation and the interpolation take
+  one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
+  or list the macro, so the flow builds the FIFO from flip-flops. The tree
+  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
 - The synthesized netlist has not passed the top-level test (make gate-top).
   On the netlist of e705e99 the flattening passes and Verilator translates
   the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
