@@ -366,12 +366,15 @@ section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
 and the lookahead FIFO sits in register-file macros, which removes the 8,939
 cells of u_wait.mem and the read multiplexer that the head register claimed.
 With only the first change (commit 214281d, FIFO in flip-flops) the unit has
-93,944 cells. The worst setup slack of both netlists at 2563 ps, timed by
-OpenSTA at the slow corner with syn/constraint.sdc, is positive (91 ps and 102
-ps, from the cfg.restart port to u_noise, whose input delay takes a third of
-the period, and 794 ps and 801 ps between registers). The unit stays above
-60,000 cells because u_comb, the store rotation and the interpolation take one
-carrier per cycle, which the carrier interface needs.
+93,944 cells, and the FIFO in flip-flops behind jcs_ram_rf, which the flow
+builds while syn/config.mk does not define JCS_ASAP7_REGFILE, gives 94,268
+(commit 15c832a). The worst setup slack of the three netlists at 2563 ps, in
+that order and timed by OpenSTA at the slow corner with syn/constraint.sdc, is
+positive (91, 102 and 165 ps, from the cfg.restart port to u_noise, whose
+input delay takes a third of the period, and 794, 801 and 836 ps between
+registers). The unit stays above 60,000 cells because u_comb, the store
+rotation and the interpolation take one carrier per cycle, which the carrier
+interface needs.
 
 Gate-level simulation
 =====================

@@ -187,8 +187,8 @@ Features not yet built or not tested
   on the make command line). Both stay above the 60,000 cells a layout fits,
   because u_comb (33,393 cells), the store rotation and the interpolation take
   one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
-  or list the macro, so the flow builds the FIFO from flip-flops. The tree
-  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
+  or list the macro, so the flow builds the FIFO from flip-flops behind
+  jcs_ram_rf, and the unit then has 94,268 cells (commit 15c832a).
 - The synthesized netlist has not passed the top-level test (make gate-top).
   On the netlist of e705e99 the flattening passes and Verilator translates
   the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
