@@ -567,6 +567,22 @@ modulo 2^32. f_prev is the last f that was used and is zero on entry to TRACK.
 A symbol with err.cerr_ok low leaves the NCO and f_prev unchanged. A positive
 cerr raises the NCO word.
 
+The first carrier update after the entry to TRACK removes the whole measured
+offset when abs(cerr) is within cerr_thr,
+
+.. math::
+
+   \mathrm{nco}_{new} = \mathrm{nco} + \mathrm{mulr}(f(n),\ 16384,\ 18)
+
+and leaves f_prev at zero. The offset that acquisition leaves is then gone
+after one boundary rather than after about ten symbols of the tracking set,
+during which the pilots that jcs_eq stores lag the carrier phase of the
+symbol they equalize. The correction lands at boundary n + 1, so the carrier
+errors of symbols n + 1 and n + 2 compare a window taken before it. They leave
+the NCO and f_prev unchanged (the carrier lock detector still takes them),
+and the PI runs from symbol n + 3. A first error beyond cerr_thr runs the PI
+like any other and ends the rule for that entry.
+
 Updates and their timing
 ========================
 
@@ -747,7 +763,8 @@ gain       five gain-set switches while locked at -15 ppm             no actuato
 lock       thresholds, hysteresis band, counts, invalid symbols       lock after 2, held between the thresholds, lost
                                                                       after 8
 carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual
-                                                                      at most 1 LSB after 30 symbols
+           (beyond cerr_thr), 0.01 in mode 2 and -0.008 in mode 3     at most 1 LSB after 30 symbols, the small offsets
+           (within it)                                                removed at the first move, 0 LSB after it
 guard      echo at +100 samples, then single path, then pre-echo      LOCKED 8 symbols after TRACK entry 1.6 samples from
            at -60 samples                                             the centre, r = -50.0, -0.3 and 29.8 samples
                                                                       (targets -50, 0, 30), lock kept
