@@ -9,11 +9,12 @@ module jcs_loop_calc
 
     // Control
     input  logic start,
-    input  logic clear,       // TRACK entry and SEARCH
+    input  logic clear,        // TRACK entry and SEARCH
     input  logic timing_en,
     input  logic carrier_en,
-    input  logic landing,     // window after the integer-offset landing
-    input  logic hold,        // guard centering frozen
+    input  logic carrier_fit,  // carrier error within the lock threshold
+    input  logic landing,      // window after the integer-offset landing
+    input  logic hold,         // guard centering frozen
     output logic busy,
     output logic done,
 
@@ -184,6 +185,7 @@ module jcs_loop_calc
     ST_C_KI,
     ST_C_KP,
     ST_C_SUM,
+    ST_C_FULL,
     ST_DONE,
     ST_WAIT
   } step_e;
@@ -194,6 +196,7 @@ module jcs_loop_calc
   // Symbol registers
   logic                       timing_q;
   logic                       carrier_q;
+  logic                       full_q;
   logic                       slope_ok;
   logic                       first;
   logic                       no_start;
@@ -230,62 +233,71 @@ module jcs_loop_calc
   logic signed [   SUM_W-1:0] sum;
   logic signed [  HIST_W-1:0] average;
   logic signed [    F4_W-1:0] f4_prev;
+  logic                       carrier_first;
+  logic                       carrier_wait;
+  logic        [   SYM_W-1:0] carrier_from;
 
   logic        [         1:0] model_delay;
+  logic                       carrier_early;
+  logic                       carrier_go;
   assign model_delay = (delay == 2'd0) ? 2'd1 : delay;
   assign r_settled   = E_W'(signed'({1'b0, terr_thr}));
   assign r_step_max  = E_W'(1) <<< (17 + int'(mode));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      step_q      <= ST_IDLE;
-      return_q    <= ST_IDLE;
-      done        <= 1'b0;
-      mul_start   <= 1'b0;
-      mul_operand <= '0;
-      mul_gain    <= '0;
-      mul_shift   <= 5'd8;
-      timing_q    <= 1'b0;
-      carrier_q   <= 1'b0;
-      slope_ok    <= 1'b0;
-      error_abs   <= '0;
-      pending     <= '0;
-      work        <= '0;
-      r_limit     <= '0;
-      r_move      <= '0;
-      r_step      <= '0;
-      r_goal      <= '0;
-      r_error     <= '0;
-      guard_far   <= 1'b0;
-      prof_seen   <= 1'b0;
-      predicted   <= '0;
-      jump        <= 1'b0;
-      first       <= 1'b1;
-      no_start    <= 1'b0;
-      slope       <= '0;
-      deviation   <= '0;
-      sum_next    <= '0;
-      moved_sel   <= '0;
-      f4          <= '0;
-      nco_sum     <= '0;
-      u_value     <= '0;
-      drift_mix   <= '0;
-      cmd_ok      <= 1'b0;
-      shift       <= '0;
-      step        <= '0;
-      r_next      <= '0;
-      rate_ok     <= 1'b0;
-      rate_next   <= '0;
-      nco_ok      <= 1'b0;
-      nco_next    <= '0;
-      prev_ok     <= 1'b0;
-      prev_symbol <= '0;
-      prev_error  <= '0;
-      write_ptr   <= '0;
-      count       <= '0;
-      sum         <= '0;
-      average     <= '0;
-      f4_prev     <= '0;
+      step_q        <= ST_IDLE;
+      return_q      <= ST_IDLE;
+      done          <= 1'b0;
+      mul_start     <= 1'b0;
+      mul_operand   <= '0;
+      mul_gain      <= '0;
+      mul_shift     <= 5'd8;
+      timing_q      <= 1'b0;
+      carrier_q     <= 1'b0;
+      full_q        <= 1'b0;
+      slope_ok      <= 1'b0;
+      error_abs     <= '0;
+      pending       <= '0;
+      work          <= '0;
+      r_limit       <= '0;
+      r_move        <= '0;
+      r_step        <= '0;
+      r_goal        <= '0;
+      r_error       <= '0;
+      guard_far     <= 1'b0;
+      prof_seen     <= 1'b0;
+      predicted     <= '0;
+      jump          <= 1'b0;
+      first         <= 1'b1;
+      no_start      <= 1'b0;
+      slope         <= '0;
+      deviation     <= '0;
+      sum_next      <= '0;
+      moved_sel     <= '0;
+      f4            <= '0;
+      nco_sum       <= '0;
+      u_value       <= '0;
+      drift_mix     <= '0;
+      cmd_ok        <= 1'b0;
+      shift         <= '0;
+      step          <= '0;
+      r_next        <= '0;
+      rate_ok       <= 1'b0;
+      rate_next     <= '0;
+      nco_ok        <= 1'b0;
+      nco_next      <= '0;
+      prev_ok       <= 1'b0;
+      prev_symbol   <= '0;
+      prev_error    <= '0;
+      write_ptr     <= '0;
+      count         <= '0;
+      sum           <= '0;
+      average       <= '0;
+      f4_prev       <= '0;
+      carrier_first <= 1'b1;
+      carrier_wait  <= 1'b0;
+      carrier_from  <= '0;
       for (int k = 0; k < MA_LEN; k++) begin
         history[k] <= '0;
       end
@@ -297,7 +309,14 @@ module jcs_loop_calc
         ST_IDLE: begin
           if (start) begin
             timing_q <= timing_en;
-            carrier_q <= carrier_en;
+            carrier_q <= carrier_go;
+            full_q <= carrier_first && carrier_fit;
+            if (carrier_go) begin
+              carrier_first <= 1'b0;
+            end
+            if (!carrier_early) begin
+              carrier_wait <= 1'b0;
+            end
             no_start <= landing;
             slope_ok <= timing_en && prev_ok && (symbol == prev_symbol + SYM_W'(1));
             cmd_ok <= 1'b0;
@@ -309,7 +328,7 @@ module jcs_loop_calc
                          (model_delay == 2'd2) ? E_W'(moved_1) : E_W'(moved_2);
             r_limit <= E_W'(guard_len(mode, guard)) <<< 11;
             drift_mix <= (DRIFT_W'(rate_now) <<< (2 + int'(guard))) + DRIFT_W'(rate_now);
-            step_q <= timing_en ? ST_PREP : carrier_en ? ST_C_ISSUE : ST_DONE;
+            step_q <= timing_en ? ST_PREP : carrier_go ? ST_C_ISSUE : ST_DONE;
           end
         end
 
@@ -569,10 +588,10 @@ module jcs_loop_calc
         ST_C_KI: begin
           f4          <= F4_W'(product);
           mul_operand <= product;
-          mul_gain    <= gains.c_ki;
+          mul_gain    <= full_q ? UNITY : gains.c_ki;
           mul_shift   <= 5'(CARRIER_FRAC);
           mul_start   <= 1'b1;
-          return_q    <= ST_C_KP;
+          return_q    <= full_q ? ST_C_FULL : ST_C_KP;
           step_q      <= ST_WAIT;
         end
 
@@ -591,6 +610,17 @@ module jcs_loop_calc
           nco_ok   <= 1'b1;
           f4_prev  <= f4;
           step_q   <= ST_DONE;
+        end
+
+        // First carrier update after TRACK entry, the whole offset at once.
+        // The errors of the next two symbols see a window taken before it
+        // landed and are left out of the PI.
+        ST_C_FULL: begin
+          nco_next     <= nco_now + product;
+          nco_ok       <= 1'b1;
+          carrier_wait <= 1'b1;
+          carrier_from <= symbol + SYM_W'(3);
+          step_q       <= ST_DONE;
         end
 
         // The error of the window after the landing starts no slope. In
@@ -641,6 +671,8 @@ module jcs_loop_calc
   end
 
   assign busy = (step_q != ST_IDLE);
+  assign carrier_early = carrier_wait && ($signed(symbol - carrier_from) < 0);
+  assign carrier_go = carrier_en && !carrier_early;
   assign jump_now = (deviation > O_W'(JUMP)) || (deviation < -O_W'(JUMP));
 
 endmodule

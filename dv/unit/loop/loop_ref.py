@@ -167,6 +167,8 @@ class LoopRef:
         self.sum = 0
         self.ma = 0
         self.f4_prev = 0
+        self.carrier_first = 1
+        self.carrier_from = None
         self.guard_far = 0
         self.prof_seen = 0
         self.first = 1
@@ -366,12 +368,26 @@ class LoopRef:
             predicted = self.timing(e, gains, after_landing)
         else:
             self.eabs_prev_valid = 0
-        if sym_ok and cerr_ok:
+        # The first carrier update after TRACK entry removes the whole offset
+        # when the error is within the lock threshold, and the errors of the
+        # next two symbols, which see a window taken before it landed, are
+        # left out of the PI
+        early = False
+        if self.carrier_from is not None:
+            early = ((e["symbol"] - self.carrier_from) & 0xFFFF) >= 0x8000
+            if not early:
+                self.carrier_from = None
+        if sym_ok and cerr_ok and not early:
             f4 = mulr(e["cerr"], GUARD_RECIP[g], 11 + m)
-            pi = mulr(f4, gains["c_ki"], 18)
-            pp = mulr(f4 - self.f4_prev, gains["c_kp"], 18)
-            self.nco_next = wrap(self.nco + pi + pp, 32)
-            self.f4_prev = f4
+            if self.carrier_first and abs(e["cerr"]) <= self.cfg.lock["cerr_thr"]:
+                self.nco_next = wrap(self.nco + mulr(f4, 16384, 18), 32)
+                self.carrier_from = (e["symbol"] + 3) & 0xFFFF
+            else:
+                pi = mulr(f4, gains["c_ki"], 18)
+                pp = mulr(f4 - self.f4_prev, gains["c_kp"], 18)
+                self.nco_next = wrap(self.nco + pi + pp, 32)
+                self.f4_prev = f4
+            self.carrier_first = 0
 
         # Lock detectors
         # In TRACK the timing detector judges the Smith-predicted error
@@ -924,6 +940,24 @@ def scenario_carrier(b, fails):
         check(over < 0.25, "%s: overshoot %.1f%%" % (label, 100 * over), fails)
         check(abs(res[-1]) * spacing <= 4, "%s: final residual %d LSB" %
               (label, round(res[-1] * spacing)), fails)
+
+    # An offset within cerr_thr is removed whole by the first update after
+    # TRACK entry, and the two errors that follow leave the NCO alone
+    for mode, offset in ((1, 0.01), (2, -0.008)):
+        b.ref.reset()
+        b.reset()
+        spacing = 1 << (18 - mode)
+        b.f_true = round(offset * spacing)
+        b.acquire(mode, 1, 0, 0, 0.0)
+        res = []
+        for _ in range(12):
+            b.symbol_step()
+            res.append((b.f_true - b.ref.nco) / spacing)
+        label = "mode %d carrier %+.3f spacing" % (mode + 1, offset)
+        print("  %s: residual %s" % (label, " ".join("%.4f" % v for v in res)))
+        first = next((k for k in range(len(res)) if res[k] != res[0]), None)
+        check(first is not None and all(abs(v) * spacing <= 2 for v in res[first:]),
+              "%s: within 2 LSB from the first move on" % label, fails)
 
 
 def scenario_guard(b, fails):
