@@ -76,25 +76,6 @@ The table lists the tests and figures that miss the requirements.
        which W(n) also carries the movement that the Farrow rate adds to the
        next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
-   * - top_clean_m2
-     - Clean mode 2 channel without offsets, variant S (make test). The
-       design gives 45.88 dB against the model's 60.24 dB
-       (run-top_clean_m2 on a151b17). The slope rule plays no part, because
-       the integer offset is 0 and no landing window exists. The loss is a
-       carrier transient. After jcs_acq the first carrier error is -480 LSB
-       (2^18 per turn) per symbol in the design and +96 in the model, and the
-       first window lies 21.4 samples from the set-point in the design and
-       0.99 in the model. That timing error puts LOCKED one record later
-       than in the model, and the shift that removes it invalidates the
-       carrier error of record 3. The carrier errors of records 4 to 9 are
-       -267, -213, -185, -146, -113 and -83 LSB in the design and 51, 32, 21,
-       15, 11 and 7 in the model. Those of records 4 to 7 agree within 3 LSB
-       with the carrier PI of loop.rst run by hand from the error of record 1,
-       so jcs_loop follows its specification here. Pilots up to three symbols
-       old carry the phase that the residual offset leaves, and the design's
-       output symbols 7 to 11 give 42.5 to 52.0 dB against the model's 56.0
-       to 65.7 dB. The difference comes from the acquisition, whose
-       fractional offset stays within its own limit of 0.05 carrier spacing.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
