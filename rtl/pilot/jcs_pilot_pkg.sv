@@ -20,8 +20,6 @@ package jcs_pilot_pkg;
   localparam int DIFF_W = 11;  // pilot differences per symbol and branch
   localparam int SPAN = 16;  // integer offset search, +-SPAN
   localparam int CANDIDATES = 2 * SPAN + 1;
-  localparam int HIST_W = AMAG_W + 1;  // magnitude summed over branches
-  localparam int SCORE_W = HIST_W + ORD_W;
   localparam int ENERGY_W = POW_W + CAR_W + 1;
   localparam int COUNT_W = CAR_W + 1;
   localparam int VEC_LATENCY = VEC_ITER / 2 + 3;

@@ -26,7 +26,8 @@ module jcs_pilot_search
   localparam int CAND_W = $clog2(CANDIDATES + 1);
   localparam int RESIDUES = 1 << SPACING_W;
   localparam int POW_IN = POW_W / 2;
-  localparam int TOTAL_W = SCORE_W + 3;  // scores of up to eight symbols
+  localparam int INDEX_W = AMAG_W;  // one searched carrier per index
+  localparam int TOTAL_W = INDEX_W + ORD_W + 3;  // 256 entries, eight symbols
 
   // ---------------------------------------------------------------------------
   // Magnitude aligned to the block exponent of the lead branch
@@ -91,27 +92,28 @@ module jcs_pilot_search
   // ---------------------------------------------------------------------------
   // Magnitude per carrier index of the searched branch
   // ---------------------------------------------------------------------------
-  logic              push;
-  logic              push_cp;
-  logic [HIST_W-1:0] push_value;
-  logic [HIST_W-1:0] partial;
-  logic              partial_cp;
-  logic              final_push;
-  logic              flushing;
-  logic [       4:0] flush_count;
-  logic              run_freq;
+  logic               push;
+  logic               push_cp;
+  logic [INDEX_W-1:0] push_value;
+  logic [INDEX_W-1:0] partial;
+  logic               partial_cp;
+  logic               final_push;
+  logic               flushing;
+  logic [        4:0] flush_count;
+  logic               run_freq;
 
   assign run_freq = (sym.state == ST_FREQ);
 
   // An index is complete when the next one starts, or one cycle after the
-  // end of the symbol, whatever branches the symbol carries.
+  // end of the symbol, whatever branches the symbol carries. The searched
+  // branch has at most one carrier per index, so no sum is needed.
   always_ff @(posedge clk) begin
     if (a_valid) begin
       if (a_rec.first) begin
-        partial    <= take ? HIST_W'(a_mag) : '0;
+        partial    <= take ? a_mag : '0;
         partial_cp <= a_rec.cp;
       end else if (take) begin
-        partial <= partial + HIST_W'(a_mag);
+        partial <= a_mag;
       end
     end
     if (flushing && !final_push) begin
@@ -128,10 +130,9 @@ module jcs_pilot_search
   // ---------------------------------------------------------------------------
   // A table entry c is scored when index c + SPAN enters, so candidate d adds
   // the magnitude of index c + d. Sixteen zero entries flush the band edge.
-  logic [ HIST_W-1:0] history    [CANDIDATES];
+  logic [INDEX_W-1:0] history    [CANDIDATES];
   logic [     SPAN:0] cp_history;
   logic               pushed;
-  logic [TOTAL_W-1:0] score      [CANDIDATES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,32 +209,64 @@ module jcs_pilot_search
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Scores in carry-save form
+  // ---------------------------------------------------------------------------
+  // Every score is kept as a sum word and a carry word, so an entry costs one
+  // full adder per bit and no carry chain. A zero addend keeps the value and
+  // only moves carries, so the words need no enable. The carry word holds bits
+  // 1 and up, and the score is resolved by one 32-bit add when it is read.
+  logic [TOTAL_W-1:0] score_sum      [CANDIDATES];
+  logic [TOTAL_W-1:1] score_carry    [CANDIDATES];
+  logic [TOTAL_W-1:0] score_addend   [CANDIDATES];
+  logic [TOTAL_W-1:0] score_carry_in [CANDIDATES];
+  logic [TOTAL_W-2:0] score_carry_out[CANDIDATES];
+  logic               score_add;
+
+  assign score_add = pushed && cp_history[SPAN] && run_freq;
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      score_addend[c] = score_add ? TOTAL_W'(history[CANDIDATES-1-c]) : '0;
+      score_carry_in[c] = {score_carry[c], 1'b0};
+      score_carry_out[c] = (TOTAL_W - 1)'((score_sum[c] & score_carry_in[c]) |
+                                          (score_sum[c] & score_addend[c]) |
+                                          (score_carry_in[c] & score_addend[c]));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (a_valid && a_rec.sos && !carry_on) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        score[c] <= '0;
-      end
-    end else if (pushed && cp_history[SPAN] && run_freq) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        score[c] <= score[c] + TOTAL_W'(history[CANDIDATES-1-c]);
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (a_valid && a_rec.sos && !carry_on) begin
+        score_sum[c]   <= '0;
+        score_carry[c] <= '0;
+      end else begin
+        score_sum[c]   <= score_sum[c] ^ score_carry_in[c] ^ score_addend[c];
+        score_carry[c] <= score_carry_out[c];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Carrier power and pattern energies
+  // Carrier power and residue energies
   // ---------------------------------------------------------------------------
+  // The energy of candidate pattern j is the energy of residue j * shift, so
+  // the patterns read the residue sums and keep none of their own.
   logic [    POW_W-1:0] power;
   logic                 power_valid;
   logic                 power_sp;
   logic                 power_other;
-  logic [          2:0] power_pattern;
   logic [SPACING_W-1:0] power_residue;
   logic [ BRANCH_W-1:0] power_branch;
   logic                 power_take;
-  logic [ ENERGY_W-1:0] residue_energy[RESIDUES];
-  logic [ ENERGY_W-1:0] pattern_energy[       4];
+  logic [ ENERGY_W-1:0] residue_energy   [RESIDUES];
+  logic [ ENERGY_W-1:0] residue_read;
+  logic [SPACING_W-1:0] residue_address;
   logic [   POW_IN-1:0] mag_short;
+  logic [ ENERGY_W-1:0] class_energy;
+  logic [  COUNT_W-1:0] class_count;
+  logic [ ENERGY_W-1:0] class_sum;
+  logic [  COUNT_W-1:0] class_count_next;
 
   assign mag_short = POW_IN'(a_mag >> (MAG_W - POW_IN));
 
@@ -241,7 +274,6 @@ module jcs_pilot_search
     power         <= mag_short * mag_short;
     power_sp      <= a_rec.sp;
     power_other   <= !a_rec.sp && !a_rec.cp;
-    power_pattern <= a_rec.pattern;
     power_residue <= a_rec.residue;
     power_branch  <= a_rec.branch;
     power_take    <= take;
@@ -255,6 +287,13 @@ module jcs_pilot_search
     end
   end
 
+  // Scattered pilots and other carriers share one adder
+  assign residue_read     = residue_energy[residue_address];
+  assign class_energy     = power_sp ? energy_sp[power_branch] : energy_other[power_branch];
+  assign class_count      = power_sp ? count_sp[power_branch] : count_other[power_branch];
+  assign class_sum        = class_energy + ENERGY_W'(power);
+  assign class_count_next = class_count + 1'b1;
+
   always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos) begin
       for (int b = 0; b < MAX_BRANCHES; b++) begin
@@ -263,26 +302,20 @@ module jcs_pilot_search
         count_sp[b]     <= '0;
         count_other[b]  <= '0;
       end
-      for (int p = 0; p < 4; p++) begin
-        pattern_energy[p] <= '0;
-      end
       for (int residue = 0; residue < RESIDUES; residue++) begin
         residue_energy[residue] <= '0;
       end
     end else if (power_valid) begin
       if (power_take) begin
-        residue_energy[power_residue] <= residue_energy[power_residue] + ENERGY_W'(power);
+        residue_energy[power_residue] <= residue_read + ENERGY_W'(power);
       end
       if (power_sp) begin
-        energy_sp[power_branch] <= energy_sp[power_branch] + ENERGY_W'(power);
-        count_sp[power_branch]  <= count_sp[power_branch] + 1'b1;
+        energy_sp[power_branch] <= class_sum;
+        count_sp[power_branch]  <= class_count_next;
       end
       if (power_other) begin
-        energy_other[power_branch] <= energy_other[power_branch] + ENERGY_W'(power);
-        count_other[power_branch]  <= count_other[power_branch] + 1'b1;
-      end
-      if (power_take && !power_pattern[2]) begin
-        pattern_energy[power_pattern[1:0]] <= pattern_energy[power_pattern[1:0]] + ENERGY_W'(power);
+        energy_other[power_branch] <= class_sum;
+        count_other[power_branch]  <= class_count_next;
       end
     end
   end
@@ -318,6 +351,46 @@ module jcs_pilot_search
   logic        [  SPACING_W:0] residue_step;
 
   assign residue_step = (SPACING_W + 1)'(pattern_residue) + (SPACING_W + 1)'(sym.shift);
+
+  // ---------------------------------------------------------------------------
+  // Score and energy reads
+  // ---------------------------------------------------------------------------
+  // The score of the next candidate is resolved one cycle ahead of the scan.
+  // The scan energies come from residue j * shift, taken modulo 32 as the
+  // pattern flags take them. For j > 0 that residue is zero only with a zero
+  // shift, which marks no pattern but 0.
+  logic [   CAND_W-1:0] read_index;
+  logic [  TOTAL_W-1:0] score_read;
+  logic [SPACING_W-1:0] scan_residue;
+  logic [ ENERGY_W-1:0] scan_energy;
+
+  always_comb begin
+    case (pick_state)
+      PICK_WAIT: read_index = CAND_W'(1);
+      PICK_SCAN: read_index = pick_index + 1'b1;
+      default:   read_index = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (pick_state)
+      PICK_IDLE:    residue_address = power_residue;
+      PICK_PATTERN: residue_address = pattern_residue;
+      default:      residue_address = scan_residue;
+    endcase
+  end
+
+  assign scan_energy = ((pick_state == PICK_SCAN) && (scan_residue == '0)) ? '0 : residue_read;
+
+  always_ff @(posedge clk) begin
+    score_read[0] <= score_sum[read_index][0];
+    score_read[TOTAL_W-1:1] <= score_sum[read_index][TOTAL_W-1:1] + score_carry[read_index];
+    case (pick_state)
+      PICK_WAIT: scan_residue <= SPACING_W'(sym.shift);
+      PICK_SCAN: scan_residue <= scan_residue + SPACING_W'(sym.shift);
+      default:   scan_residue <= '0;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -371,28 +444,28 @@ module jcs_pilot_search
       PICK_WAIT: begin
         pick_index    <= CAND_W'(1);
         best_index    <= '0;
-        best_score    <= score[0];
+        best_score    <= score_read;
         second_score  <= '0;
         best_pattern  <= '0;
-        best_energy   <= pattern_energy[0];
+        best_energy   <= scan_energy;
         second_energy <= '0;
       end
       PICK_SCAN: begin
         pick_index <= pick_index + 1'b1;
-        if (score[pick_index] > best_score) begin
-          best_score   <= score[pick_index];
+        if (score_read > best_score) begin
+          best_score   <= score_read;
           best_index   <= pick_index;
           second_score <= best_score;
-        end else if (score[pick_index] > second_score) begin
-          second_score <= score[pick_index];
+        end else if (score_read > second_score) begin
+          second_score <= score_read;
         end
         if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4))) begin
-          if (pattern_energy[pick_index[1:0]] > best_energy) begin
-            best_energy   <= pattern_energy[pick_index[1:0]];
+          if (scan_energy > best_energy) begin
+            best_energy   <= scan_energy;
             best_pattern  <= pick_index[1:0];
             second_energy <= best_energy;
-          end else if (pattern_energy[pick_index[1:0]] > second_energy) begin
-            second_energy <= pattern_energy[pick_index[1:0]];
+          end else if (scan_energy > second_energy) begin
+            second_energy <= scan_energy;
           end
         end
       end
@@ -415,12 +488,12 @@ module jcs_pilot_search
         pattern_index <= pattern_index + 1'b1;
         pattern_residue <= (residue_step >= (SPACING_W + 1)'(sym.spacing)) ?
             SPACING_W'(residue_step - (SPACING_W + 1)'(sym.spacing)) : SPACING_W'(residue_step);
-        if (residue_energy[pattern_residue] > best_energy) begin
-          best_energy   <= residue_energy[pattern_residue];
+        if (residue_read > best_energy) begin
+          best_energy   <= residue_read;
           best_pattern  <= pattern_index;
           second_energy <= best_energy;
-        end else if (residue_energy[pattern_residue] > second_energy) begin
-          second_energy <= residue_energy[pattern_residue];
+        end else if (residue_read > second_energy) begin
+          second_energy <= residue_read;
         end
       end
       default: begin
