@@ -37,14 +37,15 @@ module jcs_pilot_setup
   // ---------------------------------------------------------------------------
   // Latch at the first carrier
   // ---------------------------------------------------------------------------
-  desc_t                    held_desc;
-  pilot_cfg_t               held_pilot;
-  sync_state_e              held_state;
-  logic        [       1:0] held_phase;
-  logic                     held_phase_ok;
-  logic signed [TERR_W-1:0] held_r;
-  logic        [       7:0] held_coh;
-  logic        [ ACC_W-1:0] held_drift;
+  desc_t                                      held_desc;
+  pilot_cfg_t                                 held_pilot;
+  sync_state_e                                held_state;
+  logic        [             1:0]             held_phase;
+  logic                                       held_phase_ok;
+  logic signed [      TERR_W-1:0]             held_r;
+  logic        [             7:0]             held_coh;
+  logic        [       ACC_W-1:0]             held_drift;
+  logic        [NUM_SEGMENTS-1:0][LFSR_W-1:0] held_seeds;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,6 +65,7 @@ module jcs_pilot_setup
       held_r     <= r;
       held_coh   <= coh_threshold;
       held_drift <= drift;
+      held_seeds <= pilot.seeds[desc.mode];
     end
   end
 
@@ -167,7 +169,7 @@ module jcs_pilot_setup
     sym.sp_residue    = sp_residue;
     sym.pattern       = window_mod;
     sym.poly          = held_pilot.poly;
-    sym.seeds         = held_pilot.seeds[held_desc.mode];
+    sym.seeds         = held_seeds;
     sym.seg_len       = CAR_W'(108) << held_desc.mode;
     sym.theta_r       = theta_r;
     sym.ramp_step     = ramp_step;
