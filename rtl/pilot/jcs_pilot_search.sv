@@ -126,13 +126,15 @@ module jcs_pilot_search
   end
 
   // ---------------------------------------------------------------------------
-  // History of 2 * SPAN + 1 indices, newest first
+  // Magnitudes of SPAN + 1 indices and table flags of 2 * SPAN + 1
   // ---------------------------------------------------------------------------
-  // A table entry c is scored when index c + SPAN enters, so candidate d adds
-  // the magnitude of index c + d. Sixteen zero entries flush the band edge.
-  logic [INDEX_W-1:0] history    [CANDIDATES];
-  logic [     SPAN:0] cp_history;
-  logic               pushed;
+  // When index k + SPAN enters, the magnitude of index k is added to the
+  // score of every candidate d whose entry k - d is in the table, so each
+  // score sums the magnitudes of its entries shifted by d. Sixteen zero
+  // entries flush the band edge.
+  logic [   INDEX_W-1:0] history    [SPAN+1];
+  logic [CANDIDATES-1:0] cp_history;
+  logic                  pushed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,16 +161,16 @@ module jcs_pilot_search
 
   always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        history[c] <= '0;
+      for (int age = 0; age <= SPAN; age++) begin
+        history[age] <= '0;
       end
       cp_history <= '0;
     end else if (push) begin
       history[0] <= push_value;
-      for (int c = 1; c < CANDIDATES; c++) begin
-        history[c] <= history[c-1];
+      for (int age = 1; age <= SPAN; age++) begin
+        history[age] <= history[age-1];
       end
-      cp_history <= {cp_history[SPAN-1:0], push_cp};
+      cp_history <= {cp_history[CANDIDATES-2:0], push_cp};
     end
   end
 
@@ -210,39 +212,20 @@ module jcs_pilot_search
   end
 
   // ---------------------------------------------------------------------------
-  // Scores in carry-save form
+  // Scores
   // ---------------------------------------------------------------------------
-  // Every score is kept as a sum word and a carry word, so an entry costs one
-  // full adder per bit and no carry chain. A zero addend keeps the value and
-  // only moves carries, so the words need no enable. The carry word holds bits
-  // 1 and up, and the score is resolved by one 32-bit add when it is read.
-  logic [TOTAL_W-1:0] score_sum      [CANDIDATES];
-  logic [TOTAL_W-1:1] score_carry    [CANDIDATES];
-  logic [TOTAL_W-1:0] score_addend   [CANDIDATES];
-  logic [TOTAL_W-1:0] score_carry_in [CANDIDATES];
-  logic [TOTAL_W-2:0] score_carry_out[CANDIDATES];
-  logic               score_add;
-
-  assign score_add = pushed && cp_history[SPAN] && run_freq;
-
-  always_comb begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      score_addend[c] = score_add ? TOTAL_W'(history[CANDIDATES-1-c]) : '0;
-      score_carry_in[c] = {score_carry[c], 1'b0};
-      score_carry_out[c] = (TOTAL_W - 1)'((score_sum[c] & score_carry_in[c]) |
-                                          (score_sum[c] & score_addend[c]) |
-                                          (score_carry_in[c] & score_addend[c]));
-    end
-  end
+  logic [TOTAL_W-1:0] score[CANDIDATES];
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      if (a_valid && a_rec.sos && !carry_on) begin
-        score_sum[c]   <= '0;
-        score_carry[c] <= '0;
-      end else begin
-        score_sum[c]   <= score_sum[c] ^ score_carry_in[c] ^ score_addend[c];
-        score_carry[c] <= score_carry_out[c];
+    if (a_valid && a_rec.sos && !carry_on) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        score[c] <= '0;
+      end
+    end else if (pushed && run_freq) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        if (cp_history[c]) begin
+          score[c] <= score[c] + TOTAL_W'(history[SPAN]);
+        end
       end
     end
   end
@@ -353,24 +336,13 @@ module jcs_pilot_search
   assign residue_step = (SPACING_W + 1)'(pattern_residue) + (SPACING_W + 1)'(sym.shift);
 
   // ---------------------------------------------------------------------------
-  // Score and energy reads
+  // Pattern energy reads
   // ---------------------------------------------------------------------------
-  // The score of the next candidate is resolved one cycle ahead of the scan.
   // The scan energies come from residue j * shift, taken modulo 32 as the
   // pattern flags take them. For j > 0 that residue is zero only with a zero
   // shift, which marks no pattern but 0.
-  logic [   CAND_W-1:0] read_index;
-  logic [  TOTAL_W-1:0] score_read;
   logic [SPACING_W-1:0] scan_residue;
   logic [ ENERGY_W-1:0] scan_energy;
-
-  always_comb begin
-    case (pick_state)
-      PICK_WAIT: read_index = CAND_W'(1);
-      PICK_SCAN: read_index = pick_index + 1'b1;
-      default:   read_index = '0;
-    endcase
-  end
 
   always_comb begin
     case (pick_state)
@@ -383,8 +355,6 @@ module jcs_pilot_search
   assign scan_energy = ((pick_state == PICK_SCAN) && (scan_residue == '0)) ? '0 : residue_read;
 
   always_ff @(posedge clk) begin
-    score_read[0] <= score_sum[read_index][0];
-    score_read[TOTAL_W-1:1] <= score_sum[read_index][TOTAL_W-1:1] + score_carry[read_index];
     case (pick_state)
       PICK_WAIT: scan_residue <= SPACING_W'(sym.shift);
       PICK_SCAN: scan_residue <= scan_residue + SPACING_W'(sym.shift);
@@ -444,7 +414,7 @@ module jcs_pilot_search
       PICK_WAIT: begin
         pick_index    <= CAND_W'(1);
         best_index    <= '0;
-        best_score    <= score_read;
+        best_score    <= score[0];
         second_score  <= '0;
         best_pattern  <= '0;
         best_energy   <= scan_energy;
@@ -452,12 +422,12 @@ module jcs_pilot_search
       end
       PICK_SCAN: begin
         pick_index <= pick_index + 1'b1;
-        if (score_read > best_score) begin
-          best_score   <= score_read;
+        if (score[pick_index] > best_score) begin
+          best_score   <= score[pick_index];
           best_index   <= pick_index;
           second_score <= best_score;
-        end else if (score_read > second_score) begin
-          second_score <= score_read;
+        end else if (score[pick_index] > second_score) begin
+          second_score <= score[pick_index];
         end
         if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4))) begin
           if (scan_energy > best_energy) begin
