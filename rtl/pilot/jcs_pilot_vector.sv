@@ -30,31 +30,23 @@ module jcs_pilot_vector
     logic [Z_W-1:0]         z;
   } vec_t;
 
-  // The angle only collects the step angles, so each stage adds the sum of
-  // its two steps, one of four constants, with a single adder
-  function automatic vec_t vector_step(vec_t v, int iteration);
-    vec_t result;
-    result.z = v.z;
-    if (!v.y[XY_W-1]) begin
-      result.x = v.x + (v.y >>> iteration);
-      result.y = v.y - (v.x >>> iteration);
-    end else begin
-      result.x = v.x - (v.y >>> iteration);
-      result.y = v.y + (v.x >>> iteration);
-    end
-    return result;
+  // One adder for both signs: the subtrahend is inverted and the carry-in
+  // rides below the least significant bit
+  function automatic logic signed [XY_W-1:0] add_sub(logic signed [XY_W-1:0] a,
+                                                     logic signed [XY_W-1:0] b, logic subtract);
+    return XY_W'(({a, 1'b1} + {b ^ {XY_W{subtract}}, subtract}) >> 1);
   endfunction
 
-  function automatic logic [Z_W-1:0] pair_angle(logic first_negative, logic second_negative,
-                                                int iteration);
-    case ({
-      first_negative, second_negative
-    })
-      2'b00:   return atan_step(iteration) + atan_step(iteration + 1);
-      2'b01:   return atan_step(iteration) - atan_step(iteration + 1);
-      2'b10:   return atan_step(iteration + 1) - atan_step(iteration);
-      default: return Z_W'(0) - atan_step(iteration) - atan_step(iteration + 1);
-    endcase
+  function automatic vec_t vector_step(vec_t v, int iteration);
+    vec_t result;
+    result.x = add_sub(v.x, v.y >>> iteration, v.y[XY_W-1]);
+    result.y = add_sub(v.y, v.x >>> iteration, !v.y[XY_W-1]);
+    if (!v.y[XY_W-1]) begin
+      result.z = v.z + atan_step(iteration);
+    end else begin
+      result.z = v.z - atan_step(iteration);
+    end
+    return result;
   endfunction
 
   vec_t                     stage_vec   [STAGES+1];
@@ -123,17 +115,20 @@ module jcs_pilot_vector
   // ---------------------------------------------------------------------------
   // Two iterations per stage
   // ---------------------------------------------------------------------------
+  // The angle only collects the step angles, so the two steps of a stage
+  // start from zero, where their angles are one of four constants, and the
+  // stage adds that sum once.
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    vec_t first;
+    vec_t start;
     vec_t second;
 
-    assign first  = vector_step(stage_vec[s], 2 * s);
-    assign second = vector_step(first, 2 * s + 1);
+    assign start  = '{x: stage_vec[s].x, y: stage_vec[s].y, z: '0};
+    assign second = vector_step(vector_step(start, 2 * s), 2 * s + 1);
 
     always_ff @(posedge clk) begin
       stage_vec[s+1].x <= second.x;
       stage_vec[s+1].y <= second.y;
-      stage_vec[s+1].z <= second.z + pair_angle(stage_vec[s].y[XY_W-1], first.y[XY_W-1], 2 * s);
+      stage_vec[s+1].z <= stage_vec[s].z + second.z;
       stage_tag[s+2]   <= stage_tag[s+1];
       stage_norm[s+2]  <= stage_norm[s+1];
     end
