@@ -31,21 +31,34 @@ module jcs_pilot_rotate
   typedef struct packed {
     logic signed [XY_W-1:0] x;
     logic signed [XY_W-1:0] y;
-    logic signed [Z_W-1:0]  z;
   } rot_t;
 
-  function automatic rot_t rotate_step(rot_t v, int iteration);
+  // One adder for both signs: the subtrahend is inverted and the carry-in
+  // rides below the least significant bit
+  function automatic logic signed [XY_W-1:0] add_sub(logic signed [XY_W-1:0] a,
+                                                     logic signed [XY_W-1:0] b, logic subtract);
+    return XY_W'(({a, 1'b1} + {b ^ {XY_W{subtract}}, subtract}) >> 1);
+  endfunction
+
+  function automatic rot_t rotate_step(rot_t v, logic negative, int iteration);
     rot_t result;
-    if (!v.z[Z_W-1]) begin
-      result.x = v.x - (v.y >>> iteration);
-      result.y = v.y + (v.x >>> iteration);
-      result.z = v.z - $signed(atan_step(iteration));
-    end else begin
-      result.x = v.x + (v.y >>> iteration);
-      result.y = v.y - (v.x >>> iteration);
-      result.z = v.z + $signed(atan_step(iteration));
-    end
+    result.x = add_sub(v.x, v.y >>> iteration, !negative);
+    result.y = add_sub(v.y, v.x >>> iteration, negative);
     return result;
+  endfunction
+
+  // Width of the residual angle ahead of an iteration. The folded angle is
+  // within a quarter turn, and each step leaves at most the larger of the
+  // remaining bound and the step angle, so the upper bits are sign copies and
+  // the later angle adders are made narrower.
+  function automatic int angle_width(int iteration);
+    int bound;
+    bound = 1 << (Z_W - 2);
+    for (int step = 0; step < iteration; step++) begin
+      bound = (bound - int'(atan_step(step)) > int'(atan_step(step))) ?
+          bound - int'(atan_step(step)) : int'(atan_step(step));
+    end
+    return $clog2(bound + 1) + 1;
   endfunction
 
   function automatic logic signed [FFT_W-1:0] saturate(logic signed [PROD_W-1:0] value);
@@ -60,6 +73,7 @@ module jcs_pilot_rotate
   endfunction
 
   rot_t                     stage_rot   [STAGES+1];
+  logic signed [   Z_W-1:0] stage_z     [STAGES+1];
   logic        [ TAG_W-1:0] stage_tag   [STAGES+3];
   logic        [STAGES+3:0] stage_valid;
 
@@ -76,11 +90,11 @@ module jcs_pilot_rotate
     if (in_angle[Z_W-1] ^ in_angle[Z_W-2]) begin
       stage_rot[0].x <= -in_x;
       stage_rot[0].y <= -in_y;
-      stage_rot[0].z <= {~in_angle[Z_W-1], in_angle[Z_W-2:0]};
+      stage_z[0]     <= {~in_angle[Z_W-1], in_angle[Z_W-2:0]};
     end else begin
       stage_rot[0].x <= in_x;
       stage_rot[0].y <= in_y;
-      stage_rot[0].z <= in_angle;
+      stage_z[0]     <= in_angle;
     end
     stage_tag[0] <= in_tag;
   end
@@ -89,8 +103,27 @@ module jcs_pilot_rotate
   // Two iterations per stage
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int ANGLE_IN_W = angle_width(2 * s);
+    localparam int ANGLE_MID_W = angle_width(2 * s + 1);
+    localparam int ANGLE_OUT_W = angle_width(2 * s + 2);
+
+    logic signed [ANGLE_IN_W-1:0] z_in;
+    logic signed [ANGLE_IN_W-1:0] z_step;
+    logic signed [ANGLE_MID_W-1:0] z_mid;
+    logic signed [ANGLE_MID_W-1:0] z_mid_step;
+    logic signed [ANGLE_OUT_W-1:0] z_out;
+    rot_t first;
+
+    assign z_in = stage_z[s][ANGLE_IN_W-1:0];
+    assign z_step = ANGLE_IN_W'(atan_step(2 * s));
+    assign z_mid = ANGLE_MID_W'(z_in + (z_in[ANGLE_IN_W-1] ? z_step : -z_step));
+    assign z_mid_step = ANGLE_MID_W'(atan_step(2 * s + 1));
+    assign z_out = ANGLE_OUT_W'(z_mid + (z_mid[ANGLE_MID_W-1] ? z_mid_step : -z_mid_step));
+    assign first = rotate_step(stage_rot[s], z_in[ANGLE_IN_W-1], 2 * s);
+
     always_ff @(posedge clk) begin
-      stage_rot[s+1] <= rotate_step(rotate_step(stage_rot[s], 2 * s), 2 * s + 1);
+      stage_rot[s+1] <= rotate_step(first, z_mid[ANGLE_MID_W-1], 2 * s + 1);
+      stage_z[s+1]   <= Z_W'(z_out);
     end
   end
 
