@@ -39,7 +39,7 @@ module jcs_pilot_slope
   localparam int SPT_W = 28;
   localparam int LEAD_SPQ_W = 37;
   localparam int DRAIN = 8;
-  localparam int FULL_W = DIFF_W + 7;  // 64 M
+  localparam int STEPS = 6 * BRANCHES;  // squares through the shared multiplier
   localparam int SQ_W = 2 * COH_W;
   localparam int VAR_W = SQ_W + 2;
   localparam int MSB_W = $clog2(VAR_W);
@@ -256,31 +256,34 @@ module jcs_pilot_slope
   // Valid pipeline and end of symbol
   // ---------------------------------------------------------------------------
   logic [DRAIN-1:0] eos_pipe;
+  logic [  STEPS:0] square_pipe;
   logic [ TAIL-1:0] tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
-      s5_valid <= 1'b0;
-      s6_valid <= 1'b0;
-      lead2    <= 1'b0;
-      lead3    <= 1'b0;
-      eos_pipe <= '0;
-      tail     <= '0;
-      done     <= 1'b0;
+      s2_valid    <= 1'b0;
+      s3_valid    <= 1'b0;
+      s4_valid    <= 1'b0;
+      s5_valid    <= 1'b0;
+      s6_valid    <= 1'b0;
+      lead2       <= 1'b0;
+      lead3       <= 1'b0;
+      eos_pipe    <= '0;
+      square_pipe <= '0;
+      tail        <= '0;
+      done        <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
-      s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
-      s5_valid <= s4_valid;
-      s6_valid <= s5_valid;
-      lead2    <= s1_valid && s1_lead;
-      lead3    <= lead2;
-      eos_pipe <= {eos_pipe[DRAIN-2:0], in_valid && in_rec.eos};
-      tail     <= {tail[TAIL-2:0], eos_pipe[DRAIN-1]};
-      done     <= tail[TAIL-1];
+      s2_valid    <= s1_valid;
+      s3_valid    <= s2_valid;
+      s4_valid    <= s3_valid;
+      s5_valid    <= s4_valid;
+      s6_valid    <= s5_valid;
+      lead2       <= s1_valid && s1_lead;
+      lead3       <= lead2;
+      eos_pipe    <= {eos_pipe[DRAIN-2:0], in_valid && in_rec.eos};
+      square_pipe <= {square_pipe[STEPS-1:0], eos_pipe[DRAIN-1]};
+      tail        <= {tail[TAIL-2:0], square_pipe[STEPS]};
+      done        <= tail[TAIL-1];
     end
   end
 
@@ -299,7 +302,6 @@ module jcs_pilot_slope
   logic        [        SQ_W-1:0] cos_sq     [MAX_BRANCHES];
   logic        [        SQ_W-1:0] sin_sq     [MAX_BRANCHES];
   logic        [    DIFF_W+8-1:0] thr_count  [MAX_BRANCHES];
-  logic        [      FULL_W-1:0] full       [MAX_BRANCHES];
   logic        [      PSUM_W-1:0] end_power  [MAX_BRANCHES];
   logic signed [       COH_W-1:0] var_cos    [MAX_BRANCHES];
   logic signed [       COH_W-1:0] var_sin    [MAX_BRANCHES];
@@ -317,6 +319,93 @@ module jcs_pilot_slope
   logic        [         MSB_W:0] var_log    [MAX_BRANCHES];
   logic        [MAX_BRANCHES-1:0] present;
   logic        [MAX_BRANCHES-1:0] above;
+
+  // ---------------------------------------------------------------------------
+  // Squares, one per cycle
+  // ---------------------------------------------------------------------------
+  // The six squares of each branch share one multiplier and are done before
+  // the tail starts. The floor term (64 n)^2 / 4096 is taken as n^2.
+  typedef enum logic [2:0] {
+    SQUARE_COS,
+    SQUARE_SIN,
+    SQUARE_VAR_COS,
+    SQUARE_VAR_SIN,
+    SQUARE_COUNT,
+    SQUARE_LIMIT
+  } square_e;
+
+  logic                       square_busy;
+  square_e                    square_kind;
+  logic        [BRANCH_W-1:0] square_branch;
+  logic signed [   COH_W-1:0] square_next;
+  logic                       operand_valid;
+  square_e                    operand_kind;
+  logic        [BRANCH_W-1:0] operand_branch;
+  logic signed [   COH_W-1:0] operand;
+  logic                       product_valid;
+  square_e                    product_kind;
+  logic        [BRANCH_W-1:0] product_branch;
+  logic        [    SQ_W-1:0] product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      square_busy   <= 1'b0;
+      square_kind   <= SQUARE_COS;
+      square_branch <= '0;
+      operand_valid <= 1'b0;
+      product_valid <= 1'b0;
+    end else begin
+      operand_valid <= square_busy;
+      product_valid <= operand_valid;
+      if (eos_pipe[DRAIN-1]) begin
+        square_busy   <= 1'b1;
+        square_kind   <= SQUARE_COS;
+        square_branch <= '0;
+      end else if (square_busy) begin
+        if (square_kind != SQUARE_LIMIT) begin
+          square_kind <= square_e'(square_kind + 1'b1);
+        end else begin
+          square_kind <= SQUARE_COS;
+          if (square_branch == BRANCH_W'(BRANCHES - 1)) begin
+            square_busy   <= 1'b0;
+            square_branch <= '0;
+          end else begin
+            square_branch <= square_branch + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    case (square_kind)
+      SQUARE_COS:     square_next = end_cos[square_branch];
+      SQUARE_SIN:     square_next = end_sin[square_branch];
+      SQUARE_VAR_COS: square_next = var_cos[square_branch];
+      SQUARE_VAR_SIN: square_next = var_sin[square_branch];
+      SQUARE_COUNT:   square_next = COH_W'(var_count[square_branch]);
+      default:        square_next = COH_W'(thr_count[square_branch][DIFF_W+7:2]);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    operand        <= square_next;
+    operand_kind   <= square_kind;
+    operand_branch <= square_branch;
+    product        <= SQ_W'(operand * operand);
+    product_kind   <= operand_kind;
+    product_branch <= operand_branch;
+    if (product_valid) begin
+      case (product_kind)
+        SQUARE_COS:     cos_sq[product_branch] <= product;
+        SQUARE_SIN:     sin_sq[product_branch] <= product;
+        SQUARE_VAR_COS: var_cos_sq[product_branch] <= product;
+        SQUARE_VAR_SIN: var_sin_sq[product_branch] <= product;
+        SQUARE_COUNT:   full_sq[product_branch] <= VAR_W'(product);
+        default:        limit_sq[product_branch] <= (SQ_W + 1)'(product);
+      endcase
+    end
+  end
 
   // Base-2 logarithm in half steps: twice the leading-one position plus the
   // bit below it
@@ -366,17 +455,10 @@ module jcs_pilot_slope
     end
     for (int b = 0; b < MAX_BRANCHES; b++) begin
       // tail[0]
-      cos_sq[b] <= SQ_W'(end_cos[b] * end_cos[b]);
-      sin_sq[b] <= SQ_W'(end_sin[b] * end_sin[b]);
       thr_count[b] <= (DIFF_W + 8)'(end_count[b]) * (DIFF_W + 8)'(sym.coh_threshold);
-      full[b] <= FULL_W'(var_count[b]) << 6;
-      var_cos_sq[b] <= SQ_W'(var_cos[b] * var_cos[b]);
-      var_sin_sq[b] <= SQ_W'(var_sin[b] * var_sin[b]);
       present[b] <= (end_count[b] != '0);
       // tail[1]
       mag_sq[b] <= (SQ_W + 1)'(cos_sq[b]) + (SQ_W + 1)'(sin_sq[b]);
-      limit_sq[b] <= (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]) * (SQ_W + 1)'(thr_count[b][DIFF_W+7:2]);
-      full_sq[b] <= VAR_W'(full[b] * full[b]) >> 12;
       spread[b] <= VAR_W'(var_count[b]) * VAR_W'(end_power[b]);
       var_mag_sq[b] <= (SQ_W + 1)'(var_cos_sq[b]) + (SQ_W + 1)'(var_sin_sq[b]);
       // tail[2]
