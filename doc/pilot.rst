@@ -151,7 +151,9 @@ is
 
    G_{rot} = \frac{311}{512} \prod_{i=0}^{19} \sqrt{1 + 2^{-2i}} = 1.000278
 
-and the outputs are rounded and saturated to 18 bits.
+and the outputs are rounded and saturated to 18 bits. The residual angle is
+carried only as wide as its bound after each iteration requires, 23 bits
+ahead of the first iteration and 4 bits ahead of the last.
 
 Timing error
 ============
@@ -246,7 +248,10 @@ symbol has a previous symbol to compare with (cerr_ok) and every branch with
 scattered-pilot differences also has continual-pilot changes. For a static
 channel these spread with the noise only. Otherwise, for the first symbol
 after a break, the scattered-pilot differences are used, and they also spread
-with the frequency selectivity of the channel.
+with the frequency selectivity of the channel. The six squares of each
+branch (the two components of S for the coherence and for V, n^2 and the
+threshold term) are taken one per cycle through one multiplier after the last
+carrier.
 
 The weights follow the square of the inverse of V. With L(V) = 2 floor(log2 V)
 plus the bit below the leading one, the branch with the smaller L gets weight
@@ -420,9 +425,12 @@ scores start from zero, so the first window after a confirmation (which
 carries disc.restart) opens a new sum. The margin is taken on the sums. The
 pattern energies are not summed, and the pattern of a FREQ record comes from
 that symbol alone.
-The search needs no look-ahead: an entry c is scored when index c + 16 has
-passed, from a 33-entry history of the magnitudes of b_s,
-and sixteen empty indices are shifted in after the last carrier.
+The search needs no look-ahead. When index k + 16 has passed, the magnitude
+of index k is added to the score of every candidate d whose entry k - d is in
+the table, so the unit keeps the magnitudes of b_s for 17 indices and the
+table flags for 33. Sixteen empty indices are shifted in after the last
+carrier. A summed score of eight symbols of 256 entries of 22-bit magnitudes
+fits 33 bits.
 
 Pattern phase and energy ratio
 ==============================
@@ -442,7 +450,8 @@ is at least 5/4 of the second best and above it.
 
 In ST_FREQ the pattern is decided from the same symbol as the offset. The unit
 sums p per residue k mod S_p, and once d is chosen it takes the energy of
-candidate j at residue (j s + d) mod S_p. The phase then refers to the
+candidate j at residue (j s + d) mod S_p. Outside ST_FREQ the energy of
+candidate j is read from residue j s in the same sums. The phase then refers to the
 carriers after the integer correction. err.phase_ok is set in ST_FREQ when
 err.ioff_ok is set and the pattern has the 5/4 margin, so that jcs_loop can go
 from FREQ to TRACK directly. A pattern with P = 1 has no runner-up and needs a
