@@ -170,6 +170,19 @@ cfg.cfg input port (854 ps of outside delay) through the threshold multiply
 into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
 The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
 
+jcs_pilot was made smaller with its outputs kept bit-exact (pilot.rst). The
+offset search adds each magnitude to the candidates it serves from a history
+of 17 indices instead of 33, the pattern energies are read from the residue
+sums, the six coherence squares of a branch share one multiplier, and the
+residual angle of the rotation CORDIC is carried only as wide as its bound.
+The flow's synth step with UNIT=jcs_pilot VARIANT=s gives 78,478 cells and
+20,713 um\ :sup:`2` on commit c55a35d, against 88,272 cells and 21,913
+um\ :sup:`2` for the same step on the sources of a151b17. Variant D was not
+synthesized again. On the c55a35d netlist the worst setup slack at the slow
+corner is 530 ps, on a path from the cfg.cfg input port (854 ps of outside
+delay) into u_scan peak_threshold, and 942 ps between flip-flops, in u_rotate
+stage_rot. The same timing of the a151b17 unit netlist gives 444 ps and 930 ps.
+
 Timing at synthesis
 ===================
 
@@ -282,7 +295,8 @@ measured by ``make contributors VARIANT=s`` on the netlist of
 Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
-indices).
+indices). The jcs_pilot rows come from scripts/cell_contributors, the script
+of ``make contributors``, on the unit netlist of commit c55a35d above.
 
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
@@ -297,14 +311,15 @@ jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u
                                                         4,621 cells), divider
 jcs_acq     u_win                       2,036    3.7%   window generator
 jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
-jcs_pilot   u_search                    30,218   34.6%  33 candidate scores and their history,
-                                                        16 residue energies, best-pattern registers
-jcs_pilot   u_rotate (stage_rot)        13,373   15.3%  rotation CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_vector (stage_vec)        11,724   13.4%  vectoring CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_slope                     11,500   13.2%  weighted slope, branch coherence squares
-jcs_pilot   u_setup                     7,007    8.0%   symbol parameters
+jcs_pilot   u_search                    25,308   32.2%  33 candidate scores (score 6,604 cells), 32
+                                                        residue energies (5,270) and their read
+                                                        path (best_energy 3,569)
+jcs_pilot   u_rotate (stage_rot)        12,697   16.2%  rotation CORDIC unrolled for one carrier
+                                                        per cycle (stage_rot 10,525)
+jcs_pilot   u_vector (stage_vec)        11,198   14.3%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle (stage_vec 9,870)
+jcs_pilot   u_slope                     9,067    11.6%  weighted slope, branch coherence
+jcs_pilot   u_setup                     6,349    8.1%   symbol parameters
 jcs_eq      u_est                       34,611   32.8%  lookahead FIFO in flip-flops (u_wait.mem
                                                         8,960 cells), head register, store rotation
                                                         CORDIC, interpolation
@@ -343,6 +358,14 @@ an iterative CORDIC of nine cycles replace each unrolled one and let the 33
 scores of the integer offset search share a few adders. The lookahead FIFO of
 jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
 register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
+
+In jcs_pilot the two CORDICs and the 33 offset scores, which take one
+magnitude per cycle, are what the carrier rate needs, and together they hold
+about 30,000 of its cells. The 32 residue energies of the pattern search are
+read and written one entry per cycle and have exactly the size of the
+platform's fakeregfile_32x46 (32 words of 46 bits), so a register-file macro
+behind a RAM wrapper could replace their flip-flops and read multiplexer.
+That was not done.
 
 Gate-level simulation
 =====================
