@@ -156,12 +156,22 @@ Features not yet built or not tested
   dc7d100), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
-- jcs_pilot (87,322 cells) and jcs_eq (105,447) are above
+- jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
+  reduction) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
+- jcs_eq on its own has 93,944 cells in variant S with the noise unit shared
+  in time (make synth UNIT=jcs_eq VARIANT=s, commit 214281d), and 79,643 with
+  its lookahead FIFO in two fakeregfile_64x64 macros as well (RTL of commit
+  ccaaf16, with JCS_ASAP7_REGFILE and the macro's LEF and Liberty files given
+  on the make command line). Both stay above the 60,000 cells a layout fits,
+  because u_comb (33,393 cells), the store rotation and the interpolation take
+  one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
+  or list the macro, so the flow builds the FIFO from flip-flops. The tree
+  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
 - The synthesized netlist has not passed the top-level test (make gate-top).
   On the netlist of e705e99 the flattening passes and Verilator translates
   the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
@@ -267,9 +277,11 @@ Weaknesses
   threshold is set for the SNR of tracking, and guard centering then moves r
   by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
   a false mode 1 confirmation that the offset search correctly rejects.
-- The summed offset scores are 34 bits wide, so each of the 33 score adders is
-  wider than the 32-bit add per stage of the timing budget. No synthesis has
-  been run on it.
+- The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
+  256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
+  wider than the 32-bit add per stage of the timing budget. jcs_pilot
+  synthesized alone on c55a35d has 942 ps of setup slack between flip-flops
+  at the slow corner (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.
