@@ -48,9 +48,10 @@ The table lists the tests and figures that miss the requirements.
    * - top_pair_m2g1, top_pair_m2g3
      - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
        offset, variant S (make test). The first locked symbols fall below the
-       model by more than the 1 dB margin: 39.50 dB against 40.61 dB
-       (run-top_pair_m2g1) and 41.31 dB against 42.80 dB (run-top_pair_m2g3)
-       on a151b17. Both passed on 8b42f6d, before the slope rule of loop.rst,
+       model by more than the 1 dB margin: 39.49 dB against 40.61 dB
+       (run-top_pair_m2g1) and 41.33 dB against 42.80 dB (run-top_pair_m2g3)
+       on this tree, and 39.50 and 41.31 dB on a151b17, before the first
+       carrier update took the whole offset. Both passed on 8b42f6d, before the slope rule of loop.rst,
        section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1
        (diagnostic build of a151b17) shows jcs_loop following its
        specification on every record, and the difference lies in its inputs.
@@ -76,25 +77,6 @@ The table lists the tests and figures that miss the requirements.
        which W(n) also carries the movement that the Farrow rate adds to the
        next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
-   * - top_clean_m2
-     - Clean mode 2 channel without offsets, variant S (make test). The
-       design gives 45.88 dB against the model's 60.24 dB
-       (run-top_clean_m2 on a151b17). The slope rule plays no part, because
-       the integer offset is 0 and no landing window exists. The loss is a
-       carrier transient. After jcs_acq the first carrier error is -480 LSB
-       (2^18 per turn) per symbol in the design and +96 in the model, and the
-       first window lies 21.4 samples from the set-point in the design and
-       0.99 in the model. That timing error puts LOCKED one record later
-       than in the model, and the shift that removes it invalidates the
-       carrier error of record 3. The carrier errors of records 4 to 9 are
-       -267, -213, -185, -146, -113 and -83 LSB in the design and 51, 32, 21,
-       15, 11 and 7 in the model. Those of records 4 to 7 agree within 3 LSB
-       with the carrier PI of loop.rst run by hand from the error of record 1,
-       so jcs_loop follows its specification here. Pilots up to three symbols
-       old carry the phase that the residual offset leaves, and the design's
-       output symbols 7 to 11 give 42.5 to 52.0 dB against the model's 56.0
-       to 65.7 dB. The difference comes from the acquisition, whose
-       fractional offset stays within its own limit of 0.05 carrier spacing.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
@@ -174,7 +156,8 @@ Features not yet built or not tested
   dc7d100), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
-- jcs_pilot (87,322 cells) and jcs_eq (105,447) are above
+- jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
+  reduction) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
@@ -294,9 +277,11 @@ Weaknesses
   threshold is set for the SNR of tracking, and guard centering then moves r
   by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
   a false mode 1 confirmation that the offset search correctly rejects.
-- The summed offset scores are 34 bits wide, so each of the 33 score adders is
-  wider than the 32-bit add per stage of the timing budget. No synthesis has
-  been run on it.
+- The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
+  256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
+  wider than the 32-bit add per stage of the timing budget. jcs_pilot
+  synthesized alone on c55a35d has 942 ps of setup slack between flip-flops
+  at the slow corner (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.
