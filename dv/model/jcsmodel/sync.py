@@ -612,6 +612,7 @@ class SyncModel:
                 for d in detectors:
                     d.clear()
                 slopes, e_abs_prev, f_prev = [], None, 0.0
+                carrier_first, carrier_from = True, None
                 first_update, updated_prev = True, False
                 track_boundaries = 0
                 ambiguous = False
@@ -724,11 +725,21 @@ class SyncModel:
                     if landing is not None and number == landing + 1:
                         e_abs_prev = None
 
-                    # Carrier PI in velocity form
-                    if cerr is not None:
+                    # Carrier PI in velocity form. The first error of TRACK
+                    # within cerr_thr is removed whole, and the two errors
+                    # measured before that move lands stay out of the PI.
+                    early = carrier_from is not None and number < carrier_from
+                    if carrier_from is not None and not early:
+                        carrier_from = None
+                    if cerr is not None and not early:
                         f = cerr / (2 * np.pi) * n / period * lsb
-                        nco = nco + gains.c_ki * f + gains.c_kp * (f - f_prev)
-                        f_prev = f
+                        if carrier_first and abs(cerr) <= s.cerr_thr:
+                            nco = nco + f
+                            carrier_from = number + 3
+                        else:
+                            nco = nco + gains.c_ki * f + gains.c_kp * (f - f_prev)
+                            f_prev = f
+                        carrier_first = False
                     pending = (cmd_shift, cmd_step, rate, nco, r_new)
 
                     # Lock detectors. TRACK judges the predicted error; in
