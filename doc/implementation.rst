@@ -347,9 +347,15 @@ register-file macro could hold it instead. These are changes to the units' archi
 Gate-level simulation
 =====================
 
-Both runs take the variant S netlist of ``make synth VARIANT=s`` (commit
-e705e99 of main, 1_2_yosys.v of the flow) and model the macro with
-syn/fakeram7_2048x39.sv. They are outside CI.
+Both runs take the variant S netlist of ``make synth VARIANT=s`` (1_2_yosys.v
+of the flow) and model the macro with syn/fakeram7_2048x39.sv. They are
+outside CI.
+
+The netlist was synthesized from the RTL of commit a1113e8. Its pilot unit
+leaves ctl.profile_symbols unconnected and its loop never reads
+acq.peak_branch, while the RTL of e705e99 and later uses both. The changes of
+jcs_eq, jcs_loop and jcs_pilot made after a1113e8 have not been simulated at
+gate level.
 
 Reset from X
 ------------
@@ -363,7 +369,8 @@ m_axis_tlast, m_axis_tuser, pready, pslverr and irq are known. In that time it
 waits out the table clear, reads CTRL and the unmapped address 0xF00, and
 strobes the ADC every six cycles.
 
-The run passes, as the table shows. It took 10 minutes and 3.7 GiB.
+The run on the netlist of a1113e8 passes, as the table shows. It took 17
+minutes of wall time on the loaded machine and 3.7 GiB.
 
 ================ ============================== ======================================
 Output           Unknown cycles after reset     Note
@@ -390,17 +397,52 @@ netlist in place of the RTL. syn/gate_flat.tcl reads the cells' functions from
 the slow-corner Liberty files, flattens the netlist and exports the buses that
 the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
-around the netlist, and Verilator builds it as make test builds the RTL.
+around the netlist.
 
 The exports are taken before any clean-up of the flat netlist. A clean-up
 keeps one name per net, and the names it keeps are mostly those of unit
-ports, so bus names such as sync_bus.running were lost and the flattening
-stopped. On the netlist of commit e705e99 the flattening passes in 11 minutes
-and 7.1 GiB and writes a flat netlist of 80 MB.
+ports, so bus names such as sync_bus.running would be lost. A unit port that
+keeps its whole vector under one name (u_farrow.out_i) is exported at the
+width of its wire.
 
-The test has no verdict in this release and counts as failed. Verilator
-translated the stand-in with the flat netlist in 20 minutes and 5 GiB and
-wrote 540 MB of C++ source in eight compile units. With -O2 and four jobs
-on the loaded machine the compile, started at 21:42 UTC, had finished none
-of them at 22:00 UTC, so neither the simulator nor the run of the pair_m1g1
-stimulus was reached.
+Verilator translates the stand-in and the testbench in one step and the
+generated files are compiled in the next, each file on its own with a
+precompiled class header of 15 MB. The grouped compile units of the RTL
+build did not finish at -O2, and parsing the class header alone takes about a
+minute. The compile runs at -O0, because one generated file, compiled without
+the precompiled header, took 46 s at -O0 and 96 s at -O1. The table gives the
+figures of each step on the netlist of a1113e8, measured with /usr/bin/time
+under nice 10 with two jobs on a machine with a load average near 30.
+
+=========== ========================== =========== =========== ===========================
+Step        Target                     Wall time   Peak memory Result
+=========== ========================== =========== =========== ===========================
+Flattening  build/gate/jcs_ofdm_gate.v 11 min 46 s 7.1 GiB     80 MB flat netlist
+Translation build/gate/top/Vtb_top.mk  8 min 12 s  5.0 GiB     206 C++ files, 203 MB
+Compile     build/gate/top/Vtb_top     9 min 34 s  0.6 GiB     simulator of 30 MB
+Simulation  make gate-top              not ended   35 MB       251 cycles per CPU second
+=========== ========================== =========== =========== ===========================
+
+The test has no verdict in this release and counts as failed. The stimulus
+lasts about 2.2 million cycles (6 cycles per ADC sample for 313,937 samples,
+then the drain), so the -O0 simulator needs about 2.4 hours of CPU time. On
+the loaded machine it got under half a core, and the run started at 00:57 UTC
+had not ended at 02:22 UTC, after 41 minutes of CPU time (about 620,000
+cycles). A verdict within a working session needs a faster simulator (an -O1
+or -O2 build, not tried) or a quieter machine.
+
+The RTL of a1113e8 passes the same stimulus in the same testbench with a
+design MER of 51.61 dB against 42.36 dB for the model, over 5 compared
+symbols. It was built by hand from that commit's RTL and checkers with the
+plusargs of ``make run-top_pair_m1g1``. Against that reference the netlist
+has been compared only at the Farrow output, which the sample dump of the
+timing monitor records with its instant. A run of 200,000 cycles with the same
+stimulus and seed and a dump of 4,000 samples, stopped at 02:22 UTC, had put
+out 2,931 samples up to ADC sample 23,499, identical in instant and value to
+those of the RTL.
+
+The flat netlist of the table exported u_farrow.out_i and out_q as one bit
+each, so the Farrow comparison was run on a second build of the same netlist
+with the export fixed (flattening 21 minutes, translation and compile 30
+minutes). The testbench reads those two nets only for the sample dump, which
+``make gate-top`` does not request.

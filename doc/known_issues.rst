@@ -180,12 +180,17 @@ Features not yet built or not tested
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
-- The synthesized netlist has not passed the top-level test (make gate-top).
-  On the netlist of e705e99 the flattening passes and Verilator translates
-  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
-  compile of the 540 MB of generated source (eight units, -O2) had finished
-  none of them at 22:00 UTC, so the test has no verdict and counts as
-  failed.
+- The synthesized netlist has not passed the top-level test (make gate-top),
+  which counts as failed. On the netlist of a1113e8 the simulator builds in
+  30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
+  lasts about 2.2 million cycles (2.4 hours of CPU time). The run of make
+  gate-top on this tree got under half a core of the loaded machine and had
+  not ended at 02:22 UTC. A shorter run of the same netlist put out the
+  Farrow samples of the RTL of a1113e8 exactly up to ADC sample 23,499
+  (implementation.rst, "Top-level test"), and nothing beyond was compared.
+- The gate-level runs (make gate-reset, make gate-top) use the netlist of
+  a1113e8. The changes of jcs_eq, jcs_loop and jcs_pilot since then were not
+  synthesized or simulated at gate level.
 
 Weaknesses
 ==========
