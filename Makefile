@@ -157,7 +157,7 @@ pnr:
 	@scripts/pnr_check $(FLOW_WORK) $(FLOW_NAME) | tee $(FLOW_WORK)/pnr_check.txt; \
 	  exit $${PIPESTATUS[0]}
 
-# Timing of an earlier stage of a unit's layout, wires estimated from placement
+# Timing of an earlier stage of a unit's layout, wires estimated
 STAGE ?= 5_1_grt
 pnr-sta:
 	@test -n "$(UNIT)" || { echo "pnr-sta: name the unit, for example UNIT=jcs_loop"; exit 1; }

@@ -251,8 +251,10 @@ The worst setup paths start at input ports, which carry 854 ps of outside
 delay, and have more than 360 ps of margin at the slow corner, so the unit
 needs no pipelining. After global routing the estimate had shown -0.2 ps of
 hold slack at the fast corner on a path from acq.frac_word (make pnr-sta
-UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The routed design repairs it, and no
-hold margin was set in config.mk.
+UNIT=jcs_loop VARIANT=s STAGE=5_1_grt, with wires then estimated from the
+placement). The routed design repairs it, and no hold margin was set in
+config.mk. make pnr-sta now estimates the wires of the 5_1_grt stage from the
+global routes (route.guide), as the flow's own repair does.
 
 Two later changes of jcs_loop are not in this layout: the grid branch that
 alternates between coherent branches (seven lines of jcs_loop.sv) and the

@@ -29,17 +29,24 @@ foreach {corner process} {WC SS BC FF} {
   }
   read_liberty -corner $corner $lib_dir/fakeram7_2048x39.lib
 }
-# Before detailed routing the wires are estimated from the placement
+# Before detailed routing the wires are estimated from the global routes once
+# they exist, and from the placement before that
 set stage [expr {[info exists ::env(STAGE)] ? $::env(STAGE) : "6_final"}]
 read_db $results/$stage.odb
 read_sdc $results/$stage.sdc
 source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
 if {$stage eq "6_final"} {
   read_spef $results/6_final.spef
+  set wires extracted
+} elseif {$stage eq "5_1_grt" && [file exists $results/route.guide]} {
+  read_guides $results/route.guide
+  estimate_parasitics -global_routing
+  set wires global_routing
 } else {
   estimate_parasitics -placement
+  set wires placement
 }
-puts "STAGE $stage"
+puts "STAGE $stage $wires"
 set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
