@@ -197,25 +197,28 @@ Units
 -----
 
 Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
-clean copy of main, one layout at a time, in the order jcs_loop, jcs_csr,
-jcs_fft and jcs_ddc (the units under 60,000 cells). The flow places the unit's
-macros with MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the
-clock tree, repairs setup and hold at both corners and routes. scripts/pnr_check
-prints the figures of a finished run. Cells are the standard cells without
-tap, filler and decap cells, and utilization is the area of cells and macros
-over the core area. Wall time is summed and peak memory taken over the steps
-of the flow.
+clean copy of the sources, in the order jcs_loop, jcs_csr, jcs_fft and jcs_ddc
+(the units under 60,000 cells). The flow places the unit's macros with
+MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
+repairs setup and hold at both corners and routes. scripts/pnr_check prints
+the figures of a finished run. Cells are the standard cells without tap,
+filler and decap cells, and utilization is the area of cells and macros over
+the core area. Wall time is summed and peak memory taken over the steps of the
+flow.
 
 jcs_loop is the one unit with a routed result in this release. The table
-gives the state of each layout when the release was closed.
+gives the state of each layout when the release was closed. The jcs_csr,
+jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17, with
+FLOW_CORES = 2 on six of the eight cores, side by side.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     none       not started, the machine runs one layout at a time
-jcs_fft     none       not started, for the same reason
-jcs_ddc     none       not started, for the same reason
+jcs_csr     7f810a1    globally routed, detailed routing still running at the close
+jcs_fft     293add7    placed, clock tree built, global routing still running at the close
+jcs_ddc     a151b17    placed and globally routed, detailed routing still running at
+                       the close
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -262,12 +265,75 @@ record after the integer-offset landing that starts no slope of the Farrow
 rate (one register and one gate in jcs_loop_calc). Both keep the timing
 structure, and the unit was not laid out again after them.
 
+The first jcs_csr run stopped at the floorplan, because a core sized from the
+cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With
+the fixed die the macro placer put the macro at the lower right corner, and
+the run passed floorplan, placement, clock tree and global routing. The first
+jcs_fft run with the fixed die stopped at the power grid, because the macro
+placer had staggered the macros into two groups and left a sliver of rows
+between them that the grid could not reach (PDN-0179). With the macros in one
+row from the lower left corner (syn/macro_rows.tcl) the grid was built.
+
+The table gives the figures after global routing, measured by
+``make pnr-sta UNIT=<unit> VARIANT=s STAGE=5_1_grt`` with wires estimated from
+the global routes. They are not routed results. The flow's own repair after
+global routing reported no hold violation in either unit.
+
+======================================= ============================================= =============================================
+Figure                                  jcs_csr, 7f810a1                              jcs_fft, 293add7
+======================================= ============================================= =============================================
+Standard cells (without tap cells)      19,128                                        not reached
+Macros                                  1                                             not reached
+Cell and macro area                     5,939 um\ :sup:`2`                            not reached
+Utilization                             55.1% of a 10,778 um\ :sup:`2` core           not reached
+Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     not reached
+Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   not reached
+Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                not reached
+                                        u_tables.op_addr[3]
+Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         not reached
+                                        macro's ce_in
+Wall time to global routing             0.98 h over 14 steps                          not reached
+Peak memory to global routing           0.92 GiB, in global routing                   not reached
+======================================= ============================================= =============================================
+
+The negative hold slacks of jcs_csr are on paths from input ports, which carry
+20 ps of outside delay against a clock tree of 120 to 180 ps. If the routed
+design keeps them, the hold repair needs a margin (HOLD_SLACK_MARGIN in
+config.mk) and the run must be repeated from the clock tree. No margin was set
+in this release, because the routed result was not in when it was closed.
+
 Units not laid out
 ------------------
 
 jcs_acq, jcs_pilot and jcs_eq have 70,754, 87,322 and 105,447 cells in
-variant S, above the roughly 60,000 cells that a layout fits in 18 GiB on
-ASAP7. They were not laid out. The table gives the five largest parts of each,
+variant S. They were not laid out, because detailed routing would not fit in
+the memory of the machine beside the other work on it.
+
+Memory is set by detailed routing. Every earlier step of the jcs_ddc run
+(38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the
+table gives its peak per step from the flow's logs.
+
+=========================== ============= ==============
+Step                        Wall time     Peak memory
+=========================== ============= ==============
+Synthesis (1_1 to 1_synth)  3.2 min       0.36 GiB
+Floorplan (2_1 to 2_4)      1.6 min       0.47 GiB
+Placement (3_1 to 3_5)      13.6 min      0.82 GiB
+Clock tree (4_1)            3.4 min       0.76 GiB
+Global routing (5_1)        32.5 min      1.21 GiB
+Detailed routing (5_2)      running       7.8 GiB so far
+=========================== ============= ==============
+
+Detailed routing of jcs_ddc had reached 30% of its first pass after 45
+minutes when the release was closed, with a high-water mark of 7.8 GiB, so
+its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
+peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
+jcs_acq, jcs_pilot and jcs_eq would need about 22, 27 and 33 GiB, and a unit
+fits in 12 GiB (half of the machine) at about 38,000 cells. The routed cell
+count is higher than that of synthesis by the buffers of the hold repair (7%
+in jcs_csr).
+
+The table gives the five largest parts of each unit,
 measured by ``make contributors VARIANT=s`` on the netlist of
 ``make synth VARIANT=s`` (commit e705e99).
 Every register bit, macro and output port claims the gates of its input cone

@@ -135,13 +135,19 @@ Features not yet built or not tested
 - Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
   routed every net with no router DRC violation and no negative slack at
   either corner (implementation.rst, section "Layout"), before two small
-  changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
-  jcs_fft and jcs_ddc were not started, because the machine runs one layout
-  at a time and the jcs_loop run took 2.4 hours.
+  changes of jcs_loop that were not laid out again. The jcs_csr, jcs_fft and
+  jcs_ddc layouts of a151b17 had not finished routing when the
+  release was closed, and no routed figure of them is given.
+- After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
+  and -6.7 ps at the fast corner, on paths from input ports
+  (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
+  flow's repair saw none. If the routed design keeps them, a hold margin must
+  be set in config.mk and the layout repeated from the clock tree.
 - jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
-  the size the flow lays out on this machine and were not laid out. Their
-  largest contributors are listed in implementation.rst (make contributors).
-  Sharing their CORDICs and combiner over several cycles would need a ready
+  the size the flow lays out on this machine and were not laid out. At the
+  0.32 MiB per cell of the jcs_loop detailed routing they would need 22 to
+  33 GiB. Their largest contributors are listed in implementation.rst
+  (make contributors). Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
 - The synthesized netlist has not passed the top-level test (make gate-top).
