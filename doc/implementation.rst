@@ -131,6 +131,17 @@ read data of a macro is compared only in the cycle after the read, because the
 output of a real macro during idle and write cycles is not defined by the
 Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 
+jcs_ram_rf is a two-port register file with one write and one registered
+read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
+fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
+64 words, with every write mask bit set, and otherwise it is built from
+flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
+and 53 in variant D) is its only user and takes two macros. The define and
+the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
+builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
+takes the read address and write at the same clock edge, and a read of the
+word being written returns the old word, which jcs_eq_wait never uses.
+
 Cells and area
 ==============
 
@@ -158,6 +169,30 @@ jcs_ofdm    378,587   421,567   144,167           179,942
 =========== ========= ========= ================= =================
 
 The top level adds no cells of its own.
+
+jcs_acq was made smaller after these runs by holding its per-pair state in
+rings (acq.rst, sections "Running sums" and "Peak trackers"). Its synthesis
+as a design of its own, the flow's synth step with UNIT=jcs_acq VARIANT=s as
+``make pnr`` runs it, gives 54,329 cells and 24,672 um\ :sup:`2` on commit
+dc7d100, against 70,543 cells and 26,511 um\ :sup:`2` for the same step on
+the sources of e705e99. Variant D was not synthesized again. On that netlist
+the worst setup slack at the slow corner is 437 ps, on a path from the
+cfg.cfg input port (854 ps of outside delay) through the threshold multiply
+into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
+The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
+
+jcs_pilot was made smaller with its outputs kept bit-exact (pilot.rst). The
+offset search adds each magnitude to the candidates it serves from a history
+of 17 indices instead of 33, the pattern energies are read from the residue
+sums, the six coherence squares of a branch share one multiplier, and the
+residual angle of the rotation CORDIC is carried only as wide as its bound.
+The flow's synth step with UNIT=jcs_pilot VARIANT=s gives 78,478 cells and
+20,713 um\ :sup:`2` on commit c55a35d, against 88,272 cells and 21,913
+um\ :sup:`2` for the same step on the sources of a151b17. Variant D was not
+synthesized again. On the c55a35d netlist the worst setup slack at the slow
+corner is 530 ps, on a path from the cfg.cfg input port (854 ps of outside
+delay) into u_scan peak_threshold, and 942 ps between flip-flops, in u_rotate
+stage_rot. The same timing of the a151b17 unit netlist gives 444 ps and 930 ps.
 
 Timing at synthesis
 ===================
@@ -305,9 +340,10 @@ in this release, because the routed result was not in when it was closed.
 Units not laid out
 ------------------
 
-jcs_acq, jcs_pilot and jcs_eq have 70,754, 87,322 and 105,447 cells in
-variant S. They were not laid out, because detailed routing would not fit in
-the memory of the machine beside the other work on it.
+jcs_acq, jcs_pilot and jcs_eq were not laid out, because detailed routing
+would not fit in the memory of the machine beside the other work on it. Their
+latest unit synthesis in variant S gives 54,329, 78,478 and 93,944 cells
+(section "Cells and area" and known_issues.rst).
 
 Memory is set by detailed routing. Every earlier step of the jcs_ddc run
 (38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the
@@ -328,8 +364,8 @@ Detailed routing of jcs_ddc had reached 30% of its first pass after 45
 minutes when the release was closed, with a high-water mark of 7.8 GiB, so
 its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
 peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
-jcs_acq, jcs_pilot and jcs_eq would need about 22, 27 and 33 GiB, and a unit
-fits in 12 GiB (half of the machine) at about 38,000 cells. The routed cell
+jcs_acq, jcs_pilot and jcs_eq would need about 17, 24 and 29 GiB, and a unit
+fits in 12 GiB (half of the machine) at about 39,000 cells. The routed cell
 count is higher than that of synthesis by the buffers of the hold repair (7%
 in jcs_csr).
 
@@ -339,37 +375,39 @@ measured by ``make contributors VARIANT=s`` on the netlist of
 Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
-indices).
+indices). The jcs_pilot rows come from scripts/cell_contributors, the script
+of ``make contributors``, on the unit netlist of commit c55a35d above.
 
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
 =========== =========================== ======== ====== ===========================================
-jcs_acq     u_peak                      32,012   45.2%  twelve peak trackers and streaks, one pair
-                                                        per cycle, state of every pair in flip-flops
-jcs_acq     u_corr                      19,366   27.4%  lag products and the running sums of the
+jcs_acq     u_peak                      22,659   41.7%  twelve peak trackers and streaks, one pair
+                                                        per cycle, state in two rings (tr 9,141
+                                                        cells, cs 5,034)
+jcs_acq     u_corr                      15,668   28.8%  lag products and the running sums of the
                                                         twelve pairs (acc_re, acc_im, acc_pow:
-                                                        9,036 cells)
-jcs_acq     u_metric                    16,658   23.5%  normalization, CORDIC (u_cordic.x alone
-                                                        5,019 cells), divider
-jcs_acq     u_win                       1,982    2.8%   window generator
-jcs_acq     unit level                  736      1.0%   branch inputs, state machine, status
-jcs_pilot   u_search                    30,218   34.6%  33 candidate scores and their history,
-                                                        16 residue energies, best-pattern registers
-jcs_pilot   u_rotate (stage_rot)        13,373   15.3%  rotation CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_vector (stage_vec)        11,724   13.4%  vectoring CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_slope                     11,500   13.2%  weighted slope, branch coherence squares
-jcs_pilot   u_setup                     7,007    8.0%   symbol parameters
-jcs_eq      u_est                       34,611   32.8%  lookahead FIFO in flip-flops (u_wait.mem
-                                                        8,960 cells), head register, store rotation
-                                                        CORDIC, interpolation
-jcs_eq      u_comb                      33,356   31.6%  complex products, alignment, reciprocal
+                                                        5,343 cells)
+jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u_cordic.x alone
+                                                        4,621 cells), divider
+jcs_acq     u_win                       2,036    3.7%   window generator
+jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
+jcs_pilot   u_search                    25,308   32.2%  33 candidate scores (score 6,604 cells), 32
+                                                        residue energies (5,270) and their read
+                                                        path (best_energy 3,569)
+jcs_pilot   u_rotate (stage_rot)        12,697   16.2%  rotation CORDIC unrolled for one carrier
+                                                        per cycle (stage_rot 10,525)
+jcs_pilot   u_vector (stage_vec)        11,198   14.3%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle (stage_vec 9,870)
+jcs_pilot   u_slope                     9,067    11.6%  weighted slope, branch coherence
+jcs_pilot   u_setup                     6,349    8.1%   symbol parameters
+jcs_eq      u_comb                      33,393   41.9%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
-jcs_eq      u_noise                     29,795   28.3%  pilot noise power and combining weight per
-                                                        branch
-jcs_eq      unit level                  3,550    3.4%   input register, pass rules, events
-jcs_eq      u_grid                      2,173    2.1%   grid read sequence
+jcs_eq      u_est                       20,531   25.8%  store rotation CORDIC (u_rotate.x 3,231
+                                                        cells), interpolation, head register
+jcs_eq      u_noise                     18,067   22.7%  pilot terms on three multipliers, weight
+                                                        update
+jcs_eq      unit level                  3,461    4.3%   input register, pass rules, events
+jcs_eq      u_grid                      2,235    2.8%   grid read sequence
 =========== =========================== ======== ====== ===========================================
 
 The plan's throughput rules are that a unit on the sample path finishes each
@@ -380,11 +418,14 @@ cycles per branch carrier in variant D.
 In jcs_acq the work is already shared in time. The trackers, the sums and the
 metric pipeline handle one pair per cycle, twelve pairs within the 21-cycle
 access schedule of a sample, so the throughput needs one metric pipeline and
-one tracker pipeline and no more. Most of the remaining cells hold the state
-of the twelve pairs in flip-flops, with a 12-to-1 read multiplexer and a write
-decoder per field. Apart from the threshold G and the qualification, which
-compare all twelve pairs at once, that state is read and written for one pair
-per cycle and could move to register-file macros.
+one tracker pipeline and no more. The per-pair state turns in rings, one
+place per pair visit, so it needs no read multiplexer or write decoder. The
+jcs_acq rows of the table come from ``make contributors`` run on the unit's
+own netlist of commit dc7d100 (54,329 cells), and the unit is below the
+layout limit. Most of its remaining cells are the flip-flops of the 2,988
+ring bits of u_peak and the 1,152 of u_corr, each with its shift enable and
+synchronous clear, and the unrolled CORDIC, divider and products, which the
+throughput needs. The unit has not been laid out.
 
 The throughput of jcs_pilot and jcs_eq does not need the unrolled datapaths,
 because the plan leaves 22 to 25 cycles per branch carrier in variant D, but
@@ -394,8 +435,35 @@ store rotation and the combiner of jcs_eq must take one carrier per cycle. A
 ready on the carrier interface and a read-out spread over the symbol would let
 an iterative CORDIC of nine cycles replace each unrolled one and let the 33
 scores of the integer offset search share a few adders. The lookahead FIFO of
-jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
-register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
+jcs_eq is below the 4,096-bit macro limit but is kept in a register file.
+These are changes to the units' architecture and were not made here.
+
+The jcs_eq rows of the table come from scripts/cell_contributors (the script
+of ``make contributors``) run on the unit's own netlist of ``make synth
+UNIT=jcs_eq VARIANT=s`` on the RTL of commit ccaaf16, with JCS_ASAP7_REGFILE
+and the LEF and Liberty files of fakeregfile_64x64 given on the make command
+line (79,643 cells, two fakeregfile_64x64 and seven fakeram7_2048x39 macros).
+The synth target stops at its whole-design timing step for a unit, so the
+cells are read from the flow's synth_stat.txt. The unit has two changes
+against commit e705e99. The noise unit shares its multipliers in time (eq.rst,
+section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
+and the lookahead FIFO sits in register-file macros, which removes the 8,939
+cells of u_wait.mem and the read multiplexer that the head register claimed.
+With only the first change (commit 214281d, FIFO in flip-flops) the unit has
+93,944 cells. The worst setup slack of both netlists at 2563 ps, timed by
+OpenSTA at the slow corner with syn/constraint.sdc, is positive (91 ps and 102
+ps, from the cfg.restart port to u_noise, whose input delay takes a third of
+the period, and 794 ps and 801 ps between registers). The unit stays above
+60,000 cells because u_comb, the store rotation and the interpolation take one
+carrier per cycle, which the carrier interface needs.
+
+In jcs_pilot the two CORDICs and the 33 offset scores, which take one
+magnitude per cycle, are what the carrier rate needs, and together they hold
+about 30,000 of its cells. The 32 residue energies of the pattern search are
+read and written one entry per cycle and have exactly the size of the
+platform's fakeregfile_32x46 (32 words of 46 bits), so a register-file macro
+behind a RAM wrapper could replace their flip-flops and read multiplexer.
+That was not done.
 
 Gate-level simulation
 =====================
