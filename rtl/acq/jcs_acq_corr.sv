@@ -46,6 +46,7 @@ module jcs_acq_corr
   localparam int WORD_W = (LANES == 1) ? 2 * SMP_W : LANES * LANE_W;
   localparam int PROD_SHIFT = (LANES == 1) ? 4 : 0;
   localparam int PROD_W = 2 * CORR_W;
+  localparam int DIFF_W = CORR_W + 1;
   localparam int TERM_W = 21;
   localparam int NUM_PAIRS = 12;
   localparam int SLOT_W = 5;
@@ -54,6 +55,7 @@ module jcs_acq_corr
   localparam int READ_LAT = 3;
 
   typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [WORD_W-1:0] word_t;
 
   // Round half up and saturate to +-CORR_MAX
@@ -263,6 +265,10 @@ module jcs_acq_corr
   corr_t       term_aq    [LANES];
   corr_t       term_bi    [LANES];
   corr_t       term_bq    [LANES];
+  diff_t       term_di    [LANES];
+  diff_t       term_dq    [LANES];
+  corr_t       sel_ai     [LANES];
+  corr_t       sel_aq     [LANES];
   logic  [3:0] got_pair;
 
   assign got_pair = 4'(got_slot - SLOT_W'(FIRST_PAIR_SLOT));
@@ -284,25 +290,36 @@ module jcs_acq_corr
     end
   end
 
+  always_comb begin
+    for (int b = 0; b < LANES; b++) begin
+      if (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) begin
+        sel_ai[b] = now_i[b];
+        sel_aq[b] = now_q[b];
+      end else begin
+        sel_ai[b] = guard_i[b][pair_guard_reg(got_pair)];
+        sel_aq[b] = guard_q[b][pair_guard_reg(got_pair)];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     term_enter <= got_slot < SLOT_W'(FIRST_PAIR_SLOT);
     term_pair  <= (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) ? {2'(got_slot - SLOT_W'(5)), 2'b00} : got_pair;
     for (int b = 0; b < LANES; b++) begin
+      term_ai[b] <= sel_ai[b];
+      term_aq[b] <= sel_aq[b];
       term_bi[b] <= got_i[b];
       term_bq[b] <= got_q[b];
-      if (got_slot < SLOT_W'(FIRST_PAIR_SLOT)) begin
-        term_ai[b] <= now_i[b];
-        term_aq[b] <= now_q[b];
-      end else begin
-        term_ai[b] <= guard_i[b][pair_guard_reg(got_pair)];
-        term_aq[b] <= guard_q[b][pair_guard_reg(got_pair)];
-      end
+      term_di[b] <= DIFF_W'(sel_ai[b]) - DIFF_W'(got_i[b]);
+      term_dq[b] <= DIFF_W'(sel_aq[b]) - DIFF_W'(got_q[b]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Products and powers
   // ---------------------------------------------------------------------------
+  // The energy is formed as |a|^2 + |b|^2 = 2 Re(a b*) + |a - b|^2, exact in
+  // integers, so two squares of the differences replace four squares.
   logic                     mul_valid;
   logic                     mul_enter;
   logic        [       3:0] mul_pair;
@@ -310,10 +327,8 @@ module jcs_acq_corr
   logic signed [PROD_W-1:0] mul_qq    [LANES];
   logic signed [PROD_W-1:0] mul_qi    [LANES];
   logic signed [PROD_W-1:0] mul_iq    [LANES];
-  logic        [PROD_W-1:0] mul_ai2   [LANES];
-  logic        [PROD_W-1:0] mul_aq2   [LANES];
-  logic        [PROD_W-1:0] mul_bi2   [LANES];
-  logic        [PROD_W-1:0] mul_bq2   [LANES];
+  logic        [PROD_W-1:0] mul_di2   [LANES];
+  logic        [PROD_W-1:0] mul_dq2   [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -331,10 +346,8 @@ module jcs_acq_corr
       mul_qq[b]  <= term_aq[b] * term_bq[b];
       mul_qi[b]  <= term_aq[b] * term_bi[b];
       mul_iq[b]  <= term_ai[b] * term_bq[b];
-      mul_ai2[b] <= PROD_W'(term_ai[b] * term_ai[b]);
-      mul_aq2[b] <= PROD_W'(term_aq[b] * term_aq[b]);
-      mul_bi2[b] <= PROD_W'(term_bi[b] * term_bi[b]);
-      mul_bq2[b] <= PROD_W'(term_bq[b] * term_bq[b]);
+      mul_di2[b] <= PROD_W'(term_di[b] * term_di[b]);
+      mul_dq2[b] <= PROD_W'(term_dq[b] * term_dq[b]);
     end
   end
 
@@ -343,8 +356,7 @@ module jcs_acq_corr
   logic        [     3:0] add_pair;
   logic signed [PROD_W:0] add_re    [LANES];
   logic signed [PROD_W:0] add_im    [LANES];
-  logic        [PROD_W:0] add_pa    [LANES];
-  logic        [PROD_W:0] add_pb    [LANES];
+  logic        [PROD_W:0] add_dd    [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -360,8 +372,7 @@ module jcs_acq_corr
     for (int b = 0; b < LANES; b++) begin
       add_re[b] <= (PROD_W + 1)'(mul_ii[b]) + (PROD_W + 1)'(mul_qq[b]);
       add_im[b] <= (PROD_W + 1)'(mul_qi[b]) - (PROD_W + 1)'(mul_iq[b]);
-      add_pa[b] <= (PROD_W + 1)'(mul_ai2[b]) + (PROD_W + 1)'(mul_aq2[b]);
-      add_pb[b] <= (PROD_W + 1)'(mul_bi2[b]) + (PROD_W + 1)'(mul_bq2[b]);
+      add_dd[b] <= (PROD_W + 1)'(mul_di2[b]) + (PROD_W + 1)'(mul_dq2[b]);
     end
   end
 
@@ -380,7 +391,7 @@ module jcs_acq_corr
   if (LANES == 1) begin : g_term_s
     logic [PROD_W+1:0] pow_sum;
 
-    assign pow_sum = (PROD_W + 2)'(add_pa[0]) + (PROD_W + 2)'(add_pb[0]);
+    assign pow_sum = ((PROD_W + 2)'(add_re[0]) <<< 1) + (PROD_W + 2)'(add_dd[0]);
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -429,7 +440,7 @@ module jcs_acq_corr
       lane_re1   <= TERM_W'(add_re[1]);
       lane_im1   <= TERM_W'(add_im[1]);
       for (int b = 0; b < 2; b++) begin
-        lane_pow[b] <= TERM_W'(add_pa[b]) + TERM_W'(add_pb[b]);
+        lane_pow[b] <= (TERM_W'(add_re[b]) <<< 1) + TERM_W'(add_dd[b]);
       end
     end
 
