@@ -156,6 +156,9 @@ to fit the 32-bit sums. Variant S keeps its 12-bit width because its delay
 memory holds one branch at full width in the same five macros, and its
 behaviour and tests are unchanged.
 
+Both variants form the energy of a branch as 2 Re(a b*) + |a - b|^2, which
+equals |a|^2 + |b|^2 exactly and takes two squares instead of four.
+
 Variant D also keeps the correlation of branch 1 alone in a second set of
 twelve sums. The correlation of branch 0 is the difference of the two.
 
