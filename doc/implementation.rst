@@ -170,6 +170,16 @@ cfg.cfg input port (854 ps of outside delay) through the threshold multiply
 into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
 The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
 
+The correlator energy was then formed from two squares of the sample
+differences instead of four squares (commit b33d788). The same synthesis
+gives 54,296 cells and 24,666 um\ :sup:`2`, a worst setup slack of 497 ps
+(cfg.cfg input port to u_peak thr_valid) and 1,095 ps between flip-flops, in
+u_metric u_cordic. u_corr falls from 15,668 to 14,636 cells, but u_metric,
+whose sources did not change, rises from 13,251 to 14,216, so the total moves
+by less than the variation of the mapping between runs. That variation also
+hides a change that carried the sample time of the metric pipeline in two
+registers instead of in every stage, which gave 54,837 cells and was not kept.
+
 Timing at synthesis
 ===================
 
