@@ -153,7 +153,7 @@ Features not yet built or not tested
   at a time and the jcs_loop run took 2.4 hours.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
-  dc7d100), below the size the flow lays out on this machine, but it has not
+  dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
 - jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
