@@ -131,6 +131,17 @@ read data of a macro is compared only in the cycle after the read, because the
 output of a real macro during idle and write cycles is not defined by the
 Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 
+jcs_ram_rf is a two-port register file with one write and one registered
+read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
+fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
+64 words, with every write mask bit set, and otherwise it is built from
+flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
+and 53 in variant D) is its only user and takes two macros. The define and
+the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
+builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
+takes the read address and write at the same clock edge, and a read of the
+word being written returns the old word, which jcs_eq_wait never uses.
+
 Cells and area
 ==============
 
@@ -170,6 +181,29 @@ cfg.cfg input port (854 ps of outside delay) through the threshold multiply
 into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
 The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
 
+The correlator energy was then formed from two squares of the sample
+differences instead of four squares (commit b33d788). The same synthesis
+gives 54,296 cells and 24,666 um\ :sup:`2`, a worst setup slack of 497 ps
+(cfg.cfg input port to u_peak thr_valid) and 1,095 ps between flip-flops, in
+u_metric u_cordic. u_corr falls from 15,668 to 14,636 cells, but u_metric,
+whose sources did not change, rises from 13,251 to 14,216, so the total moves
+by less than the variation of the mapping between runs. That variation also
+hides a change that carried the sample time of the metric pipeline in two
+registers instead of in every stage, which gave 54,837 cells and was not kept.
+
+jcs_pilot was made smaller with its outputs kept bit-exact (pilot.rst). The
+offset search adds each magnitude to the candidates it serves from a history
+of 17 indices instead of 33, the pattern energies are read from the residue
+sums, the six coherence squares of a branch share one multiplier, and the
+residual angle of the rotation CORDIC is carried only as wide as its bound.
+The flow's synth step with UNIT=jcs_pilot VARIANT=s gives 78,478 cells and
+20,713 um\ :sup:`2` on commit c55a35d, against 88,272 cells and 21,913
+um\ :sup:`2` for the same step on the sources of a151b17. Variant D was not
+synthesized again. On the c55a35d netlist the worst setup slack at the slow
+corner is 530 ps, on a path from the cfg.cfg input port (854 ps of outside
+delay) into u_scan peak_threshold, and 942 ps between flip-flops, in u_rotate
+stage_rot. The same timing of the a151b17 unit netlist gives 444 ps and 930 ps.
+
 Timing at synthesis
 ===================
 
@@ -208,25 +242,28 @@ Units
 -----
 
 Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
-clean copy of main, one layout at a time, in the order jcs_loop, jcs_csr,
-jcs_fft and jcs_ddc (the units under 60,000 cells). The flow places the unit's
-macros with MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the
-clock tree, repairs setup and hold at both corners and routes. scripts/pnr_check
-prints the figures of a finished run. Cells are the standard cells without
-tap, filler and decap cells, and utilization is the area of cells and macros
-over the core area. Wall time is summed and peak memory taken over the steps
-of the flow.
+clean copy of the sources, in the order jcs_loop, jcs_csr, jcs_fft and jcs_ddc
+(the units under 60,000 cells). The flow places the unit's macros with
+MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
+repairs setup and hold at both corners and routes. scripts/pnr_check prints
+the figures of a finished run. Cells are the standard cells without tap,
+filler and decap cells, and utilization is the area of cells and macros over
+the core area. Wall time is summed and peak memory taken over the steps of the
+flow.
 
 jcs_loop is the one unit with a routed result in this release. The table
-gives the state of each layout when the release was closed.
+gives the state of each layout when the release was closed. The jcs_csr,
+jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17, with
+FLOW_CORES = 2 on six of the eight cores, side by side.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     none       not started, the machine runs one layout at a time
-jcs_fft     none       not started, for the same reason
-jcs_ddc     none       not started, for the same reason
+jcs_csr     7f810a1    globally routed, detailed routing still running at the close
+jcs_fft     293add7    placed, clock tree built, global routing still running at the close
+jcs_ddc     a151b17    placed and globally routed, detailed routing still running at
+                       the close
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -262,8 +299,10 @@ The worst setup paths start at input ports, which carry 854 ps of outside
 delay, and have more than 360 ps of margin at the slow corner, so the unit
 needs no pipelining. After global routing the estimate had shown -0.2 ps of
 hold slack at the fast corner on a path from acq.frac_word (make pnr-sta
-UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The routed design repairs it, and no
-hold margin was set in config.mk.
+UNIT=jcs_loop VARIANT=s STAGE=5_1_grt, with wires then estimated from the
+placement). The routed design repairs it, and no hold margin was set in
+config.mk. make pnr-sta now estimates the wires of the 5_1_grt stage from the
+global routes (route.guide), as the flow's own repair does.
 
 Two later changes of jcs_loop are not in this layout: the grid branch that
 alternates between coherent branches (seven lines of jcs_loop.sv) and the
@@ -271,18 +310,83 @@ record after the integer-offset landing that starts no slope of the Farrow
 rate (one register and one gate in jcs_loop_calc). Both keep the timing
 structure, and the unit was not laid out again after them.
 
+The first jcs_csr run stopped at the floorplan, because a core sized from the
+cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With
+the fixed die the macro placer put the macro at the lower right corner, and
+the run passed floorplan, placement, clock tree and global routing. The first
+jcs_fft run with the fixed die stopped at the power grid, because the macro
+placer had staggered the macros into two groups and left a sliver of rows
+between them that the grid could not reach (PDN-0179). With the macros in one
+row from the lower left corner (syn/macro_rows.tcl) the grid was built.
+
+The table gives the figures after global routing, measured by
+``make pnr-sta UNIT=<unit> VARIANT=s STAGE=5_1_grt`` with wires estimated from
+the global routes. They are not routed results. The flow's own repair after
+global routing reported no hold violation in either unit.
+
+======================================= ============================================= =============================================
+Figure                                  jcs_csr, 7f810a1                              jcs_fft, 293add7
+======================================= ============================================= =============================================
+Standard cells (without tap cells)      19,128                                        not reached
+Macros                                  1                                             not reached
+Cell and macro area                     5,939 um\ :sup:`2`                            not reached
+Utilization                             55.1% of a 10,778 um\ :sup:`2` core           not reached
+Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     not reached
+Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   not reached
+Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                not reached
+                                        u_tables.op_addr[3]
+Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         not reached
+                                        macro's ce_in
+Wall time to global routing             0.98 h over 14 steps                          not reached
+Peak memory to global routing           0.92 GiB, in global routing                   not reached
+======================================= ============================================= =============================================
+
+The negative hold slacks of jcs_csr are on paths from input ports, which carry
+20 ps of outside delay against a clock tree of 120 to 180 ps. If the routed
+design keeps them, the hold repair needs a margin (HOLD_SLACK_MARGIN in
+config.mk) and the run must be repeated from the clock tree. No margin was set
+in this release, because the routed result was not in when it was closed.
+
 Units not laid out
 ------------------
 
-jcs_acq, jcs_pilot and jcs_eq have 70,754, 87,322 and 105,447 cells in
-variant S, above the roughly 60,000 cells that a layout fits in 18 GiB on
-ASAP7. They were not laid out. The table gives the five largest parts of each,
+jcs_acq, jcs_pilot and jcs_eq were not laid out, because detailed routing
+would not fit in the memory of the machine beside the other work on it. Their
+latest unit synthesis in variant S gives 54,329, 78,478 and 93,944 cells
+(section "Cells and area" and known_issues.rst).
+
+Memory is set by detailed routing. Every earlier step of the jcs_ddc run
+(38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the
+table gives its peak per step from the flow's logs.
+
+=========================== ============= ==============
+Step                        Wall time     Peak memory
+=========================== ============= ==============
+Synthesis (1_1 to 1_synth)  3.2 min       0.36 GiB
+Floorplan (2_1 to 2_4)      1.6 min       0.47 GiB
+Placement (3_1 to 3_5)      13.6 min      0.82 GiB
+Clock tree (4_1)            3.4 min       0.76 GiB
+Global routing (5_1)        32.5 min      1.21 GiB
+Detailed routing (5_2)      running       7.8 GiB so far
+=========================== ============= ==============
+
+Detailed routing of jcs_ddc had reached 30% of its first pass after 45
+minutes when the release was closed, with a high-water mark of 7.8 GiB, so
+its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
+peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
+jcs_acq, jcs_pilot and jcs_eq would need about 17, 24 and 29 GiB, and a unit
+fits in 12 GiB (half of the machine) at about 39,000 cells. The routed cell
+count is higher than that of synthesis by the buffers of the hold repair (7%
+in jcs_csr).
+
+The table gives the five largest parts of each unit,
 measured by ``make contributors VARIANT=s`` on the netlist of
 ``make synth VARIANT=s`` (commit e705e99).
 Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
-indices).
+indices). The jcs_pilot rows come from scripts/cell_contributors, the script
+of ``make contributors``, on the unit netlist of commit c55a35d above.
 
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
@@ -297,23 +401,23 @@ jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u
                                                         4,621 cells), divider
 jcs_acq     u_win                       2,036    3.7%   window generator
 jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
-jcs_pilot   u_search                    30,218   34.6%  33 candidate scores and their history,
-                                                        16 residue energies, best-pattern registers
-jcs_pilot   u_rotate (stage_rot)        13,373   15.3%  rotation CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_vector (stage_vec)        11,724   13.4%  vectoring CORDIC unrolled for one carrier
-                                                        per cycle
-jcs_pilot   u_slope                     11,500   13.2%  weighted slope, branch coherence squares
-jcs_pilot   u_setup                     7,007    8.0%   symbol parameters
-jcs_eq      u_est                       34,611   32.8%  lookahead FIFO in flip-flops (u_wait.mem
-                                                        8,960 cells), head register, store rotation
-                                                        CORDIC, interpolation
-jcs_eq      u_comb                      33,356   31.6%  complex products, alignment, reciprocal
+jcs_pilot   u_search                    25,308   32.2%  33 candidate scores (score 6,604 cells), 32
+                                                        residue energies (5,270) and their read
+                                                        path (best_energy 3,569)
+jcs_pilot   u_rotate (stage_rot)        12,697   16.2%  rotation CORDIC unrolled for one carrier
+                                                        per cycle (stage_rot 10,525)
+jcs_pilot   u_vector (stage_vec)        11,198   14.3%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle (stage_vec 9,870)
+jcs_pilot   u_slope                     9,067    11.6%  weighted slope, branch coherence
+jcs_pilot   u_setup                     6,349    8.1%   symbol parameters
+jcs_eq      u_comb                      33,393   41.9%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
-jcs_eq      u_noise                     29,795   28.3%  pilot noise power and combining weight per
-                                                        branch
-jcs_eq      unit level                  3,550    3.4%   input register, pass rules, events
-jcs_eq      u_grid                      2,173    2.1%   grid read sequence
+jcs_eq      u_est                       20,531   25.8%  store rotation CORDIC (u_rotate.x 3,231
+                                                        cells), interpolation, head register
+jcs_eq      u_noise                     18,067   22.7%  pilot terms on three multipliers, weight
+                                                        update
+jcs_eq      unit level                  3,461    4.3%   input register, pass rules, events
+jcs_eq      u_grid                      2,235    2.8%   grid read sequence
 =========== =========================== ======== ====== ===========================================
 
 The plan's throughput rules are that a unit on the sample path finishes each
@@ -341,8 +445,38 @@ store rotation and the combiner of jcs_eq must take one carrier per cycle. A
 ready on the carrier interface and a read-out spread over the symbol would let
 an iterative CORDIC of nine cycles replace each unrolled one and let the 33
 scores of the integer offset search share a few adders. The lookahead FIFO of
-jcs_eq stays below the 4,096-bit macro limit and sits in flip-flops, where a
-register-file macro could hold it instead. These are changes to the units' architecture and were not made here.
+jcs_eq is below the 4,096-bit macro limit but is kept in a register file.
+These are changes to the units' architecture and were not made here.
+
+The jcs_eq rows of the table come from scripts/cell_contributors (the script
+of ``make contributors``) run on the unit's own netlist of ``make synth
+UNIT=jcs_eq VARIANT=s`` on the RTL of commit ccaaf16, with JCS_ASAP7_REGFILE
+and the LEF and Liberty files of fakeregfile_64x64 given on the make command
+line (79,643 cells, two fakeregfile_64x64 and seven fakeram7_2048x39 macros).
+The synth target stops at its whole-design timing step for a unit, so the
+cells are read from the flow's synth_stat.txt. The unit has two changes
+against commit e705e99. The noise unit shares its multipliers in time (eq.rst,
+section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
+and the lookahead FIFO sits in register-file macros, which removes the 8,939
+cells of u_wait.mem and the read multiplexer that the head register claimed.
+With only the first change (commit 214281d, FIFO in flip-flops) the unit has
+93,944 cells, and the FIFO in flip-flops behind jcs_ram_rf, which the flow
+builds while syn/config.mk does not define JCS_ASAP7_REGFILE, gives 94,268
+(commit 15c832a). The worst setup slack of the three netlists at 2563 ps, in
+that order and timed by OpenSTA at the slow corner with syn/constraint.sdc, is
+positive (91, 102 and 165 ps, from the cfg.restart port to u_noise, whose
+input delay takes a third of the period, and 794, 801 and 836 ps between
+registers). The unit stays above 60,000 cells because u_comb, the store
+rotation and the interpolation take one carrier per cycle, which the carrier
+interface needs.
+
+In jcs_pilot the two CORDICs and the 33 offset scores, which take one
+magnitude per cycle, are what the carrier rate needs, and together they hold
+about 30,000 of its cells. The 32 residue energies of the pattern search are
+read and written one entry per cycle and have exactly the size of the
+platform's fakeregfile_32x46 (32 words of 46 bits), so a register-file macro
+behind a RAM wrapper could replace their flip-flops and read multiplexer.
+That was not done.
 
 Gate-level simulation
 =====================
