@@ -561,7 +561,7 @@ The test has no verdict in this release and counts as failed. The stimulus
 lasts about 2.2 million cycles (6 cycles per ADC sample for 313,937 samples,
 then the drain), so the -O0 simulator needs about 2.4 hours of CPU time. On
 the loaded machine it got under half a core, and the run started at 00:57 UTC
-had not ended at 02:22 UTC, after 41 minutes of CPU time (about 620,000
+had not ended at 02:30 UTC, after 49 minutes of CPU time (about 730,000
 cycles). A verdict within a working session needs a faster simulator (an -O1
 or -O2 build, not tried) or a quieter machine.
 
@@ -569,8 +569,11 @@ The RTL of a1113e8 passes the same stimulus in the same testbench with a
 design MER of 51.61 dB against 42.36 dB for the model, over 5 compared
 symbols. It was built by hand from that commit's RTL and checkers with the
 plusargs of ``make run-top_pair_m1g1``. Against that reference the netlist
-has been compared only at the Farrow output, which the sample dump of the
-timing monitor records with its instant. A run of 200,000 cycles with the same
+has been compared at two points. The carrier dump of jcs_top_chk (fft.txt) of
+the unfinished run held the first 1,254 of the 1,405 carriers of window 0 at
+02:30 UTC, identical to those of the RTL in value, exponent, state and offset.
+The Farrow output was compared in the sample dump of the timing monitor,
+which records each sample with its instant. A run of 200,000 cycles with the same
 stimulus and seed and a dump of 4,000 samples, stopped at 02:22 UTC, had put
 out 2,931 samples up to ADC sample 23,499, identical in instant and value to
 those of the RTL.

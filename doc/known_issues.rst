@@ -182,9 +182,10 @@ Features not yet built or not tested
   30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
   lasts about 2.2 million cycles (2.4 hours of CPU time). The run of make
   gate-top on this tree got under half a core of the loaded machine and had
-  not ended at 02:22 UTC. A shorter run of the same netlist put out the
-  Farrow samples of the RTL of a1113e8 exactly up to ADC sample 23,499
-  (implementation.rst, "Top-level test"), and nothing beyond was compared.
+  not ended at 02:30 UTC. Up to then its first 1,254 carriers of window 0
+  equal those of the RTL of a1113e8, and a shorter run of the same netlist
+  put out the Farrow samples of that RTL exactly up to ADC sample 23,499
+  (implementation.rst, "Top-level test"). Nothing beyond was compared.
 - The gate-level runs (make gate-reset, make gate-top) use the netlist of
   a1113e8. The changes of jcs_eq, jcs_loop and jcs_pilot since then were not
   synthesized or simulated at gate level.
