@@ -21,6 +21,7 @@ module jcs_apb_bfm
 
   int unsigned errors;
   int unsigned transfers;
+  bit          busy;
 
   initial begin
     psel      = 1'b0;
@@ -31,6 +32,7 @@ module jcs_apb_bfm
     pstrb     = '0;
     errors    = 0;
     transfers = 0;
+    busy      = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -38,10 +40,14 @@ module jcs_apb_bfm
   // ---------------------------------------------------------------------------
   // Signals change on the falling edge, so the DUT sees them settled at the
   // rising edge and the completion is sampled half a cycle before it.
+  // Sequences of the testbench run in parallel, so a transfer waits while
+  // another one holds the bus. A free bus costs no time.
   task automatic transfer(input bit is_write, input logic [PADDR_W-1:0] addr,
                           input logic [PDATA_W-1:0] data, input logic [3:0] strb,
                           output logic [PDATA_W-1:0] rdata, output logic err);
     int waited;
+    while (busy) @(negedge clk);
+    busy = 1'b1;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -68,6 +74,7 @@ module jcs_apb_bfm
     psel    = 1'b0;
     penable = 1'b0;
     transfers++;
+    busy = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------

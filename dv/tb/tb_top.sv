@@ -240,15 +240,18 @@ module tb_top
   // Configuration tasks
   // ---------------------------------------------------------------------------
   logic [15:0] pilot_words[PILOT_WORDS];
+  int          pilot_shift_force;
 
   task automatic load_pilots(input string path);
     $readmemh(path, pilot_words);
     if ($isunknown(pilot_words[PILOT_WORDS-1])) $fatal(1, "tb: short pilot file %s", path);
   endtask
 
+  // A nonzero pilot_shift_force replaces the pilot shift of the file (+wrong_shift).
   task automatic write_pilots();
-    u_apb.write(REG_PILOT, {
-                4'd0, 12'(pilot_words[3]), 4'd0, 4'(pilot_words[1]), 3'd0, 5'(pilot_words[0])});
+    logic [3:0] shift;
+    shift = (pilot_shift_force > 0) ? 4'(pilot_shift_force) : 4'(pilot_words[1]);
+    u_apb.write(REG_PILOT, {4'd0, 12'(pilot_words[3]), 4'd0, shift, 3'd0, 5'(pilot_words[0])});
     u_apb.write(REG_LFSR_POLY, 32'(pilot_words[2]));
     for (int m = 0; m < 3; m++)
       for (int s = 0; s < NUM_SEGMENTS; s++)
@@ -503,6 +506,7 @@ module tb_top
   int          failures;
 
 `include "dv/tb/jcs_tb_extra.svh"
+`include "dv/tb/jcs_tb_events.svh"
 
   initial begin
     cycles         = 0;
@@ -521,6 +525,7 @@ module tb_top
     if (!$value$plusargs("min_packets=%d", min_packets)) min_packets = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
     if (!$value$plusargs("end_after_lock=%d", end_after_lock)) end_after_lock = 0;
+    if (!$value$plusargs("wrong_shift=%d", pilot_shift_force)) pilot_shift_force = 0;
     drain = 3 * 48 *
         (longint'(fft_size(mode_e'(mode))) + longint'(guard_len(mode_e'(mode), guard_e'(guard))));
 
@@ -576,14 +581,16 @@ module tb_top
       state_event();
     join_none
     extra_sequences();
+    events_sequences();
     run_stimulus();
 
     // Checks
     u_score.report(min_packets);
     dut.u_top_chk.final_check();
     extra_report();
+    events_report();
     failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors + branch_errors
-        + u_timing.errors + extra_errors;
+        + u_timing.errors + extra_errors + events_errors;
     if (test_name == "top_d_branch_drop" && !drop_checked) begin
       $error("tb: the symbol in progress at the branch loss never left the stream");
       failures++;

@@ -1,0 +1,379 @@
+// =============================================================================
+// jcs_tb_events.svh : interrupt handler, state-keyed commits and stress
+// =============================================================================
+// Included inside tb_top after jcs_tb_extra.svh, whose registers and commit
+// tasks it uses.
+
+int unsigned events_errors;
+
+localparam int IRQ_BITS = 8;
+localparam int IRQ_OVERRUN = 7;
+// ADC samples of a mode 1 symbol at guard 1/8, the pair of the stress run
+localparam int SYMBOL_SAMPLES = 8 * (2048 + 256);
+
+// -----------------------------------------------------------------------------
+// Interrupt handler (+irq_handler)
+// -----------------------------------------------------------------------------
+// Every interrupt is enabled. On irq the handler reads IRQ_RAW, writes the
+// raised bits back and reads again, so each bit must be clear after its W1C
+// and irq must fall. +irq_expect=<hex> names the bits that must have been
+// raised and cleared by the end of the run, and an FFT overrun is an error.
+int unsigned irq_raised  [IRQ_BITS];
+int unsigned irq_cleared [IRQ_BITS];
+bit          irq_running;
+
+task automatic irq_handler();
+  logic [PDATA_W-1:0] raw;
+  logic [PDATA_W-1:0] after;
+  if (!$test$plusargs("irq_handler")) return;
+  irq_running = 1'b1;
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_00FF);
+  forever begin
+    @(posedge clk iff (rst_n && irq));
+    u_apb.read(REG_IRQ_RAW, raw);
+    if (raw[IRQ_BITS-1:0] == '0) begin
+      $display("tb: ERROR irq high with IRQ_RAW clear at cycle %0d", cycles);
+      events_errors++;
+      repeat (8) @(posedge clk);
+      continue;
+    end
+    u_apb.write(REG_IRQ_RAW, raw);
+    u_apb.read(REG_IRQ_RAW, after);
+    for (int i = 0; i < IRQ_BITS; i++) begin
+      if (!raw[i]) continue;
+      irq_raised[i]++;
+      if (!after[i]) begin
+        irq_cleared[i]++;
+      end else begin
+        $display("tb: ERROR IRQ_RAW bit %0d still set after its W1C at cycle %0d", i, cycles);
+        events_errors++;
+      end
+    end
+    $display("tb: irq 0x%02h taken and cleared at cycle %0d, state %0d", raw[IRQ_BITS-1:0],
+             cycles, int'(dut.ctl_bus.state));
+
+    // irq is IRQ_STATUS taken through one register
+    repeat (2) @(posedge clk);
+    if (irq) begin
+      u_apb.read(REG_IRQ_RAW, after);
+      if (after[IRQ_BITS-1:0] == '0) begin
+        $display("tb: ERROR irq still high with IRQ_RAW clear at cycle %0d", cycles);
+        events_errors++;
+      end
+    end
+  end
+endtask
+
+task automatic irq_report();
+  logic [IRQ_BITS-1:0] expected;
+  if (!irq_running) return;
+  for (int i = 0; i < IRQ_BITS; i++)
+    $display("tb: IRQ_RAW bit %0d raised %0d times, cleared %0d times", i, irq_raised[i],
+             irq_cleared[i]);
+  if (irq_raised[IRQ_OVERRUN] > 0) begin
+    $display("tb: ERROR FFT overrun, which the schedule of fft.rst excludes in operation");
+    events_errors++;
+  end
+  if (!$value$plusargs("irq_expect=%h", expected)) expected = '0;
+  for (int i = 0; i < IRQ_BITS; i++) begin
+    if (expected[i] && (irq_raised[i] == 0 || irq_cleared[i] == 0)) begin
+      $display("tb: ERROR IRQ_RAW bit %0d was not raised and cleared", i);
+      events_errors++;
+    end
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Change of every commit kind
+// -----------------------------------------------------------------------------
+// Kinds as in +changes: 0 gain set, 1 IF word, 2 pilots and tables, 3 branch
+// enables, 4 CSI scale. Kind 5 changes all of them with small steps: the
+// tracking r_k and the IF word by one LSB, the pilot parameters and tables
+// written again with their values, the enable of branch 1 (no effect in
+// variant S) and the CSI scale by one.
+task automatic write_change(input int kind, input logic [31:0] value);
+  logic [PDATA_W-1:0] word;
+  case (kind)
+    0: begin
+      u_apb.read(REG_CTRL, word);
+      word[9:8] = value[1:0];
+      u_apb.write(REG_CTRL, word);
+    end
+    1: begin
+      u_apb.read(REG_IF_WORD, word);
+      u_apb.write(REG_IF_WORD, word + value);
+    end
+    2: write_pilots();
+    3: begin
+      u_apb.read(REG_CTRL, word);
+      word[CTRL_BRANCH+:2] = value[1:0];
+      u_apb.write(REG_CTRL, word);
+    end
+    4: u_apb.write(REG_CSI_SCALE, value);
+    default: begin
+      u_apb.read(REG_GAIN_TRK + 8, word);
+      u_apb.write(REG_GAIN_TRK + 8, word ^ 32'd1);
+      u_apb.read(REG_IF_WORD, word);
+      u_apb.write(REG_IF_WORD, word ^ 32'd1);
+      write_pilots();
+      u_apb.read(REG_CTRL, word);
+      u_apb.write(REG_CTRL, word ^ (32'd1 << (CTRL_BRANCH + 1)));
+      u_apb.read(REG_CSI_SCALE, word);
+      u_apb.write(REG_CSI_SCALE, word ^ 32'd1);
+    end
+  endcase
+endtask
+
+// A commit must land within four symbol periods of its request, because it
+// waits for one boundary or, without windows, for the drain of a bank.
+task automatic wait_landed(input string what);
+  logic   [PDATA_W-1:0] status;
+  longint               asked;
+  asked = cycles;
+  do begin
+    repeat (200) @(posedge clk);
+    u_apb.read(REG_CFG_STATUS, status);
+  end while (status[16] && cycles < asked + 4 * drain / 3);
+  if (status[16]) begin
+    $display("tb: ERROR %s still pending %0d cycles after the request", what, cycles - asked);
+    events_errors++;
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Commits keyed to the synchronization state (+state_commits)
+// -----------------------------------------------------------------------------
+// SYNC_STATUS is polled, and the first time each of SEARCH, FREQ, PHASE and
+// TRACK is seen a change of every kind is committed. The landing state of
+// every commit is printed.
+// PHASE follows only a FREQ record without the pattern margin. +wrong_shift=4
+// configures a pilot shift of 4 (P = 3) against the shift of 3 on air, so only
+// one symbol in four shows the margin, and every change keeps that shift until
+// PHASE has been seen. The change committed in PHASE writes the right one.
+bit [4:0] state_committed;
+
+always @(posedge clk) begin
+  if (rst_n && dut.cfg_bus.land)
+    $display("tb: commit landed in state %0d at cycle %0d", int'(dut.ctl_bus.state), cycles);
+end
+
+task automatic state_commit_sequence();
+  logic [PDATA_W-1:0] status;
+  int                 state;
+  if (!$test$plusargs("state_commits")) return;
+  state_committed = '0;
+  while (state_committed[3:0] != '1) begin
+    repeat (500) @(posedge clk);
+    if (!rst_n) continue;
+    u_apb.read(REG_SYNC_STATUS, status);
+    state = int'(status[2:0]);
+    if (state > int'(ST_TRACK) || state_committed[state]) continue;
+    state_committed[state] = 1'b1;
+    if (state == int'(ST_PHASE)) pilot_shift_force = 0;
+    write_change(5, '0);
+    tracked_commit(5);
+    $display("tb: change of every kind committed in state %0d at cycle %0d", state, cycles);
+    wait_landed("the state-keyed commit");
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Soft restart while a symbol is written into the output buffer
+// -----------------------------------------------------------------------------
+// +flush_restart=<n>: n times, once the stream runs in LOCKED, the restart is
+// written a few hundred carriers into a pass of the equalizer, so the symbol
+// being written must be dropped as flushed (stream.rst). +expect_flush_drops
+// asks for a count in CNT_DROP_FLUSH at the end.
+int unsigned flush_restarts;
+
+task automatic flush_restart_sequence();
+  int     count;
+  int     beats;
+  longint seen;
+  if (!$value$plusargs("flush_restart=%d", count)) return;
+  for (int i = 0; i < count; i++) begin
+    wait (dut.ctl_bus.state == ST_LOCKED);
+    seen = u_sink.packets;
+    wait (u_sink.packets >= seen + 2);
+    u_sink.set_ready_percent(100);
+    @(posedge clk iff (dut.u_eq.rot.valid && dut.u_eq.rot.sos));
+    beats = $urandom_range(600, 200);
+    while (beats > 0) begin
+      @(posedge clk);
+      if (dut.u_eq.rot.valid) beats--;
+    end
+    $display("tb: soft restart inside a pass of the equalizer at cycle %0d", cycles);
+    u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
+    u_score.new_run(1'b0);
+    flush_restarts++;
+    u_sink.set_ready_percent(ready_percent);
+    wait (dut.ctl_bus.state != ST_LOCKED);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Stress run (+stress)
+// -----------------------------------------------------------------------------
+// Random TREADY spells of 1 cycle to more than a symbol beside the random
+// TREADY of +ready_percent, commits of a random kind at random times two to
+// six symbols apart, then
+// after the first lock a soft restart in mid-packet and after the next lock a
+// signal cut of 1 to 6 symbols, starting at ADC sample +stress_cut_at. The
+// block must lock again within 16 symbol periods of the signal's return, every
+// commit must land, and the windows must add up to symbols and drops.
+bit          stress_on;
+int unsigned stress_commits;
+int unsigned stress_stalls;
+longint      stress_back;
+longint      stress_relocked;
+
+task automatic stress_stalls_loop();
+  int unsigned length;
+  while (stress_on) begin
+    repeat ($urandom_range(300_000, 20_000)) @(posedge clk);
+    case ($urandom_range(3, 0))
+      0: length = 1;
+      1: length = $urandom_range(63, 2);
+      2: length = $urandom_range(20_000, 64);
+      default: length = $urandom_range(250_000, 110_000);
+    endcase
+    $display("tb: stress: TREADY low for %0d cycles from cycle %0d", length, cycles);
+    u_sink.hold_low(length);
+    stress_stalls++;
+    wait (u_sink.hold_left == 0);
+  end
+endtask
+
+task automatic stress_commits_loop();
+  int          kind;
+  logic [31:0] value;
+  while (stress_on) begin
+    repeat ($urandom_range(660_000, 220_000)) @(posedge clk);
+    if (!stress_on) break;
+    kind = $urandom_range(4, 0);
+    case (kind)
+      0: value = 32'($urandom_range(3, 0));
+      1: value = 32'($urandom_range(8192, 0)) - 32'd4096;
+      3: value = (BRANCHES > 1) ? 32'($urandom_range(3, 1)) : 32'd1;
+      4: value = 32'($urandom_range(1024, 64));
+      default: value = '0;
+    endcase
+    write_change(kind, value);
+    commit();
+    stress_commits++;
+    $display("tb: stress: commit of kind %0d (value 0x%0h) at cycle %0d, state %0d", kind,
+             value, cycles, int'(dut.ctl_bus.state));
+    wait_landed($sformatf("stress commit of kind %0d", kind));
+  end
+endtask
+
+task automatic stress_events();
+  longint      cut_at;
+  int unsigned cut;
+  longint      waited;
+  longint      symbol_cycles;
+  symbol_cycles = longint'(SYMBOL_SAMPLES) * 6;
+  if (!$value$plusargs("stress_cut_at=%d", cut_at)) cut_at = 30 * SYMBOL_SAMPLES;
+
+  // Soft restart in mid-packet after the first lock
+  wait (dut.ctl_bus.state == ST_LOCKED);
+  wait_packet_middle();
+  $display("tb: stress: soft restart in mid-packet at cycle %0d", cycles);
+  u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
+  u_score.new_run(1'b0);
+
+  // Signal cut, after the lock that follows the restart
+  wait (dut.ctl_bus.state == ST_LOCKED);
+  $display("tb: stress: locked again at cycle %0d", cycles);
+  wait_adc(0, cut_at);
+  cut = $urandom_range(6 * SYMBOL_SAMPLES, SYMBOL_SAMPLES);
+  $display("tb: stress: signal cut for %0d ADC samples from ADC sample %0d, state %0d", cut,
+           adc_position(0), int'(dut.ctl_bus.state));
+  silent <= longint'(cut);
+  u_score.new_run(1'b0);
+  @(posedge clk);
+  wait (silent == 0);
+  stress_back = cycles;
+  $display("tb: stress: signal back at cycle %0d", cycles);
+  waited = 0;
+  while (dut.ctl_bus.state != ST_LOCKED && waited < 16 * symbol_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (dut.ctl_bus.state != ST_LOCKED) begin
+    $display("tb: ERROR not LOCKED 16 symbol periods after the signal returned");
+    events_errors++;
+  end else begin
+    stress_relocked = cycles;
+    $display("tb: stress: LOCKED %0d cycles after the signal returned", cycles - stress_back);
+  end
+endtask
+
+task automatic stress_sequence();
+  if (!$test$plusargs("stress")) return;
+  stress_on = 1'b1;
+  fork
+    stress_stalls_loop();
+    stress_commits_loop();
+  join_none
+  stress_events();
+endtask
+
+// The stress loops end with the stimulus, before the drain is judged.
+always @(posedge clk) begin
+  if (stress_on && g_adc[0].u_adc.done) stress_on <= 1'b0;
+end
+
+// -----------------------------------------------------------------------------
+// Start and report
+// -----------------------------------------------------------------------------
+initial begin
+  events_errors   = 0;
+  irq_running     = 1'b0;
+  flush_restarts  = 0;
+  stress_on       = 1'b0;
+  stress_commits  = 0;
+  stress_stalls   = 0;
+  stress_back     = 0;
+  stress_relocked = 0;
+  state_committed = '0;
+  for (int i = 0; i < IRQ_BITS; i++) begin
+    irq_raised[i]  = 0;
+    irq_cleared[i] = 0;
+  end
+end
+
+task automatic events_sequences();
+  fork
+    irq_handler();
+    state_commit_sequence();
+    flush_restart_sequence();
+  join_none
+  if ($test$plusargs("stress")) begin
+    fork
+      stress_sequence();
+    join_none
+  end
+endtask
+
+task automatic events_report();
+  logic [PDATA_W-1:0] flushed;
+  irq_report();
+  if ($test$plusargs("state_commits"))
+    $display("tb: state-keyed commits in states 0 to 3: %b", state_committed[3:0]);
+  if ($test$plusargs("expect_flush_drops")) begin
+    u_apb.read(REG_CNT_DROP_FLUSH, flushed);
+    $display("tb: %0d soft restarts inside a pass, CNT_DROP_FLUSH %0d", flush_restarts, flushed);
+    if (flushed == 0) begin
+      $display("tb: ERROR no symbol dropped by a flush");
+      events_errors++;
+    end
+  end
+  if ($test$plusargs("stress")) begin
+    $display("tb: stress: %0d commits, %0d TREADY spells", stress_commits, stress_stalls);
+    if (stress_back == 0) begin
+      $display("tb: ERROR stress: the signal cut never happened");
+      events_errors++;
+    end
+  end
+endtask
