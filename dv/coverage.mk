@@ -16,11 +16,14 @@ COV_UNIT_TESTS := acq_branch_loss acq_echo acq_guard_change acq_pattern acq_shif
                   loop_states loop_timeline \
                   pilot_d_coherence pilot_d_seeds pilot_s_ioff_sum pilot_s_patterns_high pilot_s_profile
 
-# Top-level tests: lock in every guard of mode 1, TREADY stalls up to more
-# than a symbol, reset and soft restart, refusals, commits of every kind, and
-# the loss and return of each branch in variant D. The cover points of the
-# test plan are counted on these runs only.
+# Top-level tests: lock in every mode and guard, TREADY stalls up to more
+# than a symbol, reset and soft restart, refusals, commits of every kind in
+# every state, interrupts raised and cleared, a pair change while locked, a
+# flush, and the loss and return of each branch in variant D. The cover points
+# of the test plan are counted on these runs only.
+COV_UC3_TRIALS := $(foreach m,2 3,$(foreach g,0 1 2 3,top_uc3_m$(m)g$(g)_0))
 COV_TOP_TESTS := top_stream top_reset top_refuse top_uc2 top_uc3_m1g0_0 top_uc3_m1g2_0 \
+                 $(COV_UC3_TRIALS) top_cov_events top_cov_phase top_cov_flush \
                  top_d_uc2 top_d_hold_m1 top_d_rejoin_b0 top_d_rejoin_b1
 COV_TESTS      = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
 

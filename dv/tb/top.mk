@@ -129,3 +129,36 @@ run-top_uc4: $(TOP_SIM)
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +verilator+seed+41 \
 	  +isi_exempt_from=30 +isi_exempt_count=10 \
 	  -- --scale $(TOP_SCALE) --step-symbol 30 --step 40 --flag-jumps --step-window-free
+
+# -----------------------------------------------------------------------------
+# Coverage runs and the stress run
+# -----------------------------------------------------------------------------
+# top_cov_events commits a change of every kind in the first SEARCH, FREQ,
+# PHASE and TRACK it sees, clears every interrupt from a handler, and moves
+# the ADC file to the guard change as soon as the block locks, so the pair
+# changes while locked. The jump leaves the truth timeline of the checker
+# behind, so the ISI-free invariant is not applied. top_cov_phase starts with a
+# pilot shift of 4 against the 3 on air, so the block waits for the pattern
+# in PHASE, where the change of every kind writes the right shift.
+# top_cov_flush writes two soft restarts inside passes of the equalizer in
+# LOCKED. No symbol is compared with the model, which knows none of these
+# events. All three belong to the coverage set.
+run-top_cov_events: $(TOP_SIM)
+	@scripts/run_test top_cov_events $(TOP_RUN) top_cov_events c_events_jump $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +state_commits +irq_handler \
+	  +irq_expect=2f +event=jump +event_state=4 +min_packets=4 +model_margin_db=100 \
+	  +isi_exempt_from=0 +isi_exempt_count=1000 +check_counters +verilator+seed+353 \
+	  -- --scale $(TOP_SCALE) --no-mer --min-symbols 4 --relock-within 16 --via-search
+
+run-top_cov_phase: $(TOP_SIM)
+	@scripts/run_test top_cov_phase $(TOP_RUN) top_cov_phase ctl_s $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +state_commits +wrong_shift=4 \
+	  +irq_handler +irq_expect=09 +min_packets=2 +end_after_lock=6 +model_margin_db=100 \
+	  +check_counters +verilator+seed+354 \
+	  -- --scale $(TOP_SCALE) --no-mer --min-symbols 2
+
+run-top_cov_flush: $(TOP_SIM)
+	@scripts/run_test top_cov_flush $(TOP_RUN) top_cov_flush ctl_s $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +flush_restart=2 +irq_handler +irq_expect=29 \
+	  +check_counters +expect_flush_drops +min_packets=4 +model_margin_db=100 +verilator+seed+56 \
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 4
