@@ -4,7 +4,7 @@
 TOP_LIST_D := $(wildcard rtl/jcs_d.f)
 TOP_RTL_D  := $(if $(TOP_LIST_D),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST_D)))
 TOP_SIM_D  := $(BUILD)/tb/d/Vtb_top
-TB_EXTRA   := $(TB_DIR)/jcs_tb_extra.svh
+TB_EXTRA   := $(wildcard $(TB_DIR)/*.svh)
 
 $(TOP_SIM) $(TOP_SIM_D): $(TB_EXTRA)
 
@@ -151,3 +151,20 @@ top-d:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TOP_D_TESTS)) || true
 	@scripts/summary $(BUILD)/results "$(TOP_D_TESTS)" "$(KNOWN_FAIL)"
+
+# -----------------------------------------------------------------------------
+# Stress run
+# -----------------------------------------------------------------------------
+# Random TREADY spells from one cycle to more than a symbol, commits of a
+# random kind at random times, a soft restart after the first lock and a
+# signal cut of one to six symbols from transmitted symbol 30, in variant D.
+# Every commit must land, the block must lock again within 16 symbols of the
+# signal's return, and the windows must add up to symbols and drops.
+ACCEPTANCE += top_stress
+
+run-top_stress: $(TOP_SIM_D)
+	@scripts/run_test top_stress $(TOP_RUN) top_stress ctl_d $(TOP_SIM_D) \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +stress +ready_percent=60 +irq_handler \
+	  +check_counters +stress_cut_at=552960 +loss_noise=514 +min_packets=10 +model_margin_db=100 \
+	  +isi_exempt_from=30 +isi_exempt_count=20 +verilator+seed+57 \
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 10
