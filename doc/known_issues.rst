@@ -84,6 +84,17 @@ The table lists the tests and figures that miss the requirements.
        the noise-only branch adds about 0.55 of the signal branch's score to
        every candidate (a diagnostic build of this tree traced on m1g3 only),
        and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
+   * - top_stress
+     - Stress run of variant D (make acceptance, run-top_stress on this
+       tree). Its random commits forced the tracking gain set in TRACK at
+       cycle 899,500 and released it only at cycle 6,429,244. In between,
+       TRACK twice ran to its 32-window time-out and the block never reached
+       LOCKED in the 64 symbols of the file, so no packet left and the run
+       fails its minimum of one packet. The counters are not read because the
+       run stops at that check. Guard centering then walks with the tracking
+       r_k of 1/16, while the TRACK budget of loop.rst assumes the
+       acquisition r_k of 0.5 (section "Weaknesses"). top_stress_auto, which
+       forces at most the acquisition set, gives the stress figure.
 
 Features not yet built or not tested
 ====================================
@@ -114,17 +125,17 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage takes 38 CPU-minutes (12.5 minutes on six cores, run from
-  start to end on 875586c), most of it in the simulator builds with coverage
-  counters and the ten top-level runs. On two cores it would take CI past its
-  time limit, so .ci/run makes it only on a machine with four or more cores
-  and prints that it was not run otherwise.
-- The top-level set of make coverage leaves 38 of the 73 cover points of the
-  test plan unreached, each waived with its reason in
-  dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,
-  PHASE or TRACK and gain, IF word and CSI commits in SEARCH, the FFT
-  overrun, the loss of lock and change of pair, the drop by a flush, and the
-  clearing of every interrupt bit but the refusal.
+- make coverage takes too long for CI on two cores, so .ci/run makes it only
+  on a machine with four or more cores and prints that it was not run
+  otherwise. On 3336d1c it took 59.5 minutes with two jobs on a machine
+  shared at a load average near 30, and its 55 runs took 36.8 CPU-minutes
+  (the builds were not timed). On 875586c, with ten top-level runs, the
+  whole target took 38 CPU-minutes.
+- The top-level set of make coverage leaves 3 of the 73 cover points of the
+  test plan unreached on 3336d1c, the FFT overrun drop and its interrupt
+  raised and cleared, waived in dv/coverage_waivers.txt because the
+  schedule of fft.rst excludes an overrun in operation. Overruns are counted
+  at unit level only.
 - The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
   only. eq_stream proves the order, framing and accounting of the output
   beats but not their data, because the buffer RAM is cut out.
@@ -451,6 +462,16 @@ Weaknesses
 - The jump event of the corner tests moves the ADC file pointer, so the
   truth no longer matches the strobe count, and those tests leave out the
   ISI-free invariant.
+- A gain set forced by CTRL before LOCKED changes the guard-centering gain
+  of TRACK, while the TRACK budget of loop.rst assumes the acquisition r_k.
+  With the tracking set forced from the first sample, ctl_s (two paths,
+  variant S) locked after 33.8 symbols against 14.9 without the force (the
+  first lock of top_cov_flush on the same file), and ctl_d (variant D, a
+  second path at 35 samples on branch 1) never reached LOCKED in its 64
+  symbols, its first TRACK ending in the time-out at 37.1 symbols. These were
+  probe runs of this tree with +changes forcing the tracking set at the
+  first ADC sample, not tests of the lists. top_stress fails for the same
+  reason.
 - Verilator 5.052 never counts a return statement inside a branch of a
   function, so make coverage counts every table lookup and saturation return
   as missed. Whether those returns are reached is not measured.

@@ -89,7 +89,9 @@ dv/tb           top level jcs_ofdm: ADC model per branch (12-bit samples, a
                 and error checks, AXI4-Stream sink with random TREADY and a
                 hold-low mode, scoreboard against the model with MER per symbol
                 and per run, window timing monitor on the Farrow position,
-                signal loss or guard change keyed to a synchronization state
+                signal loss or guard change keyed to a synchronization state,
+                interrupt handler, commits keyed to the synchronization state,
+                soft restarts inside an equalizer pass, stress mode
 dv/unit/ddc     filter responses against the mask (SciPy), NCO, Farrow, reset,
                 activity monitor, bit-exact against a Python model
 dv/unit/acq     blind detection, cadence, guard change, sampling offset, echo,
@@ -427,10 +429,12 @@ unit with 90 % of its lines and branches. The unit tests of the set were
 chosen on 7a6f355 by leaving out the costliest unit tests one by one while
 the rest still reached every line and branch that all unit tests reach
 together. make test runs all of them. The top-level set holds
-top_stream, top_reset, top_refuse and top_uc2 of variant S, the use case 3
-trials of mode 1 at guards 1/4 and 1/16 (top_uc3_m1g0_0, top_uc3_m1g2_0),
-and top_d_uc2, top_d_hold_m1, top_d_rejoin_b0 and top_d_rejoin_b1 of
-variant D. The checkers of the proved properties and the cover points are
+top_stream, top_reset, top_refuse and top_uc2 of variant S, the first use
+case 3 trial of mode 1 at guards 1/4 and 1/16 and of modes 2 and 3 at every
+guard (top_uc3_m1g0_0, top_uc3_m1g2_0, top_uc3_m2g0_0 to top_uc3_m3g3_0),
+the coverage runs top_cov_events, top_cov_phase and top_cov_flush (section
+`Coverage runs`_), and top_d_uc2, top_d_hold_m1, top_d_rejoin_b0 and
+top_d_rejoin_b1 of variant D. The checkers of the proved properties and the cover points are
 added to every unit build, and a bind to a unit that a testbench does not
 hold is ignored. The testbench itself is built without counters. Every run
 writes its counts to a folder of its own test under $(BUILD)/cov/data, so
@@ -466,13 +470,60 @@ jcs_top_cover     jcs_ofdm         TREADY stalls of 1, 2 to 63, 64 to 101,376
                                    enabled again and combined again
 ================= ================ ==============================================
 
+Coverage runs
+-------------
+
+The runs below reach the cover points that the feature tests leave open.
+None of them is compared with the model, which knows none of their events.
+Each one is checked by the scoreboard's stream rules, the checkers and the
+cycle watchdog, and at its end every window counted by CNT_WINDOWS must have
+left as a symbol or a counted drop (+check_counters). The interrupt handler
+(+irq_handler) enables every interrupt, and on irq it reads IRQ_RAW, writes
+the raised bits back and reads again. Every bit must then be clear and irq
+low, the bits named by +irq_expect must have been raised and cleared, and an
+FFT overrun is an error, because fft.rst excludes it in operation. The
+table lists the runs.
+
+=============== ================================================================
+Test            Stimulus and checks
+=============== ================================================================
+top_cov_events  SYNC_STATUS polled, and a change of every commit kind committed
+                in the first SEARCH, FREQ and TRACK seen (+state_commits), each
+                landing at the first boundary after its request or, without a
+                window, within four symbol periods, then the ADC file moved to
+                the guard change at the first LOCKED, so the pair changes while
+                locked and the block locks again within 16 symbols through
+                SEARCH. Lock, unlock, pair change, landing and drop interrupts
+                raised and cleared. The ISI-free invariant is not applied,
+                because the move leaves the truth timeline behind.
+top_cov_phase   as top_cov_events without the move, with a pilot shift of 4
+                configured against the shift of 3 on air (+wrong_shift=4), so
+                the FREQ record lacks the pattern margin and the block waits in
+                PHASE, where the committed change writes the right shift
+top_cov_flush   twice in LOCKED, a soft restart written 200 to 600 carriers into
+                a pass of the equalizer, each dropping the symbol in writing as
+                flushed (CNT_DROP_FLUSH at least one)
+top_stress      make acceptance, variant D: TREADY high 60 % of the cycles and
+                spells of TREADY low of 1, 2 to 63, 64 to 20,000 and 110,000
+                to 250,000 cycles, a commit of a random kind two to six symbols
+                apart, each landing within four symbol periods, a soft restart
+                at transmitted symbol 16 and a signal cut of one to six symbols
+                from symbol 34. The events sit on the ADC timeline rather than
+                on LOCKED, because a forced gain set can hold LOCKED off
+                (known_issues.rst), and the time from each to LOCKED is
+                printed
+top_stress_auto as top_stress, with the gain-set force at most the
+                acquisition set
+=============== ================================================================
+
 Results
 -------
 
-The figures below were measured by make coverage, run from start to end on a
-clean clone of 875586c with six jobs (12.5 minutes, 38 CPU-minutes). The unit
-tests left out of COV_UNIT_TESTS reach no line or branch that the set does
-not reach (measured on 7a6f355).
+The figures below were measured by make coverage on 3336d1c, run from
+start to end with two jobs on a machine shared with other jobs at a load
+average near 30 (59.5 minutes). The unit figures equal those of the earlier
+run on 875586c. The unit tests left out of COV_UNIT_TESTS reach no line or
+branch that the set does not reach (measured on 7a6f355).
 
 The table gives the figures of each unit.
 
@@ -499,43 +550,40 @@ figures are lower bounds. The one exclusion of lines, in
 dv/coverage_waivers.txt, is the arctangent table of jcs_acq_cordic, which is
 called with generate constants and folded by the compiler.
 
-The top-level set reaches 35 of the 73 cover points of the test plan.
-LOCKED is reached in the four pairs of mode 1. Every commit kind lands in
-LOCKED, and pilot tables and branch enables also land in SEARCH. Every
-refusal of the sequencer and every TREADY stall length is reached, and in
-variant D each branch is lost, enabled again and combined again. The drops
-while unlocked and while busy are reached. Five interrupt bits are raised
-(lock, landing, refusal, drop, branch lost) and the refusal bit is cleared.
-The 38 holes are waived in dv/coverage_waivers.txt with the reasons in the
-table. The seven cover properties of jcs_loop_chk, counted on every run, are
-all reached.
+The top-level set reaches 70 of the 73 cover points of the test plan on
+3336d1c. LOCKED is reached in all 12 pairs, every commit kind lands in each
+of the five states, every refusal of the sequencer, drop cause but the FFT
+overrun and TREADY stall length is reached, every interrupt bit but the
+overrun is raised and cleared, and in variant D each branch is lost, enabled
+again and combined again. The seven cover properties of jcs_loop_chk,
+counted on every run, are all reached. The three holes are waived in
+dv/coverage_waivers.txt with the reason in the table.
 
 =================================== ============================================
 Holes                               Reason
 =================================== ============================================
-LOCKED in modes 2 and 3 (8)         a mode 2 or 3 symbol is two or four times a
-                                    mode 1 symbol, so these locks are left to
-                                    the pair runs and use case 3 trials of make
-                                    test
-commits in FREQ, PHASE, TRACK (15)  no test of the set times a commit into these
-                                    states, which last a few windows each
-gain, IF, CSI commits in SEARCH     no test of the set changes them before lock
-                                    (top_dr2 of make test lands an IF word in
-                                    SEARCH)
-drop by a flush                     no run of the set dropped a symbol by a
-                                    flush, the soft restart of top_reset
-                                    included
-FFT overrun (drop, interrupt)       no top-level test overruns the FFT, which
-                                    fft_s_drops and fft_d_drops do
-unlock and pair change interrupts   no test of the set loses lock or changes the
-                                    pair while locked
-other interrupts cleared (4)        the top-level testbench clears only the
-                                    refusal bit, and csr_events and csr_commit
-                                    clear every bit
+FFT overrun (drop, interrupt        the schedule of fft.rst leaves no window
+raised, interrupt cleared)          without a free buffer in operation, and a
+                                    TREADY stall ends in busy drops of jcs_eq
+                                    (top_d_hold_m1 holds TREADY low for 250,000
+                                    cycles), so fft_s_drops and fft_d_drops
+                                    count overruns at unit level
 =================================== ============================================
 
-The table gives the CPU time of the coverage runs. The builds are counted
-once for each testbench in the set.
+top_stress_auto on 3518d7b (make run-top_stress_auto) counted 54 windows,
+28 symbols out, 24 drops while unlocked and 2 while busy, with 14 commits
+landed and 38 TREADY spells. The block locked again 15.2 symbol periods after
+the soft restart and stayed LOCKED through a signal cut of 3.1 symbols.
+top_stress fails (known_issues.rst).
+
+No run of the set raised an overrun, and the interrupt handler of the
+coverage runs and of top_stress reports one as an error.
+
+The table gives the CPU time of the coverage runs on 7a6f355, with the
+builds counted once for each testbench in the set. On 3336d1c the 34 unit
+tests took 1.0 CPU-minute and the 21 top-level runs 35.7 CPU-minutes, from
+38 CPU-seconds (top_uc3_m1g2_0) to 147 (top_d_uc2), measured under the
+load given above. The builds of that run were not timed.
 
 ============================================ ==========
 Part                                         CPU (min)
