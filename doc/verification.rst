@@ -516,6 +516,12 @@ top_stress_auto as top_stress, with the gain-set force at most the
                 acquisition set
 =============== ================================================================
 
+top_stress_auto on 3518d7b (make run-top_stress_auto) counted 54 windows,
+28 symbols out, 24 drops while unlocked and 2 while busy, with 14 commits
+landed and 38 TREADY spells. The block locked again 15.2 symbol periods after
+the soft restart and stayed LOCKED through a signal cut of 3.1 symbols.
+top_stress fails (known_issues.rst).
+
 Results
 -------
 
@@ -569,12 +575,6 @@ raised, interrupt cleared)          without a free buffer in operation, and a
                                     cycles), so fft_s_drops and fft_d_drops
                                     count overruns at unit level
 =================================== ============================================
-
-top_stress_auto on 3518d7b (make run-top_stress_auto) counted 54 windows,
-28 symbols out, 24 drops while unlocked and 2 while busy, with 14 commits
-landed and 38 TREADY spells. The block locked again 15.2 symbol periods after
-the soft restart and stayed LOCKED through a signal cut of 3.1 symbols.
-top_stress fails (known_issues.rst).
 
 No run of the set raised an overrun, and the interrupt handler of the
 coverage runs and of top_stress reports one as an error.
