@@ -45,25 +45,38 @@ The table lists the tests and figures that miss the requirements.
        symbol it gives 20.89 dB over 40 symbols. Against that model agc gives
        20.93 dB, RMS timing error 0.0098 samples and a CSI spread of 3.67 dB
        (run-top_d_uc1_agc on bed74ab). low was not run against it.
-   * - top_pair_m2g1, top_pair_m2g3, top_clean_m2
-     - Clean mode 2 channels, variant S (make test). The first locked symbols
-       fall below the model by more than the 1 dB margin: 39.50 dB against
-       the model's 40.61 dB (top_pair_m2g1), 41.31 dB against 42.80 dB
-       (top_pair_m2g3) and 45.88 dB against 60.24 dB (top_clean_m2), in
-       .ci/run on 875586c. All three passed on 8b42f6d. On the pair runs the
-       loss was traced to the rule of loop.rst, section "Farrow rate", that
-       the record after the integer-offset landing starts no slope. With it
-       the Farrow rate starts one symbol later, the window still accelerates
-       in the first locked symbols, and the window drift W(n) of jcs_pilot,
-       taken one symbol late, leaves a phase ramp across the carriers (20.5e-6
-       rad per carrier and 34.45 dB on transmitted symbol 12 of
-       top_pair_m2g1, 40.56 dB with the ramp removed). The RTL of this tree
-       with only that rule reverted passes top_pair_m2g1 against the current
-       model (40.96 dB). The model, which follows the same rule, loses less on
-       those symbols, and the difference between the two transients after
-       lock was not found. The rule stays, because it keeps the timing error
-       of variant D with a weak branch within its limit (top_d_uc1_agc).
-       top_clean_m2 was not traced, and the same cause is assumed.
+   * - top_pair_m2g1, top_pair_m2g3
+     - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
+       offset, variant S (make test). The first locked symbols fall below the
+       model by more than the 1 dB margin: 39.49 dB against 40.61 dB
+       (run-top_pair_m2g1) and 41.33 dB against 42.80 dB (run-top_pair_m2g3)
+       on this tree, and 39.50 and 41.31 dB on a151b17, before the first
+       carrier update took the whole offset. Both passed on 8b42f6d, before the slope rule of loop.rst,
+       section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1
+       (diagnostic build of a151b17) shows jcs_loop following its
+       specification on every record, and the difference lies in its inputs.
+       The first slope spans windows 3 and 4, and window 4 is the first one
+       moved by a command. Its timing error deviates from the bias of windows
+       2 and 3 by -20/4096 sample in the design and by +11/4096 in the model,
+       so the first slope is -115/4096 sample in the design and -83/4096 in
+       the model against a drift of -94/4096. The Farrow rate after records 4
+       to 6 is 13085, 15901 and 17273 in the design and 9480, 12327 and
+       14370 in the model. The unexplained window movement u of jcs_pilot
+       therefore falls from -99 to -26 (1/4096 sample) over windows 5 to 7
+       in the design and from -100 to -57 in the model. W(n) includes u up to
+       the previous symbol only, so a pilot stored from window m is turned
+       wrongly by u(n) - u(m), up to 89/4096 sample on window 7 (transmitted
+       symbol 12, 34.45 dB against the model's 42.09 dB). The six compared
+       symbols lie in this settling in both (34 to 54 dB in the design, 38
+       to 44 dB in the model), so the outcome turns on the timing readings
+       of the first tracked windows. Two changes were tried in diagnostic
+       builds and not kept. With the slope rule applied only to a record that
+       combines two coherent branches, and the model changed alike,
+       run-top_pair_m2g1 passes (40.96 dB against 41.27 dB) and
+       run-top_pair_m2g3 still fails (42.36 dB against 43.46 dB). A model in
+       which W(n) also carries the movement that the Farrow rate adds to the
+       next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
+       symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
@@ -149,12 +162,27 @@ Features not yet built or not tested
   changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
   jcs_fft and jcs_ddc were not started, because the machine runs one layout
   at a time and the jcs_loop run took 2.4 hours.
-- jcs_acq (70,754 cells), jcs_pilot (87,322) and jcs_eq (105,447) are above
+- jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
+  synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
+  dc7d100), below the size the flow lays out on this machine, but it has not
+  been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
+  was not synthesized again.
+- jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
+  reduction) and jcs_eq (105,447) are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
+- jcs_eq on its own has 93,944 cells in variant S with the noise unit shared
+  in time (make synth UNIT=jcs_eq VARIANT=s, commit 214281d), and 79,643 with
+  its lookahead FIFO in two fakeregfile_64x64 macros as well (RTL of commit
+  ccaaf16, with JCS_ASAP7_REGFILE and the macro's LEF and Liberty files given
+  on the make command line). Both stay above the 60,000 cells a layout fits,
+  because u_comb (33,393 cells), the store rotation and the interpolation take
+  one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
+  or list the macro, so the flow builds the FIFO from flip-flops. The tree
+  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
 - The synthesized netlist has not passed the top-level test (make gate-top).
   On the netlist of e705e99 the flattening passes and Verilator translates
   the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
@@ -260,9 +288,11 @@ Weaknesses
   threshold is set for the SNR of tracking, and guard centering then moves r
   by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
   a false mode 1 confirmation that the offset search correctly rejects.
-- The summed offset scores are 34 bits wide, so each of the 33 score adders is
-  wider than the 32-bit add per stage of the timing budget. No synthesis has
-  been run on it.
+- The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
+  256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
+  wider than the 32-bit add per stage of the timing budget. jcs_pilot
+  synthesized alone on c55a35d has 942 ps of setup slack between flip-flops
+  at the slow corner (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.
