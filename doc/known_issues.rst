@@ -159,12 +159,17 @@ Features not yet built or not tested
 - Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
   routed every net with no router DRC violation and no negative slack at
   either corner (implementation.rst, section "Layout"), before two small
-  changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
-  jcs_fft and jcs_ddc were not started, because the machine runs one layout
-  at a time and the jcs_loop run took 2.4 hours.
+  changes of jcs_loop that were not laid out again. The jcs_csr, jcs_fft and
+  jcs_ddc layouts of a151b17 had not finished routing when the release was
+  closed, and no routed figure of them is given.
+- After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
+  and -6.7 ps at the fast corner, on paths from input ports
+  (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
+  flow's repair saw none. If the routed design keeps them, a hold margin must
+  be set in config.mk and the layout repeated from the clock tree.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
-  dc7d100), below the size the flow lays out on this machine, but it has not
+  dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
 - jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
@@ -181,14 +186,19 @@ Features not yet built or not tested
   on the make command line). Both stay above the 60,000 cells a layout fits,
   because u_comb (33,393 cells), the store rotation and the interpolation take
   one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
-  or list the macro, so the flow builds the FIFO from flip-flops. The tree
-  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
-- The synthesized netlist has not passed the top-level test (make gate-top).
-  On the netlist of e705e99 the flattening passes and Verilator translates
-  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
-  compile of the 540 MB of generated source (eight units, -O2) had finished
-  none of them at 22:00 UTC, so the test has no verdict and counts as
-  failed.
+  or list the macro, so the flow builds the FIFO from flip-flops behind
+  jcs_ram_rf, and the unit then has 94,268 cells (commit 15c832a).
+- The synthesized netlist has not passed the top-level test (make gate-top),
+  which counts as failed. On the netlist of a1113e8 the simulator builds in
+  30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
+  lasts about 2.2 million cycles (2.4 hours of CPU time). The run of make
+  gate-top on this tree got under half a core of the loaded machine and had
+  not ended at 02:22 UTC. A shorter run of the same netlist put out the
+  Farrow samples of the RTL of a1113e8 exactly up to ADC sample 23,499
+  (implementation.rst, "Top-level test"), and nothing beyond was compared.
+- The gate-level runs (make gate-reset, make gate-top) use the netlist of
+  a1113e8. The changes of jcs_eq, jcs_loop and jcs_pilot since then were not
+  synthesized or simulated at gate level.
 
 Weaknesses
 ==========
