@@ -98,8 +98,8 @@ The table lists the tests and figures that miss the requirements.
        every candidate (a diagnostic build of this tree traced on m1g3 only),
        and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
    * - top_stress
-     - Stress run of variant D (make acceptance, run-top_stress on this
-       tree). Its random commits forced the tracking gain set in TRACK at
+     - Stress run of variant D (make acceptance, run-top_stress on
+       3518d7b). Its random commits forced the tracking gain set in TRACK at
        cycle 899,500 and released it only at cycle 6,429,244. In between,
        TRACK twice ran to its 32-window time-out and the block never reached
        LOCKED in the 64 symbols of the file, so no packet left and the run
@@ -508,10 +508,10 @@ Weaknesses
   variant S) locked after 33.8 symbols against 14.9 without the force (the
   first lock of top_cov_flush on the same file), and ctl_d (variant D, a
   second path at 35 samples on branch 1) never reached LOCKED in its 64
-  symbols, its first TRACK ending in the time-out at 37.1 symbols. These were
-  probe runs of this tree with +changes forcing the tracking set at the
-  first ADC sample, not tests of the lists. top_stress fails for the same
-  reason.
+  symbols, its first TRACK ending in the time-out at 37.1 symbols. These
+  were probe runs on the RTL of 3336d1c with +changes forcing the tracking
+  set at the first ADC sample, not tests of the lists. top_stress fails for
+  the same reason.
 - Verilator 5.052 never counts a return statement inside a branch of a
   function, so make coverage counts every table lookup and saturation return
   as missed. Whether those returns are reached is not measured.
