@@ -573,10 +573,10 @@ has been compared at two points. The carrier dump of jcs_top_chk (fft.txt) of
 the unfinished run held the first 1,254 of the 1,405 carriers of window 0 at
 02:30 UTC, identical to those of the RTL in value, exponent, state and offset.
 The Farrow output was compared in the sample dump of the timing monitor,
-which records each sample with its instant. A run of 200,000 cycles with the same
-stimulus and seed and a dump of 4,000 samples, stopped at 02:22 UTC, had put
-out 2,931 samples up to ADC sample 23,499, identical in instant and value to
-those of the RTL.
+which records each sample with its instant. A run of 200,000 cycles with the
+same stimulus and seed and a dump of 4,000 samples, stopped at 02:22 UTC, had
+put out 2,931 samples up to ADC sample 23,499, identical in instant and value
+to those of the RTL.
 
 The flat netlist of the table exported u_farrow.out_i and out_q as one bit
 each, so the Farrow comparison was run on a second build of the same netlist
