@@ -97,6 +97,17 @@ The table lists the tests and figures that miss the requirements.
        the noise-only branch adds about 0.55 of the signal branch's score to
        every candidate (a diagnostic build of this tree traced on m1g3 only),
        and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
+   * - top_stress
+     - Stress run of variant D (make acceptance, run-top_stress on
+       3518d7b). Its random commits forced the tracking gain set in TRACK at
+       cycle 899,500 and released it only at cycle 6,429,244. In between,
+       TRACK twice ran to its 32-window time-out and the block never reached
+       LOCKED in the 64 symbols of the file, so no packet left and the run
+       fails its minimum of one packet. The counters are not read because the
+       run stops at that check. Guard centering then walks with the tracking
+       r_k of 1/16, while the TRACK budget of loop.rst assumes the
+       acquisition r_k of 0.5 (section "Weaknesses"). top_stress_auto, which
+       forces at most the acquisition set, gives the stress figure.
 
 Features not yet built or not tested
 ====================================
@@ -127,17 +138,17 @@ Features not yet built or not tested
   only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
-- make coverage takes 38 CPU-minutes (12.5 minutes on six cores, run from
-  start to end on 875586c), most of it in the simulator builds with coverage
-  counters and the ten top-level runs. On two cores it would take CI past its
-  time limit, so .ci/run makes it only on a machine with four or more cores
-  and prints that it was not run otherwise.
-- The top-level set of make coverage leaves 38 of the 73 cover points of the
-  test plan unreached, each waived with its reason in
-  dv/coverage_waivers.txt: LOCKED in modes 2 and 3, commits landing in FREQ,
-  PHASE or TRACK and gain, IF word and CSI commits in SEARCH, the FFT
-  overrun, the loss of lock and change of pair, the drop by a flush, and the
-  clearing of every interrupt bit but the refusal.
+- make coverage takes too long for CI on two cores, so .ci/run makes it only
+  on a machine with four or more cores and prints that it was not run
+  otherwise. On 3336d1c it took 59.5 minutes with two jobs on a machine
+  shared at a load average near 30, and its 55 runs took 36.8 CPU-minutes
+  (the builds were not timed). On 875586c, with ten top-level runs, the
+  whole target took 38 CPU-minutes.
+- The top-level set of make coverage leaves 3 of the 73 cover points of the
+  test plan unreached on 3336d1c, the FFT overrun drop and its interrupt
+  raised and cleared, waived in dv/coverage_waivers.txt because the
+  schedule of fft.rst excludes an overrun in operation. Overruns are counted
+  at unit level only.
 - The unit proofs of jcs_acq, jcs_fft, jcs_pilot and jcs_eq cover variant S
   only. eq_stream proves the order, framing and accounting of the output
   beats but not their data, because the buffer RAM is cut out.
@@ -148,12 +159,17 @@ Features not yet built or not tested
 - Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
   routed every net with no router DRC violation and no negative slack at
   either corner (implementation.rst, section "Layout"), before two small
-  changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
-  jcs_fft and jcs_ddc were not started, because the machine runs one layout
-  at a time and the jcs_loop run took 2.4 hours.
+  changes of jcs_loop that were not laid out again. The jcs_csr, jcs_fft and
+  jcs_ddc layouts of a151b17 had not finished routing when the release was
+  closed, and no routed figure of them is given.
+- After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
+  and -6.7 ps at the fast corner, on paths from input ports
+  (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
+  flow's repair saw none. If the routed design keeps them, a hold margin must
+  be set in config.mk and the layout repeated from the clock tree.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
-  dc7d100), below the size the flow lays out on this machine, but it has not
+  dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
 - jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
@@ -172,12 +188,18 @@ Features not yet built or not tested
   one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
   or list the macro, so the flow builds the FIFO from flip-flops behind
   jcs_ram_rf, and the unit then has 94,268 cells (commit 15c832a).
-- The synthesized netlist has not passed the top-level test (make gate-top).
-  On the netlist of e705e99 the flattening passes and Verilator translates
-  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
-  compile of the 540 MB of generated source (eight units, -O2) had finished
-  none of them at 22:00 UTC, so the test has no verdict and counts as
-  failed.
+- The synthesized netlist has not passed the top-level test (make gate-top),
+  which counts as failed. On the netlist of a1113e8 the simulator builds in
+  30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
+  lasts about 2.2 million cycles (2.4 hours of CPU time). The run of make
+  gate-top on this tree got under half a core of the loaded machine and had
+  not ended at 02:30 UTC. Up to then its first 1,254 carriers of window 0
+  equal those of the RTL of a1113e8, and a shorter run of the same netlist
+  put out the Farrow samples of that RTL exactly up to ADC sample 23,499
+  (implementation.rst, "Top-level test"). Nothing beyond was compared.
+- The gate-level runs (make gate-reset, make gate-top) use the netlist of
+  a1113e8. The changes of jcs_eq, jcs_loop and jcs_pilot since then were not
+  synthesized or simulated at gate level.
 
 Weaknesses
 ==========
@@ -481,6 +503,16 @@ Weaknesses
 - The jump event of the corner tests moves the ADC file pointer, so the
   truth no longer matches the strobe count, and those tests leave out the
   ISI-free invariant.
+- A gain set forced by CTRL before LOCKED changes the guard-centering gain
+  of TRACK, while the TRACK budget of loop.rst assumes the acquisition r_k.
+  With the tracking set forced from the first sample, ctl_s (two paths,
+  variant S) locked after 33.8 symbols against 14.9 without the force (the
+  first lock of top_cov_flush on the same file), and ctl_d (variant D, a
+  second path at 35 samples on branch 1) never reached LOCKED in its 64
+  symbols, its first TRACK ending in the time-out at 37.1 symbols. These
+  were probe runs on the RTL of 3336d1c with +changes forcing the tracking
+  set at the first ADC sample, not tests of the lists. top_stress fails for
+  the same reason.
 - Verilator 5.052 never counts a return statement inside a branch of a
   function, so make coverage counts every table lookup and saturation return
   as missed. Whether those returns are reached is not measured.
