@@ -250,10 +250,11 @@ FLOW_CORES = 2 on six of the eight cores, side by side.
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     7f810a1    globally routed, detailed routing still running at the close
+jcs_csr     7f810a1    globally routed, detailed routing at 30% of its first pass at the
+                       close (4.8 GiB so far)
 jcs_fft     293add7    placed, clock tree built, global routing still running at the close
-jcs_ddc     a151b17    placed and globally routed, detailed routing still running at
-                       the close
+jcs_ddc     a151b17    globally routed, detailed routing at 50% of its first pass at the
+                       close
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -357,11 +358,11 @@ Floorplan (2_1 to 2_4)      1.6 min       0.47 GiB
 Placement (3_1 to 3_5)      13.6 min      0.82 GiB
 Clock tree (4_1)            3.4 min       0.76 GiB
 Global routing (5_1)        32.5 min      1.21 GiB
-Detailed routing (5_2)      running       7.8 GiB so far
+Detailed routing (5_2)      running       8.8 GiB so far
 =========================== ============= ==============
 
-Detailed routing of jcs_ddc had reached 30% of its first pass after 45
-minutes when the release was closed, with a high-water mark of 7.8 GiB, so
+Detailed routing of jcs_ddc had reached 50% of its first pass after 70
+minutes when the release was closed, with a high-water mark of 8.8 GiB, so
 its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
 peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
 jcs_acq, jcs_pilot and jcs_eq would need about 17, 24 and 29 GiB, and a unit
