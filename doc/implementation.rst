@@ -252,7 +252,7 @@ Unit        Commit     State
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
 jcs_csr     7f810a1    globally routed, detailed routing at 30% of its first pass at the
                        close (4.8 GiB so far)
-jcs_fft     293add7    placed, clock tree built, global routing still running at the close
+jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
 jcs_ddc     a151b17    globally routed, detailed routing at 50% of its first pass at the
                        close
 =========== ========== ==================================================================
@@ -318,18 +318,18 @@ global routing reported no hold violation in either unit.
 ======================================= ============================================= =============================================
 Figure                                  jcs_csr, 7f810a1                              jcs_fft, 293add7
 ======================================= ============================================= =============================================
-Standard cells (without tap cells)      19,128                                        not reached
-Macros                                  1                                             not reached
-Cell and macro area                     5,939 um\ :sup:`2`                            not reached
-Utilization                             55.1% of a 10,778 um\ :sup:`2` core           not reached
-Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     not reached
-Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   not reached
-Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                not reached
-                                        u_tables.op_addr[3]
-Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         not reached
-                                        macro's ce_in
-Wall time to global routing             0.98 h over 14 steps                          not reached
-Peak memory to global routing           0.92 GiB, in global routing                   not reached
+Standard cells (without tap cells)      19,128                                        39,961
+Macros                                  1                                             12
+Cell and macro area                     5,939 um\ :sup:`2`                            45,694 um\ :sup:`2`
+Utilization                             55.1% of a 10,778 um\ :sup:`2` core           72.0% of a 63,499 um\ :sup:`2` core
+Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     +449.8 ps / 0 ps, cfg.restart to u_ctrl ld_data[18]
+Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   +1,145.2 ps / 0 ps, cfg.restart to u_ctrl ld_data[18]
+Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                +51.7 ps / 0 ps, u_datapath wr_data[71] to the
+                                        u_tables.op_addr[3]                           wd_in[35] of macro g_buf[1] g_bank[1]
+Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         -3.9 ps / -3.9 ps, u_datapath wr_data[71] to the
+                                        macro's ce_in                                 wd_in[35] of macro g_buf[1] g_bank[1]
+Wall time to global routing             0.98 h over 14 steps                          1.93 h over 14 steps
+Peak memory to global routing           0.92 GiB, in global routing                   1.66 GiB, in global routing
 ======================================= ============================================= =============================================
 
 The negative hold slacks of jcs_csr are on paths from input ports, which carry
@@ -337,6 +337,8 @@ The negative hold slacks of jcs_csr are on paths from input ports, which carry
 design keeps them, the hold repair needs a margin (HOLD_SLACK_MARGIN in
 config.mk) and the run must be repeated from the clock tree. No margin was set
 in this release, because the routed result was not in when it was closed.
+jcs_fft shows -3.9 ps at the fast corner from a datapath flip-flop to the
+write data of a macro, and global routing left no overflow.
 
 Units not laid out
 ------------------

@@ -154,8 +154,11 @@ Features not yet built or not tested
 - After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
   and -6.7 ps at the fast corner, on paths from input ports
   (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
-  flow's repair saw none. If the routed design keeps them, a hold margin must
-  be set in config.mk and the layout repeated from the clock tree.
+  flow's repair saw none. jcs_fft shows -3.9 ps at the fast corner, from a
+  datapath flip-flop to a macro's write data (make pnr-sta UNIT=jcs_fft
+  VARIANT=s STAGE=5_1_grt, commit 293add7). If the routed designs keep them,
+  a hold margin must be set in config.mk and the layouts repeated from the
+  clock tree.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
   dc7d100), below the size the flow lays out on this machine, but it has not
