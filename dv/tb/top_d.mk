@@ -4,7 +4,7 @@
 TOP_LIST_D := $(wildcard rtl/jcs_d.f)
 TOP_RTL_D  := $(if $(TOP_LIST_D),$(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(TOP_LIST_D)))
 TOP_SIM_D  := $(BUILD)/tb/d/Vtb_top
-TB_EXTRA   := $(TB_DIR)/jcs_tb_extra.svh
+TB_EXTRA   := $(wildcard $(TB_DIR)/*.svh)
 
 $(TOP_SIM) $(TOP_SIM_D): $(TB_EXTRA)
 
@@ -151,3 +151,26 @@ top-d:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(TOP_D_TESTS)) || true
 	@scripts/summary $(BUILD)/results "$(TOP_D_TESTS)" "$(KNOWN_FAIL)"
+
+# -----------------------------------------------------------------------------
+# Stress run
+# -----------------------------------------------------------------------------
+# Random TREADY spells from one cycle to more than a symbol, commits of a
+# random kind two to six symbols apart, a soft restart at transmitted symbol
+# 16 and a signal cut of one to six symbols from symbol 34, in variant D.
+# Every commit must land and the windows must add up to symbols and drops.
+# top_stress_auto forces at most the acquisition gain set, because a forced
+# tracking set can keep guard centering from settling within TRACK.
+STRESS_RUNS := top_stress top_stress_auto
+ACCEPTANCE  += $(STRESS_RUNS)
+KNOWN_FAIL  += top_stress
+STRESS_FORCE_top_stress      := 3
+STRESS_FORCE_top_stress_auto := 1
+
+$(addprefix run-,$(STRESS_RUNS)): run-%: $(TOP_SIM_D)
+	@scripts/run_test $* $(TOP_RUN) $* ctl_d $(TOP_SIM_D) \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +stress +stress_force_max=$(STRESS_FORCE_$*) \
+	  +ready_percent=60 +irq_handler +check_counters +stress_restart_at=294912 \
+	  +stress_cut_at=626688 +loss_noise=514 +min_packets=1 +model_margin_db=100 \
+	  +isi_exempt_from=34 +isi_exempt_count=20 +verilator+seed+57 \
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 1
