@@ -131,8 +131,10 @@ module jcs_pilot_search
   // When index k + SPAN enters, the magnitude of index k is added to the
   // score of every candidate d whose entry k - d is in the table, so each
   // score sums the magnitudes of its entries shifted by d. Sixteen zero
-  // entries flush the band edge.
-  logic [   INDEX_W-1:0] history    [SPAN+1];
+  // entries flush the band edge. The magnitudes are not cleared, because an
+  // entry pushed before the symbol is marked unused and adds nothing.
+  logic [   INDEX_W-1:0] history      [SPAN+1];
+  logic [        SPAN:0] history_used;
   logic [CANDIDATES-1:0] cp_history;
   logic                  pushed;
 
@@ -160,10 +162,17 @@ module jcs_pilot_search
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      history_used <= '0;
+    end else if (a_valid && a_rec.sos) begin
+      history_used <= '0;
+    end else if (push) begin
+      history_used <= {history_used[SPAN-1:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos) begin
-      for (int age = 0; age <= SPAN; age++) begin
-        history[age] <= '0;
-      end
       cp_history <= '0;
     end else if (push) begin
       history[0] <= push_value;
@@ -223,7 +232,7 @@ module jcs_pilot_search
       end
     end else if (pushed && run_freq) begin
       for (int c = 0; c < CANDIDATES; c++) begin
-        if (cp_history[c]) begin
+        if (cp_history[c] && history_used[SPAN]) begin
           score[c] <= score[c] + TOTAL_W'(history[SPAN]);
         end
       end
@@ -242,9 +251,17 @@ module jcs_pilot_search
   logic [SPACING_W-1:0] power_residue;
   logic [ BRANCH_W-1:0] power_branch;
   logic                 power_take;
-  logic [ ENERGY_W-1:0] residue_energy   [RESIDUES];
   logic [ ENERGY_W-1:0] residue_read;
-  logic [SPACING_W-1:0] residue_address;
+  logic [ RESIDUES-1:0] residue_used;
+  logic [SPACING_W-1:0] read_request;
+  logic [SPACING_W-1:0] read_address;
+  logic [ ENERGY_W-1:0] store_rdata;
+  logic [ ENERGY_W-1:0] stored_value;
+  logic                 store_we;
+  logic [ ENERGY_W-1:0] store_wdata;
+  logic                 forward_valid;
+  logic [SPACING_W-1:0] forward_address;
+  logic [ ENERGY_W-1:0] forward_data;
   logic [   POW_IN-1:0] mag_short;
   logic [ ENERGY_W-1:0] class_energy;
   logic [  COUNT_W-1:0] class_count;
@@ -270,8 +287,58 @@ module jcs_pilot_search
     end
   end
 
+  // A residue sum counts as zero until it is first written in the symbol, so
+  // the sums themselves are never cleared
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      residue_used <= '0;
+    end else if (a_valid && a_rec.sos) begin
+      residue_used <= '0;
+    end else if (power_valid && power_take) begin
+      residue_used[power_residue] <= 1'b1;
+    end
+  end
+
   // Scattered pilots and other carriers share one adder
-  assign residue_read     = residue_energy[residue_address];
+  // ---------------------------------------------------------------------------
+  // Residue sums in a register file
+  // ---------------------------------------------------------------------------
+  // A word is read one cycle after its address. The word written in the cycle
+  // before is taken from the write port, because the file still returns the
+  // old word then, as it does for consecutive carriers with a spacing of 1.
+  jcs_ram_rf #(
+      .DEPTH(RESIDUES),
+      .WIDTH(ENERGY_W)
+  ) u_residue (
+      .clk  (clk),
+      .we   (store_we),
+      .waddr(power_residue),
+      .wdata(store_wdata),
+      .re   (1'b1),
+      .raddr(read_request),
+      .rdata(store_rdata)
+  );
+
+  assign stored_value = residue_used[read_address] ? store_rdata : '0;
+  assign residue_read = (forward_valid && (forward_address == read_address)) ? forward_data :
+                                                                                 stored_value;
+  assign store_we = power_valid && power_take && !(a_valid && a_rec.sos);
+  assign store_wdata = residue_read + ENERGY_W'(power);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_valid <= 1'b0;
+    end else begin
+      forward_valid <= store_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_address <= power_residue;
+    forward_data    <= store_wdata;
+    read_address    <= read_request;
+  end
+
   assign class_energy     = power_sp ? energy_sp[power_branch] : energy_other[power_branch];
   assign class_count      = power_sp ? count_sp[power_branch] : count_other[power_branch];
   assign class_sum        = class_energy + ENERGY_W'(power);
@@ -285,13 +352,7 @@ module jcs_pilot_search
         count_sp[b]     <= '0;
         count_other[b]  <= '0;
       end
-      for (int residue = 0; residue < RESIDUES; residue++) begin
-        residue_energy[residue] <= '0;
-      end
     end else if (power_valid) begin
-      if (power_take) begin
-        residue_energy[power_residue] <= residue_read + ENERGY_W'(power);
-      end
       if (power_sp) begin
         energy_sp[power_branch] <= class_sum;
         count_sp[power_branch]  <= class_count_next;
@@ -333,7 +394,11 @@ module jcs_pilot_search
   logic        [          1:0] pattern_index;
   logic        [  SPACING_W:0] residue_step;
 
+  logic        [SPACING_W-1:0] pattern_next;
+
   assign residue_step = (SPACING_W + 1)'(pattern_residue) + (SPACING_W + 1)'(sym.shift);
+  assign pattern_next = (residue_step >= (SPACING_W + 1)'(sym.spacing)) ?
+      SPACING_W'(residue_step - (SPACING_W + 1)'(sym.spacing)) : SPACING_W'(residue_step);
 
   // ---------------------------------------------------------------------------
   // Pattern energy reads
@@ -344,11 +409,16 @@ module jcs_pilot_search
   logic [SPACING_W-1:0] scan_residue;
   logic [ ENERGY_W-1:0] scan_energy;
 
+  // Read one cycle ahead: the carrier's residue during the symbol, then the
+  // next residue of the scan or of the pattern choice
   always_comb begin
     case (pick_state)
-      PICK_IDLE:    residue_address = power_residue;
-      PICK_PATTERN: residue_address = pattern_residue;
-      default:      residue_address = scan_residue;
+      PICK_IDLE:    read_request = settle[2] ? '0 : a_rec.residue;
+      PICK_WAIT:    read_request = SPACING_W'(sym.shift);
+      PICK_SCAN:    read_request = scan_residue + SPACING_W'(sym.shift);
+      PICK_MOD:     read_request = SPACING_W'(offset_mod);
+      PICK_PATTERN: read_request = pattern_next;
+      default:      read_request = '0;
     endcase
   end
 
@@ -455,9 +525,8 @@ module jcs_pilot_search
         second_energy   <= '0;
       end
       PICK_PATTERN: begin
-        pattern_index <= pattern_index + 1'b1;
-        pattern_residue <= (residue_step >= (SPACING_W + 1)'(sym.spacing)) ?
-            SPACING_W'(residue_step - (SPACING_W + 1)'(sym.spacing)) : SPACING_W'(residue_step);
+        pattern_index   <= pattern_index + 1'b1;
+        pattern_residue <= pattern_next;
         if (residue_read > best_energy) begin
           best_energy   <= residue_read;
           best_pattern  <= pattern_index;

@@ -395,6 +395,14 @@ module jcs_pilot_slope
     product        <= SQ_W'(operand * operand);
     product_kind   <= operand_kind;
     product_branch <= operand_branch;
+    for (int b = BRANCHES; b < MAX_BRANCHES; b++) begin
+      cos_sq[b]     <= '0;
+      sin_sq[b]     <= '0;
+      var_cos_sq[b] <= '0;
+      var_sin_sq[b] <= '0;
+      full_sq[b]    <= '0;
+      limit_sq[b]   <= '0;
+    end
     if (product_valid) begin
       case (product_kind)
         SQUARE_COS:     cos_sq[product_branch] <= product;
