@@ -136,7 +136,8 @@ read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
 fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
 64 words, with every write mask bit set, and otherwise it is built from
 flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
-and 53 in variant D) is its only user and takes two macros. The define and
+and 53 in variant D) takes two macros, and the residue sums of
+jcs_pilot_search (46 bits, 32 words) take one. The define and
 the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
 builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
@@ -193,6 +194,16 @@ synthesized again. On the c55a35d netlist the worst setup slack at the slow
 corner is 530 ps, on a path from the cfg.cfg input port (854 ps of outside
 delay) into u_scan peak_threshold, and 942 ps between flip-flops, in u_rotate
 stage_rot. The same timing of the a151b17 unit netlist gives 444 ps and 930 ps.
+
+The 32 residue sums of the pattern search then moved into jcs_ram_rf, with
+the word written in the previous cycle forwarded and a flag per word that
+marks it unused at the first carrier. With JCS_ASAP7_REGFILE and the LEF and
+Liberty files of fakeregfile_64x64 given on the make command line, the same
+synth step gives 70,629 cells and 19,879 um\ :sup:`2` on commit 94e7b61,
+with one fakeregfile_64x64 and three fakeram7_2048x39 macros. The worst
+setup slack at the slow corner is 310 ps, on the same kind of path from the
+cfg.cfg input port into u_scan peak_threshold, and 891 ps between registers,
+from u_search read_address to the write data of the register file.
 
 Timing at synthesis
 ===================
@@ -307,7 +318,7 @@ Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
 indices). The jcs_pilot rows come from scripts/cell_contributors, the script
-of ``make contributors``, on the unit netlist of commit c55a35d above.
+of ``make contributors``, on the unit netlist of commit 94e7b61 above.
 
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
@@ -322,15 +333,15 @@ jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u
                                                         4,621 cells), divider
 jcs_acq     u_win                       2,036    3.7%   window generator
 jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
-jcs_pilot   u_search                    25,308   32.2%  33 candidate scores (score 6,604 cells), 32
-                                                        residue energies (5,270) and their read
-                                                        path (best_energy 3,569)
-jcs_pilot   u_rotate (stage_rot)        12,697   16.2%  rotation CORDIC unrolled for one carrier
-                                                        per cycle (stage_rot 10,525)
-jcs_pilot   u_vector (stage_vec)        11,198   14.3%  vectoring CORDIC unrolled for one carrier
-                                                        per cycle (stage_vec 9,870)
-jcs_pilot   u_slope                     9,067    11.6%  weighted slope, branch coherence
-jcs_pilot   u_setup                     6,349    8.1%   symbol parameters
+jcs_pilot   u_search                    17,234   24.4%  33 candidate scores (score 6,625 cells),
+                                                        scan and pattern choice, residue sums in a
+                                                        register file
+jcs_pilot   u_rotate (stage_rot)        12,919   18.3%  rotation CORDIC unrolled for one carrier
+                                                        per cycle (stage_rot 10,713)
+jcs_pilot   u_vector (stage_vec)        11,323   16.0%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle (stage_vec 10,012)
+jcs_pilot   u_slope                     8,977    12.7%  weighted slope, branch coherence
+jcs_pilot   u_setup                     6,324    9.0%   symbol parameters (sym 3,565)
 jcs_eq      u_comb                      33,393   41.9%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
 jcs_eq      u_est                       20,531   25.8%  store rotation CORDIC (u_rotate.x 3,231
@@ -388,13 +399,9 @@ the period, and 794 ps and 801 ps between registers). The unit stays above
 60,000 cells because u_comb, the store rotation and the interpolation take one
 carrier per cycle, which the carrier interface needs.
 
-In jcs_pilot the two CORDICs and the 33 offset scores, which take one
-magnitude per cycle, are what the carrier rate needs, and together they hold
-about 30,000 of its cells. The 32 residue energies of the pattern search are
-read and written one entry per cycle and have exactly the size of the
-platform's fakeregfile_32x46 (32 words of 46 bits), so a register-file macro
-behind a RAM wrapper could replace their flip-flops and read multiplexer.
-That was not done.
+jcs_pilot stays above 60,000 cells because its two CORDICs and the 33
+offset scores, which take one carrier or one magnitude per cycle, hold about
+31,000 of its cells, and the carrier interface needs that rate.
 
 Gate-level simulation
 =====================

@@ -174,8 +174,9 @@ Features not yet built or not tested
   dc7d100), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
-- jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
-  reduction) and jcs_eq (105,447) are above
+- jcs_pilot (70,629 cells synthesized alone on 94e7b61 with its residue sums
+  in a register-file macro, 88,272 before its reduction) and jcs_eq (105,447)
+  are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
@@ -298,7 +299,7 @@ Weaknesses
 - The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
   256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
   wider than the 32-bit add per stage of the timing budget. jcs_pilot
-  synthesized alone on c55a35d has 942 ps of setup slack between flip-flops
+  synthesized alone on 94e7b61 has 891 ps of setup slack between flip-flops
   at the slow corner (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8

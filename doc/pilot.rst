@@ -451,7 +451,8 @@ is at least 5/4 of the second best and above it.
 In ST_FREQ the pattern is decided from the same symbol as the offset. The unit
 sums p per residue k mod S_p, and once d is chosen it takes the energy of
 candidate j at residue (j s + d) mod S_p. Outside ST_FREQ the energy of
-candidate j is read from residue j s in the same sums. The phase then refers to the
+candidate j is read from residue j s in the same sums. The sums are held in a
+register file and count as zero until they are first written in a symbol. The phase then refers to the
 carriers after the integer correction. err.phase_ok is set in ST_FREQ when
 err.ioff_ok is set and the pattern has the 5/4 margin, so that jcs_loop can go
 from FREQ to TRACK directly. A pattern with P = 1 has no runner-up and needs a
