@@ -182,6 +182,16 @@ cfg.cfg input port (854 ps of outside delay) through the threshold multiply
 into the tracker ring, and 906 ps between flip-flops, in u_metric u_cordic x.
 The same timing of the e705e99 unit netlist gives 404 ps and 968 ps.
 
+The correlator energy was then formed from two squares of the sample
+differences instead of four squares (commit b33d788). The same synthesis
+gives 54,296 cells and 24,666 um\ :sup:`2`, a worst setup slack of 497 ps
+(cfg.cfg input port to u_peak thr_valid) and 1,095 ps between flip-flops, in
+u_metric u_cordic. u_corr falls from 15,668 to 14,636 cells, but u_metric,
+whose sources did not change, rises from 13,251 to 14,216, so the total moves
+by less than the variation of the mapping between runs. That variation also
+hides a change that carried the sample time of the metric pipeline in two
+registers instead of in every stage, which gave 54,837 cells and was not kept.
+
 jcs_pilot was made smaller with its outputs kept bit-exact (pilot.rst). The
 offset search adds each magnitude to the candidates it serves from a history
 of 17 indices instead of 33, the pattern energies are read from the residue
@@ -243,25 +253,28 @@ Units
 -----
 
 Each unit is laid out on its own with ``make pnr UNIT=<unit> VARIANT=s`` on a
-clean copy of main, one layout at a time, in the order jcs_loop, jcs_csr,
-jcs_fft and jcs_ddc (the units under 60,000 cells). The flow places the unit's
-macros with MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the
-clock tree, repairs setup and hold at both corners and routes. scripts/pnr_check
-prints the figures of a finished run. Cells are the standard cells without
-tap, filler and decap cells, and utilization is the area of cells and macros
-over the core area. Wall time is summed and peak memory taken over the steps
-of the flow.
+clean copy of the sources, in the order jcs_loop, jcs_csr, jcs_fft and jcs_ddc
+(the units under 60,000 cells). The flow places the unit's macros with
+MACRO_PLACE_HALO = 2 2, places and sizes the cells, builds the clock tree,
+repairs setup and hold at both corners and routes. scripts/pnr_check prints
+the figures of a finished run. Cells are the standard cells without tap,
+filler and decap cells, and utilization is the area of cells and macros over
+the core area. Wall time is summed and peak memory taken over the steps of the
+flow.
 
 jcs_loop is the one unit with a routed result in this release. The table
-gives the state of each layout when the release was closed.
+gives the state of each layout when the release was closed. The jcs_csr,
+jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17, with
+FLOW_CORES = 2 on six of the eight cores, side by side.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     none       not started, the machine runs one layout at a time
-jcs_fft     none       not started, for the same reason
-jcs_ddc     none       not started, for the same reason
+jcs_csr     7f810a1    globally routed, detailed routing still running at the close
+jcs_fft     293add7    placed, clock tree built, global routing still running at the close
+jcs_ddc     a151b17    placed and globally routed, detailed routing still running at
+                       the close
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -297,8 +310,10 @@ The worst setup paths start at input ports, which carry 854 ps of outside
 delay, and have more than 360 ps of margin at the slow corner, so the unit
 needs no pipelining. After global routing the estimate had shown -0.2 ps of
 hold slack at the fast corner on a path from acq.frac_word (make pnr-sta
-UNIT=jcs_loop VARIANT=s STAGE=5_1_grt). The routed design repairs it, and no
-hold margin was set in config.mk.
+UNIT=jcs_loop VARIANT=s STAGE=5_1_grt, with wires then estimated from the
+placement). The routed design repairs it, and no hold margin was set in
+config.mk. make pnr-sta now estimates the wires of the 5_1_grt stage from the
+global routes (route.guide), as the flow's own repair does.
 
 Two later changes of jcs_loop are not in this layout: the grid branch that
 alternates between coherent branches (seven lines of jcs_loop.sv) and the
@@ -306,12 +321,76 @@ record after the integer-offset landing that starts no slope of the Farrow
 rate (one register and one gate in jcs_loop_calc). Both keep the timing
 structure, and the unit was not laid out again after them.
 
+The first jcs_csr run stopped at the floorplan, because a core sized from the
+cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With
+the fixed die the macro placer put the macro at the lower right corner, and
+the run passed floorplan, placement, clock tree and global routing. The first
+jcs_fft run with the fixed die stopped at the power grid, because the macro
+placer had staggered the macros into two groups and left a sliver of rows
+between them that the grid could not reach (PDN-0179). With the macros in one
+row from the lower left corner (syn/macro_rows.tcl) the grid was built.
+
+The table gives the figures after global routing, measured by
+``make pnr-sta UNIT=<unit> VARIANT=s STAGE=5_1_grt`` with wires estimated from
+the global routes. They are not routed results. The flow's own repair after
+global routing reported no hold violation in either unit.
+
+======================================= ============================================= =============================================
+Figure                                  jcs_csr, 7f810a1                              jcs_fft, 293add7
+======================================= ============================================= =============================================
+Standard cells (without tap cells)      19,128                                        not reached
+Macros                                  1                                             not reached
+Cell and macro area                     5,939 um\ :sup:`2`                            not reached
+Utilization                             55.1% of a 10,778 um\ :sup:`2` core           not reached
+Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     not reached
+Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   not reached
+Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                not reached
+                                        u_tables.op_addr[3]
+Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         not reached
+                                        macro's ce_in
+Wall time to global routing             0.98 h over 14 steps                          not reached
+Peak memory to global routing           0.92 GiB, in global routing                   not reached
+======================================= ============================================= =============================================
+
+The negative hold slacks of jcs_csr are on paths from input ports, which carry
+20 ps of outside delay against a clock tree of 120 to 180 ps. If the routed
+design keeps them, the hold repair needs a margin (HOLD_SLACK_MARGIN in
+config.mk) and the run must be repeated from the clock tree. No margin was set
+in this release, because the routed result was not in when it was closed.
+
 Units not laid out
 ------------------
 
-jcs_acq, jcs_pilot and jcs_eq have 70,754, 87,322 and 105,447 cells in
-variant S, above the roughly 60,000 cells that a layout fits in 18 GiB on
-ASAP7. They were not laid out. The table gives the five largest parts of each,
+jcs_acq, jcs_pilot and jcs_eq were not laid out, because detailed routing
+would not fit in the memory of the machine beside the other work on it. Their
+latest unit synthesis in variant S gives 54,329, 78,478 and 93,944 cells
+(section "Cells and area" and known_issues.rst).
+
+Memory is set by detailed routing. Every earlier step of the jcs_ddc run
+(38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the
+table gives its peak per step from the flow's logs.
+
+=========================== ============= ==============
+Step                        Wall time     Peak memory
+=========================== ============= ==============
+Synthesis (1_1 to 1_synth)  3.2 min       0.36 GiB
+Floorplan (2_1 to 2_4)      1.6 min       0.47 GiB
+Placement (3_1 to 3_5)      13.6 min      0.82 GiB
+Clock tree (4_1)            3.4 min       0.76 GiB
+Global routing (5_1)        32.5 min      1.21 GiB
+Detailed routing (5_2)      running       7.8 GiB so far
+=========================== ============= ==============
+
+Detailed routing of jcs_ddc had reached 30% of its first pass after 45
+minutes when the release was closed, with a high-water mark of 7.8 GiB, so
+its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
+peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
+jcs_acq, jcs_pilot and jcs_eq would need about 17, 24 and 29 GiB, and a unit
+fits in 12 GiB (half of the machine) at about 39,000 cells. The routed cell
+count is higher than that of synthesis by the buffers of the hold repair (7%
+in jcs_csr).
+
+The table gives the five largest parts of each unit,
 measured by ``make contributors VARIANT=s`` on the netlist of
 ``make synth VARIANT=s`` (commit e705e99).
 Every register bit, macro and output port claims the gates of its input cone
@@ -392,12 +471,15 @@ section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
 and the lookahead FIFO sits in register-file macros, which removes the 8,939
 cells of u_wait.mem and the read multiplexer that the head register claimed.
 With only the first change (commit 214281d, FIFO in flip-flops) the unit has
-93,944 cells. The worst setup slack of both netlists at 2563 ps, timed by
-OpenSTA at the slow corner with syn/constraint.sdc, is positive (91 ps and 102
-ps, from the cfg.restart port to u_noise, whose input delay takes a third of
-the period, and 794 ps and 801 ps between registers). The unit stays above
-60,000 cells because u_comb, the store rotation and the interpolation take one
-carrier per cycle, which the carrier interface needs.
+93,944 cells, and the FIFO in flip-flops behind jcs_ram_rf, which the flow
+builds while syn/config.mk does not define JCS_ASAP7_REGFILE, gives 94,268
+(commit 15c832a). The worst setup slack of the three netlists at 2563 ps, in
+that order and timed by OpenSTA at the slow corner with syn/constraint.sdc, is
+positive (91, 102 and 165 ps, from the cfg.restart port to u_noise, whose
+input delay takes a third of the period, and 794, 801 and 836 ps between
+registers). The unit stays above 60,000 cells because u_comb, the store
+rotation and the interpolation take one carrier per cycle, which the carrier
+interface needs.
 
 jcs_pilot stays above 60,000 cells because its two CORDICs and the 33
 offset scores, which take one carrier or one magnitude per cycle, hold about
@@ -406,9 +488,15 @@ offset scores, which take one carrier or one magnitude per cycle, hold about
 Gate-level simulation
 =====================
 
-Both runs take the variant S netlist of ``make synth VARIANT=s`` (commit
-e705e99 of main, 1_2_yosys.v of the flow) and model the macro with
-syn/fakeram7_2048x39.sv. They are outside CI.
+Both runs take the variant S netlist of ``make synth VARIANT=s`` (1_2_yosys.v
+of the flow) and model the macro with syn/fakeram7_2048x39.sv. They are
+outside CI.
+
+The netlist was synthesized from the RTL of commit a1113e8. Its pilot unit
+leaves ctl.profile_symbols unconnected and its loop never reads
+acq.peak_branch, while the RTL of e705e99 and later uses both. The changes of
+jcs_eq, jcs_loop and jcs_pilot made after a1113e8 have not been simulated at
+gate level.
 
 Reset from X
 ------------
@@ -422,7 +510,8 @@ m_axis_tlast, m_axis_tuser, pready, pslverr and irq are known. In that time it
 waits out the table clear, reads CTRL and the unmapped address 0xF00, and
 strobes the ADC every six cycles.
 
-The run passes, as the table shows. It took 10 minutes and 3.7 GiB.
+The run on the netlist of a1113e8 passes, as the table shows. It took 17
+minutes of wall time on the loaded machine and 3.7 GiB.
 
 ================ ============================== ======================================
 Output           Unknown cycles after reset     Note
@@ -449,17 +538,52 @@ netlist in place of the RTL. syn/gate_flat.tcl reads the cells' functions from
 the slow-corner Liberty files, flattens the netlist and exports the buses that
 the testbench and the bound checker jcs_top_chk look at as ``obs_`` ports. A
 stand-in top (dv/gate/jcs_ofdm.sv) rebuilds those buses under their RTL names
-around the netlist, and Verilator builds it as make test builds the RTL.
+around the netlist.
 
 The exports are taken before any clean-up of the flat netlist. A clean-up
 keeps one name per net, and the names it keeps are mostly those of unit
-ports, so bus names such as sync_bus.running were lost and the flattening
-stopped. On the netlist of commit e705e99 the flattening passes in 11 minutes
-and 7.1 GiB and writes a flat netlist of 80 MB.
+ports, so bus names such as sync_bus.running would be lost. A unit port that
+keeps its whole vector under one name (u_farrow.out_i) is exported at the
+width of its wire.
 
-The test has no verdict in this release and counts as failed. Verilator
-translated the stand-in with the flat netlist in 20 minutes and 5 GiB and
-wrote 540 MB of C++ source in eight compile units. With -O2 and four jobs
-on the loaded machine the compile, started at 21:42 UTC, had finished none
-of them at 22:00 UTC, so neither the simulator nor the run of the pair_m1g1
-stimulus was reached.
+Verilator translates the stand-in and the testbench in one step and the
+generated files are compiled in the next, each file on its own with a
+precompiled class header of 15 MB. The grouped compile units of the RTL
+build did not finish at -O2, and parsing the class header alone takes about a
+minute. The compile runs at -O0, because one generated file, compiled without
+the precompiled header, took 46 s at -O0 and 96 s at -O1. The table gives the
+figures of each step on the netlist of a1113e8, measured with /usr/bin/time
+under nice 10 with two jobs on a machine with a load average near 30.
+
+=========== ========================== =========== =========== ===========================
+Step        Target                     Wall time   Peak memory Result
+=========== ========================== =========== =========== ===========================
+Flattening  build/gate/jcs_ofdm_gate.v 11 min 46 s 7.1 GiB     80 MB flat netlist
+Translation build/gate/top/Vtb_top.mk  8 min 12 s  5.0 GiB     206 C++ files, 203 MB
+Compile     build/gate/top/Vtb_top     9 min 34 s  0.6 GiB     simulator of 30 MB
+Simulation  make gate-top              not ended   35 MB       251 cycles per CPU second
+=========== ========================== =========== =========== ===========================
+
+The test has no verdict in this release and counts as failed. The stimulus
+lasts about 2.2 million cycles (6 cycles per ADC sample for 313,937 samples,
+then the drain), so the -O0 simulator needs about 2.4 hours of CPU time. On
+the loaded machine it got under half a core, and the run started at 00:57 UTC
+had not ended at 02:22 UTC, after 41 minutes of CPU time (about 620,000
+cycles). A verdict within a working session needs a faster simulator (an -O1
+or -O2 build, not tried) or a quieter machine.
+
+The RTL of a1113e8 passes the same stimulus in the same testbench with a
+design MER of 51.61 dB against 42.36 dB for the model, over 5 compared
+symbols. It was built by hand from that commit's RTL and checkers with the
+plusargs of ``make run-top_pair_m1g1``. Against that reference the netlist
+has been compared only at the Farrow output, which the sample dump of the
+timing monitor records with its instant. A run of 200,000 cycles with the same
+stimulus and seed and a dump of 4,000 samples, stopped at 02:22 UTC, had put
+out 2,931 samples up to ADC sample 23,499, identical in instant and value to
+those of the RTL.
+
+The flat netlist of the table exported u_farrow.out_i and out_q as one bit
+each, so the Farrow comparison was run on a second build of the same netlist
+with the export fixed (flattening 21 minutes, translation and compile 30
+minutes). The testbench reads those two nets only for the sample dump, which
+``make gate-top`` does not request.

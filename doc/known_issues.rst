@@ -48,9 +48,10 @@ The table lists the tests and figures that miss the requirements.
    * - top_pair_m2g1, top_pair_m2g3
      - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
        offset, variant S (make test). The first locked symbols fall below the
-       model by more than the 1 dB margin: 39.50 dB against 40.61 dB
-       (run-top_pair_m2g1) and 41.31 dB against 42.80 dB (run-top_pair_m2g3)
-       on a151b17. Both passed on 8b42f6d, before the slope rule of loop.rst,
+       model by more than the 1 dB margin: 39.49 dB against 40.61 dB
+       (run-top_pair_m2g1) and 41.33 dB against 42.80 dB (run-top_pair_m2g3)
+       on this tree, and 39.50 and 41.31 dB on a151b17, before the first
+       carrier update took the whole offset. Both passed on 8b42f6d, before the slope rule of loop.rst,
        section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1
        (diagnostic build of a151b17) shows jcs_loop following its
        specification on every record, and the difference lies in its inputs.
@@ -76,25 +77,6 @@ The table lists the tests and figures that miss the requirements.
        which W(n) also carries the movement that the Farrow rate adds to the
        next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
-   * - top_clean_m2
-     - Clean mode 2 channel without offsets, variant S (make test). The
-       design gives 45.88 dB against the model's 60.24 dB
-       (run-top_clean_m2 on a151b17). The slope rule plays no part, because
-       the integer offset is 0 and no landing window exists. The loss is a
-       carrier transient. After jcs_acq the first carrier error is -480 LSB
-       (2^18 per turn) per symbol in the design and +96 in the model, and the
-       first window lies 21.4 samples from the set-point in the design and
-       0.99 in the model. That timing error puts LOCKED one record later
-       than in the model, and the shift that removes it invalidates the
-       carrier error of record 3. The carrier errors of records 4 to 9 are
-       -267, -213, -185, -146, -113 and -83 LSB in the design and 51, 32, 21,
-       15, 11 and 7 in the model. Those of records 4 to 7 agree within 3 LSB
-       with the carrier PI of loop.rst run by hand from the error of record 1,
-       so jcs_loop follows its specification here. Pilots up to three symbols
-       old carry the phase that the residual offset leaves, and the design's
-       output symbols 7 to 11 give 42.5 to 52.0 dB against the model's 56.0
-       to 65.7 dB. The difference comes from the acquisition, whose
-       fractional offset stays within its own limit of 0.05 carrier spacing.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
@@ -166,12 +148,17 @@ Features not yet built or not tested
 - Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
   routed every net with no router DRC violation and no negative slack at
   either corner (implementation.rst, section "Layout"), before two small
-  changes of jcs_loop that were not laid out again. The layouts of jcs_csr,
-  jcs_fft and jcs_ddc were not started, because the machine runs one layout
-  at a time and the jcs_loop run took 2.4 hours.
+  changes of jcs_loop that were not laid out again. The jcs_csr, jcs_fft and
+  jcs_ddc layouts of a151b17 had not finished routing when the release was
+  closed, and no routed figure of them is given.
+- After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
+  and -6.7 ps at the fast corner, on paths from input ports
+  (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
+  flow's repair saw none. If the routed design keeps them, a hold margin must
+  be set in config.mk and the layout repeated from the clock tree.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
-  dc7d100), below the size the flow lays out on this machine, but it has not
+  dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
 - jcs_pilot (70,629 cells synthesized alone on 94e7b61 with its residue sums
@@ -189,14 +176,19 @@ Features not yet built or not tested
   on the make command line). Both stay above the 60,000 cells a layout fits,
   because u_comb (33,393 cells), the store rotation and the interpolation take
   one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
-  or list the macro, so the flow builds the FIFO from flip-flops. The tree
-  with the FIFO in flip-flops behind jcs_ram_rf has not been synthesized.
-- The synthesized netlist has not passed the top-level test (make gate-top).
-  On the netlist of e705e99 the flattening passes and Verilator translates
-  the stand-in with the flat netlist in 20 minutes and 5 GiB, but the C++
-  compile of the 540 MB of generated source (eight units, -O2) had finished
-  none of them at 22:00 UTC, so the test has no verdict and counts as
-  failed.
+  or list the macro, so the flow builds the FIFO from flip-flops behind
+  jcs_ram_rf, and the unit then has 94,268 cells (commit 15c832a).
+- The synthesized netlist has not passed the top-level test (make gate-top),
+  which counts as failed. On the netlist of a1113e8 the simulator builds in
+  30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
+  lasts about 2.2 million cycles (2.4 hours of CPU time). The run of make
+  gate-top on this tree got under half a core of the loaded machine and had
+  not ended at 02:22 UTC. A shorter run of the same netlist put out the
+  Farrow samples of the RTL of a1113e8 exactly up to ADC sample 23,499
+  (implementation.rst, "Top-level test"), and nothing beyond was compared.
+- The gate-level runs (make gate-reset, make gate-top) use the netlist of
+  a1113e8. The changes of jcs_eq, jcs_loop and jcs_pilot since then were not
+  synthesized or simulated at gate level.
 
 Weaknesses
 ==========
