@@ -136,7 +136,8 @@ read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
 fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
 64 words, with every write mask bit set, and otherwise it is built from
 flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
-and 53 in variant D) is its only user and takes two macros. The define and
+and 53 in variant D) takes two macros, and the residue sums of
+jcs_pilot_search (46 bits, 32 words) take one. The define and
 the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
 builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
@@ -204,6 +205,16 @@ corner is 530 ps, on a path from the cfg.cfg input port (854 ps of outside
 delay) into u_scan peak_threshold, and 942 ps between flip-flops, in u_rotate
 stage_rot. The same timing of the a151b17 unit netlist gives 444 ps and 930 ps.
 
+The 32 residue sums of the pattern search then moved into jcs_ram_rf, with
+the word written in the previous cycle forwarded and a flag per word that
+marks it unused at the first carrier. With JCS_ASAP7_REGFILE and the LEF and
+Liberty files of fakeregfile_64x64 given on the make command line, the same
+synth step gives 70,629 cells and 19,879 um\ :sup:`2` on commit 94e7b61,
+with one fakeregfile_64x64 and three fakeram7_2048x39 macros. The worst
+setup slack at the slow corner is 310 ps, on the same kind of path from the
+cfg.cfg input port into u_scan peak_threshold, and 891 ps between registers,
+from u_search read_address to the write data of the register file.
+
 Timing at synthesis
 ===================
 
@@ -260,10 +271,11 @@ FLOW_CORES = 2 on six of the eight cores, side by side.
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     7f810a1    globally routed, detailed routing still running at the close
-jcs_fft     293add7    placed, clock tree built, global routing still running at the close
-jcs_ddc     a151b17    placed and globally routed, detailed routing still running at
-                       the close
+jcs_csr     7f810a1    globally routed, detailed routing at 30% of its first pass at the
+                       close (4.8 GiB so far)
+jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
+jcs_ddc     a151b17    globally routed, detailed routing at 50% of its first pass at the
+                       close
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -327,18 +339,18 @@ global routing reported no hold violation in either unit.
 ======================================= ============================================= =============================================
 Figure                                  jcs_csr, 7f810a1                              jcs_fft, 293add7
 ======================================= ============================================= =============================================
-Standard cells (without tap cells)      19,128                                        not reached
-Macros                                  1                                             not reached
-Cell and macro area                     5,939 um\ :sup:`2`                            not reached
-Utilization                             55.1% of a 10,778 um\ :sup:`2` core           not reached
-Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     not reached
-Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   not reached
-Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                not reached
-                                        u_tables.op_addr[3]
-Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         not reached
-                                        macro's ce_in
-Wall time to global routing             0.98 h over 14 steps                          not reached
-Peak memory to global routing           0.92 GiB, in global routing                   not reached
+Standard cells (without tap cells)      19,128                                        39,961
+Macros                                  1                                             12
+Cell and macro area                     5,939 um\ :sup:`2`                            45,694 um\ :sup:`2`
+Utilization                             55.1% of a 10,778 um\ :sup:`2` core           72.0% of a 63,499 um\ :sup:`2` core
+Setup WNS / TNS, WC                     +772.9 ps / 0 ps, paddr[1] to shadow[161]     +449.8 ps / 0 ps, cfg.restart to u_ctrl ld_data[18]
+Setup WNS / TNS, BC                     +1,268.2 ps / 0 ps, paddr[3] to shadow[161]   +1,145.2 ps / 0 ps, cfg.restart to u_ctrl ld_data[18]
+Hold WNS / TNS, WC                      -3.9 ps / -3.9 ps, paddr[5] to                +51.7 ps / 0 ps, u_datapath wr_data[71] to the
+                                        u_tables.op_addr[3]                           wd_in[35] of macro g_buf[1] g_bank[1]
+Hold WNS / TNS, BC                      -6.7 ps / -11.8 ps, cfg.tbl_rd to the         -3.9 ps / -3.9 ps, u_datapath wr_data[71] to the
+                                        macro's ce_in                                 wd_in[35] of macro g_buf[1] g_bank[1]
+Wall time to global routing             0.98 h over 14 steps                          1.93 h over 14 steps
+Peak memory to global routing           0.92 GiB, in global routing                   1.66 GiB, in global routing
 ======================================= ============================================= =============================================
 
 The negative hold slacks of jcs_csr are on paths from input ports, which carry
@@ -346,6 +358,8 @@ The negative hold slacks of jcs_csr are on paths from input ports, which carry
 design keeps them, the hold repair needs a margin (HOLD_SLACK_MARGIN in
 config.mk) and the run must be repeated from the clock tree. No margin was set
 in this release, because the routed result was not in when it was closed.
+jcs_fft shows -3.9 ps at the fast corner from a datapath flip-flop to the
+write data of a macro, and global routing left no overflow.
 
 Units not laid out
 ------------------
@@ -367,11 +381,11 @@ Floorplan (2_1 to 2_4)      1.6 min       0.47 GiB
 Placement (3_1 to 3_5)      13.6 min      0.82 GiB
 Clock tree (4_1)            3.4 min       0.76 GiB
 Global routing (5_1)        32.5 min      1.21 GiB
-Detailed routing (5_2)      running       7.8 GiB so far
+Detailed routing (5_2)      running       8.8 GiB so far
 =========================== ============= ==============
 
-Detailed routing of jcs_ddc had reached 30% of its first pass after 45
-minutes when the release was closed, with a high-water mark of 7.8 GiB, so
+Detailed routing of jcs_ddc had reached 50% of its first pass after 70
+minutes when the release was closed, with a high-water mark of 8.8 GiB, so
 its final peak is not known. The jcs_loop run (23,590 cells, FLOW_CORES = 4)
 peaked at 7.3 GiB in detailed routing, 0.32 MiB per cell. At that ratio
 jcs_acq, jcs_pilot and jcs_eq would need about 17, 24 and 29 GiB, and a unit
@@ -386,7 +400,7 @@ Every register bit, macro and output port claims the gates of its input cone
 that no earlier one has claimed, so each gate is counted once. A part is a
 sub-module instance or a register array (the register name without its bit
 indices). The jcs_pilot rows come from scripts/cell_contributors, the script
-of ``make contributors``, on the unit netlist of commit c55a35d above.
+of ``make contributors``, on the unit netlist of commit 94e7b61 above.
 
 =========== =========================== ======== ====== ===========================================
 Unit        Part                        Cells    Share  Contents
@@ -401,15 +415,15 @@ jcs_acq     u_metric                    13,251   24.4%  normalization, CORDIC (u
                                                         4,621 cells), divider
 jcs_acq     u_win                       2,036    3.7%   window generator
 jcs_acq     unit level                  715      1.3%   branch inputs, state machine, status
-jcs_pilot   u_search                    25,308   32.2%  33 candidate scores (score 6,604 cells), 32
-                                                        residue energies (5,270) and their read
-                                                        path (best_energy 3,569)
-jcs_pilot   u_rotate (stage_rot)        12,697   16.2%  rotation CORDIC unrolled for one carrier
-                                                        per cycle (stage_rot 10,525)
-jcs_pilot   u_vector (stage_vec)        11,198   14.3%  vectoring CORDIC unrolled for one carrier
-                                                        per cycle (stage_vec 9,870)
-jcs_pilot   u_slope                     9,067    11.6%  weighted slope, branch coherence
-jcs_pilot   u_setup                     6,349    8.1%   symbol parameters
+jcs_pilot   u_search                    17,234   24.4%  33 candidate scores (score 6,625 cells),
+                                                        scan and pattern choice, residue sums in a
+                                                        register file
+jcs_pilot   u_rotate (stage_rot)        12,919   18.3%  rotation CORDIC unrolled for one carrier
+                                                        per cycle (stage_rot 10,713)
+jcs_pilot   u_vector (stage_vec)        11,323   16.0%  vectoring CORDIC unrolled for one carrier
+                                                        per cycle (stage_vec 10,012)
+jcs_pilot   u_slope                     8,977    12.7%  weighted slope, branch coherence
+jcs_pilot   u_setup                     6,324    9.0%   symbol parameters (sym 3,565)
 jcs_eq      u_comb                      33,393   41.9%  complex products, alignment, reciprocal
                                                         with Newton step, CSI, one carrier per cycle
 jcs_eq      u_est                       20,531   25.8%  store rotation CORDIC (u_rotate.x 3,231
@@ -470,13 +484,9 @@ registers). The unit stays above 60,000 cells because u_comb, the store
 rotation and the interpolation take one carrier per cycle, which the carrier
 interface needs.
 
-In jcs_pilot the two CORDICs and the 33 offset scores, which take one
-magnitude per cycle, are what the carrier rate needs, and together they hold
-about 30,000 of its cells. The 32 residue energies of the pattern search are
-read and written one entry per cycle and have exactly the size of the
-platform's fakeregfile_32x46 (32 words of 46 bits), so a register-file macro
-behind a RAM wrapper could replace their flip-flops and read multiplexer.
-That was not done.
+jcs_pilot stays above 60,000 cells because its two CORDICs and the 33
+offset scores, which take one carrier or one magnitude per cycle, hold about
+31,000 of its cells, and the carrier interface needs that rate.
 
 Gate-level simulation
 =====================

@@ -180,15 +180,19 @@ Features not yet built or not tested
 - After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
   and -6.7 ps at the fast corner, on paths from input ports
   (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
-  flow's repair saw none. If the routed design keeps them, a hold margin must
-  be set in config.mk and the layout repeated from the clock tree.
+  flow's repair saw none. jcs_fft shows -3.9 ps at the fast corner, from a
+  datapath flip-flop to a macro's write data (make pnr-sta UNIT=jcs_fft
+  VARIANT=s STAGE=5_1_grt, commit 293add7). If the routed designs keep them,
+  a hold margin must be set in config.mk and the layouts repeated from the
+  clock tree.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
   dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
-- jcs_pilot (78,478 cells synthesized alone on c55a35d, 88,272 before its
-  reduction) and jcs_eq (105,447) are above
+- jcs_pilot (70,629 cells synthesized alone on 94e7b61 with its residue sums
+  in a register-file macro, 88,272 before its reduction) and jcs_eq (105,447)
+  are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
@@ -317,7 +321,7 @@ Weaknesses
 - The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
   256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
   wider than the 32-bit add per stage of the timing budget. jcs_pilot
-  synthesized alone on c55a35d has 942 ps of setup slack between flip-flops
+  synthesized alone on 94e7b61 has 891 ps of setup slack between flip-flops
   at the slow corner (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
