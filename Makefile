@@ -140,11 +140,17 @@ synth:
 	@$(FLOW_CHECK)
 	@mkdir -p $(FLOW_WORK)/sta
 	TMPDIR=/tmp $(FLOW_MAKE) synth
+ifneq ($(UNIT),)
+	@# One unit: cells and macros from the flow's report, timing comes with make pnr
+	@grep -E '^ +[0-9]+ +[0-9.E+]+ +(cells|fakeram|fakeregfile)' \
+	  $(FLOW_WORK)/reports/asap7/$(FLOW_NAME)/base/synth_stat.txt
+else
 	NETLIST=$(FLOW_NETLIST) SDC=$(CURDIR)/syn/constraint.sdc OUT=$(FLOW_WORK)/sta \
 	  openroad -no_splash -exit syn/top_sta.tcl > $(FLOW_WORK)/sta/top_sta.log 2>&1 \
 	  || { tail -20 $(FLOW_WORK)/sta/top_sta.log; exit 1; }
 	@scripts/synth_summary $(FLOW_WORK)/sta/top_sta.log | tee $(FLOW_WORK)/sta/summary.txt; \
 	  exit $${PIPESTATUS[0]}
+endif
 
 pnr:
 	@$(FLOW_CHECK)
@@ -187,7 +193,7 @@ GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SRC      = rtl/pkg/jcs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) dv/checkers/jcs_top_chk.sv \
                 dv/gate/jcs_gate_farrow.sv dv/gate/jcs_gate_ddc.sv dv/gate/jcs_ofdm.sv \
-                syn/fakeram7_2048x39.sv $(GATE_FLAT)
+                syn/fakeram7_2048x39.sv syn/fakeregfile_64x64.sv $(GATE_FLAT)
 
 .PHONY: pnr-sta contributors gate-reset gate-top
 $(GATE_NETLIST):
@@ -224,7 +230,7 @@ gate-top: $(GATE_SIM)
 gate-reset: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)
 	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv $< \
-	  $(GATE_CELLS) syn/fakeram7_2048x39.sv > $(GATE_DIR)/reset_build.log 2>&1 \
+	  $(GATE_CELLS) syn/fakeram7_2048x39.sv syn/fakeregfile_64x64.sv > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
 	vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; tail -4 $(GATE_DIR)/reset.log
 	@grep -q '^TEST PASSED' $(GATE_DIR)/reset.log

@@ -41,10 +41,10 @@ Hierarchy              SYNTH_HIERARCHICAL = 1, jcs_acq, jcs_fft, jcs_pilot, jcs_
                        (whole design), SYNTH_HIERARCHICAL = 0 (one unit)
 Unit top               DESIGN_NAME = UNIT, SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 Sources                rtl/jcs_<variant>.f and rtl/common/jcs_ram_fakeram.sv
-Define                 JCS_ASAP7_MACROS
+Define                 JCS_ASAP7_MACROS, JCS_ASAP7_REGFILE
 Top parameter          BRANCHES = 2 (D, default) or 1 (S), of jcs_ofdm or jcs_fft
 Memory limit           SYNTH_MEMORY_MAX_BITS = 4096 (flow default)
-Macros                 fakeram7_2048x39 in ADDITIONAL_LEFS and ADDITIONAL_LIBS
+Macros                 fakeram7_2048x39 and fakeregfile_64x64 in ADDITIONAL_LEFS and ADDITIONAL_LIBS
 Corners                CORNER = WC (SS libraries), CORNERS = WC BC
 Floorplan              CORE_UTILIZATION = 40, or a fixed die for jcs_csr and jcs_fft,
                        PLACE_DENSITY = 0.55, MACRO_PLACE_HALO = 2 2
@@ -137,11 +137,13 @@ fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
 64 words, with every write mask bit set, and otherwise it is built from
 flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
 and 53 in variant D) takes two macros, and the residue sums of
-jcs_pilot_search (46 bits, 32 words) take one. The define and
-the macro's LEF and Liberty files are not in syn/config.mk, so ``make synth``
-builds the FIFO from flip-flops. The macro model syn/fakeregfile_64x64.sv
+jcs_pilot_search (46 bits, 32 words) take one. syn/config.mk sets the define
+and lists the macro's LEF and Liberty files. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
 word being written returns the old word, which jcs_eq_wait never uses.
+The macro's Liberty view gives no pin functions, so the model takes wen_in
+and ren_in as active high and wmask_in as a bit mask, and the gate-level
+runs rest on that reading.
 
 Cells and area
 ==============
@@ -210,7 +212,9 @@ the word written in the previous cycle forwarded and a flag per word that
 marks it unused at the first carrier. With JCS_ASAP7_REGFILE and the LEF and
 Liberty files of fakeregfile_64x64 given on the make command line, the same
 synth step gives 70,629 cells and 19,879 um\ :sup:`2` on commit 94e7b61,
-with one fakeregfile_64x64 and three fakeram7_2048x39 macros. The worst
+with one fakeregfile_64x64 and three fakeram7_2048x39 macros. ``make synth
+UNIT=jcs_pilot VARIANT=s`` with the define and the macro in syn/config.mk
+gives the same 70,629 cells on the sources of f88f7f4. The worst
 setup slack at the slow corner is 310 ps, on the same kind of path from the
 cfg.cfg input port into u_scan peak_threshold, and 891 ps between registers,
 from u_search read_address to the write data of the register file.
@@ -475,7 +479,7 @@ and the lookahead FIFO sits in register-file macros, which removes the 8,939
 cells of u_wait.mem and the read multiplexer that the head register claimed.
 With only the first change (commit 214281d, FIFO in flip-flops) the unit has
 93,944 cells, and the FIFO in flip-flops behind jcs_ram_rf, which the flow
-builds while syn/config.mk does not define JCS_ASAP7_REGFILE, gives 94,268
+built before syn/config.mk defined JCS_ASAP7_REGFILE, gives 94,268
 (commit 15c832a). The worst setup slack of the three netlists at 2563 ps, in
 that order and timed by OpenSTA at the slow corner with syn/constraint.sdc, is
 positive (91, 102 and 165 ps, from the cfg.restart port to u_noise, whose

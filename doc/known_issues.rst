@@ -147,10 +147,11 @@ Features not yet built or not tested
   perfect receiver (limit 1.5 dB), and the comparison with the model is
   one-sided there.
 - The synchronization corner tests (dv/tb/top_corner.mk) key a guard change
-  or a signal loss to FREQ and to TRACK only. No window of any top-level run
-  was collected in PHASE, because the FREQ record carries the pattern phase
-  whenever its decision has the margin, so PHASE is tested at unit level
-  only (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
+  or a signal loss to FREQ and to TRACK only. The FREQ record carries the
+  pattern phase whenever its decision has the margin, so PHASE is reached at
+  the top level only by top_cov_phase of the coverage set, whose configured
+  pilot shift is wrong, and its exits are tested at unit level
+  (loop_exits). A loss in FREQ or TRACK lasts two symbols longer than
   the state's time-out, so a shorter loss in TRACK, which need not return to
   SEARCH, is not tested.
 - make coverage takes too long for CI on two cores, so .ci/run makes it only
@@ -204,9 +205,9 @@ Features not yet built or not tested
   ccaaf16, with JCS_ASAP7_REGFILE and the macro's LEF and Liberty files given
   on the make command line). Both stay above the 60,000 cells a layout fits,
   because u_comb (33,393 cells), the store rotation and the interpolation take
-  one carrier per cycle. syn/config.mk does not yet define JCS_ASAP7_REGFILE
-  or list the macro, so the flow builds the FIFO from flip-flops behind
-  jcs_ram_rf, and the unit then has 94,268 cells (commit 15c832a).
+  one carrier per cycle. syn/config.mk now defines JCS_ASAP7_REGFILE and
+  lists the macro. Without them the flow built the FIFO from flip-flops
+  behind jcs_ram_rf, and the unit had 94,268 cells (commit 15c832a).
 - The synthesized netlist has not passed the top-level test (make gate-top),
   which counts as failed. On the netlist of a1113e8 the simulator builds in
   30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus

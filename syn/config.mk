@@ -39,11 +39,13 @@ JCS_MACRO_TILES           = $(JCS_ROOT)/rtl/common/jcs_ram_fakeram.sv
 JCS_RTL_FILES             = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_ROOT)/rtl/jcs_$(VARIANT).f)
 export VERILOG_FILES      = $(filter-out $(JCS_MACRO_TILES),$(JCS_RTL_FILES)) \
                             $(JCS_MACRO_TILES)
-export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS
+export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS -D JCS_ASAP7_REGFILE
 export SDC_FILE           = $(JCS_ROOT)/syn/constraint.sdc
 
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                            $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                            $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

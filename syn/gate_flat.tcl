@@ -16,8 +16,10 @@ foreach lib [list \
   read_liberty -ignore_miss_func $lib_dir/$lib
 }
 
-# The macro stays a cell, simulated by syn/fakeram7_2048x39.sv
+# The macros stay cells, simulated by syn/fakeram7_2048x39.sv and
+# syn/fakeregfile_64x64.sv
 read_liberty -lib $lib_dir/fakeram7_2048x39.lib
+read_liberty -lib $lib_dir/fakeregfile_64x64.lib
 
 read_verilog $::env(NETLIST)
 hierarchy -check -top jcs_ofdm

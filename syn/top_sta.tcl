@@ -11,6 +11,7 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 read_lef $platform/lef/fakeram7_2048x39.lef
+read_lef $platform/lef/fakeregfile_64x64.lef
 set lib_dir $platform/lib/NLDM
 foreach lib [list \
     $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -18,7 +19,8 @@ foreach lib [list \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-    $lib_dir/fakeram7_2048x39.lib] {
+    $lib_dir/fakeram7_2048x39.lib \
+    $lib_dir/fakeregfile_64x64.lib] {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
@@ -75,7 +77,7 @@ foreach cell [get_cells -hierarchical *] {
   set unit [unit_of $name]
   incr count($unit)
   set area($unit) [expr {$area($unit) + [get_property $master area]}]
-  if {[get_name $master] eq "fakeram7_2048x39"} {
+  if {[get_name $master] in {fakeram7_2048x39 fakeregfile_64x64}} {
     incr macros($unit)
     lappend storage($unit) $cell
   } elseif {[info exists register($name)]} {
