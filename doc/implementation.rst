@@ -14,7 +14,10 @@ whole design in variant D (``VARIANT=s`` selects variant S) in
 $(BUILD)/flow_<variant>/, then times the netlist at the slow corner with
 syn/top_sta.tcl and prints the table of scripts/synth_summary. The summary
 fails when a section of the timing report is missing or a setup slack is
-negative. FLOW_HOME must point to the flow scripts, and FLOW_CORES (4 by
+negative. With UNIT set, ``make synth`` synthesizes that unit alone as
+``make pnr`` does and prints its cells and macros from the flow's
+synth_stat.txt, and fails when the report has no cell count. The unit is
+timed by ``make pnr`` and ``make pnr-sta``. FLOW_HOME must point to the flow scripts, and FLOW_CORES (4 by
 default) sets the cores given to the flow.
 
 The whole design is too large for one layout on the 24 GiB machines of the
@@ -471,8 +474,7 @@ of ``make contributors``) run on the unit's own netlist of ``make synth
 UNIT=jcs_eq VARIANT=s`` on the RTL of commit ccaaf16, with JCS_ASAP7_REGFILE
 and the LEF and Liberty files of fakeregfile_64x64 given on the make command
 line (79,643 cells, two fakeregfile_64x64 and seven fakeram7_2048x39 macros).
-The synth target stops at its whole-design timing step for a unit, so the
-cells are read from the flow's synth_stat.txt. The unit has two changes
+The cells are read from the flow's synth_stat.txt. The unit has two changes
 against commit e705e99. The noise unit shares its multipliers in time (eq.rst,
 section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,
 and the lookahead FIFO sits in register-file macros, which removes the 8,939
