@@ -474,6 +474,8 @@ of ``make contributors``) run on the unit's own netlist of ``make synth
 UNIT=jcs_eq VARIANT=s`` on the RTL of commit ccaaf16, with JCS_ASAP7_REGFILE
 and the LEF and Liberty files of fakeregfile_64x64 given on the make command
 line (79,643 cells, two fakeregfile_64x64 and seven fakeram7_2048x39 macros).
+``make synth UNIT=jcs_eq VARIANT=s`` with the define and the macro in
+syn/config.mk gives the same 79,643 cells on the sources of f88f7f4.
 The cells are read from the flow's synth_stat.txt. The unit has two changes
 against commit e705e99. The noise unit shares its multipliers in time (eq.rst,
 section "Implementation"), which brings u_noise from 29,795 to 18,067 cells,

@@ -48,10 +48,11 @@ The table lists the tests and figures that miss the requirements.
    * - top_pair_m2g1, top_pair_m2g3
      - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
        offset, variant S (make test). The first locked symbols fall below the
-       model by more than the 1 dB margin: 39.49 dB against 40.61 dB
-       (run-top_pair_m2g1) and 41.33 dB against 42.80 dB (run-top_pair_m2g3)
-       on this tree, and 39.50 and 41.31 dB on a151b17, before the first
-       carrier update took the whole offset. Both passed on 8b42f6d, before the slope rule of loop.rst,
+       model by more than the 1 dB margin: 39.49 dB against 40.70 dB
+       (run-top_pair_m2g1) and 41.33 dB against 43.03 dB (run-top_pair_m2g3)
+       in .ci/run on f88f7f4, with the first carrier update of TRACK taking
+       the whole offset in design and model, and 39.50 dB against 40.61 dB
+       and 41.31 dB against 42.80 dB on a151b17, before it. Both passed on 8b42f6d, before the slope rule of loop.rst,
        section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1
        (diagnostic build of a151b17) shows jcs_loop following its
        specification on every record, and the difference lies in its inputs.

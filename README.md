@@ -42,7 +42,8 @@ whole block, including the APB4 register port and the stream.
 - Synchronization state machine with a time-out and a reacquisition exit in
   every acquisition state, type 2 timing controller with proportional,
   differential and Smith-predictor terms, PI carrier loop, two gain sets with
-  bumpless switching, lock detectors, guard centering from one-symbol delay
+  bumpless switching, a first carrier update in TRACK that removes the whole
+  offset within the lock threshold, lock detectors, guard centering from one-symbol delay
   profiles in the first windows of TRACK and from the whole store after, with
   the side of ambiguous paths taken from the guard correlation, and the
   primary branch from the correlation energy and then pilot coherence
@@ -84,13 +85,13 @@ and SciPy.
 | make lint | Verilator -Wall and slang on both variants; waivers in rtl/lint with their reasons |
 | make elab | Yosys read_slang on both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test | every unit test, the use-case figures at full size and every other top-level feature at a short size, as parallel fixed-seed jobs; prints `N passed, N failed` |
-| make acceptance | the corner set, the echo-delay sweep, the variant D acquisition sets and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
+| make acceptance | the corner set, the echo-delay sweep, the variant D acquisition sets, the stress runs and the repeats on the other sign, branch or variant; prints `N passed, N failed` (outside CI) |
 | make formal | SymbiYosys proofs of nine properties: the commit sequencer and table engine of jcs_csr, the Farrow advance of jcs_ddc, the window spacing of jcs_acq, the collector accounting and the whole-unit accounting of jcs_fft, the carrier order of jcs_pilot, the actuator rule of jcs_loop and the output stream and accounting of jcs_eq (doc/verification.rst) |
 | make mutants | the mutant table's faults, each on a copy, against its unit's tests |
-| make coverage | line, branch and cover-point coverage per unit against 90%, from the unit tests and ten top-level runs (in CI on four or more cores) |
-| make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s (outside CI) |
+| make coverage | line, branch and cover-point coverage per unit against 90%, from the unit tests and 21 top-level runs (in CI on four or more cores) |
+| make synth | Yosys synthesis and slow-corner OpenSTA on ASAP7, VARIANT=d (default) or s; with UNIT=<unit> one unit alone, cells and macros only (outside CI) |
 | make ram-map | macro tiling test of the RAM wrapper |
-| make pnr UNIT=jcs_loop | the OpenROAD flow of one unit through routing, timed at both corners and checked by scripts/pnr_check (outside CI) |
+| make pnr UNIT=<unit> | the OpenROAD flow of one unit through routing from one syn/config.mk and one SDC, timed at both corners and checked by scripts/pnr_check (outside CI) |
 | make gate-reset, make gate-top | the variant S netlist from X in Icarus, and in the top-level testbench in Verilator (outside CI) |
 
 make test runs the use-case figures at full size in variant S: use case 1 at
@@ -109,8 +110,9 @@ top_stream, top_d_hold_m1, top_d_branch_drop).
 make acceptance runs what CI leaves out: the synchronization corner set and
 the echo-delay sweep (dv/tb/top_corner.mk), the variant D acquisition sets,
 the variant D use case 1 runs at -20 ppm and with a weak or noise-only second
-branch, the branch events and reset test on the other branch or variant,
-top_range_neg, top_cross_d_skip, top_cross_d_repeat and top_d_hold_m3. Both
+branch, the branch events and reset test on the other branch or variant, the stress
+runs (random TREADY stalls, commits of every kind, a soft restart and a
+signal cut in one run), top_range_neg, top_cross_d_skip, top_cross_d_repeat and top_d_hold_m3. Both
 targets write their results to the same folder, and a test of the
 known-issues list fails without failing the target. CI runs neither make
 acceptance nor make synth, make pnr or make model.
