@@ -195,16 +195,19 @@ A release needs every unit laid out with no negative slack, the netlist
 through the top-level test and a CI run within its limit on two cores, and
 none of these is done. In short:
 
-- Only jcs_loop is laid out. jcs_acq, jcs_pilot and jcs_eq are above the size
-  that the flow lays out in 24 GiB, and jcs_csr, jcs_fft and jcs_ddc were not
-  started. The netlist has not passed the top-level test.
+- Only jcs_loop is laid out. The layouts of jcs_csr, jcs_fft and jcs_ddc
+  have reached global routing and had not finished, and jcs_acq, now under
+  60,000 cells, was not laid out. jcs_pilot and jcs_eq stay above the size
+  that the flow lays out in 24 GiB after two reductions each, because their
+  CORDICs and combiner take one carrier per cycle on a carrier interface
+  without ready.
+- The netlist has no verdict in the top-level test (make gate-top).
 - CI does not fit 75 minutes on two cores (table above).
 - The clean mode 2 runs (top_pair_m2g1, top_pair_m2g3, top_clean_m2) fall
-  below the model on their first locked symbols since the Farrow-rate slope
-  rule after the integer landing.
+  more than 1 dB below the model on their first locked symbols.
 - In variant D one mode 1 trial of each acquisition set locks after 12
-  symbols, and the CSI of the weak-branch use case 1 runs leaves the model by
-  more than 1 dB RMS.
+  symbols, and forcing the tracking gain set before LOCKED keeps the block
+  from locking (top_stress).
 - The symbols whose pilot store spans a step of the channel are equalized
   with pilots of both channels and come out near 0 dB, unflagged, in design
   and model alike.
