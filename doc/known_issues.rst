@@ -18,7 +18,11 @@ The table lists the tests and figures that miss the requirements.
    * - Test or target
      - Issue and reason
    * - top_d_uc1_low, top_d_uc1_agc
-     - top_d_uc1_agc passed on 497bc8c (20.93 dB against the model's 16.58
+     - Both passed every check on 7caca0b, with the first carrier update
+       of TRACK taking the whole offset: CSI spread 0.75 dB (low) and 0.85 dB
+       (agc), RMS timing error 0.0092 and 0.0098 samples (run-top_d_uc1_low,
+       run-top_d_uc1_agc). They stay on this list until make acceptance
+       passes them on this tree. top_d_uc1_agc passed on 497bc8c (20.93 dB against the model's 16.58
        dB and 21.05 dB for the ideal receiver, 0.0098 samples RMS, CSI
        spread 0.85 dB), before the outlier rule of jcs_eq, and failed the CSI
        comparison on bed74ab (below), so it stays on this list. Use case 1 in variant D with branch 1 20 dB below branch 0, on the same

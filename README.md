@@ -207,7 +207,9 @@ none of these is done. In short:
   more than 1 dB below the model on their first locked symbols.
 - In variant D one mode 1 trial of each acquisition set locks after 12
   symbols, and forcing the tracking gain set before LOCKED keeps the block
-  from locking (top_stress).
+  from locking (top_stress). The weak-branch use case 1 runs of variant D
+  passed their CSI check on 7caca0b but stay listed until make acceptance
+  passes them on this tree.
 - The symbols whose pilot store spans a step of the channel are equalized
   with pilots of both channels and come out near 0 dB, unflagged, in design
   and model alike.
