@@ -278,11 +278,14 @@ FLOW_CORES = 2 on six of the eight cores, side by side.
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     7f810a1    globally routed, detailed routing at 30% of its first pass at the
-                       close (4.8 GiB so far)
+jcs_csr     7f810a1    globally routed, detailed routing running at the close (the first
+                       attempt ended at 50% of its first pass, 5.2 GiB, when the shell that
+                       started it ended, and it was started again from global routing)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
-jcs_ddc     a151b17    globally routed, detailed routing at 50% of its first pass at the
-                       close
+jcs_ddc     a151b17    globally routed, detailed routing running at the close, 40% of
+                       its first pass with 6,378 violations after 36 minutes, 10.8 GiB
+jcs_acq     ce8a44f    globally routed (54,296 cells after synthesis), detailed routing
+                       not started, for lack of memory
 =========== ========== ==================================================================
 
 The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
@@ -371,10 +374,18 @@ write data of a macro, and global routing left no overflow.
 Units not laid out
 ------------------
 
-jcs_acq, jcs_pilot and jcs_eq were not laid out, because detailed routing
-would not fit in the memory of the machine beside the other work on it. Their
-latest unit synthesis in variant S gives 54,329, 78,478 and 93,944 cells
-(section "Cells and area" and known_issues.rst).
+jcs_pilot and jcs_eq were not laid out, because detailed routing would not
+fit in the memory of the machine beside the other work on it. Their unit
+synthesis in variant S with their register-file macros gives 70,629 and
+79,643 cells (section "Cells and area" and known_issues.rst). jcs_acq, at
+54,296 cells, was taken through global routing with FLOW_CORES = 2 (40
+minutes for global routing, peak 1.9 GiB over every step). There ``make
+pnr-sta UNIT=jcs_acq VARIANT=s STAGE=5_1_grt`` gives a setup slack of +4.4
+ps at the slow corner and +925.8 ps at the fast corner, both from the
+cfg.cfg input port through the threshold multiply into the tracker ring, and
+a hold slack of +41.7 ps and -3.5 ps, from a flip-flop to the write data of
+the delay-line macro. The setup path starts with 854 ps of outside delay, so
+a routed run that loses the 4.4 ps margin needs a register on that path.
 
 Memory is set by detailed routing. Every earlier step of the jcs_ddc run
 (38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the
