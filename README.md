@@ -144,10 +144,11 @@ six cores, make coverage were run after it on the same clone.
 On two cores .ci/run therefore takes about 87 minutes without make coverage,
 which it leaves out there, and misses the 75-minute limit. The use-case
 figures at full size take most of make test: the 72 use case 3 trials alone
-take about 50 CPU-minutes. On the final commit of this tree (ea0d25d and
-later documents) .ci/run on six cores passed from start to end in 50.2
-minutes, make test with 154 passed and none failed, make formal, make
-mutants and make coverage.
+take about 50 CPU-minutes. On ea0d25d, an earlier commit of this release,
+.ci/run on six cores passed from start to end in 50.2 minutes. On f88f7f4,
+whose RTL and tests are those of this tree, .ci/run on six cores shared with
+four layouts was still in make test after 85 minutes when this README was
+written, with every test outside the known-issues list passed up to then.
 
 ## Measured results
 
