@@ -153,8 +153,12 @@ written, with every test outside the known-issues list passed up to then.
 ## Measured results
 
 The table gives the figures measured on this tree, each with the make target
-that measured it. "CI run" is the six-core .ci/run on 875586c, whose RTL is
-that of this tree. A figure taken on another commit names it.
+that measured it. "CI run" is the six-core .ci/run on 875586c. Its RTL is
+older than this tree's, which since has the first carrier update of TRACK
+that takes the whole offset (jcs_loop) and the smaller jcs_acq, jcs_pilot and
+jcs_eq, whose outputs match the earlier ones bit for bit in their unit tests.
+"f88f7f4" marks a figure of the .ci/run of this tree. A figure taken on
+another commit names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -165,11 +169,11 @@ that of this tree. A figure taken on another commit names it.
 | Use case 1, variant D, one branch at noise only | as above | branch 1: 21.80 dB, model 21.79, ideal 21.84 (CI run); branch 0: 20.27 dB, model 20.28, ideal 20.33 (d7b8257) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
 | Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
 | Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.72 dB against the perfect receiver's 21.76 dB (CI run) | run-top_uc2_guard |
-| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
+| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%) (CI run and f88f7f4), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
 | Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25% | pass, with the flag rule of doc/stream.rst (CI run) | run-top_uc4 |
 | Guard centering from both branches (DR-18) | every locked window in the ISI-free region of both branches | pass, 25.32 dB against the perfect receiver's 25.49 dB (CI run) | run-top_d_dr18 |
 | Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
-| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 59.30 / 45.88 / 52.87 dB against the model's 51.99 / 60.24 / 43.65 dB, mode 2 missed (CI run) | run-top_clean_m1, _m2, _m3 |
+| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 58.51 / 60.50 / 53.07 dB against the model's 52.79 / 65.38 / 43.65 dB, mode 2 missed (f88f7f4) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
 | Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.92 dB against 23.22 dB (e705e99) | run-top_c_drift_steps |
 | Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 1972f2e), missed | run-top_d_acq, run-top_d_acq_quiet |
