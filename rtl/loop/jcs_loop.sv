@@ -242,12 +242,17 @@ module jcs_loop
   // ---------------------------------------------------------------------------
   gains_t gains_sel;
 
+  // Guard centering in TRACK keeps the acquisition r_k whatever the force,
+  // because the TRACK time-out is sized for the walk of that gain
   always_comb begin
     case (cfg.cfg.gain_force)
       GAIN_FORCE_ACQ:   gains_sel = cfg.cfg.gain_acq;
       GAIN_FORCE_TRACK: gains_sel = cfg.cfg.gain_trk;
       default:          gains_sel = (state_q == ST_LOCKED) ? cfg.cfg.gain_trk : cfg.cfg.gain_acq;
     endcase
+    if (state_q == ST_TRACK) begin
+      gains_sel.r_k = cfg.cfg.gain_acq.r_k;
+    end
   end
 
   // ---------------------------------------------------------------------------
