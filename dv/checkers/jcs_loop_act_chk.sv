@@ -17,7 +17,11 @@ module jcs_loop_act_chk
     input logic signed [ STEP_W-1:0] step,
     input logic                      calc_wait,
     input logic                      err_valid,
-    input logic                      err_pending
+    input logic                      err_pending,
+    input sync_state_e               state,
+    input logic                      calc_start,
+    input logic        [ GAIN_W-1:0] gains_r_k,
+    input logic        [ GAIN_W-1:0] acq_r_k
 );
 
   default clocking cb @(posedge clk);
@@ -72,6 +76,10 @@ module jcs_loop_act_chk
   assert property (boundary |=> !cmd_valid)
   else $error("jcs_loop: window command still valid after its boundary");
 
+  a_track_r_k :
+  assert property (calc_start && (state == ST_TRACK) |=> gains_r_k == $past(acq_r_k))
+  else $error("jcs_loop: guard centering in TRACK without the acquisition r_k");
+
 endmodule
 
 bind jcs_loop jcs_loop_act_chk u_act_chk (
@@ -88,5 +96,9 @@ bind jcs_loop jcs_loop_act_chk u_act_chk (
     .step        (cmd_step_q),
     .calc_wait   (calc_wait_q),
     .err_valid   (err.valid),
-    .err_pending (err_pending_q)
+    .err_pending (err_pending_q),
+    .state       (state_q),
+    .calc_start  (calc_start),
+    .gains_r_k   (gains_q.r_k),
+    .acq_r_k     (cfg.cfg.gain_acq.r_k)
 );

@@ -62,7 +62,10 @@ module jcs_loop_props
     input logic                      calc_wait,
     input logic                      err_valid,
     input logic                      err_pending,
-    input logic                      err_late
+    input logic                      err_late,
+    input logic                      calc_start,
+    input logic        [ GAIN_W-1:0] gains_r_k,
+    input logic        [ GAIN_W-1:0] acq_r_k
 );
 
   // jcs_pilot delivers one error record per window, so at most one between
@@ -100,6 +103,8 @@ module jcs_loop_props
   logic signed [ TERR_W-1:0] past_r;
   logic signed [SHIFT_W-1:0] past_shift;
   logic signed [ STEP_W-1:0] past_step;
+  logic                      past_take_track;
+  logic        [ GAIN_W-1:0] past_acq_r_k;
 
   always_ff @(posedge clk) begin
     past_valid       <= 1'b1;
@@ -113,6 +118,8 @@ module jcs_loop_props
     past_r           <= r;
     past_shift       <= shift;
     past_step        <= step;
+    past_take_track  <= calc_start && (state == ST_TRACK);
+    past_acq_r_k     <= acq_r_k;
   end
 
   always_ff @(posedge clk) begin
@@ -125,6 +132,9 @@ module jcs_loop_props
       // A window command is held until the boundary that applies it
       assert (!past_cmd_hold || (cmd_valid && shift == past_shift && step == past_step));
       assert (!past_at_boundary || !cmd_valid);
+
+      // Guard centering in TRACK takes the acquisition r_k
+      assert (!past_take_track || gains_r_k == past_acq_r_k);
     end
     if (past_valid && rst_n) begin
       assert (state == ST_SEARCH || state == ST_FREQ || state == ST_PHASE || state == ST_TRACK
@@ -156,5 +166,8 @@ bind jcs_loop jcs_loop_props u_props (
     .calc_wait   (calc_wait_q),
     .err_valid   (err.valid),
     .err_pending (err_pending_q),
-    .err_late    (err_late_q)
+    .err_late    (err_late_q),
+    .calc_start  (calc_start),
+    .gains_r_k   (gains_q.r_k),
+    .acq_r_k     (cfg.cfg.gain_acq.r_k)
 );

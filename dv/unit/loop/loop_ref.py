@@ -189,10 +189,15 @@ class LoopRef:
     def gains(self):
         force = self.cfg.gain_force
         if force == FORCE_ACQ:
-            return self.cfg.acq
-        if force == FORCE_TRK:
-            return self.cfg.trk
-        return self.cfg.trk if self.state == LOCKED else self.cfg.acq
+            chosen = self.cfg.acq
+        elif force == FORCE_TRK:
+            chosen = self.cfg.trk
+        else:
+            chosen = self.cfg.trk if self.state == LOCKED else self.cfg.acq
+        # Guard centering in TRACK takes the acquisition r_k whatever the force
+        if self.state == TRACK:
+            chosen = dict(chosen, r_k=self.cfg.acq["r_k"])
+        return chosen
 
     def delay(self):
         return max(self.cfg.delay, 1)
@@ -1495,7 +1500,71 @@ def scenario_waitprof(b, fails):
               "%s: LOCKED only after the first profile (record %s)" % (label, first), fails)
 
 
+def scenario_force(b, fails):
+    """Tracking set forced before LOCKED on channels with a long echo."""
+    r = b.ref
+    b.cfg.gain_force = FORCE_TRK
+    cases = (("mode 1 guard 1/4, echo +221", 0, 221, 448, 576),
+             ("mode 3 guard 1/4, echo +1600", 2, 1600, 968, 1442))
+    for label, mode, echo, lead, trail in cases:
+        b.ref.reset()
+        b.reset()
+        b.config()
+        b.prof = (0, 0, 0)
+        b.acquire(mode, 0, 0, 0, 0.0)
+        b.pulse(lead, trail)
+        b.prof = (1, 0, echo)
+        lock_window = None
+        for _ in range(TRACK_LIMIT_LONG):
+            b.pulse(lead, trail)
+            e = b.symbol_step()
+            if r.state == LOCKED:
+                lock_window = e["symbol"]
+                break
+        target = -echo * 2048
+        check(lock_window is not None and lock_window <= 20,
+              "%s: LOCKED on the record of window %s (TRACK budget 20 from PHASE)" %
+              (label, lock_window), fails)
+        check(abs(r.r - target) <= b.cfg.lock["terr_thr"],
+              "%s: r %.1f samples in %s (target %.1f)" %
+              (label, r.r / 4096, STATE_NAMES[r.state], target / 4096), fails)
+        if lock_window is None:
+            continue
+        # In LOCKED guard centering moves r by the tracking r_k
+        b.prof = (1, 0, echo + 64)
+        b.pulse(lead, trail)
+        b.symbol_step()
+        move = (r.r_next - r.r) / (-32 * 4096 - (r.r - target))
+        check(abs(move - 1 / 16) < 0.002,
+              "%s: first move in LOCKED %.4f of the distance (tracking r_k 1/16)" %
+              (label, move), fails)
+        check(r.state == LOCKED, "%s: lock kept" % label, fails)
+
+    # Acquisition r_k of zero: guard centering stopped in TRACK, LOCKED does not
+    # wait for it, and the tracking r_k moves r once locked
+    b.ref.reset()
+    b.reset()
+    b.cfg.acq["r_k"] = 0
+    b.config()
+    b.prof = (1, 0, 100)
+    b.acquire(2, 1, 0, 0, 0.0)
+    track_r = []
+    while r.state == TRACK and len(track_r) < TRACK_LIMIT:
+        b.symbol_step()
+        track_r.append(r.r_next)
+    check(r.state == LOCKED and not any(track_r[:-1]),
+          "acquisition r_k zero: r held in TRACK, LOCKED after %d records" % len(track_r), fails)
+    for _ in range(80):
+        b.symbol_step()
+    check(abs(r.r + 50 * 4096) < 4096 and r.state == LOCKED,
+          "acquisition r_k zero: r = %.2f samples in LOCKED (target -50)" % (r.r / 4096), fails)
+    b.cfg.acq["r_k"] = DEFAULT_ACQ["r_k"]
+    b.cfg.gain_force = AUTO
+    b.config()
+
+
 SCENARIOS = {
+    "force": scenario_force,
     "waitprof": scenario_waitprof,
     "lag": scenario_lag,
     "ambiguous": scenario_ambiguous,
