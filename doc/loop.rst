@@ -80,8 +80,8 @@ FREQ     wait for the integer offset                err.ioff_ok: ioff * 2^(18-m)
                                                     when err.phase_ok comes in the same record
 PHASE    wait for the pattern phase                 err.phase_ok of a symbol windowed after the      5 windows
                                                     integer correction: sp_phase latched, to TRACK
-TRACK    loops and guard centering with the         all three lock detectors asserted, a clean       16 windows,
-         acquisition gain set (unless forced)       profile used by guard centering and guard        32 while
+TRACK    loops with the acquisition gain set        all three lock detectors asserted, a clean       16 windows,
+         (unless forced), guard centering           profile used by guard centering and guard        32 while
                                                     centering settled, to LOCKED                     carrier and
                                                                                                      pattern are
                                                                                                      locked
@@ -249,7 +249,8 @@ With an echo, guard centering walks r after the first clean profile. Each
 profile moves r by r_k of its distance to the target, at most N/64 samples,
 and guard centering is settled once that distance is within terr_thr. The
 longest walk is Ng/2 at guard 1/4 (1024 samples in mode 3). With the
-acquisition r_k of 0.5 it takes 6 records at the N/64 limit and 7 halvings
+acquisition r_k of 0.5, which TRACK uses under every gain_force (`Gain sets
+and formats`_), it takes 6 records at the N/64 limit and 7 halvings
 down to 2 samples, so 13 records after the first clean profile of the whole
 store, which a long echo needs at guards 1/8 and 1/4. The timing detector
 judges the predicted error, which contains every move already commanded, so
@@ -402,9 +403,10 @@ entry to TRACK had
 
 and TRACK passes to LOCKED only after guard centering has used a clean profile
 since the entry to TRACK and while it is settled, so a locked window starts
-inside the ISI-free region. Entry to TRACK clears both conditions. When r_k of
-the gain set in use is zero, firmware has stopped guard centering, and LOCKED
-does not wait for it (loop_states, top_static_m3g8). The rule
+inside the ISI-free region. Entry to TRACK clears both conditions. An r_k of
+zero stops guard centering. When the acquisition r_k is zero, TRACK therefore
+passes to LOCKED without waiting for guard centering (loop_states, loop_force,
+top_static_m3g8). The rule
 holds at every guard, because neither the pulse extents of the guard
 correlation nor the timing error show an echo that the half-guard window
 still clears.
@@ -606,7 +608,10 @@ Gain sets and formats
 Every gain is unsigned Q2.14 (16384 is 1.0). The gain set is selected when an
 error is taken. cfg.gain_force = 0 selects the tracking set in LOCKED and the
 acquisition set otherwise, 1 forces the acquisition set, 2 the tracking set, and 3 acts as 0.
-Every controller is in velocity form and keeps its state (ctl.nco_corr,
+Guard centering in TRACK takes r_k from the acquisition set whatever
+gain_force selects, because the TRACK time-out is sized for the walk of
+`TRACK budget`_ at that gain. The tracking r_k is therefore used in LOCKED
+only. Every controller is in velocity form and keeps its state (ctl.nco_corr,
 ctl.rate, ctl.r, the slope history and f_prev) across a switch, so no actuator
 steps when the set changes.
 
@@ -760,6 +765,11 @@ step       40-sample window step in mode 3 guard 1/8, 20 ppm,         within 1 s
 clip       step of 153.6 samples at mode 2 guard 1/32 and 76.8 at     one clipped shift of -Ng, no overshoot, within 1
            mode 1, t_kp 0.5 and 1.0, and -153.6                       sample in 3 symbols (t_kp 1.0) and 9 (t_kp 0.5)
 gain       five gain-set switches while locked at -15 ppm             no actuator change at a switch, lock kept
+force      tracking set forced before confirmation, guard 1/4, echo   LOCKED on the record of window 12 (mode 1) and 17
+           at +221 samples in mode 1 and +1600 in mode 3, then a      (mode 3), r -109.0 and -798.8 samples (targets
+           move of the echo in LOCKED, and an acquisition r_k of      -110.5, -800), first move in LOCKED 0.0625 of the
+           zero with an echo at +100 in mode 3 guard 1/8              distance, with r_k zero LOCKED after 2 records
+                                                                      with r held, then r -49.7 (target -50)
 lock       thresholds, hysteresis band, counts, invalid symbols       lock after 2, held between the thresholds, lost
                                                                       after 8
 carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual

@@ -152,7 +152,8 @@ CTRL           0       RW    0       enable                block enabled
 CTRL           5:4     RW    0b11    branch_en             branch b in use when bit b is set,
                                                            bit 1 has no effect in variant S
 CTRL           9:8     RW    0       gain_force            0 automatic, 1 acquisition set,
-                                                           2 tracking set, 3 acts as 0
+                                                           2 tracking set, 3 acts as 0,
+                                                           TRACK keeps gain_acq.r_k
 CMD            0       W1P   0       (land)                commit request
 CMD            1       W1P   0       (restart)             soft restart, one pulse on
                                                            cfg.restart

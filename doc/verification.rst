@@ -404,9 +404,9 @@ in the controller (records come a symbol apart). It shows that the Farrow
 rate, the guard-centering offset and the NCO correction change only in the
 cycle after a boundary, a return to SEARCH or, for the NCO, a confirmation,
 that a window command is held unchanged until the boundary that applies it and
-is cleared there, and that commands exist only in TRACK and LOCKED. The
-checker is jcs_loop_act_chk, which also asserts the two assumptions on the
-error records.
+is cleared there, that commands exist only in TRACK and LOCKED, and that the
+gains taken for an error in TRACK carry the acquisition r_k. The checker is
+jcs_loop_act_chk, which also asserts the two assumptions on the error records.
 
 Pilot unit carrier order
 ------------------------
