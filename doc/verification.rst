@@ -509,9 +509,7 @@ top_stress      make acceptance, variant D: TREADY high 60 % of the cycles and
                 apart, each landing within four symbol periods, a soft restart
                 at transmitted symbol 16 and a signal cut of one to six symbols
                 from symbol 34. The events sit on the ADC timeline rather than
-                on LOCKED, because a forced gain set can hold LOCKED off
-                (known_issues.rst), and the time from each to LOCKED is
-                printed
+                on LOCKED, and the time from each to LOCKED is printed
 top_stress_auto as top_stress, with the gain-set force at most the
                 acquisition set
 =============== ================================================================
