@@ -117,17 +117,6 @@ The table lists the tests and figures that miss the requirements.
        the noise-only branch adds about 0.55 of the signal branch's score to
        every candidate (a diagnostic build of this tree traced on m1g3 only),
        and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
-   * - top_stress
-     - Stress run of variant D (make acceptance, run-top_stress on
-       3518d7b). Its random commits forced the tracking gain set in TRACK at
-       cycle 899,500 and released it only at cycle 6,429,244. In between,
-       TRACK twice ran to its 32-window time-out and the block never reached
-       LOCKED in the 64 symbols of the file, so no packet left and the run
-       fails its minimum of one packet. The counters are not read because the
-       run stops at that check. Guard centering then walks with the tracking
-       r_k of 1/16, while the TRACK budget of loop.rst assumes the
-       acquisition r_k of 0.5 (section "Weaknesses"). top_stress_auto, which
-       forces at most the acquisition set, gives the stress figure.
 
 Features not yet built or not tested
 ====================================
@@ -528,16 +517,14 @@ Weaknesses
 - The jump event of the corner tests moves the ADC file pointer, so the
   truth no longer matches the strobe count, and those tests leave out the
   ISI-free invariant.
-- A gain set forced by CTRL before LOCKED changes the guard-centering gain
-  of TRACK, while the TRACK budget of loop.rst assumes the acquisition r_k.
-  With the tracking set forced from the first sample, ctl_s (two paths,
-  variant S) locked after 33.8 symbols against 14.9 without the force (the
-  first lock of top_cov_flush on the same file), and ctl_d (variant D, a
-  second path at 35 samples on branch 1) never reached LOCKED in its 64
-  symbols, its first TRACK ending in the time-out at 37.1 symbols. These
-  were probe runs on the RTL of 3336d1c with +changes forcing the tracking
-  set at the first ADC sample, not tests of the lists. top_stress fails for
-  the same reason.
+- An acquisition r_k of zero stops guard centering in TRACK, so LOCKED comes
+  without it, and a nonzero r_k in LOCKED (the tracking r_k at reset) then
+  moves the window while symbols are put out. With an echo far inside the
+  guard the first locked windows start outside the ISI-free region. The loop
+  unit reference with a -6 dB echo at +452 samples in mode 1 guard 1/4 locks
+  on window 4 and puts 34 locked windows outside it, with gain_force 0 and 2
+  alike (a run of the reference outside the make targets). Firmware that
+  stops guard centering must set both r_k to zero.
 - Verilator 5.052 never counts a return statement inside a branch of a
   function, so make coverage counts every table lookup and saturation return
   as missed. Whether those returns are reached is not measured.
