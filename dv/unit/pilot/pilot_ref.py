@@ -10,6 +10,7 @@ discrete. The carrier streams for the testbench are written here as well.
 """
 import math
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -422,34 +423,39 @@ def phase_ref(branches, pilots, mode, count, detail=False, offset=0):
 # -----------------------------------------------------------------------------
 # Path scanner, bit-exact
 # -----------------------------------------------------------------------------
-def scan_ref(pi, pq, threshold, mode, shift):
-    """First and last significant path in samples from the strongest bin."""
+def profile_power(pi, pq):
+    """Stored power of every profile point."""
     a = np.asarray(pi, dtype=np.int64) >> 2
     b = np.asarray(pq, dtype=np.int64) >> 2
-    power = (a * a + b * b) >> 15
-    peak_index = int(np.argmax(power))
+    return (a * a + b * b) >> 15
+
+
+def reference_offset(power, peak_index, half=1024):
+    """Reference point in points from the strongest one: the centroid of the
+    sweep with the weights max(0, 2 p - p_max), rounded half away from zero."""
     peak = int(power[peak_index])
-    order = [(peak_index + 1024 + j) % 2048 for j in range(2048)]
-    significant = [j for j, addr in enumerate(order) if 256 * int(power[addr]) >= peak * threshold]
-    result = []
-    for j in (significant[0], significant[-1]):
-        bins = j - 1024
-        q2 = (abs(bins) << (mode + 1)) // shift
-        value = (q2 + 1) >> 1
-        result.append(-value if bins < 0 else value)
-    return peak_index, result[0], result[1]
+    moment = 0
+    total = 0
+    for j in range(-half, half):
+        weight = max(0, 2 * int(power[(peak_index + j) % 2048]) - peak)
+        moment += weight * j
+        total += weight
+    if total == 0:
+        return 0
+    centre = Fraction(moment, total)
+    size = math.floor(abs(centre) + Fraction(1, 2))
+    return -size if centre < 0 else size
 
 
 def scan_bins(pi, pq, threshold, half=1024):
-    """Strongest bin and the first and last significant bins from it."""
-    a = np.asarray(pi, dtype=np.int64) >> 2
-    b = np.asarray(pq, dtype=np.int64) >> 2
-    power = (a * a + b * b) >> 15
+    """Reference point and the first and last significant points from it."""
+    power = profile_power(pi, pq)
     peak_index = int(np.argmax(power))
     peak = int(power[peak_index])
     offsets = [j for j in range(-half, half)
                if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
-    return peak_index, offsets[0], offsets[-1]
+    centre = reference_offset(power, peak_index, half)
+    return (peak_index + centre) % 2048, offsets[0] - centre, offsets[-1] - centre
 
 
 def bins_to_samples(bins, mode, shift):
@@ -457,8 +463,15 @@ def bins_to_samples(bins, mode, shift):
     return -value if bins < 0 else value
 
 
+def scan_ref(pi, pq, threshold, mode, shift):
+    """Reference point and the first and last significant paths in samples
+    from it, over the whole profile."""
+    point, first, last = scan_bins(pi, pq, threshold)
+    return point, bins_to_samples(first, mode, shift), bins_to_samples(last, mode, shift)
+
+
 class UnionRef:
-    """Path extents of a pair of branches (pilot.rst, section "Delay-profile scanner")."""
+    """Path extents of a pair of branches (pilot.rst, section "Paths of two branches")."""
 
     def __init__(self, mode, shift, period=4):
         self.mode, self.shift, self.period = mode, shift, period
@@ -471,11 +484,11 @@ class UnionRef:
 
     def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span):
         """Returns (reported, first, last) in samples."""
-        peak, first, last = scan_bins(pi, pq, threshold, self.half(span))
+        point, first, last = scan_bins(pi, pq, threshold, self.half(span))
         length = self.period if span == 0 or span >= self.period else span
         clean = self.landing is None or (symbol - self.landing) % 65536 >= length
         other = self.kept.get(1 - branch)
-        self.kept[branch] = dict(peak=peak, first=first, last=last, symbol=symbol, acc=acc,
+        self.kept[branch] = dict(point=point, first=first, last=last, symbol=symbol, acc=acc,
                                  clean=clean)
         if not pair:
             return True, bins_to_samples(first, self.mode, self.shift), \
@@ -486,7 +499,7 @@ class UnionRef:
         move = -math.floor(change * self.shift / 2 ** (self.mode + 12) + 0.5)
         if abs(move) >= 1024:
             return False, 0, 0
-        distance = (other["peak"] + move - peak + 1024) % 2048 - 1024
+        distance = (other["point"] + move - point + 1024) % 2048 - 1024
         if abs(distance) > self.half(span):
             return False, 0, 0
         union_first = min(first, distance + other["first"])

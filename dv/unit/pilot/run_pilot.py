@@ -625,6 +625,20 @@ def profile_points(rng, paths):
     return np.round(pi).astype(int), np.round(pq).astype(int)
 
 
+def lobe_points(rng, paths, carriers=469, noise=30):
+    """Profile of paths at fractional points, each a lobe of a grid of
+    `carriers` carriers, with a random phase per path."""
+    offsets = np.arange(carriers) - (carriers - 1) / 2
+    points = np.arange(2048)
+    total = np.zeros(2048, dtype=complex)
+    for position, amplitude in paths:
+        kernel = np.exp(2j * np.pi * np.outer(points - position, offsets) / 2048).sum(axis=1)
+        total += amplitude * 100000 * kernel / carriers * np.exp(1j * rng.uniform(0, 2 * np.pi))
+    pi = total.real + rng.normal(0, noise, 2048)
+    pq = total.imag + rng.normal(0, noise, 2048)
+    return np.round(pi).astype(int), np.round(pq).astype(int)
+
+
 def test_profile(args):
     pilots = ref.PilotSet()
     rng = np.random.default_rng(17)
@@ -686,6 +700,31 @@ def test_profile(args):
     cases.append((40, "second profile 600 cycles into the sweep of the first"))
     expected.append(ref.scan_ref(pi, pq, 40, mode, pilots.shift))
 
+    # Paths as lobes at fractional points, 3 points per sample: a single path
+    # between two points, two paths of equal power 13 samples apart, and two
+    # paths 60 samples apart and 1, 2.5 and 4 dB apart, one across the wrap
+    lobe_cases = [
+        (16, "single path between two points", [(300.5, 1.0)]),
+        (16, "equal paths 13 samples apart", [(300.0, 1.0), (339.0, 1.0)]),
+        (16, "paths 1 dB apart, 60 samples", [(1950.0, 10 ** (-1 / 20)), (82.0, 1.0)]),
+        (16, "paths 2.5 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-2.5 / 20))]),
+        (16, "paths 4 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-4 / 20))]),
+    ]
+    for number, (threshold, name, paths) in enumerate(lobe_cases):
+        stim = ref.Stimulus(os.path.join(args.work, f"profile_lobe{number}.stim"), pilots,
+                            threshold=threshold)
+        pi, pq = lobe_points(rng, paths)
+        for s in range(3):
+            x = ref.transmit(pilots, mode, symbol + s, 0, rng)
+            y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
+            stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
+            if s == 0:
+                stim.profile(pi, pq)
+        stim.close()
+        files.append(f"profile_lobe{number}")
+        cases.append((threshold, name))
+        expected.append(ref.scan_ref(pi, pq, threshold, mode, pilots.shift))
+
     check = Check("delay-profile scanner")
     for number, name in enumerate(files):
         plusargs = ("+pilot_profile_overlap",) if name == "profile_overlap" else ()
@@ -695,7 +734,7 @@ def test_profile(args):
         if len(err) != 3:
             continue
         e = [ref.err_dict(row) for row in err]
-        print(f"case {number} ({name}): threshold {cases[number][0]:3d} strongest bin {peak:4d}: "
+        print(f"case {number} ({name}): threshold {cases[number][0]:3d} reference point {peak:4d}: "
               f"first {e[1]['prof_first']:+5d} last {e[1]['prof_last']:+5d} "
               f"(reference {first:+5d} {last:+5d}) prof_ok {[x['prof_ok'] for x in e]}")
         check.expect(e[0]["prof_ok"] == 0 and e[1]["prof_ok"] == 1 and e[2]["prof_ok"] == 0,
@@ -725,40 +764,69 @@ def test_profile(args):
     if len(e) == 6:
         for number, s in ((1, 0), (4, 3)):
             peak, first, last = ref.scan_ref(*profiles[s], 40, mode, pilots.shift)
-            print(f"restart case, record {number}: strongest bin {peak:4d}: "
+            print(f"restart case, record {number}: reference point {peak:4d}: "
                   f"first {e[number]['prof_first']:+5d} last {e[number]['prof_last']:+5d} "
                   f"(reference {first:+5d} {last:+5d})")
             check.expect(e[number]["prof_first"] == first and e[number]["prof_last"] == last,
                          f"restart case, record {number}: extents")
+    profile_sequence(args, pilots, rng, check)
     return check.finish()
 
 
-def test_profile_pair(args):
-    """Union of the path extents of two branches whose grids alternate."""
+def profile_sequence(args, pilots, rng, check):
+    """Two paths of equal power 13 samples apart in consecutive profiles, the
+    stronger one alternating between them. The reference stays between the
+    paths, so the centre of the extents (the target of guard centering) moves
+    by less than a sample, where the path distance would be a jump."""
+    mode, threshold, first_symbol, count = 0, 16, 900, 8
+    stim = ref.Stimulus(os.path.join(args.work, "profile_sequence.stim"), pilots,
+                        threshold=threshold)
+    expected = []
+    for s in range(count + 1):
+        x = ref.transmit(pilots, mode, first_symbol + s, 0, rng)
+        y = ref.receive(x, mode, -ref.guard_len(mode, 2) / 2, snr_db=30, rng=rng)
+        stim.symbol([(0, *ref.quantize(y))], first_symbol + s, mode, 2)
+        if s < count:
+            early, late = (1.0, 0.98) if s % 2 == 0 else (0.98, 1.0)
+            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)])
+            stim.profile(pi, pq)
+            power = ref.profile_power(pi, pq)
+            expected.append((int(np.argmax(power)), *ref.scan_ref(pi, pq, threshold, mode,
+                                                                  pilots.shift)))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "profile_sequence", args.seed)
+    e = [ref.err_dict(row) for row in err]
+    check.expect(len(e) == count + 1, f"sequence case: {len(e)} records")
+    if len(e) != count + 1:
+        return
+    strongest = set()
+    centres = []
+    for n in range(count):
+        got = e[n + 1]
+        peak, point, first, last = expected[n]
+        strongest.add(peak)
+        centres.append(got["prof_first"] + got["prof_last"])
+        print(f"sequence record {n + 1}: strongest point {peak:4d} reference point {point:4d}: "
+              f"first {got['prof_first']:+4d} last {got['prof_last']:+4d} "
+              f"(reference {first:+4d} {last:+4d})")
+        check.expect(got["prof_ok"] == 1 and got["prof_first"] == first
+                     and got["prof_last"] == last, f"sequence record {n + 1}: extents")
+    check.expect(len(strongest) == 2, f"sequence case: strongest points {sorted(strongest)}")
+    check.expect(all(abs(c) <= 1 for c in centres),
+                 f"sequence case: first + last {centres}, more than one sample off centre")
+
+
+def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
+    """Symbols of two branches in mode 1 guard 1/32 with the grid branch as
+    planned, the window moving 2 samples per symbol against the signal.
+    channel(b) gives the carriers' paths of branch b, and profile_paths(grid,
+    main) the profile paths of the grid branch with its first path at point
+    main. Returns the records and the reference's reports, or None."""
     pilots = ref.PilotSet()
-    rng = np.random.default_rng(29)
-    mode, guard, threshold = 0, 3, 26
+    mode, guard = 0, 3
     first_symbol = 700
     ng = ref.guard_len(mode, guard)
-    # Branch 0 with a -25 dB echo at 57.6 samples, branch 1 with the same echo
-    # at -3 dB, so only branch 1 shows it. The window moves 2 samples per
-    # symbol against the signal, so the profiles move 6 bins per symbol.
-    echo_bins = round(57.6 * pilots.shift / 2 ** mode)
-    amplitudes = {0: 10 ** (-25 / 20), 1: 10 ** (-3 / 20)}
-    # (state, carrier offset, grid branch, span, branch 1 noise only)
-    plan = [(ref.ST_FREQ, 5, 0, 1, False),
-            (ref.ST_TRACK, 0, 0, 1, False),   # landing window, alone
-            (ref.ST_TRACK, 0, 1, 1, False),   # other branch is the landing window
-            (ref.ST_TRACK, 0, 0, 1, False),   # union of two clean passes
-            (ref.ST_TRACK, 0, 1, 0, False),   # whole store holding the landing window
-            (ref.ST_TRACK, 0, 0, 0, False),   # other branch's store not clean
-            (ref.ST_TRACK, 0, 1, 0, False),
-            (ref.ST_LOCKED, 0, 0, 0, False),
-            (ref.ST_LOCKED, 0, 1, 0, True),   # branch 1 at noise only
-            (ref.ST_LOCKED, 0, 0, 0, False),  # not a pair symbol, reported alone
-            (ref.ST_LOCKED, 0, 0, 0, False)]
-    stim = ref.Stimulus(os.path.join(args.work, "profile_pair.stim"), pilots,
-                        threshold=threshold)
+    stim = ref.Stimulus(os.path.join(args.work, f"{name}.stim"), pilots, threshold=threshold)
     profiles = []
     for n, (state, offset, grid, span, quiet) in enumerate(plan):
         symbol = first_symbol + n
@@ -766,9 +834,8 @@ def test_profile_pair(args):
         x = ref.transmit(pilots, mode, symbol, 0, rng)
         parts = []
         for b in range(2):
-            paths = ((0.0, 1.0), (57.6, amplitudes[b]))
-            y = ref.receive(x, mode, -ng / 2 + moved, paths=paths, offset=offset, snr_db=30,
-                            rng=rng)
+            y = ref.receive(x, mode, -ng / 2 + moved, paths=channel(b), offset=offset,
+                            snr_db=30, rng=rng)
             if b == 1 and quiet:
                 y = rng.normal(0, 1, len(y)) + 1j * rng.normal(0, 1, len(y))
             parts.append(ref.quantize(y))
@@ -778,24 +845,15 @@ def test_profile_pair(args):
         if state == ref.ST_FREQ:
             profiles.append(None)
             continue
-        main_bin = (40 - round(moved * pilots.shift / 2 ** mode)) % 2048
-        profile_paths = [(main_bin, 1.0)]
-        if amplitudes[grid] ** 2 * 256 >= threshold:
-            profile_paths.append(((main_bin + echo_bins) % 2048, amplitudes[grid]))
-        pi, pq = profile_points(rng, profile_paths)
+        main_bin = 40 - moved * pilots.shift / 2 ** mode
+        pi, pq = profile_paths(grid, main_bin)
         stim.profile(pi, pq)
         profiles.append((pi, pq, grid, symbol, acc, span))
     stim.close()
-    _, err, _ = simulate(args.binary, args.work, "profile_pair", args.seed)
-    check = Check("path extents of two branches")
-    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    _, err, _ = simulate(args.binary, args.work, name, args.seed)
     if len(err) != len(plan):
-        return check.finish()
+        return None
     e = [ref.err_dict(row) for row in err]
-    check.expect(e[0]["ioff"] == 5 and e[0]["ioff_ok"] == 1, f"FREQ record {e[0]}")
-    for n, (state, _, _, _, quiet) in enumerate(plan):
-        if state != ref.ST_FREQ:
-            check.expect(e[n]["coherent"] == (1 if quiet else 3), f"record {n}: coherent flags")
 
     # A symbol is a pair symbol when the record before it, in TRACK or LOCKED,
     # found both branches coherent
@@ -805,12 +863,16 @@ def test_profile_pair(args):
         if profile is None:
             expected.append(None)
             continue
-        previous = plan[n - 1][0]
+        previous = plan[n - 1][0] if n > 0 else ref.ST_SEARCH
         if previous == ref.ST_FREQ and e[n - 1]["ioff_ok"] and e[n - 1]["ioff"] != 0:
             union.landing = profile[3]
         pair = previous in (ref.ST_TRACK, ref.ST_LOCKED) and e[n - 1]["coherent"] == 3
         pi, pq, grid, symbol, acc, span = profile
         expected.append(union.profile(pi, pq, threshold, grid, pair, symbol, acc, span))
+    return e, expected
+
+
+def check_pair_reports(check, plan, e, expected):
     for n in range(1, len(plan)):
         want = expected[n - 1]
         got = e[n]
@@ -826,10 +888,84 @@ def test_profile_pair(args):
         if want[0]:
             check.expect(got["prof_first"] == want[1] and got["prof_last"] == want[2],
                          f"record {n}: extents")
+
+
+def test_profile_pair(args):
+    """Union of the path extents of two branches whose grids alternate."""
+    rng = np.random.default_rng(29)
+    threshold = 26
+    shift = ref.PilotSet().shift
+    # Branch 0 with a -25 dB echo at 57.6 samples, branch 1 with the same echo
+    # at -3 dB, so only branch 1 shows it. The window moves 2 samples per
+    # symbol against the signal, so the profiles move 6 points per symbol.
+    echo_bins = round(57.6 * shift)
+    amplitudes = {0: 10 ** (-25 / 20), 1: 10 ** (-3 / 20)}
+    # (state, carrier offset, grid branch, span, branch 1 noise only)
+    plan = [(ref.ST_FREQ, 5, 0, 1, False),
+            (ref.ST_TRACK, 0, 0, 1, False),   # landing window, alone
+            (ref.ST_TRACK, 0, 1, 1, False),   # other branch is the landing window
+            (ref.ST_TRACK, 0, 0, 1, False),   # union of two clean passes
+            (ref.ST_TRACK, 0, 1, 0, False),   # whole store holding the landing window
+            (ref.ST_TRACK, 0, 0, 0, False),   # other branch's store not clean
+            (ref.ST_TRACK, 0, 1, 0, False),
+            (ref.ST_LOCKED, 0, 0, 0, False),
+            (ref.ST_LOCKED, 0, 1, 0, True),   # branch 1 at noise only
+            (ref.ST_LOCKED, 0, 0, 0, False),  # not a pair symbol, reported alone
+            (ref.ST_LOCKED, 0, 0, 0, False)]
+
+    def echo_profile(grid, main):
+        main_bin = round(main) % 2048
+        paths = [(main_bin, 1.0)]
+        if amplitudes[grid] ** 2 * 256 >= threshold:
+            paths.append(((main_bin + echo_bins) % 2048, amplitudes[grid]))
+        return profile_points(rng, paths)
+
+    run = pair_run(args, "profile_pair", rng, plan,
+                   lambda b: ((0.0, 1.0), (57.6, amplitudes[b])), echo_profile, threshold)
+    check = Check("path extents of two branches")
+    check.expect(run is not None, "records missing in the echo case")
+    if run is None:
+        return check.finish()
+    e, expected = run
+    check.expect(e[0]["ioff"] == 5 and e[0]["ioff_ok"] == 1, f"FREQ record {e[0]}")
+    for n, (state, _, _, _, quiet) in enumerate(plan):
+        if state != ref.ST_FREQ:
+            check.expect(e[n]["coherent"] == (1 if quiet else 3), f"record {n}: coherent flags")
+    check_pair_reports(check, plan, e, expected)
     # The union must show the echo of branch 1 wherever it is reported in a pair
     last_samples = [w[2] for w in expected[2:8] if w is not None and w[0]]
     check.expect(len(last_samples) >= 3 and all(v == 58 for v in last_samples),
                  f"echo at 57.6 samples in the pair reports {last_samples}")
+
+    # Two paths 13 samples apart, the first 0.2 dB stronger on branch 0 and
+    # the second 0.2 dB stronger on branch 1, so the strongest paths of the
+    # branches differ by the path distance while their reference points lie
+    # close together between the paths
+    equal_plan = [(ref.ST_TRACK, 0, 0, 0, False),
+                  (ref.ST_TRACK, 0, 1, 0, False),
+                  (ref.ST_TRACK, 0, 0, 0, False),
+                  (ref.ST_LOCKED, 0, 1, 0, False),
+                  (ref.ST_LOCKED, 0, 0, 0, False),
+                  (ref.ST_LOCKED, 0, 1, 0, False),
+                  (ref.ST_LOCKED, 0, 0, 0, False)]
+    levels = {0: (1.0, 0.98), 1: (0.98, 1.0)}
+
+    def equal_profile(grid, main):
+        early, late = levels[grid]
+        return lobe_points(rng, [(main % 2048, early), ((main + 39) % 2048, late)])
+
+    print("two paths of nearly equal power, strongest path alternating with the branch")
+    run = pair_run(args, "profile_pair_equal", rng, equal_plan,
+                   lambda b: ((0.0, 1.0), (13.0, 0.9)), equal_profile, threshold)
+    check.expect(run is not None, "records missing in the case of equal paths")
+    if run is None:
+        return check.finish()
+    e, expected = run
+    check_pair_reports(check, equal_plan, e, expected)
+    pairs = [(g["prof_first"], g["prof_last"]) for g, w in zip(e[1:], expected)
+             if w is not None and w[0] and g["prof_ok"]]
+    check.expect(len(pairs) >= 4 and all(abs(f + l) <= 1 for f, l in pairs),
+                 f"equal paths: extents {pairs}, centre more than one sample from the reference")
     return check.finish()
 
 
