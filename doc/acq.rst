@@ -325,9 +325,12 @@ triangle of half-width Ng whose apex is sharp at the position of each path,
 while its noise changes by one product term per sample. The apex therefore
 moves by a few samples at 5 dB SNR, whereas the crossings of the threshold
 at half height move by tens of samples in the long guards. With multipath the
-highest apex is that of the strongest path, which is the reference of the
-timing loop's set-point. The pulse center still drives the streak, because it
-stays put when two paths of nearly equal power take turns at the top.
+highest apex is that of the strongest path. The timing loop's set-point
+refers to the reference path of the delay profile (pilot.rst, section
+"Delay-profile scanner"), which is the strongest path unless another path lies
+within 3 dB of it, and lies between such paths otherwise. The pulse center
+still drives the streak, because it stays put when two paths of nearly equal
+power take turns at the top.
 
 A carrier offset of epsilon carrier spacings turns gamma by 2 pi epsilon, so
 the fractional offset as an NCO word (one carrier spacing = 2^(18 - mode) LSB)

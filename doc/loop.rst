@@ -266,7 +266,9 @@ Timing controller
 =================
 
 All timing quantities are Fs samples with 12 fractional bits (Q.12). The
-window start is measured from the half-guard point of the strongest path. The
+window start is measured from the half-guard point of the reference path, the
+reference point of the delay profile (pilot.rst, section "Delay-profile
+scanner"). The
 set-point lies r samples before that point, which is the reading of
 theta_r = 2 pi (Ng/2 + r) spacing / N, and err.terr is the window start minus
 the set-point. ctl.r positive therefore moves the window earlier.
@@ -377,7 +379,7 @@ Guard centering
 In TRACK and LOCKED, a symbol with err.prof_ok moves r toward the center of the
 ISI-free region, which runs from the guard start of the last path to the useful
 start of the first path. With prof_first and prof_last in samples from the
-strongest path,
+reference path,
 
 .. math::
 
@@ -463,23 +465,23 @@ value set at the boundary before the one that ended the record's window.
 
 With one symbol the rules of `Ambiguous paths at guard 1/4`_ change. At guard 1/32
 (Ng = N/32) no path inside the sweep of +/-N/24 is ambiguous. At guard 1/16 a
-path further than N/48 from the strongest one (42, 85 and 170 samples) can
+path further than N/48 from the reference path (42, 85 and 170 samples) can
 lie N/12 (171, 341 and 683 samples) to the other side, and the pulse side
 resolves it. At guards 1/8 and 1/4 the guard spans more than one period, so
 only a single path can be read: any path further than N/1024 (2, 4 and 8
-samples, the lobe of the strongest path) makes the record unusable whatever
-the pulse shows. Every one-symbol profile with an ambiguous path also returns
-the span to 0 from the next boundary, so the walk of `TRACK budget`_ starts
-from the first clean profile of the whole store, as it did before one-symbol
-profiles were used. An echo within N/1024 of a multiple of N/12 from the
-strongest path hides under it at guards 1/8 and 1/4, and LOCKED can then come
-with the window at half guard (known_issues.rst).
+samples, the lobe of a single path) from the reference path makes the record
+unusable whatever the pulse shows. Every one-symbol profile with an ambiguous
+path also returns the span to 0 from the next boundary, so the walk of
+`TRACK budget`_ starts from the first clean profile of the whole store, as it
+did before one-symbol profiles were used. An echo within N/1024 of a multiple
+of N/12 from the strongest path hides under it at guards 1/8 and 1/4, and
+LOCKED can then come with the window at half guard (known_issues.rst).
 
 Ambiguous paths at guard 1/4
 ----------------------------
 
 The profile comes from every third carrier and repeats every N/3 samples. At
-guard 1/4 a path reported at a distance d from the strongest path with
+guard 1/4 a path reported at a distance d from the reference path with
 abs(d) > N/12 (170, 341 and 682 samples in modes 1 to 3) can also lie at
 d - sign(d) N/3 (N/3 rounded to 683, 1365 and 2731), and both positions are
 inside the guard (DR-15). At the other guards the second position is outside

@@ -65,7 +65,7 @@ jcs_pilot_search     exponent alignment, integer offset search, pattern energies
 jcs_pilot_div        serial restoring divider, one quotient bit per cycle
 jcs_pilot_finish     per-symbol divisions and the error record
 jcs_pilot_drift      window drift W(n) from consecutive timing errors
-jcs_pilot_scan       delay-profile store, strongest bin, sweep, conversion to samples
+jcs_pilot_scan       delay-profile store, sweep, reference point, conversion to samples
 jcs_pilot_delay      fixed delay line
 ==================== =================================================================
 
@@ -483,33 +483,62 @@ Every profile point t = prof.index is stored as the power
 
 (18 bits) in a 2048-word store, and the strongest point t_max (the first on a
 tie) is tracked as the points arrive. After prof.last, one sweep reads the
-store in delay order around the strongest point, j = 0 .. 2047 at point
-(t_max + 1024 + j) mod 2048. A point is significant when
+store in delay order around the strongest point, at point (t_max + 1024 + j)
+mod 2048 for j = 1024 - h .. 1023 + h. The half span h is floor(1024 k / P),
+with k = ctl.profile_symbols and P latched at the first point, where 0 and
+values at or above P count as P, so a whole-store profile is swept over j = 0
+.. 2047. Paths more than h points away from the strongest one are folded back.
+
+The reference point of the profile lies c points from the strongest one. Every
+swept point gets the weight
+
+.. math::
+
+   w(j) = \max\bigl(0,\ 2\,p(t_j) - p(t_{max})\bigr)
+
+so only points within 3 dB of the strongest one count, and a weight falls
+continuously to zero at 3 dB. The reference is the weighted centroid of the
+sweep,
+
+.. math::
+
+   c = \mathrm{round}\left(\frac{\sum_j w(j)\,(j - 1024)}{\sum_j w(j)}\right)
+
+rounded half away from zero. A single path gives the centre of its own lobe,
+two paths of equal power give their midpoint, and the reference moves
+continuously as their powers change, so it never jumps from one path to the
+other. A profile of zeros has no weight and c = 0. The two sums (29 and 40
+bits) are formed during the sweep, and c takes one division on a second
+serial divider after it.
+
+A point is significant when
 
 .. math::
 
    256\, p(t) \ge \mathrm{gc\_threshold} \cdot p(t_{max})
 
 with cfg.cfg.gc_threshold read live. The strongest point is always
-significant. The first and last significant points, at j_f and j_l, are
-converted to Fs samples from the strongest path, with 2^m / shift samples per
-point:
+significant. With gc_threshold at or below 128 every weighted point is
+significant, so the reference point lies between the first and last
+significant points. Above 128 both can lie on one side of it. The first and
+last significant points, at j_f and j_l, are converted to Fs samples from the
+reference point, with 2^m / shift samples per point:
 
 .. math::
 
-   \mathrm{prof\_first} = \pm\,\mathrm{round}\left(\frac{|j_f - 1024| \cdot 2^m}{s}\right), \qquad
-   \mathrm{prof\_last} = \pm\,\mathrm{round}\left(\frac{|j_l - 1024| \cdot 2^m}{s}\right)
+   \mathrm{prof\_first} = \pm\,\mathrm{round}\left(\frac{|j_f - 1024 - c| \cdot 2^m}{s}\right), \qquad
+   \mathrm{prof\_last} = \pm\,\mathrm{round}\left(\frac{|j_l - 1024 - c| \cdot 2^m}{s}\right)
 
-rounded half away from zero, with the sign of j - 1024. m and s are those of
-the last symbol read completely when the profile's first point arrives, which
-is the symbol whose grid channel the profile comes from, and they are kept
-even if another symbol starts during the sweep. Paths more than half the
-profile span away from the strongest one are folded back. The result is ready 2,095 cycles after the
-last point and is reported with err.prof_ok set in the next error record, after
-which prof_ok is 0 again until a new profile has been scanned. A profile must
-not start while the previous sweep runs, which jcs_fft meets because profiles
-are a symbol apart, and the checker asserts it. A profile that starts anyway
-abandons the sweep and only the new profile is reported.
+rounded half away from zero, with the sign of j - 1024 - c. m and s are those
+of the last symbol read completely when the profile's first point arrives,
+which is the symbol whose grid channel the profile comes from, and they are
+kept even if another symbol starts during the sweep. The result is ready
+2,112 cycles after the last point and is reported with err.prof_ok set in the
+next error record, after which prof_ok is 0 again until a new profile has
+been scanned. A profile must not start while the previous scan runs, which
+jcs_fft meets because profiles are a symbol apart, and the checker asserts it.
+A profile that starts anyway abandons the scan and only the new profile is
+reported.
 
 Paths of two branches
 ---------------------
@@ -521,37 +550,37 @@ jcs_loop alternates ctl.primary between the branches after every record in
 ST_TRACK or ST_LOCKED that has both bits of err.coherent set (loop.rst,
 section "Branch quality"), so consecutive profiles come from alternate
 branches. A symbol is a pair symbol when the record before it was such a
-record. For the last profile of each branch the scanner keeps the strongest
-bin t, the first and last significant bins f and l relative to t, the symbol
-number, rot.desc.acc of the symbol, the mode, the pilot shift and P.
+record. For the last profile of each branch the scanner keeps its reference
+point t = (t_max + c) mod 2048, the first and last significant points f and l
+relative to t, the symbol number, rot.desc.acc of the symbol, the mode, the
+pilot shift and P.
 
 The profile of pair symbol n from branch b is reported together with the
 profile kept for the other branch o, which came from symbol j. A window that
 moves d samples later against the signal shows every path d samples earlier,
-so the kept bins are moved by
+so the kept points are moved by
 
 .. math::
 
    \mathrm{move} = -\mathrm{round}\left(\frac{\mathrm{wrap}_{25}(\mathrm{acc}_n - \mathrm{acc}_j) \cdot s}{2^{12+m}}\right)
 
-bins, rounded half up, with acc = rot.desc.acc = A + r + W and m and s the
-mode and pilot shift of the conversion above. With the
-distance of the two strongest bins D = wrap_11(t_o + move - t_b), the
-extents are
+points, rounded half up, with acc = rot.desc.acc = A + r + W and m and s the
+mode and pilot shift of the conversion above. With the distance of the two
+reference points D = wrap_11(t_o + move - t_b), the extents are
 
 .. math::
 
    f = \min(f_b,\ D + f_o), \qquad l = \max(l_b,\ D + l_o)
 
-referred to the strongest bin of branch 0 (D is subtracted from both when b
+referred to the reference point of branch 0 (D is subtracted from both when b
 is 1) and converted to samples as above, so prof_first and prof_last
-measure from the strongest path of branch 0. The profile is reported only
+measure from the reference point of branch 0. The profile is reported only
 when all of the following hold, and err.prof_ok stays 0 otherwise:
 
 * o has a kept profile from symbol n - 1 or n - 2 with the same mode, pilot
   shift and P;
 * the kept profile is clean (below);
-* \|move\| is below 1024 bins and \|D\| is at most the half span of the sweep.
+* \|move\| is below 1024 points and \|D\| is at most h.
 
 A profile of a symbol that is not a pair symbol is reported alone, as in
 variant S. That is the case when one branch is not coherent, whose paths
@@ -565,8 +594,11 @@ ctl.profile_symbols at its first point with 0 and values at or above P
 counting as P. jcs_loop ignores the unclean profiles of the newest symbol by
 the same rule (loop.rst, section "Guard centering"). The scanner applies it
 to the kept profile, which the loop may have ignored. The union assumes that
-the timing loop holds the strongest path of branch 0 at the set-point, which
-holds when both branches see the same strongest path.
+the timing loop holds the reference point of branch 0 at the set-point, which
+holds when both branches see the same paths at the same relative powers. Two
+paths d points apart, the weaker with the weight w relative to the stronger,
+that the branches see in opposite order put the reference points d (1 - w) /
+(1 + w) apart, 0.05 d at 0.2 dB.
 
 With both branches coherent from TRACK entry and no integer correction, the
 profile of the landing window is reported alone with the record of window
@@ -600,8 +632,8 @@ phase       2         scattered-pilot pattern phase, relative to desc.pattern
 phase_ok    1         ST_PHASE, or ST_FREQ with ioff_ok, and the 5/4 margin
 coherent    2         per branch, coherence at or above coh_threshold / 256
 prof_ok     1         a profile was scanned since the previous record
-prof_first  12 signed first significant path, samples from the strongest, <= 0
-prof_last   12 signed last significant path, samples from the strongest, >= 0
+prof_first  12 signed first significant path, samples from the reference point
+prof_last   12 signed last significant path, samples from the reference point
 =========== ========= ============================================================
 
 The fields hold their values until the next record. The table lists the
@@ -612,7 +644,7 @@ Path                               Cycles         Measured in
 ================================== ============== ================================
 car to rot, every carrier          21             make run-pilot_s_rotator
 car.eos to err.valid               227 to 235     every pilot unit test
-prof.last to scan result           2,095          make run-pilot_s_profile
+prof.last to scan result           2,112          make run-pilot_s_profile
 ================================== ============== ================================
 
 Implementation floor
@@ -705,9 +737,14 @@ rotator          yes  rotated carriers and flags in all modes with random A(n)  
                       window drifts 0.037 samples per symbol against A(n)
 phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
                       energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
-profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence
-                      a mode 3 symbol of another shift during the sweep of a
-                      mode 1 profile, a profile 600 cycles into a sweep
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence,
+                      a mode 3 symbol of another shift during the sweep of a      first + last within one sample in the eight
+                      mode 1 profile, a profile 600 cycles into a sweep, paths    profiles of two equal paths
+                      as lobes of 469 carriers (a single path between two
+                      points, two equal paths 13 samples apart, paths 60
+                      samples apart at 1, 2.5 and 4 dB), a profile of zeros,
+                      eight profiles of two paths 13 samples apart whose
+                      stronger one (by 0.2 dB) alternates
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
@@ -726,10 +763,11 @@ exponent         only FREQ, PHASE and TRACK symbols at 15 dB on A, B noise only 
                       at a quarter of A's level with full-scale mantissas and     values, ioff and phase as in ioff
                       an exponent 2 below A's
 profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and   prof_ok and extents exact against the
-                      -3 dB on B, grid branch alternating, the window moving 2    reference's union of the two branches
-                      samples per symbol, an integer correction of 5 before
-                      the landing window, one- and whole-store spans, B at
-                      noise only for one symbol
+                      -3 dB on B, grid branch alternating, the window moving 2    reference's union of the two branches, first +
+                      samples per symbol, an integer correction of 5 before       last within one sample with the two paths of
+                      the landing window, one- and whole-store spans, B at        nearly equal power
+                      noise only for one symbol, then two paths 13 samples
+                      apart, the first 0.2 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
 In D, ioff, ioff_sum and phase set ctl.primary to each branch in turn, and
@@ -774,8 +812,10 @@ B's weight at 20 dB below A                             2^-13                   
 B with an echo: terr and cerr against A alone           0.0005 samples, 0.4 LSB    make run-pilot_d_coherence
 same on the first symbol after a break (weight 2^-3)    0.21 samples               make run-pilot_d_coherence
 echo on B alone, union of A and B, reported records     last path +58 samples      make run-pilot_d_profile_pair
+two equal paths 13 samples apart, stronger one          -7 to +8 and -8 to +7      make run-pilot_s_profile
+alternating, extents                                    samples
+same, order differing between A and B, union            -7 to +8 samples           make run-pilot_d_profile_pair
 ======================================================= ========================== ==============================
 
-The tests do not cover a table longer than 240 entries, the integer offset
-search with spacings other than 12, or pairs of branches whose strongest paths
-differ.
+The tests do not cover a table longer than 240 entries or the integer offset
+search with spacings other than 12.

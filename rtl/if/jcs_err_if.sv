@@ -16,8 +16,8 @@ interface jcs_err_if;
   logic [1:0]                  phase;       // pattern phase found in PHASE
   logic                        phase_ok;
   logic                        prof_ok;     // delay profile scanned for this symbol
-  logic signed [SHIFT_W-1:0]   prof_first;  // first significant path, samples from the strongest
-  logic signed [SHIFT_W-1:0]   prof_last;   // last significant path, samples from the strongest
+  logic signed [SHIFT_W-1:0]   prof_first;  // first significant path, samples from the reference
+  logic signed [SHIFT_W-1:0]   prof_last;   // last significant path, samples from the reference
   logic [MAX_BRANCHES-1:0]     coherent;    // branch pilot coherence above its threshold
 
   modport src (

@@ -352,12 +352,12 @@ module jcs_loop
   // Ambiguous profile paths
   // ---------------------------------------------------------------------------
   // The profile of the whole store repeats every N/3 samples and that of one
-  // symbol every N/12. A path further from the strongest one than the period
+  // symbol every N/12. A path further from the reference path than the period
   // less Ng can lie on either side, which happens at guard 1/4 with the whole
   // store and at guard 1/16 with one symbol. The side comes from the extents
   // of the guard-correlation pulse, with a margin of Ng/8. At guards 1/8 and
   // 1/4 one symbol's profile only tells a single path, so any path beyond the
-  // strongest one's lobe (N/1024) sends guard centering to the whole store.
+  // lobe of a single path (N/1024) sends guard centering to the whole store.
   typedef enum logic [1:0] {
     SIDE_NONE,
     SIDE_AFTER,

@@ -37,9 +37,13 @@ module jcs_pilot_scan
   localparam int QW = 14;
   localparam int BW = GRID_W + 3;  // path extents of the union, bins
   localparam int MOVE_W = ACC_W + PSHIFT_W + 1;
+  localparam int PRODUCT_W = PW + GRID_W;
+  localparam int WSUM_W = PW + GRID_W;
+  localparam int MOMENT_W = PW + 2 * GRID_W;
+  localparam int CQ_W = GRID_W + 1;  // twice the centre, points
 
   // ---------------------------------------------------------------------------
-  // Pass 1: power, store and strongest bin
+  // Pass 1: power, store and strongest point
   // ---------------------------------------------------------------------------
   logic                     p1_valid;
   logic                     p2_valid;
@@ -89,6 +93,7 @@ module jcs_pilot_scan
     SCAN_IDLE,
     SCAN_COLLECT,
     SCAN_SWEEP,
+    SCAN_CENTRE,
     SCAN_UNION,
     SCAN_CONVERT
   } scan_e;
@@ -169,29 +174,134 @@ module jcs_pilot_scan
   end
 
   // ---------------------------------------------------------------------------
+  // Reference point: centroid of the points within 3 dB of the strongest
+  // ---------------------------------------------------------------------------
+  logic signed [       PW+1:0] excess;
+  logic                        weight_valid;
+  logic        [       PW-1:0] weight;
+  logic signed [   GRID_W-1:0] position;
+  logic                        product_valid;
+  logic        [       PW-1:0] product_weight;
+  logic signed [PRODUCT_W-1:0] product;
+  logic        [   WSUM_W-1:0] weight_sum;
+  logic signed [ MOMENT_W-1:0] moment;
+  logic        [ MOMENT_W-1:0] moment_size;
+  logic                        moment_negative;
+  logic        [          1:0] centre_step;
+  logic                        centre_start;
+  logic                        centre_done;
+  logic                        centre_valid;
+  logic        [     CQ_W-1:0] centre_quotient;
+  logic                        centre_overflow;
+  logic        [     CQ_W-1:0] centre_size;
+  logic signed [     GRID_W:0] centre;
+  logic        [   GRID_W-1:0] point_index;
+  logic signed [     GRID_W:0] own_first;
+  logic signed [     GRID_W:0] own_last;
+
+  assign excess = $signed({1'b0, read_power, 1'b0}) - $signed({2'b0, peak});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weight_valid  <= 1'b0;
+      product_valid <= 1'b0;
+    end else begin
+      weight_valid  <= (state == SCAN_SWEEP) && read_pipe[1];
+      product_valid <= weight_valid;
+    end
+  end
+
+  // Weights, products and sums
+  always_ff @(posedge clk) begin
+    weight         <= excess[PW+1] ? '0 : PW'(excess);
+    position       <= $signed(read_offset[1] - GRID_W'(HALF));
+    product_weight <= weight;
+    product        <= PRODUCT_W'($signed({1'b0, weight}) * position);
+    if (state == SCAN_COLLECT) begin
+      weight_sum <= '0;
+      moment     <= '0;
+    end else if (product_valid) begin
+      weight_sum <= weight_sum + WSUM_W'(product_weight);
+      moment     <= moment + MOMENT_W'(product);
+    end
+    moment_negative <= moment[MOMENT_W-1];
+    moment_size     <= moment[MOMENT_W-1] ? MOMENT_W'(-moment) : MOMENT_W'(moment);
+  end
+
+  // The last product lands one cycle after the sweep, and the magnitude one
+  // cycle later
+  always_ff @(posedge clk) begin
+    if (state != SCAN_CENTRE) begin
+      centre_step <= '0;
+    end else if (centre_step != 2'd3) begin
+      centre_step <= centre_step + 1'b1;
+    end
+  end
+
+  assign centre_start = (state == SCAN_CENTRE) && (centre_step == 2'd2);
+  assign centre_size  = CQ_W'(((GRID_W + 2)'(centre_quotient) + 1'b1) >> 1);
+
+  jcs_pilot_div #(
+      .DW(MOMENT_W + 1),
+      .VW(WSUM_W),
+      .QW(CQ_W)
+  ) u_centre_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (centre_start),
+      .dividend({moment_size, 1'b0}),
+      .divisor (weight_sum),
+      .done    (centre_done),
+      .quotient(centre_quotient),
+      .overflow(centre_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      centre_valid <= 1'b0;
+    end else begin
+      centre_valid <= (state == SCAN_CENTRE) && centre_done;
+    end
+  end
+
+  // A profile of zeros has no weight and keeps its strongest point
+  always_ff @(posedge clk) begin
+    if (centre_done) begin
+      if ((weight_sum == '0) || centre_overflow) begin
+        centre <= '0;
+      end else begin
+        centre <= moment_negative ? -$signed(centre_size) : $signed(centre_size);
+      end
+    end
+    if (centre_valid) begin
+      point_index <= peak_index + GRID_W'(centre);
+      own_first   <= $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF) - centre;
+      own_last    <= $signed({1'b0, last_offset}) - (GRID_W + 1)'(HALF) - centre;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Union with the other branch
   // ---------------------------------------------------------------------------
   // Each profile is kept per branch. A profile of a pair symbol is reported
   // with the extents of both branches, the other branch's profile taken from
   // one or two symbols before, moved by the window movement since then and
-  // measured from the strongest bin of branch 0.
+  // measured from the reference point of branch 0.
   logic        [MAX_BRANCHES-1:0] kept_valid;
   logic        [MAX_BRANCHES-1:0] kept_clean;
-  logic        [       SYM_W-1:0] kept_symbol   [MAX_BRANCHES];
-  logic        [       ACC_W-1:0] kept_acc      [MAX_BRANCHES];
-  logic        [      GRID_W-1:0] kept_peak     [MAX_BRANCHES];
-  logic signed [        GRID_W:0] kept_first    [MAX_BRANCHES];
-  logic signed [        GRID_W:0] kept_last     [MAX_BRANCHES];
-  mode_e                          kept_mode     [MAX_BRANCHES];
-  logic        [    PSHIFT_W-1:0] kept_shift    [MAX_BRANCHES];
-  logic        [             2:0] kept_period   [MAX_BRANCHES];
+  logic        [       SYM_W-1:0] kept_symbol    [MAX_BRANCHES];
+  logic        [       ACC_W-1:0] kept_acc       [MAX_BRANCHES];
+  logic        [      GRID_W-1:0] kept_point     [MAX_BRANCHES];
+  logic signed [        GRID_W:0] kept_first     [MAX_BRANCHES];
+  logic signed [        GRID_W:0] kept_last      [MAX_BRANCHES];
+  mode_e                          kept_mode      [MAX_BRANCHES];
+  logic        [    PSHIFT_W-1:0] kept_shift     [MAX_BRANCHES];
+  logic        [             2:0] kept_period    [MAX_BRANCHES];
 
   logic        [             3:0] union_step;
   logic                           union_done;
   logic                           union_report;
   logic        [    BRANCH_W-1:0] other;
-  logic signed [        GRID_W:0] own_first;
-  logic signed [        GRID_W:0] own_last;
   logic        [       SYM_W-1:0] age;
   logic        [       SYM_W-1:0] since_landing;
   logic        [             2:0] span_symbols;
@@ -204,19 +314,17 @@ module jcs_pilot_scan
   logic signed [      MOVE_W-1:0] move_rounded;
   logic        [      GRID_W-1:0] move;
   logic                           move_far;
-  logic        [      GRID_W-1:0] other_peak;
-  logic signed [      GRID_W-1:0] peak_distance;
-  logic                           peak_near;
+  logic        [      GRID_W-1:0] other_point;
+  logic signed [      GRID_W-1:0] point_distance;
+  logic                           point_near;
   logic signed [          BW-1:0] other_first;
   logic signed [          BW-1:0] other_last;
   logic signed [          BW-1:0] union_first;
   logic signed [          BW-1:0] union_last;
-  logic signed [          BW-1:0] reference;
+  logic signed [          BW-1:0] origin;
   logic signed [          BW-1:0] span_limit;
 
   assign other = held_branch ^ BRANCH_W'(1);
-  assign own_first = $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF);
-  assign own_last = $signed({1'b0, last_offset}) - (GRID_W + 1)'(HALF);
   assign span_symbols  = ((held_span == '0) || (3'(held_span) >= held_period)) ? held_period :
                                                                                  3'(held_span);
   assign own_clean = !landing_valid || (since_landing >= SYM_W'(span_symbols));
@@ -243,14 +351,14 @@ module jcs_pilot_scan
     )) >>> (int'(held_mode) + 12);
     move <= GRID_W'(-move_rounded);
     move_far <= (move_rounded >= MOVE_W'(HALF)) || (move_rounded <= -MOVE_W'(HALF));
-    other_peak <= kept_peak[other] + move;
-    peak_distance <= $signed(other_peak - peak_index);
-    peak_near <= (BW'(peak_distance) <= span_limit) && (BW'(peak_distance) >= -span_limit);
-    other_first <= BW'(peak_distance) + BW'(kept_first[other]);
-    other_last <= BW'(peak_distance) + BW'(kept_last[other]);
+    other_point <= kept_point[other] + move;
+    point_distance <= $signed(other_point - point_index);
+    point_near <= (BW'(point_distance) <= span_limit) && (BW'(point_distance) >= -span_limit);
+    other_first <= BW'(point_distance) + BW'(kept_first[other]);
+    other_last <= BW'(point_distance) + BW'(kept_last[other]);
     union_first <= (other_first < BW'(own_first)) ? other_first : BW'(own_first);
     union_last <= (other_last > BW'(own_last)) ? other_last : BW'(own_last);
-    reference <= (held_branch == '0) ? '0 : BW'(peak_distance);
+    origin <= (held_branch == '0) ? '0 : BW'(point_distance);
   end
 
   always_ff @(posedge clk) begin
@@ -266,15 +374,15 @@ module jcs_pilot_scan
       kept_clean[held_branch]  <= own_clean;
       kept_symbol[held_branch] <= held_symbol;
       kept_acc[held_branch]    <= held_acc;
-      kept_peak[held_branch]   <= peak_index;
+      kept_point[held_branch]  <= point_index;
       kept_first[held_branch]  <= own_first;
       kept_last[held_branch]   <= own_last;
       kept_mode[held_branch]   <= held_mode;
       kept_shift[held_branch]  <= held_shift;
       kept_period[held_branch] <= held_period;
       if (held_pair) begin
-        first_bins <= union_first - reference;
-        last_bins  <= union_last - reference;
+        first_bins <= union_first - origin;
+        last_bins  <= union_last - origin;
       end else begin
         first_bins <= BW'(own_first);
         last_bins  <= BW'(own_last);
@@ -282,7 +390,7 @@ module jcs_pilot_scan
     end
   end
 
-  assign union_report = !held_pair || (other_usable && !move_far && peak_near);
+  assign union_report = !held_pair || (other_usable && !move_far && point_near);
 
   // ---------------------------------------------------------------------------
   // Conversion from bins to samples: bins * 2^mode / shift, rounded
@@ -350,6 +458,11 @@ module jcs_pilot_scan
               found <= 1'b1;
             end
             if ((sweep >= sweep_end) && (read_pipe == '0)) begin
+              state <= SCAN_CENTRE;
+            end
+          end
+          SCAN_CENTRE: begin
+            if (centre_valid) begin
               state <= SCAN_UNION;
             end
           end
