@@ -709,11 +709,12 @@ def test_profile(args):
         (16, "paths 1 dB apart, 60 samples", [(1950.0, 10 ** (-1 / 20)), (82.0, 1.0)]),
         (16, "paths 2.5 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-2.5 / 20))]),
         (16, "paths 4 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-4 / 20))]),
+        (16, "profile of zeros", []),
     ]
     for number, (threshold, name, paths) in enumerate(lobe_cases):
         stim = ref.Stimulus(os.path.join(args.work, f"profile_lobe{number}.stim"), pilots,
                             threshold=threshold)
-        pi, pq = lobe_points(rng, paths)
+        pi, pq = lobe_points(rng, paths, noise=30 if paths else 0)
         for s in range(3):
             x = ref.transmit(pilots, mode, symbol + s, 0, rng)
             y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
