@@ -328,7 +328,7 @@ at half height move by tens of samples in the long guards. With multipath the
 highest apex is that of the strongest path. The timing loop's set-point
 refers to the reference path of the delay profile (pilot.rst, section
 "Delay-profile scanner"), which is the strongest path unless another path lies
-within 3 dB of it, and lies between such paths otherwise. The pulse center
+within 0.28 dB of it, and lies between such paths otherwise. The pulse center
 still drives the streak, because it stays put when two paths of nearly equal
 power take turns at the top.
 

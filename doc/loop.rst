@@ -487,6 +487,13 @@ d - sign(d) N/3 (N/3 rounded to 683, 1365 and 2731), and both positions are
 inside the guard (DR-15). At the other guards the second position is outside
 the guard, so the report is taken as it is.
 
+The distances of these tests and of `Profile span`_ are prof_first and
+prof_last, taken from the reference path. That is the strongest path unless
+another path lies within 0.28 dB of it. A folded path of such power pulls the
+reference toward itself by up to half its folded distance, so it can pass the
+tests unflagged, and guard centering then centres the folded paths
+(known_issues.rst).
+
 The side comes from the guard correlation of the confirmed pair, which jcs_acq
 reports once per symbol (acq.pulse_valid) as the extents of the correlation
 pulse before (acq.pulse_lead) and after (acq.pulse_trail) its peak. The unit

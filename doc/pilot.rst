@@ -489,27 +489,36 @@ with k = ctl.profile_symbols and P latched at the first point, where 0 and
 values at or above P count as P, so a whole-store profile is swept over j = 0
 .. 2047. Paths more than h points away from the strongest one are folded back.
 
-The reference point of the profile lies c points from the strongest one. Every
-swept point gets the weight
+The reference point of the profile lies c points from the strongest one. It
+is formed from the three-point power
 
 .. math::
 
-   w(j) = \max\bigl(0,\ 2\,p(t_j) - p(t_{max})\bigr)
+   q(t) = p(t - 1) + p(t) + p(t + 1)
 
-so only points within 3 dB of the strongest one count, and a weight falls
-continuously to zero at 3 dB. The reference is the weighted centroid of the
-sweep,
+with the points taken modulo 2048. q(t_max) is read just before the sweep,
+and the sweep reads one more point at each end. Every swept point t_j gets the
+weight
+
+.. math::
+
+   w(j) = \max\bigl(0,\ 16\,q(t_j) - 15\,q(t_{max})\bigr)
+
+so only points whose three-point power lies within 0.28 dB of that of the
+strongest point count, and a weight falls continuously to zero there. The
+reference is the weighted centroid of the sweep,
 
 .. math::
 
    c = \mathrm{round}\left(\frac{\sum_j w(j)\,(j - 1024)}{\sum_j w(j)}\right)
 
-rounded half away from zero. A single path gives the centre of its own lobe,
-two paths of equal power give their midpoint, and the reference moves
-continuously as their powers change, so it never jumps from one path to the
-other. A profile of zeros has no weight and c = 0. The two sums (29 and 40
-bits) are formed during the sweep, and c takes one division on a second
-serial divider after it.
+rounded half away from zero. A single path, or a path more than 0.28 dB
+stronger than every other, gives the centre of its own lobe. Two paths
+within 0.28 dB of each other give a point between them, their midpoint at
+equal power, which moves continuously as their powers change, so the
+reference never jumps from one path to the other. A profile of zeros has no
+weight and c = 0. The two sums (35 and 46 bits) are formed during the sweep,
+and c takes one division on a second serial divider after it.
 
 A point is significant when
 
@@ -518,11 +527,11 @@ A point is significant when
    256\, p(t) \ge \mathrm{gc\_threshold} \cdot p(t_{max})
 
 with cfg.cfg.gc_threshold read live. The strongest point is always
-significant. With gc_threshold at or below 128 every weighted point is
-significant, so the reference point lies between the first and last
-significant points. Above 128 both can lie on one side of it. The first and
-last significant points, at j_f and j_l, are converted to Fs samples from the
-reference point, with 2^m / shift samples per point:
+significant. A weighted point need not be significant, so the reference point
+can lie outside the first and last significant points, for example with a
+high gc_threshold, and prof_first and prof_last then have the same sign. The
+first and last significant points, at j_f and j_l, are converted to Fs samples
+from the reference point, with 2^m / shift samples per point:
 
 .. math::
 
@@ -533,7 +542,7 @@ rounded half away from zero, with the sign of j - 1024 - c. m and s are those
 of the last symbol read completely when the profile's first point arrives,
 which is the symbol whose grid channel the profile comes from, and they are
 kept even if another symbol starts during the sweep. The result is ready
-2,112 cycles after the last point and is reported with err.prof_ok set in the
+2,120 cycles after the last point and is reported with err.prof_ok set in the
 next error record, after which prof_ok is 0 again until a new profile has
 been scanned. A profile must not start while the previous scan runs, which
 jcs_fft meets because profiles are a symbol apart, and the checker asserts it.
@@ -596,9 +605,9 @@ the same rule (loop.rst, section "Guard centering"). The scanner applies it
 to the kept profile, which the loop may have ignored. The union assumes that
 the timing loop holds the reference point of branch 0 at the set-point, which
 holds when both branches see the same paths at the same relative powers. Two
-paths d points apart, the weaker with the weight w relative to the stronger,
-that the branches see in opposite order put the reference points d (1 - w) /
-(1 + w) apart, 0.05 d at 0.2 dB.
+paths within 0.28 dB of each other that the branches see in opposite order
+put the two reference points between the paths, each nearer its own
+branch's stronger path.
 
 With both branches coherent from TRACK entry and no integer correction, the
 profile of the landing window is reported alone with the record of window
@@ -644,7 +653,7 @@ Path                               Cycles         Measured in
 ================================== ============== ================================
 car to rot, every carrier          21             make run-pilot_s_rotator
 car.eos to err.valid               227 to 235     every pilot unit test
-prof.last to scan result           2,112          make run-pilot_s_profile
+prof.last to scan result           2,120          make run-pilot_s_profile
 ================================== ============== ================================
 
 Implementation floor
@@ -742,9 +751,9 @@ profile          no   six profiles with thresholds 0 to 255 and wrapped paths,  
                       mode 1 profile, a profile 600 cycles into a sweep, paths    profiles of two equal paths
                       as lobes of 469 carriers (a single path between two
                       points, two equal paths 13 samples apart, paths 60
-                      samples apart at 1, 2.5 and 4 dB), a profile of zeros,
-                      eight profiles of two paths 13 samples apart whose
-                      stronger one (by 0.2 dB) alternates
+                      samples apart at 0.1, 0.2 and 0.5 dB), a profile of
+                      zeros, eight profiles of two paths 13 samples apart
+                      whose stronger one (by 0.01 dB) alternates
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
@@ -767,7 +776,7 @@ profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and 
                       samples per symbol, an integer correction of 5 before       last within one sample with the two paths of
                       the landing window, one- and whole-store spans, B at        nearly equal power
                       noise only for one symbol, then two paths 13 samples
-                      apart, the first 0.2 dB stronger on A and the second on B
+                      apart, the first 0.01 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
 In D, ioff, ioff_sum and phase set ctl.primary to each branch in turn, and

@@ -25,7 +25,6 @@ module jcs_pilot_chk
     input logic                           err_prof_ok,
     input logic signed [     SHIFT_W-1:0] err_prof_first,
     input logic signed [     SHIFT_W-1:0] err_prof_last,
-    input logic        [             7:0] gc_threshold,
     input sync_state_e                    sym_state,
     input logic        [MAX_BRANCHES-1:0] sym_branches,
     input logic                           prof_valid,
@@ -171,33 +170,12 @@ module jcs_pilot_chk
     err_valid && err_phase_ok |-> (sym_state == ST_PHASE) || (sym_state == ST_FREQ && err_ioff_ok))
   else $error("jcs_pilot: phase_ok outside PHASE or without a confident offset");
 
-  // Every point with a weight in the reference is significant while
-  // gc_threshold stays at or below 128, so the extents then hold the
-  // reference point of branch 0 whichever branch was newest
-  logic threshold_high;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      threshold_high <= 1'b0;
-    end else if (gc_threshold > 8'd128) begin
-      threshold_high <= 1'b1;
-    end
-  end
-
+  // The reference point can lie outside the significant paths, so only the
+  // order of the extents is fixed
   a_prof_order :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
     err_valid && err_prof_ok |-> err_prof_first <= err_prof_last)
   else $error("jcs_pilot: first path %0d after the last %0d", err_prof_first, err_prof_last);
-
-  a_prof_extents :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
-    err_valid && err_prof_ok && !threshold_high |-> (err_prof_first <= 0) && (err_prof_last >= 0))
-  else
-    $error(
-        "jcs_pilot: path extents %0d to %0d leave out the reference point",
-        err_prof_first,
-        err_prof_last
-    );
 
   a_rot_framing :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
@@ -228,7 +206,6 @@ bind jcs_pilot jcs_pilot_chk #(
     .err_prof_ok   (err.prof_ok),
     .err_prof_first(err.prof_first),
     .err_prof_last (err.prof_last),
-    .gc_threshold  (cfg.cfg.gc_threshold),
     .sym_state     (sym.state),
     .sym_branches  (sym.desc.branches),
     .prof_valid    (prof.valid),

@@ -37,9 +37,11 @@ module jcs_pilot_scan
   localparam int QW = 14;
   localparam int BW = GRID_W + 3;  // path extents of the union, bins
   localparam int MOVE_W = ACC_W + PSHIFT_W + 1;
-  localparam int PRODUCT_W = PW + GRID_W;
-  localparam int WSUM_W = PW + GRID_W;
-  localparam int MOMENT_W = PW + 2 * GRID_W;
+  localparam int LW = PW + 2;  // power of three points
+  localparam int WW = LW + 4;
+  localparam int PRODUCT_W = WW + GRID_W;
+  localparam int WSUM_W = WW + GRID_W;
+  localparam int MOMENT_W = WW + 2 * GRID_W;
   localparam int CQ_W = GRID_W + 1;  // twice the centre, points
 
   // ---------------------------------------------------------------------------
@@ -92,6 +94,7 @@ module jcs_pilot_scan
   typedef enum logic [2:0] {
     SCAN_IDLE,
     SCAN_COLLECT,
+    SCAN_LOBE,
     SCAN_SWEEP,
     SCAN_CENTRE,
     SCAN_UNION,
@@ -112,10 +115,11 @@ module jcs_pilot_scan
   logic  [   THR_W-1:0] peak_threshold;
 
   // ---------------------------------------------------------------------------
-  // Pass 2: one sweep in delay order around the strongest bin
+  // Pass 2: one sweep in delay order around the strongest point
   // ---------------------------------------------------------------------------
   // A profile from the newest k of P symbols repeats every GRID_N k / P bins,
-  // so the sweep covers one period centred on the strongest bin
+  // so the sweep covers one period centred on the strongest bin. It reads one
+  // more point at each end for the three-point powers.
   function automatic logic [GRID_W:0] sweep_half(logic [2:0] p, logic [1:0] k);
     case ({
       p, k
@@ -133,10 +137,16 @@ module jcs_pilot_scan
   logic [  GRID_W:0] half_span;
   logic [  GRID_W:0] sweep_first;
   logic [  GRID_W:0] sweep_end;
+  logic [  GRID_W:0] sweep_stop;
   logic [  GRID_W:0] sweep;
   logic              sweep_read;
   logic [       1:0] read_pipe;
   logic [GRID_W-1:0] read_offset  [2];
+  logic [       1:0] read_inner;
+  logic [       1:0] read_centre;
+  logic [       2:0] lobe_step;
+  logic              lobe_read;
+  logic [       1:0] lobe_pipe;
   logic [    PW-1:0] ram_rdata;
   logic [    PW-1:0] read_power;
   logic              found;
@@ -148,12 +158,16 @@ module jcs_pilot_scan
   logic [GRID_W-1:0] ram_addr;
 
   assign sweep_first = (GRID_W + 1)'(HALF) - half_span;
-  assign sweep_end   = (GRID_W + 1)'(HALF) + half_span;
-  assign sweep_read  = (state == SCAN_SWEEP) && (sweep < sweep_end);
+  assign sweep_end = (GRID_W + 1)'(HALF) + half_span;
+  assign sweep_stop = sweep_end + (GRID_W + 1)'(2);
+  assign sweep_read = (state == SCAN_SWEEP) && (sweep < sweep_stop);
+  assign lobe_read = (state == SCAN_LOBE) && (lobe_step < 3'd3);
   assign significant = ({read_power, 8'd0} >= peak_threshold);
-  assign ram_en      = p3_valid || sweep_read;
-  assign ram_we      = p3_valid;
-  assign ram_addr    = p3_valid ? p3_index : (peak_index + GRID_W'(HALF) + sweep[GRID_W-1:0]);
+  assign ram_en = p3_valid || sweep_read || lobe_read;
+  assign ram_we = p3_valid;
+  assign ram_addr    = p3_valid  ? p3_index :
+                       lobe_read ? (peak_index + GRID_W'(lobe_step) - 1'b1) :
+                                   (peak_index + GRID_W'(HALF) + sweep[GRID_W-1:0] - 1'b1);
 
   jcs_ram_sp #(
       .DEPTH(GRID_N),
@@ -169,25 +183,35 @@ module jcs_pilot_scan
 
   always_ff @(posedge clk) begin
     read_power     <= ram_rdata;
-    read_offset[0] <= sweep[GRID_W-1:0];
+    read_offset[0] <= sweep[GRID_W-1:0] - 1'b1;
     read_offset[1] <= read_offset[0];
+    read_inner[0]  <= (sweep > sweep_first) && (sweep <= sweep_end);
+    read_inner[1]  <= read_inner[0];
+    read_centre[0] <= (sweep >= sweep_first + (GRID_W + 1)'(2));
+    read_centre[1] <= read_centre[0];
   end
 
   // ---------------------------------------------------------------------------
-  // Reference point: centroid of the points within 3 dB of the strongest
+  // Reference point: centroid of the lobes within 0.28 dB of the strongest
   // ---------------------------------------------------------------------------
-  logic signed [       PW+1:0] excess;
+  logic        [       LW-1:0] lobe_reference;
+  logic        [       WW-1:0] lobe_limit;
+  logic        [       PW-1:0] power_before    [2];
+  logic                        lobe_valid;
+  logic        [       LW-1:0] lobe;
+  logic signed [   GRID_W-1:0] lobe_position;
+  logic signed [       WW+1:0] excess;
   logic                        weight_valid;
-  logic        [       PW-1:0] weight;
+  logic        [       WW-1:0] weight;
   logic signed [   GRID_W-1:0] position;
   logic                        product_valid;
-  logic        [       PW-1:0] product_weight;
+  logic        [       WW-1:0] product_weight;
   logic signed [PRODUCT_W-1:0] product;
   logic        [   WSUM_W-1:0] weight_sum;
   logic signed [ MOMENT_W-1:0] moment;
   logic        [ MOMENT_W-1:0] moment_size;
   logic                        moment_negative;
-  logic        [          1:0] centre_step;
+  logic        [          2:0] centre_step;
   logic                        centre_start;
   logic                        centre_done;
   logic                        centre_valid;
@@ -199,22 +223,45 @@ module jcs_pilot_scan
   logic signed [     GRID_W:0] own_first;
   logic signed [     GRID_W:0] own_last;
 
-  assign excess = $signed({1'b0, read_power, 1'b0}) - $signed({2'b0, peak});
+  // Three-point power of the strongest point, read ahead of the sweep
+  always_ff @(posedge clk) begin
+    if (state != SCAN_LOBE) begin
+      lobe_step <= '0;
+    end else begin
+      lobe_step <= lobe_step + 1'b1;
+    end
+    if (state == SCAN_COLLECT) begin
+      lobe_reference <= '0;
+    end else if (lobe_pipe[1]) begin
+      lobe_reference <= lobe_reference + LW'(read_power);
+    end
+    lobe_limit <= {lobe_reference, 4'd0} - WW'(lobe_reference);
+  end
+
+  assign excess = $signed({2'b0, lobe, 4'd0}) - $signed({2'b0, lobe_limit});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      lobe_valid    <= 1'b0;
       weight_valid  <= 1'b0;
       product_valid <= 1'b0;
     end else begin
-      weight_valid  <= (state == SCAN_SWEEP) && read_pipe[1];
+      lobe_valid    <= (state == SCAN_SWEEP) && read_pipe[1] && read_centre[1];
+      weight_valid  <= lobe_valid;
       product_valid <= weight_valid;
     end
   end
 
-  // Weights, products and sums
+  // Lobes, weights, products and sums
   always_ff @(posedge clk) begin
-    weight         <= excess[PW+1] ? '0 : PW'(excess);
-    position       <= $signed(read_offset[1] - GRID_W'(HALF));
+    if (read_pipe[1]) begin
+      power_before[0] <= read_power;
+      power_before[1] <= power_before[0];
+    end
+    lobe           <= LW'(power_before[1]) + LW'(power_before[0]) + LW'(read_power);
+    lobe_position  <= $signed(read_offset[1] - GRID_W'(HALF + 1));
+    weight         <= excess[WW+1] ? '0 : WW'(excess);
+    position       <= lobe_position;
     product_weight <= weight;
     product        <= PRODUCT_W'($signed({1'b0, weight}) * position);
     if (state == SCAN_COLLECT) begin
@@ -228,17 +275,17 @@ module jcs_pilot_scan
     moment_size     <= moment[MOMENT_W-1] ? MOMENT_W'(-moment) : MOMENT_W'(moment);
   end
 
-  // The last product lands one cycle after the sweep, and the magnitude one
+  // The last product lands two cycles after the sweep, and the magnitude one
   // cycle later
   always_ff @(posedge clk) begin
     if (state != SCAN_CENTRE) begin
       centre_step <= '0;
-    end else if (centre_step != 2'd3) begin
+    end else if (centre_step != 3'd7) begin
       centre_step <= centre_step + 1'b1;
     end
   end
 
-  assign centre_start = (state == SCAN_CENTRE) && (centre_step == 2'd2);
+  assign centre_start = (state == SCAN_CENTRE) && (centre_step == 3'd3);
   assign centre_size  = CQ_W'(((GRID_W + 2)'(centre_quotient) + 1'b1) >> 1);
 
   jcs_pilot_div #(
@@ -433,11 +480,13 @@ module jcs_pilot_scan
       state       <= SCAN_IDLE;
       result_new  <= 1'b0;
       read_pipe   <= '0;
+      lobe_pipe   <= '0;
       conv_start  <= 1'b0;
       conv_second <= 1'b0;
       found       <= 1'b0;
     end else begin
       read_pipe  <= {read_pipe[0], sweep_read};
+      lobe_pipe  <= {lobe_pipe[0], lobe_read};
       conv_start <= 1'b0;
       if (taken) begin
         result_new <= 1'b0;
@@ -450,14 +499,19 @@ module jcs_pilot_scan
         case (state)
           SCAN_COLLECT: begin
             if (p3_valid && p3_last) begin
+              state <= SCAN_LOBE;
+            end
+          end
+          SCAN_LOBE: begin
+            if (lobe_step == 3'd4) begin
               state <= SCAN_SWEEP;
             end
           end
           SCAN_SWEEP: begin
-            if (read_pipe[1] && significant) begin
+            if (read_pipe[1] && read_inner[1] && significant) begin
               found <= 1'b1;
             end
-            if ((sweep >= sweep_end) && (read_pipe == '0)) begin
+            if ((sweep >= sweep_stop) && (read_pipe == '0)) begin
               state <= SCAN_CENTRE;
             end
           end
@@ -525,7 +579,7 @@ module jcs_pilot_scan
     end else if (sweep_read) begin
       sweep <= sweep + 1'b1;
     end
-    if (state == SCAN_SWEEP && read_pipe[1] && significant) begin
+    if (state == SCAN_SWEEP && read_pipe[1] && read_inner[1] && significant) begin
       if (!found) begin
         first_offset <= read_offset[1];
       end

@@ -432,12 +432,15 @@ def profile_power(pi, pq):
 
 def reference_offset(power, peak_index, half=1024):
     """Reference point in points from the strongest one: the centroid of the
-    sweep with the weights max(0, 2 p - p_max), rounded half away from zero."""
-    peak = int(power[peak_index])
+    sweep with the weights max(0, 16 q - 15 q_ref) of the three-point powers
+    q, rounded half away from zero."""
+    p = [int(v) for v in power]
+    lobe = [p[(t - 1) % 2048] + p[t] + p[(t + 1) % 2048] for t in range(2048)]
+    lobe_ref = lobe[peak_index]
     moment = 0
     total = 0
     for j in range(-half, half):
-        weight = max(0, 2 * int(power[(peak_index + j) % 2048]) - peak)
+        weight = max(0, 16 * lobe[(peak_index + j) % 2048] - 15 * lobe_ref)
         moment += weight * j
         total += weight
     if total == 0:

@@ -625,15 +625,17 @@ def profile_points(rng, paths):
     return np.round(pi).astype(int), np.round(pq).astype(int)
 
 
-def lobe_points(rng, paths, carriers=469, noise=30):
+def lobe_points(rng, paths, carriers=469, noise=30, same_phase=False):
     """Profile of paths at fractional points, each a lobe of a grid of
-    `carriers` carriers, with a random phase per path."""
+    `carriers` carriers, with a random phase per path or one for all."""
     offsets = np.arange(carriers) - (carriers - 1) / 2
     points = np.arange(2048)
     total = np.zeros(2048, dtype=complex)
+    common = rng.uniform(0, 2 * np.pi)
     for position, amplitude in paths:
         kernel = np.exp(2j * np.pi * np.outer(points - position, offsets) / 2048).sum(axis=1)
-        total += amplitude * 100000 * kernel / carriers * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        phase = common if same_phase else rng.uniform(0, 2 * np.pi)
+        total += amplitude * 100000 * kernel / carriers * np.exp(1j * phase)
     pi = total.real + rng.normal(0, noise, 2048)
     pq = total.imag + rng.normal(0, noise, 2048)
     return np.round(pi).astype(int), np.round(pq).astype(int)
@@ -701,20 +703,21 @@ def test_profile(args):
     expected.append(ref.scan_ref(pi, pq, 40, mode, pilots.shift))
 
     # Paths as lobes at fractional points, 3 points per sample: a single path
-    # between two points, two paths of equal power 13 samples apart, and two
-    # paths 60 samples apart and 1, 2.5 and 4 dB apart, one across the wrap
+    # between two points, two paths of equal power and phase 13 samples apart,
+    # and two paths 60 samples apart and 0.1, 0.2 and 0.5 dB apart, one across
+    # the wrap
     lobe_cases = [
         (16, "single path between two points", [(300.5, 1.0)]),
         (16, "equal paths 13 samples apart", [(300.0, 1.0), (339.0, 1.0)]),
-        (16, "paths 1 dB apart, 60 samples", [(1950.0, 10 ** (-1 / 20)), (82.0, 1.0)]),
-        (16, "paths 2.5 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-2.5 / 20))]),
-        (16, "paths 4 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-4 / 20))]),
+        (16, "paths 0.1 dB apart, 60 samples", [(1950.0, 10 ** (-0.1 / 20)), (82.0, 1.0)]),
+        (16, "paths 0.2 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-0.2 / 20))]),
+        (16, "paths 0.5 dB apart, 60 samples", [(600.0, 1.0), (780.0, 10 ** (-0.5 / 20))]),
         (16, "profile of zeros", []),
     ]
     for number, (threshold, name, paths) in enumerate(lobe_cases):
         stim = ref.Stimulus(os.path.join(args.work, f"profile_lobe{number}.stim"), pilots,
                             threshold=threshold)
-        pi, pq = lobe_points(rng, paths, noise=30 if paths else 0)
+        pi, pq = lobe_points(rng, paths, noise=30 if paths else 0, same_phase=(number == 1))
         for s in range(3):
             x = ref.transmit(pilots, mode, symbol + s, 0, rng)
             y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
@@ -775,10 +778,11 @@ def test_profile(args):
 
 
 def profile_sequence(args, pilots, rng, check):
-    """Two paths of equal power 13 samples apart in consecutive profiles, the
-    stronger one alternating between them. The reference stays between the
-    paths, so the centre of the extents (the target of guard centering) moves
-    by less than a sample, where the path distance would be a jump."""
+    """Two paths of equal phase 13 samples apart in consecutive profiles, the
+    stronger one (by 0.01 dB) alternating between them. The reference stays
+    between the paths, so the centre of the extents (the target of guard
+    centering) moves by less than a sample, where the path distance would be
+    a jump."""
     mode, threshold, first_symbol, count = 0, 16, 900, 8
     stim = ref.Stimulus(os.path.join(args.work, "profile_sequence.stim"), pilots,
                         threshold=threshold)
@@ -788,8 +792,8 @@ def profile_sequence(args, pilots, rng, check):
         y = ref.receive(x, mode, -ref.guard_len(mode, 2) / 2, snr_db=30, rng=rng)
         stim.symbol([(0, *ref.quantize(y))], first_symbol + s, mode, 2)
         if s < count:
-            early, late = (1.0, 0.98) if s % 2 == 0 else (0.98, 1.0)
-            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)])
+            early, late = (1.0, 0.999) if s % 2 == 0 else (0.999, 1.0)
+            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)], same_phase=True)
             stim.profile(pi, pq)
             power = ref.profile_power(pi, pq)
             expected.append((int(np.argmax(power)), *ref.scan_ref(pi, pq, threshold, mode,
@@ -938,8 +942,8 @@ def test_profile_pair(args):
     check.expect(len(last_samples) >= 3 and all(v == 58 for v in last_samples),
                  f"echo at 57.6 samples in the pair reports {last_samples}")
 
-    # Two paths 13 samples apart, the first 0.2 dB stronger on branch 0 and
-    # the second 0.2 dB stronger on branch 1, so the strongest paths of the
+    # Two paths of equal phase 13 samples apart, the first 0.01 dB stronger on
+    # branch 0 and the second on branch 1, so the strongest paths of the
     # branches differ by the path distance while their reference points lie
     # close together between the paths
     equal_plan = [(ref.ST_TRACK, 0, 0, 0, False),
@@ -949,11 +953,12 @@ def test_profile_pair(args):
                   (ref.ST_LOCKED, 0, 0, 0, False),
                   (ref.ST_LOCKED, 0, 1, 0, False),
                   (ref.ST_LOCKED, 0, 0, 0, False)]
-    levels = {0: (1.0, 0.98), 1: (0.98, 1.0)}
+    levels = {0: (1.0, 0.999), 1: (0.999, 1.0)}
 
     def equal_profile(grid, main):
         early, late = levels[grid]
-        return lobe_points(rng, [(main % 2048, early), ((main + 39) % 2048, late)])
+        return lobe_points(rng, [(main % 2048, early), ((main + 39) % 2048, late)],
+                           same_phase=True)
 
     print("two paths of nearly equal power, strongest path alternating with the branch")
     run = pair_run(args, "profile_pair_equal", rng, equal_plan,
