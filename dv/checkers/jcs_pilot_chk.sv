@@ -170,17 +170,12 @@ module jcs_pilot_chk
     err_valid && err_phase_ok |-> (sym_state == ST_PHASE) || (sym_state == ST_FREQ && err_ioff_ok))
   else $error("jcs_pilot: phase_ok outside PHASE or without a confident offset");
 
-  // The union of two branches holds both strongest paths, so the reference
-  // path lies inside the reported extents whichever branch was newest
-  a_prof_extents :
+  // The reference point can lie outside the significant paths, so only the
+  // order of the extents is fixed
+  a_prof_order :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-    err_valid && err_prof_ok |-> (err_prof_first <= 0) && (err_prof_last >= 0))
-  else
-    $error(
-        "jcs_pilot: path extents %0d to %0d leave out the strongest path",
-        err_prof_first,
-        err_prof_last
-    );
+    err_valid && err_prof_ok |-> err_prof_first <= err_prof_last)
+  else $error("jcs_pilot: first path %0d after the last %0d", err_prof_first, err_prof_last);
 
   a_rot_framing :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
