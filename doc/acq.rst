@@ -56,9 +56,9 @@ fs[b]       jcs_fs_if      valid, i, q, active, lost of each branch (registered 
 cfg         jcs_cfg_if     enable, branch_en, acq, generation, bank, land, restart
 ctl         jcs_ctl_if     cmd_valid, shift, step, timing_jump, branch_good,
                            nco_corr
-acq         jcs_acq_if     confirmed, change, mode, guard, frac_word, metric,
-                           peak_branch, pulse_valid, pulse_lead, pulse_trail;
-                           reacquire in
+acq         jcs_acq_if     confirmed, change, dropout, mode, guard, frac_word,
+                           metric, peak_branch, pulse_valid, pulse_lead,
+                           pulse_trail; reacquire in
 sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
                            shift_applied, step_applied, acc
 win         jcs_win_if     window samples of every branch in use, desc, abort
@@ -113,6 +113,36 @@ decimators and interpolator stay on the timeline of the other branch. A
 branch that rejoins therefore delivers its samples in the same cycles and
 for the same instants as the other branch, and its window samples equal those
 of the other branch when both take the same ADC data.
+
+The branches in use since the last flush form the running set. A branch
+leaves the set when it is declared lost or when a landing clears its enable
+bit, and it joins the set again when it is next in use. A branch whose
+strobes pause for fewer missed slots than BRANCH_LOSS (cfg.cfg.loss_strobes)
+stays in the set during the pause, although it is not in use then.
+
+When the last branch leaves the running set, no strobe remains to advance
+the timeline, so the run ends. acq.dropout pulses for one cycle, in the cycle
+of stat.ev_branch_lost when the cause is a loss, or in the cycle after
+cfg.land when it is a disable. The unit is flushed in that cycle as by a soft
+restart (next paragraph). A window that is open then has already lost its
+last branch, so it ends with win.abort and has no sync.boundary. It never
+becomes a symbol, and CNT_WINDOWS does not count it. A landing comes only
+while no window is collected, so a disable ends the run between windows.
+From the cycle after acq.dropout, sync.running and sync.collecting are low,
+the state is SEARCH and stat.pair_valid is low. jcs_loop takes acq.dropout as
+a lost lock (loop.rst, section "Synchronization sequence"). In variant D the
+run ends when both branches are lost in the same cycle, or when the survivor
+of an earlier loss is lost. The loss of one branch of two leaves the run
+going on the other branch, as described above.
+
+A branch that returns after the end of a run is in use at its first strobe as
+a candidate, as after a reset. The timeline restarts at 0 with that strobe,
+the delay memory reads as zero until rewritten, and the pair is acquired
+afresh within the budget of section `Acquisition time in SEARCH`_, counted
+from that strobe. No sample, sum, peak or window position from before the
+loss is used. A lost branch returns after the two commits described above or after a
+soft restart. A disabled branch returns after a commit that sets its enable
+bit.
 
 A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
 memory contents are kept but read as zero until rewritten, the sums, trackers
@@ -397,8 +427,8 @@ in RUN. A qualifying pair other than the running one pulses acq.change with its
 values, once per new pair, and stat.ev_pair_change with it. The windows keep
 their pair until jcs_loop pulses acq.reacquire, which aborts any open window,
 stops the generator and returns to SEARCH with the trackers intact, so the new
-pair is confirmed at its next peak. A soft restart returns to SEARCH with
-everything flushed.
+pair is confirmed at its next peak. A soft restart and the end of a run
+(acq.dropout) return to SEARCH with everything flushed.
 
 Window generator
 ================
@@ -436,8 +466,8 @@ with A(0) = 0. The boundary carries s_n on sync.shift_applied, step_n on
 sync.step_applied, A(n+1) on sync.acc and the number of the ended window on
 sync.symbol, all valid with sync.boundary.
 
-sync.running is set with acq.confirmed and cleared by acq.reacquire, a soft
-restart or a reset. sync.mode and sync.guard give the pair of the running
+sync.running is set with acq.confirmed and cleared by acq.reacquire, the end
+of a run (acq.dropout), a soft restart or a reset. sync.mode and sync.guard give the pair of the running
 windows.
 
 Window port and descriptor
@@ -451,7 +481,9 @@ the window, and sync.collecting is high from the cycle before the first beat
 through the cycle of sync.boundary. A window that is cut by acq.reacquire, a
 soft restart or cfg.enable low ends with win.abort for its open branches in
 the next cycle instead, and sync.collecting and sync.running stay high
-through that cycle.
+through that cycle. A window whose last branch is lost ends with win.abort
+two cycles after fs[b].lost, in the cycle of acq.dropout, with both flags
+still high.
 
 The descriptor is registered with the first sample and held until the next
 window, except at an abort. The table gives its fields.
@@ -507,7 +539,7 @@ Timing
 ======
 
 The table gives the latencies in clock cycles, counted from the cycle in which
-fs[b].valid is high.
+fs[b].valid is high or from the event named.
 
 =============================================== ===========================
 Event                                           Latency (cycles)
@@ -516,6 +548,10 @@ first window beat (branch 0, branch 1)          3, 4
 sync.boundary after the last window sample      4 (S), 5 (D)
 acq.confirmed or acq.change after the sample    52 + pair index (S),
 at which the qualifying peak is emitted         53 + pair index (D)
+acq.dropout and stat.ev_branch_lost after       2
+fs[b].lost of the last branch of the set
+acq.dropout after cfg.land that clears the      1
+enable bit of the last branch of the set
 =============================================== ===========================
 
 Acquisition time in SEARCH

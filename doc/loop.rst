@@ -51,8 +51,8 @@ Port            Direction      Signals used
 =============== ============== ===================================================================
 clk, rst_n      in             48 Fs clock, synchronous reset, active low
 cfg             jcs_cfg_if     cfg.enable, gain_force, gain_acq, gain_trk, delay, lock; restart
-acq             jcs_acq_if     confirmed, change, mode, guard, frac_word, peak_branch, pulse_valid,
-                               pulse_lead, pulse_trail in, reacquire out
+acq             jcs_acq_if     confirmed, change, dropout, mode, guard, frac_word, peak_branch,
+                               pulse_valid, pulse_lead, pulse_trail in, reacquire out
 sync            jcs_sync_if    boundary, symbol, shift_applied, step_applied
 err             jcs_err_if     every field
 ctl             jcs_ctl_if     every field (out), primary and profile_symbols included
@@ -85,21 +85,34 @@ TRACK    loops and guard centering with the         all three lock detectors ass
                                                     centering settled, to LOCKED                     carrier and
                                                                                                      pattern are
                                                                                                      locked
-LOCKED   loops and guard centering with the         a lock detector deasserted, to SEARCH            none
-         tracking gain set (unless forced)
+LOCKED   loops and guard centering with the         a lock detector deasserted or acq.dropout, to    none
+         tracking gain set (unless forced)          SEARCH
 ======== ========================================== ================================================ ============
 
 A time-out counts the boundaries seen in the state and returns to SEARCH. The
 longer TRACK time-out applies at a boundary where the carrier and pattern
 detectors are both locked, so a signal loss still ends TRACK after 16 windows
-while guard centering gets the time of `TRACK budget`_. Three
-further events return to SEARCH from any state: acq.change (another pair
+while guard centering gets the time of `TRACK budget`_. Four
+further events return to SEARCH from any state: acq.dropout (the run ended
+because no branch remains in use, doc/acq.rst), acq.change (another pair
 confirmed while running), cfg.restart and cfg.enable low. Every return to
 SEARCH from another state pulses acq.reacquire for one cycle, and stat.ev_unlock
-is pulsed when it leaves LOCKED because of a lost lock or acq.change. A return
-caused by cfg.restart or cfg.enable pulses no ev_unlock. stat.ev_lock is pulsed
-on entry to LOCKED. acq.confirmed is taken only in SEARCH with cfg.enable set,
-and acq.change only outside SEARCH.
+is pulsed when it leaves LOCKED because of a lost lock, acq.dropout or
+acq.change. A return caused by cfg.restart or cfg.enable pulses no ev_unlock.
+stat.ev_lock is pulsed on entry to LOCKED. acq.confirmed is taken only in
+SEARCH with cfg.enable set and acq.dropout low, and acq.change only outside
+SEARCH.
+
+acq.dropout therefore has the effects of a lost lock. The state is SEARCH in
+the cycle after the pulse, and in that cycle acq.reacquire pulses when the
+state was not SEARCH and stat.ev_unlock pulses when it was LOCKED, so
+IRQ_RAW.UNLOCK is set and CNT_LOCK_LOSSES counts one (registers.rst). From
+FREQ, PHASE or TRACK the return is that of a time-out, without ev_unlock. The
+loops, the commands and the lock detectors are cleared, and ctl.nco_corr is
+kept as at any lost lock, so the returning branch is acquired afresh from
+SEARCH through FREQ. Because its first window is processed outside TRACK, jcs_eq
+starts the pilot store and the noise power of every branch again (eq.rst,
+section "Noise power").
 
 Entering SEARCH clears ctl.rate, ctl.r, the command, the pattern phase, the
 correction history, the guard-centering hold and the lock detectors in the

@@ -322,6 +322,15 @@ landed less than a symbol period before collection stopped. The same holds
 after reset and after a soft restart. A second request before the decision
 merges with the first.
 
+Collection also stops when the run ends because no branch remains in use
+(acq.rst, section "Branches and timeline"). sync.collecting is low from the
+cycle after acq.dropout, so a request pending then, or made later, is decided
+by the second rule, at the latest 491,520 cycles after the last boundary at or
+before the previous landing and never before that cycle. The two commits that
+bring a lost branch back (CTRL.branch_en cleared, then set) are therefore
+decided while no window runs, and the second one is decided once the table
+refresh after the first has ended (CFG_STATUS.TABLE_BUSY low).
+
 In the decision cycle the sequencer checks the shadow pilot configuration. The
 spacing must equal P times the shift with P from 1 to 4, the shift must be at
 least 3, each continual-pilot count must fit its table (64, 128 and 256), and

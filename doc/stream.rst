@@ -134,6 +134,23 @@ usable (eq.rst, section "Symbol handling"). These drops are counted in
 CNT_DROP_UNLOCK, and the first packet after them is flagged. A branch that
 rejoins is combined only once it is usable.
 
+Loss of every branch
+--------------------
+
+When the last branch in use is lost, the run ends and synchronization returns
+to SEARCH as at a lost lock (acq.rst, section "Branches and timeline", and
+loop.rst, section "Synchronization sequence"). The window being collected is
+aborted and never becomes a symbol, and CNT_WINDOWS does not count it. A
+complete window still in the pipeline leaves as a packet when its pass starts
+in LOCKED, before the return, and is dropped and counted in CNT_DROP_UNLOCK
+otherwise. A packet that has started is sent to its last beat. Every window
+counted by CNT_WINDOWS therefore leaves as one packet or one counted drop
+across the loss. No packet follows until the returning branch is locked
+again. Symbol numbers count again from 0 at the new confirmation, the first
+packet carries the discontinuity flag, and no pilot store entry or noise
+power from before the loss enters any packet, because every branch repeats
+its warm-up (eq.rst, section "Store rotation").
+
 Reset and soft restart
 ----------------------
 
