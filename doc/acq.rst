@@ -128,8 +128,8 @@ restart (next paragraph). A window that is open then has already lost its
 last branch, so it ends with win.abort and has no sync.boundary. It never
 becomes a symbol, and CNT_WINDOWS does not count it. A landing comes only
 while no window is collected, so a disable ends the run between windows.
-From the cycle after acq.dropout, sync.running and sync.collecting are low,
-the state is SEARCH and stat.pair_valid is low. jcs_loop takes acq.dropout as
+From the cycle after acq.dropout, sync.running and sync.collecting are low
+and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop takes acq.dropout as
 a lost lock (loop.rst, section "Synchronization sequence"). In variant D the
 run ends when both branches are lost in the same cycle, or when the survivor
 of an earlier loss is lost. The loss of one branch of two leaves the run
@@ -650,6 +650,16 @@ acq_rejoin          variant D through two jcs_ddc fed the same ADC data,
                     the commit and once 10 strobes before it and 40 before a
                     window, every window sample of branch 1 equal to branch
                     0's, no strobe skew, warm-up of at least 31 samples
+acq_dropout         mode 1 guard 1/4, the only branch lost in the middle of
+                    window 1 and Ng/4 after its boundary, back after two
+                    commits 2 and 2.5 symbols later, one acq.dropout with
+                    stat.ev_branch_lost, win.abort in its cycle mid-window
+                    and none between windows, sync.running and
+                    sync.collecting low in the next cycle, no window until
+                    a new confirmation, which is checked against the
+                    reference of the samples from the return as after a
+                    restart (window 0 with disc.restart)
+acq_dropout_d       variant D, the same with both branches lost together
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade, branch 0

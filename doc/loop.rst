@@ -773,6 +773,10 @@ step       40-sample window step in mode 3 guard 1/8, 20 ppm,         within 1 s
 clip       step of 153.6 samples at mode 2 guard 1/32 and 76.8 at     one clipped shift of -Ng, no overshoot, within 1
            mode 1, t_kp 0.5 and 1.0, and -153.6                       sample in 3 symbols (t_kp 1.0) and 9 (t_kp 0.5)
 gain       five gain-set switches while locked at -15 ppm             no actuator change at a switch, lock kept
+dropout    acq.dropout in LOCKED, TRACK, FREQ and SEARCH, and         SEARCH in the next cycle, reacquire and ev_unlock
+           together with acq.confirmed, then a full acquisition       from LOCKED, reacquire alone from TRACK and FREQ,
+                                                                      nothing in SEARCH, the confirmation not taken,
+                                                                      carrier kept, LOCKED again
 lock       thresholds, hysteresis band, counts, invalid symbols       lock after 2, held between the thresholds, lost
                                                                       after 8
 carrier    offsets of 0.3 spacing in mode 1 and -0.25 in mode 3       within 1% in 7 symbols, overshoot 0.3%, residual

@@ -21,7 +21,10 @@ module jcs_acq_chk
     input logic running,
     input logic signed [SHIFT_W-1:0] shift_applied,
     input guard_e guard,
-    input mode_e mode
+    input mode_e mode,
+    input logic dropout,
+    input logic run,
+    input logic member_empty
 );
 
   // DR-7: every sample's delay-memory accesses end before the next sample
@@ -65,6 +68,15 @@ module jcs_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> collecting)
   else $error("jcs_acq: boundary outside a window");
 
+  // A run never outlives its last branch
+  a_run_member :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) run |-> !member_empty)
+  else $error("jcs_acq: running with no branch left in the running set");
+
+  a_dropout_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) dropout |=> !collecting && !running)
+  else $error("jcs_acq: window generator still running after the end of the run");
+
 endmodule
 
 bind jcs_acq jcs_acq_chk u_acq_chk (
@@ -85,5 +97,8 @@ bind jcs_acq jcs_acq_chk u_acq_chk (
     .running      (sync.running),
     .shift_applied(sync.shift_applied),
     .guard        (sync.guard),
-    .mode         (sync.mode)
+    .mode         (sync.mode),
+    .dropout      (acq.dropout),
+    .run          (state == ACQ_RUN),
+    .member_empty (member == '0)
 );

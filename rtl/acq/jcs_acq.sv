@@ -41,9 +41,15 @@ module jcs_acq
   logic        [BRANCHES-1:0] joined;
   logic        [BRANCHES-1:0] tick_set;
   logic        [BRANCHES-1:0] lost_event;
+  logic        [BRANCHES-1:0] kept;
+  logic        [BRANCHES-1:0] member;
+  logic        [BRANCHES-1:0] member_next;
+  logic                       dropout;
+  logic                       firmware_flush;
   logic                       flush;
 
-  assign flush = cfg.restart || !cfg.cfg.enable;
+  assign firmware_flush = cfg.restart || !cfg.cfg.enable;
+  assign flush          = firmware_flush || dropout;
 
   for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
     always_ff @(posedge clk) begin
@@ -90,6 +96,21 @@ module jcs_acq
     assign in_use[b] = candidate[b] && (joined[b] || warm[b] || joined == '0);
     assign tick_set[b] = fs_valid[b] && in_use[b];
     assign lost_event[b] = fs_lost[b] && !lost_hold[b];
+    assign kept[b] = cfg.cfg.branch_en[b] && !lost_hold[b] && !fs_lost[b];
+  end
+
+  // Running set. A branch leaves it when lost or disabled, not when its
+  // strobes merely pause, and the run ends when the set empties.
+  assign member_next = (member | in_use) & kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      member  <= '0;
+      dropout <= 1'b0;
+    end else begin
+      member  <= member_next;
+      dropout <= (member != '0) && (member_next == '0);
+    end
   end
 
   // A branch that becomes a candidate while no branch is in use starts the
@@ -278,6 +299,8 @@ module jcs_acq
       reported_pair  <= ev_pair;
     end
   end
+
+  assign acq.dropout = dropout;
 
   // Pulse extent of the running pair
   always_ff @(posedge clk) begin

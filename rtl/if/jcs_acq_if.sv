@@ -6,6 +6,7 @@ interface jcs_acq_if;
 
   logic                        confirmed;  // pulse, a pair confirmed, windows started
   logic                        change;     // pulse, another pair confirmed while running
+  logic                        dropout;    // pulse, no branch left in use, run ended
   mode_e                       mode;
   guard_e                      guard;
   logic signed [NCO_W-1:0]     frac_word;  // fractional carrier offset as an NCO word
@@ -19,6 +20,7 @@ interface jcs_acq_if;
   modport acq (
     output confirmed,
     output change,
+    output dropout,
     output mode,
     output guard,
     output frac_word,
@@ -33,6 +35,7 @@ interface jcs_acq_if;
   modport loop (
     input  confirmed,
     input  change,
+    input  dropout,
     input  mode,
     input  guard,
     input  frac_word,

@@ -194,7 +194,7 @@ module jcs_loop
 
   assign commit = calc_wait_q && calc_done;
   assign commit_loss = verdict_q && (state_q == ST_LOCKED) && (locked != 3'b111);
-  assign enter_search = firmware_stop || change_stop || timeout || commit_loss;
+  assign enter_search = firmware_stop || acq.dropout || change_stop || timeout || commit_loss;
   assign take_error = err_pending_q && !book_busy && !calc_busy && !calc_wait_q;
   assign symbol_ok = (err_symbol_q == last_symbol_q);
   assign skip_now = skip_armed_q && (err_symbol_q == land_symbol_q);

@@ -564,6 +564,106 @@ def test_branch_loss(binary, work, jobs):
     return errors
 
 
+def dropout_case(binary, work, branches, where):
+    """Every branch stops in the middle of window 1 or Ng/4 after its
+    boundary, then returns after two commits and is acquired afresh."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 0
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    cfo = 0.21
+    files = []
+    signals = []
+    for b in range(branches):
+        i, q, starts = make_signal([(mode, guard, 20)], 57, SNR_DB, cfo, 1500,
+                                   noise_seed=600 + b)
+        files.append(os.path.join(work, f"b{b}.hex"))
+        write_samples(files[-1], i, q)
+        signals.append((i, q))
+
+    def run_reference(first):
+        if branches == 1:
+            i, q = signals[0]
+            rho, theta = metrics(i[first:], q[first:])
+            return Reference().run(rho, theta, stop_after_confirm=True), rho
+        on = np.ones(len(signals[0][0]) - first, dtype=bool)
+        rho, theta, stronger = metrics_dual([(i[first:], q[first:], on) for i, q in signals])
+        return Reference().run(rho, theta, stop_after_confirm=True, stronger=stronger), rho
+
+    refs, _ = run_reference(0)
+    if not refs:
+        return [f"{where}: reference did not confirm"]
+    start = refs[0]["start"]
+    if where == "mid-window":
+        lose_at = start + (n + ng) + n // 2
+        return_at = lose_at + 2 * (n + ng) + 777
+    else:
+        lose_at = start + (n + ng) + n + ng // 4
+        return_at = lose_at + 5 * (n + ng) // 2
+    plusargs = {"lose_all": 1, "lose_at": lose_at, "return_at": return_at}
+    rc, text, events = simulate(binary, work, files, plusargs)
+    tag = f"{where}, {branches} branch(es)"
+    if not sim_ok(rc, text):
+        return [f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}"]
+    errors = []
+    marker = [k for k, (kind, v) in enumerate(events) if kind == "RETURN"]
+    if not marker:
+        return [f"{tag}: no return in the log"]
+    before, after = events[:marker[0]], events[marker[0] + 1:]
+    full = (1 << branches) - 1
+    drops = of_kind(before, "DROPOUT")
+    if len(drops) != 1 or drops[0][1] != full:
+        errors.append(f"{tag}: dropouts {drops}, one with every branch lost expected")
+    elif where == "mid-window" and drops[0][2] != full:
+        errors.append(f"{tag}: open window not aborted in the cycle of acq.dropout")
+    elif where != "mid-window" and of_kind(before, "ABORT"):
+        errors.append(f"{tag}: abort between windows {of_kind(before, 'ABORT')}")
+    if of_kind(after, "DROPOUT"):
+        errors.append(f"{tag}: dropout after the return")
+    wins = of_kind(before, "WIN")
+    if [w[0] for w in wins] != [0, 1]:
+        errors.append(f"{tag}: windows before the loss {[w[0] for w in wins]}")
+    if [b[0] for b in of_kind(before, "BND")] != [0, 1][:1 + (where != "mid-window")]:
+        errors.append(f"{tag}: boundaries before the return {of_kind(before, 'BND')}")
+    refs2, rho2 = run_reference(return_at)
+    confirms = of_kind(after, "CONFIRM")
+    wins = of_kind(after, "WIN")
+    if not confirms:
+        return errors + [f"{tag}: no confirmation after the return"]
+    if wins and wins[0][1] < confirms[0][0]:
+        errors.append(f"{tag}: window at {wins[0][1]} before the new confirmation")
+    check_confirm(f"{tag}, after the return", (confirms[0], wins[0] if wins else None),
+                  refs2[0] if refs2 else None, mode, guard, starts, cfo, errors,
+                  base=return_at, rho=rho2,
+                  latency_base=CONFIRM_LATENCY if branches == 1 else DUAL_LATENCY)
+    if wins and (wins[0][0] != 0 or wins[0][9] != 1 or wins[0][8] != full):
+        errors.append(f"{tag}: first window after the return: symbol {wins[0][0]} "
+                      f"restart {wins[0][9]} branches {wins[0][8]}")
+    for a, b in zip(wins, wins[1:]):
+        if b[1] - a[1] != n + ng:
+            errors.append(f"{tag}: windows {a[0]} and {b[0]} are {b[1] - a[1]} apart")
+    confirm_symbols = confirms[0][0] / float(n + ng)
+    if confirm_symbols > SEARCH_BUDGET:
+        errors.append(f"{tag}: confirmed {confirm_symbols:.2f} symbols after the return")
+    print(f"{tag}: lost at {lose_at}, back at {return_at}, confirmed "
+          f"{confirm_symbols:.2f} symbols after the return, {len(wins)} windows")
+    return errors
+
+
+def test_dropout(binary, work, jobs):
+    errors = []
+    for where in ("mid-window", "between windows"):
+        errors += dropout_case(binary, os.path.join(work, where.split()[0]), 1, where)
+    return errors
+
+
+def test_dropout_d(binary, work, jobs):
+    errors = []
+    for where in ("mid-window", "between windows"):
+        errors += dropout_case(binary, os.path.join(work, where.split()[0]), 2, where)
+    return errors
+
+
 def test_pattern(binary, work, jobs):
     """Pattern count across the wrap of the 16-bit symbol number with period 3,
     then period 4 after a commit that switches the pilot bank."""
@@ -1003,6 +1103,8 @@ TESTS = {
     "echo": test_echo,
     "shift": test_shift,
     "branch_loss": test_branch_loss,
+    "dropout": test_dropout,
+    "dropout_d": test_dropout_d,
     "reset": test_reset,
     "restart": test_restart,
     "spacing_assert": test_spacing_assert,

@@ -55,6 +55,8 @@ module tb_acq #(
   int commit_at = -1;
   int lose_branch = -1;
   int lose_at = -1;
+  int lose_all = 0;  // 1: every branch stops at lose_at
+  int return_at = -1;  // lost branches disabled, enabled and strobing again
   int symbol_preset = -1;
   int good_init = 3;
   int good_at = -1;
@@ -192,12 +194,14 @@ module tb_acq #(
 
   task automatic feed(int s);
     for (int b = 0; b < BRANCHES; b++) begin
+      logic chosen;
       logic dead;
-      dead         = (lose_branch == b) && (lose_at >= 0) && (s >= lose_at);
+      chosen       = (lose_branch == b) || (lose_all != 0);
+      dead         = chosen && (lose_at >= 0) && (s >= lose_at) && (return_at < 0 || s < return_at);
       drv_valid[b] = !dead;
       drv_i[b]     = samples[b][s][31:16];
       drv_q[b]     = samples[b][s][15:0];
-      drv_lost[b]  = (lose_branch == b) && (s == lose_at);
+      drv_lost[b]  = chosen && (s == lose_at);
       if (dead) begin
         drv_active[b] = 1'b0;
       end
@@ -241,6 +245,8 @@ module tb_acq #(
     void'($value$plusargs("commit_at=%d", commit_at));
     void'($value$plusargs("lose_branch=%d", lose_branch));
     void'($value$plusargs("lose_at=%d", lose_at));
+    void'($value$plusargs("lose_all=%d", lose_all));
+    void'($value$plusargs("return_at=%d", return_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
     void'($value$plusargs("good_init=%d", good_init));
@@ -317,6 +323,25 @@ module tb_acq #(
           @(negedge clk);
           reacquire_pulse = 1'b0;
           $fdisplay(log_fd, "REACQUIRE %0d", s - base);
+        end
+        // Firmware brings the lost branches back with two commits
+        if (s == return_at) begin
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = '0;
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          wait_cycles(3);
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = MAX_BRANCHES'((1 << BRANCHES) - 1);
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_active[b] = 1'b1;
+          end
+          base = s;
+          $fdisplay(log_fd, "RETURN %0d", s);
         end
         if (s == commit_at) begin
           cfg_value.generation = cfg_value.generation + 1'b1;
@@ -459,6 +484,19 @@ module tb_acq #(
       end
       if (stat.ev_branch_lost != '0) begin
         $fdisplay(log_fd, "LOST %0d %0d", fed - base, stat.ev_branch_lost);
+      end
+      if (acq.dropout) begin
+        $fdisplay(log_fd, "DROPOUT %0d %0d %0d", fed - base, stat.ev_branch_lost, win.abort);
+        fork
+          begin
+            @(posedge clk);
+            if (sync.running || sync.collecting) begin
+              errors++;
+              $display("ERROR running %0b collecting %0b in the cycle after acq.dropout",
+                       sync.running, sync.collecting);
+            end
+          end
+        join_none
       end
       if (win.valid) begin
         automatic desc_t desc_copy = win.desc;

@@ -218,6 +218,11 @@ class LoopRef:
         if self.state != SEARCH:
             self.enter_search(True)
 
+    def dropout(self):
+        # No branch left in use: a lost lock from any state, and a confirmation
+        # in the same cycle is not taken
+        self.enter_search(True)
+
     def pulse(self, lead, trail):
         margin = guard_len(self.mode, self.guard) >> 3
         spread = trail - lead
@@ -563,6 +568,16 @@ class Bench:
         self.ref.change(peak)
         self.expect()
 
+    def dropout(self, with_confirm=None):
+        if with_confirm is None:
+            self.lines.append("D")
+        else:
+            mode, guard, frac = with_confirm
+            self.lines.append("D %d %d %d" % (mode, guard, frac))
+            self.ref.primary, self.ref.switch_count, self.ref.grid_other = 0, 0, 0
+        self.ref.dropout()
+        self.expect()
+
     def pulse(self, lead, trail):
         self.lines.append("P %d %d" % (lead, trail))
         self.ref.pulse(lead, trail)
@@ -777,6 +792,46 @@ def scenario_states(b, fails):
     check(r.state == SEARCH, "acq.change in LOCKED reacquires", fails)
     check(unlocks == 0 and "X 0" in b.lines[-1] and b.lines[-1].endswith(" 1 0 1 0 3 0 0"),
           "acq.change in LOCKED pulses reacquire and ev_unlock", fails)
+
+
+def scenario_dropout(b, fails):
+    r = b.ref
+    b.f_true = (1 << 16) + 700
+    b.acquire(2, 1, 700, 1, 2.0)
+    for _ in range(4):
+        b.symbol_step()
+    check(r.state == LOCKED, "locked before the last branch is lost", fails)
+    kept = r.nco
+    b.dropout()
+    check(r.state == SEARCH and r.rate == 0 and r.r == 0 and r.nco == kept,
+          "dropout in LOCKED clears the loops and keeps the carrier", fails)
+    check(b.lines[-1].split()[13:16] == ["1", "0", "1"],
+          "dropout in LOCKED pulses reacquire and ev_unlock", fails)
+    # Returning branch acquired afresh, dropout again in TRACK
+    b.acquire(2, 1, 0, 0, 1.0)
+    check(r.state == TRACK, "reacquired to TRACK after the dropout", fails)
+    b.symbol_step()
+    b.dropout()
+    check(r.state == SEARCH and b.lines[-1].split()[13:16] == ["1", "0", "0"],
+          "dropout in TRACK returns to SEARCH without ev_unlock", fails)
+    # In FREQ, in SEARCH, and together with a confirmation
+    b.confirm(0, 2, 300, 0.0)
+    check(r.state == FREQ, "confirmed to FREQ", fails)
+    b.dropout()
+    check(r.state == SEARCH, "dropout in FREQ returns to SEARCH", fails)
+    b.dropout()
+    check(r.state == SEARCH and b.lines[-1].split()[13:16] == ["0", "0", "0"],
+          "dropout in SEARCH pulses nothing", fails)
+    kept = r.nco
+    b.dropout(with_confirm=(0, 2, 300))
+    check(r.state == SEARCH and r.nco == kept,
+          "a confirmation in the cycle of dropout is not taken", fails)
+    # A full acquisition after the dropouts
+    b.f_true = r.nco
+    b.acquire(2, 1, 0, 0, 1.0)
+    for _ in range(4):
+        b.symbol_step()
+    check(r.state == LOCKED, "locked again after the dropouts", fails)
 
 
 def settle_metrics(xs, size):
@@ -1516,6 +1571,7 @@ SCENARIOS = {
     "guard": scenario_guard,
     "follow": scenario_follow,
     "settle": scenario_settle,
+    "dropout": scenario_dropout,
 }
 
 

@@ -352,6 +352,7 @@ module tb_drift;
     cfg_bus.tbl_data            = '0;
     acq_bus.confirmed           = 1'b0;
     acq_bus.change              = 1'b0;
+    acq_bus.dropout             = 1'b0;
     acq_bus.mode                = mode_e'(mode_arg);
     acq_bus.guard               = guard_e'(guard_arg);
     acq_bus.frac_word           = '0;

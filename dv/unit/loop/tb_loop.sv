@@ -83,6 +83,7 @@ module tb_loop;
     cfg_bus.tbl_data       = '0;
     acq_bus.confirmed      = 1'b0;
     acq_bus.change         = 1'b0;
+    acq_bus.dropout        = 1'b0;
     acq_bus.mode           = MODE_1;
     acq_bus.guard          = GUARD_1_4;
     acq_bus.frac_word      = '0;
@@ -274,6 +275,24 @@ module tb_loop;
           acq_bus.change = 1'b1;
           wait_cycles(1);
           acq_bus.change = 1'b0;
+          wait_cycles(4);
+        end
+
+        "D": begin
+          // With arguments, a confirmation arrives in the cycle of the dropout
+          code = $sscanf(text, "D %d %d %d", v[0], v[1], v[2]);
+          if (code == 3) begin
+            acq_bus.mode        = mode_e'(v[0]);
+            acq_bus.guard       = guard_e'(v[1]);
+            acq_bus.frac_word   = NCO_W'(v[2]);
+            acq_bus.peak_branch = '0;
+            acq_bus.confirmed   = 1'b1;
+          end
+          acq_bus.dropout = 1'b1;
+          wait_cycles(1);
+          acq_bus.dropout   = 1'b0;
+          acq_bus.confirmed = 1'b0;
+          sync_bus.running  = 1'b0;
           wait_cycles(4);
         end
 

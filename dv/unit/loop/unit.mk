@@ -6,7 +6,7 @@ LOOP_SRC   := $(LOOP_RTL) dv/checkers/jcs_loop_chk.sv dv/unit/loop/tb_loop.sv
 LOOP_SIM   := $(BUILD)/loop/Vtb_loop
 LOOP_REF   := dv/unit/loop/loop_ref.py
 LOOP_TESTS := states step clip gain lock carrier guard follow settle delay late limits \
-              exits timeline short jump quality ambiguous lag waitprof
+              exits timeline short jump quality ambiguous lag waitprof dropout
 
 $(LOOP_SIM): $(LOOP_SRC)
 	$(call vbuild,$(BUILD)/loop,tb_loop,$(LOOP_SRC))
