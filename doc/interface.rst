@@ -162,6 +162,38 @@ A soft restart drains the retiring bank for the commit sequencer (registers.rst,
 section "Commits"), so a pending commit lands as soon as jcs_acq stops
 collecting windows.
 
+Loss of every branch
+====================
+
+A branch whose ADC strobes stop is declared lost after BRANCH_LOSS missed
+slots (ddc.rst), which sets IRQ_RAW.BRANCH_LOST. When no branch in use
+remains, the synchronization run ends (acq.rst, section "Branches and
+timeline"). This happens in variant S when its branch is lost, and in variant
+D when both branches are lost together or the second one is lost after the
+first. The table gives what every port does.
+
+================= ===============================================================
+Port              After the last branch in use is declared lost
+================= ===============================================================
+adc_data,         strobes of a lost branch are ignored until firmware brings it
+adc_valid         back with a commit that clears its CTRL.branch_en bit and one
+                  that sets it again, or with a soft restart; its next strobe
+                  then starts a new timeline, and acquisition starts afresh
+m_axis_*          no packet is cut; the window being collected is discarded and
+                  not counted in CNT_WINDOWS; complete windows leave as packets
+                  or as drops counted in CNT_DROP_UNLOCK; no packet follows until
+                  the returning branch is locked again, and the first one is
+                  flagged (stream.rst)
+psel .. pslverr   unaffected; SYNC_STATUS reads zero in bits 17:0 (state
+                  SEARCH, no pair, no lock flag, no branch active) in every
+                  read decoded from the cycle after IRQ_RAW.BRANCH_LOST is
+                  set; CNT_WINDOWS stops; a pending commit is decided by the
+                  drain rule (registers.rst, section "Commits")
+irq               IRQ_RAW.BRANCH_LOST is set; when the state was LOCKED,
+                  IRQ_RAW.UNLOCK is set one cycle later and CNT_LOCK_LOSSES
+                  counts one, as at any loss of lock
+================= ===============================================================
+
 Collisions
 ==========
 

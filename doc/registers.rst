@@ -325,11 +325,11 @@ merges with the first.
 Collection also stops when the run ends because no branch remains in use
 (acq.rst, section "Branches and timeline"). sync.collecting is low from the
 cycle after acq.dropout, so a request pending then, or made later, is decided
-by the second rule, at the latest 491,520 cycles after the last boundary at or
-before the previous landing and never before that cycle. The two commits that
-bring a lost branch back (CTRL.branch_en cleared, then set) are therefore
-decided while no window runs, and the second one is decided once the table
-refresh after the first has ended (CFG_STATUS.TABLE_BUSY low).
+by the second rule. The two commits that bring a lost branch back
+(CTRL.branch_en cleared, then set) are therefore decided while no window runs.
+Each one is decided at the latest 491,520 cycles after the last boundary
+before the loss, or when CFG_STATUS.TABLE_BUSY falls after the landing before
+it, whichever comes later.
 
 In the decision cycle the sequencer checks the shadow pilot configuration. The
 spacing must equal P times the shift with P from 1 to 4, the shift must be at

@@ -29,9 +29,9 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Branch inputs
   // ---------------------------------------------------------------------------
-  logic                       fs_valid   [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_i       [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_q       [BRANCHES];
+  logic                       fs_valid       [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_i           [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_q           [BRANCHES];
   logic        [BRANCHES-1:0] fs_active;
   logic        [BRANCHES-1:0] fs_lost;
   logic        [BRANCHES-1:0] lost_hold;
