@@ -129,8 +129,9 @@ last branch, so it ends with win.abort and has no sync.boundary. It never
 becomes a symbol, and CNT_WINDOWS does not count it. A landing comes only
 while no window is collected, so a disable ends the run between windows.
 From the cycle after acq.dropout, sync.running and sync.collecting are low
-and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop takes acq.dropout as
-a lost lock (loop.rst, section "Synchronization sequence"). In variant D the
+and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop
+takes acq.dropout as a lost lock (loop.rst, section "Synchronization
+sequence"). In variant D the
 run ends when both branches are lost in the same cycle, or when the survivor
 of an earlier loss is lost. The loss of one branch of two leaves the run
 going on the other branch, as described above.
@@ -140,9 +141,9 @@ a candidate, as after a reset. The timeline restarts at 0 with that strobe,
 the delay memory reads as zero until rewritten, and the pair is acquired
 afresh within the budget of section `Acquisition time in SEARCH`_, counted
 from that strobe. No sample, sum, peak or window position from before the
-loss is used. A lost branch returns after the two commits described above or after a
-soft restart. A disabled branch returns after a commit that sets its enable
-bit.
+loss is used. A lost branch returns after the two commits described above
+or after a soft restart. A disabled branch returns after a commit that sets
+its enable bit.
 
 A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
 memory contents are kept but read as zero until rewritten, the sums, trackers

@@ -94,7 +94,7 @@ longer TRACK time-out applies at a boundary where the carrier and pattern
 detectors are both locked, so a signal loss still ends TRACK after 16 windows
 while guard centering gets the time of `TRACK budget`_. Four
 further events return to SEARCH from any state: acq.dropout (the run ended
-because no branch remains in use, doc/acq.rst), acq.change (another pair
+because no branch remains in use, acq.rst), acq.change (another pair
 confirmed while running), cfg.restart and cfg.enable low. Every return to
 SEARCH from another state pulses acq.reacquire for one cycle, and stat.ev_unlock
 is pulsed when it leaves LOCKED because of a lost lock, acq.dropout or
@@ -107,12 +107,12 @@ acq.dropout therefore has the effects of a lost lock. The state is SEARCH in
 the cycle after the pulse, and in that cycle acq.reacquire pulses when the
 state was not SEARCH and stat.ev_unlock pulses when it was LOCKED, so
 IRQ_RAW.UNLOCK is set and CNT_LOCK_LOSSES counts one (registers.rst). From
-FREQ, PHASE or TRACK the return is that of a time-out, without ev_unlock. The
-loops, the commands and the lock detectors are cleared, and ctl.nco_corr is
-kept as at any lost lock, so the returning branch is acquired afresh from
-SEARCH through FREQ. Because its first window is processed outside TRACK, jcs_eq
-starts the pilot store and the noise power of every branch again (eq.rst,
-section "Noise power").
+FREQ, PHASE or TRACK the return is that of a time-out, without ev_unlock. As
+at any lost lock, the loops, the commands and the lock detectors are cleared
+and ctl.nco_corr is kept. The returning branch is acquired from SEARCH through
+FREQ, and the first pass of jcs_eq after the return starts outside TRACK and
+LOCKED, which clears the warm-up count and the noise power of every branch
+(eq.rst, section "Noise power").
 
 Entering SEARCH clears ctl.rate, ctl.r, the command, the pattern phase, the
 correction history, the guard-centering hold and the lock detectors in the
