@@ -659,8 +659,11 @@ acq_dropout         mode 1 guard 1/4, the only branch lost in the middle of
                     sync.collecting low in the next cycle, no window until
                     a new confirmation, which is checked against the
                     reference of the samples from the return as after a
-                    restart (window 0 with disc.restart)
-acq_dropout_d       variant D, the same with both branches lost together
+                    restart (window 0 with disc.restart), and the same with
+                    the branch disabled by a commit Ng/4 after the boundary
+                    (acq.dropout in the cycle after cfg.land)
+acq_dropout_d       variant D, both branches lost together mid-window and
+                    between windows, as in acq_dropout
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade, branch 0

@@ -566,7 +566,8 @@ def test_branch_loss(binary, work, jobs):
 
 def dropout_case(binary, work, branches, where):
     """Every branch stops in the middle of window 1 or Ng/4 after its
-    boundary, then returns after two commits and is acquired afresh."""
+    boundary, or a commit disables every branch there, then the branches
+    return after two commits and are acquired afresh."""
     os.makedirs(work, exist_ok=True)
     mode, guard = 0, 0
     n = fft_size(mode)
@@ -600,7 +601,10 @@ def dropout_case(binary, work, branches, where):
     else:
         lose_at = start + (n + ng) + n + ng // 4
         return_at = lose_at + 5 * (n + ng) // 2
-    plusargs = {"lose_all": 1, "lose_at": lose_at, "return_at": return_at}
+    if where == "disabled":
+        plusargs = {"disable_at": lose_at, "return_at": return_at}
+    else:
+        plusargs = {"lose_all": 1, "lose_at": lose_at, "return_at": return_at}
     rc, text, events = simulate(binary, work, files, plusargs)
     tag = f"{where}, {branches} branch(es)"
     if not sim_ok(rc, text):
@@ -612,8 +616,9 @@ def dropout_case(binary, work, branches, where):
     before, after = events[:marker[0]], events[marker[0] + 1:]
     full = (1 << branches) - 1
     drops = of_kind(before, "DROPOUT")
-    if len(drops) != 1 or drops[0][1] != full:
-        errors.append(f"{tag}: dropouts {drops}, one with every branch lost expected")
+    lost = 0 if where == "disabled" else full
+    if len(drops) != 1 or drops[0][1] != lost:
+        errors.append(f"{tag}: dropouts {drops}, one with lost branches {lost} expected")
     elif where == "mid-window" and drops[0][2] != full:
         errors.append(f"{tag}: open window not aborted in the cycle of acq.dropout")
     elif where != "mid-window" and of_kind(before, "ABORT"):
@@ -652,7 +657,7 @@ def dropout_case(binary, work, branches, where):
 
 def test_dropout(binary, work, jobs):
     errors = []
-    for where in ("mid-window", "between windows"):
+    for where in ("mid-window", "between windows", "disabled"):
         errors += dropout_case(binary, os.path.join(work, where.split()[0]), 1, where)
     return errors
 

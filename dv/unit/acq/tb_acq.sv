@@ -57,6 +57,7 @@ module tb_acq #(
   int lose_at = -1;
   int lose_all = 0;  // 1: every branch stops at lose_at
   int return_at = -1;  // lost branches disabled, enabled and strobing again
+  int disable_at = -1;  // every branch disabled by a commit
   int symbol_preset = -1;
   int good_init = 3;
   int good_at = -1;
@@ -172,6 +173,7 @@ module tb_acq #(
   int     lat_win       [BRANCHES];
   int     lat_bnd = -1;
   longint last_beat = 0;
+  longint land_cycle = -8;
 
   function automatic string latencies();
     string text = "";
@@ -247,6 +249,7 @@ module tb_acq #(
     void'($value$plusargs("lose_at=%d", lose_at));
     void'($value$plusargs("lose_all=%d", lose_all));
     void'($value$plusargs("return_at=%d", return_at));
+    void'($value$plusargs("disable_at=%d", disable_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
     void'($value$plusargs("good_init=%d", good_init));
@@ -342,6 +345,14 @@ module tb_acq #(
           end
           base = s;
           $fdisplay(log_fd, "RETURN %0d", s);
+        end
+        if (s == disable_at) begin
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = '0;
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          $fdisplay(log_fd, "DISABLE %0d", s - base);
         end
         if (s == commit_at) begin
           cfg_value.generation = cfg_value.generation + 1'b1;
@@ -485,8 +496,15 @@ module tb_acq #(
       if (stat.ev_branch_lost != '0) begin
         $fdisplay(log_fd, "LOST %0d %0d", fed - base, stat.ev_branch_lost);
       end
+      if (cfg.land) begin
+        land_cycle = cycle;
+      end
       if (acq.dropout) begin
         $fdisplay(log_fd, "DROPOUT %0d %0d %0d", fed - base, stat.ev_branch_lost, win.abort);
+        if (stat.ev_branch_lost == '0 && cycle != land_cycle + 1) begin
+          errors++;
+          $display("ERROR acq.dropout %0d cycles after cfg.land", cycle - land_cycle);
+        end
         fork
           begin
             @(posedge clk);
