@@ -169,8 +169,8 @@ module tb_acq #(
   end
 
   longint cycle = 0;
-  longint strobe_at     [int];
-  int     lat_win       [BRANCHES];
+  longint strobe_at       [int];
+  int     lat_win         [BRANCHES];
   int     lat_bnd = -1;
   longint last_beat = 0;
   longint land_cycle = -8;
