@@ -63,7 +63,8 @@ sync        jcs_sync_if    running, collecting, boundary, symbol, mode, guard,
                            shift_applied, step_applied, acc
 win         jcs_win_if     window samples of every branch in use, desc, abort
 stat        jcs_stat_if    mode, guard, pair_valid, window_offset, branch_active,
-                           ev_branch_lost, ev_pair_change, ev_window
+                           ev_branch_lost, ev_pair_change, ev_window,
+                           ev_window_cut
 =========== ============== ============================================================
 
 The parameter BRANCHES is 1 in variant S and 2 in variant D. In the equations
@@ -118,18 +119,25 @@ The branches in use since the last flush form the running set. A branch
 leaves the set when it is declared lost or when a landing clears its enable
 bit, and it joins the set again when it is next in use. A branch whose
 strobes pause for fewer missed slots than BRANCH_LOSS (cfg.cfg.loss_strobes)
-stays in the set during the pause, although it is not in use then.
+stays in the set during the pause, although it is not in use then. Note that
+the timeline does not advance on the fs samples that the down-converter makes
+during such a pause of the only branch in use, so the windows after the pause
+lag the signal by those samples and are not flagged (known_issues.rst).
 
 When the last branch leaves the running set, no strobe remains to advance
 the timeline, so the run ends. acq.dropout pulses for one cycle, in the cycle
 of stat.ev_branch_lost when the cause is a loss, or in the cycle after
 cfg.land when it is a disable. The unit is flushed in that cycle as by a soft
 restart (next paragraph). A window that is open then has already lost its
-last branch, so it ends with win.abort and has no sync.boundary. It never
-becomes a symbol, and CNT_WINDOWS does not count it. A landing comes only
+last branch. When a branch had sent the last beat of the window before, the
+window ends with sync.boundary in the cycle after acq.dropout and jcs_fft
+reads that branch out. Otherwise it is cut: its branches end with win.abort, it has
+no sync.boundary, and stat.ev_window_cut counts it as a window and as a
+flushed drop (section `Window port and descriptor`_). A landing comes only
 while no window is collected, so a disable ends the run between windows.
-From the cycle after acq.dropout, sync.running and sync.collecting are low
-and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop
+From the cycle after acq.dropout, or after that boundary, sync.running and
+sync.collecting are low and the state is SEARCH, and stat.pair_valid is low
+one cycle later. jcs_loop
 takes acq.dropout as a lost lock (loop.rst, section "Synchronization
 sequence"). In variant D the
 run ends when both branches are lost in the same cycle, or when the survivor
@@ -479,12 +487,22 @@ on win, branch 0 first, in consecutive cycles. A beat carries the branch, the
 sample index in the window (0 to N-1), first on index 0, last on index N-1 and
 the fs sample unchanged. sync.boundary pulses one cycle after the last beat of
 the window, and sync.collecting is high from the cycle before the first beat
-through the cycle of sync.boundary. A window that is cut by acq.reacquire, a
-soft restart or cfg.enable low ends with win.abort for its open branches in
-the next cycle instead, and sync.collecting and sync.running stay high
-through that cycle. A window whose last branch is lost ends with win.abort
-two cycles after fs[b].lost, in the cycle of acq.dropout, with both flags
-still high.
+through the cycle of sync.boundary. When the last beat of a branch is replaced
+by win.abort, sync.boundary follows the abort by one cycle. A window that is
+cut by acq.reacquire, a soft restart or cfg.enable low ends with win.abort
+for its open branches in the next cycle instead, and sync.collecting and
+sync.running stay high through that cycle. A window whose last branch is lost
+ends with win.abort two cycles after fs[b].lost, in the cycle of acq.dropout,
+with both flags still high.
+
+A window that no branch completed and that is cut by acq.reacquire or by the
+end of a run pulses stat.ev_window_cut two cycles after the cut, the latency
+of stat.ev_window after a boundary. jcs_csr counts the pulse in CNT_WINDOWS
+and in CNT_DROP_FLUSH, so the window leaves as one counted drop. A window cut
+by a soft restart or by cfg.enable low is not counted, because the flush
+empties jcs_fft and jcs_eq as well. A window that a branch completed before
+acq.reacquire (variant D, the other branch still collecting) is not counted
+either, while jcs_fft still reads that branch out.
 
 The descriptor is registered with the first sample and held until the next
 window, except at an abort. The table gives its fields.
@@ -534,6 +552,7 @@ branch_active      branches in use
 ev_branch_lost     pulse, a branch declared lost
 ev_pair_change     pulse with acq.change
 ev_window          pulse with sync.boundary
+ev_window_cut      pulse, a window cut by acq.reacquire or acq.dropout
 ================== ==================================================
 
 Timing
@@ -664,6 +683,10 @@ acq_dropout         mode 1 guard 1/4, the only branch lost in the middle of
                     (acq.dropout in the cycle after cfg.land)
 acq_dropout_d       variant D, both branches lost together mid-window and
                     between windows, as in acq_dropout
+acq_dropout_edge    every branch lost 1 to 4 cycles after the last sample
+                    of a window, the window ended by exactly one boundary
+                    (after a last beat) or one cut (without one), in
+                    variant S and, as acq_dropout_edge_d, in variant D
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade, branch 0

@@ -180,7 +180,9 @@ adc_valid         back with a commit that clears its CTRL.branch_en bit and one
                   that sets it again, or with a soft restart; its next strobe
                   then starts a new timeline, and acquisition starts afresh
 m_axis_*          no packet is cut; the window being collected is discarded and
-                  not counted in CNT_WINDOWS; complete windows leave as packets
+                  counted in CNT_WINDOWS and CNT_DROP_FLUSH (IRQ_RAW.DROP), or,
+                  when one branch of variant D had completed it, ends at its
+                  boundary as a complete window; complete windows leave as packets
                   or as drops counted in CNT_DROP_UNLOCK; no packet follows until
                   the returning branch is locked again, and the first one is
                   flagged (stream.rst)

@@ -114,6 +114,14 @@ FREQ, and the first pass of jcs_eq after the return starts outside TRACK and
 LOCKED, which clears the warm-up count and the noise power of every branch
 (eq.rst, section "Noise power").
 
+The same holds when a commit clears the enable bit of the last branch in use.
+When that commit lands at a boundary, the symbol of the window that ended
+there is dropped as unlocked, because its pass starts after the return to
+SEARCH.
+Firmware that stops the block without these events clears CTRL.enable
+instead. cfg.restart or cfg.enable low in the cycle of acq.dropout takes
+precedence, so no ev_unlock is pulsed and ctl.nco_corr is cleared.
+
 Entering SEARCH clears ctl.rate, ctl.r, the command, the pattern phase, the
 correction history, the guard-centering hold and the lock detectors in the
 same cycle, and sets ctl.branch_good to all ones. ctl.nco_corr is kept (with the

@@ -286,14 +286,19 @@ Bit   IRQ_RAW name     Event                                 Counter
 2     PAIR_CHANGE      stat.ev_pair_change
 3     COMMIT_LANDED    a commit lands                        CNT_COMMITS
 4     COMMIT_REFUSED   a commit is refused                   CNT_REFUSED
-5     DROP             stat.ev_drop_unlocked, ev_drop_busy   CNT_DROP_UNLOCK,
-                       or ev_drop_flush                      CNT_DROP_BUSY,
+5     DROP             stat.ev_drop_unlocked, ev_drop_busy,  CNT_DROP_UNLOCK,
+                       ev_drop_flush or ev_window_cut        CNT_DROP_BUSY,
                                                              CNT_DROP_FLUSH
 6     BRANCH_LOST      any bit of stat.ev_branch_lost
 7     OVERRUN          stat.ev_overrun
-\-    \-               stat.ev_window                        CNT_WINDOWS
+\-    \-               stat.ev_window or ev_window_cut       CNT_WINDOWS
 \-    \-               stat.ev_symbol_out                    CNT_SYMBOLS
 ===== ================ ===================================== =================
+
+CNT_DROP_FLUSH counts ev_drop_flush and ev_window_cut separately, by two when
+both come in one cycle. ev_window and ev_window_cut never come together. A cut
+window (acq.rst, section "Window port and descriptor") is therefore counted
+once as a window and once as a flushed drop.
 
 IRQ_STATUS is IRQ_RAW AND IRQ_ENABLE, and irq is the OR of IRQ_STATUS taken
 through one register.

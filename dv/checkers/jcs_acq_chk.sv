@@ -24,7 +24,8 @@ module jcs_acq_chk
     input mode_e mode,
     input logic dropout,
     input logic run,
-    input logic member_empty
+    input logic member_empty,
+    input logic cut
 );
 
   // DR-7: every sample's delay-memory accesses end before the next sample
@@ -73,9 +74,15 @@ module jcs_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush) run |-> !member_empty)
   else $error("jcs_acq: running with no branch left in the running set");
 
+  // A window completed on a branch gets its boundary in the cycle after
   a_dropout_stops :
-  assert property (@(posedge clk) disable iff (!rst_n) dropout |=> !collecting && !running)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dropout |=> (boundary || !collecting && !running) ##1 !collecting && !running)
   else $error("jcs_acq: window generator still running after the end of the run");
+
+  a_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !boundary)
+  else $error("jcs_acq: a window both cut and ended at a boundary");
 
 endmodule
 
@@ -100,5 +107,6 @@ bind jcs_acq jcs_acq_chk u_acq_chk (
     .mode         (sync.mode),
     .dropout      (acq.dropout),
     .run          (state == ACQ_RUN),
-    .member_empty (member == '0)
+    .member_empty (member == '0),
+    .cut          (window_cut)
 );

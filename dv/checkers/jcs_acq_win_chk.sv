@@ -12,9 +12,9 @@ module jcs_acq_win_chk
     input logic                      take,
     input logic                      begin_window,
     input logic                      boundary,
-    input logic [         BIN_W-1:0] take_index,
-    input logic [         BIN_W-1:0] last_index,
-    input logic [         BIN_W-1:0] guard_samples,
+    input logic        [  BIN_W-1:0] take_index,
+    input logic        [  BIN_W-1:0] last_index,
+    input logic        [  BIN_W-1:0] guard_samples,
     input logic signed [SHIFT_W-1:0] applied_shift
 );
 
@@ -95,7 +95,7 @@ endmodule
 bind jcs_acq_win jcs_acq_win_chk u_win_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .flush        (flush),
+    .flush        (flush || drop),
     .stop         (stop),
     .tick         (tick),
     .take         (take),

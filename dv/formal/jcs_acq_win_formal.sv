@@ -10,6 +10,7 @@ module jcs_acq_win_formal
     input logic                     rst_n,
     input logic                     flush,
     input logic                     stop,
+    input logic                     drop,
     input logic                     start,
     input logic [       TIME_W-1:0] start_time,
     input mode_e                    start_mode,
@@ -34,6 +35,7 @@ module jcs_acq_win_formal
   logic signed [SMP_W-1:0] tick_i_array[1];
   logic signed [SMP_W-1:0] tick_q_array[1];
   logic [ACC_W-1:0] window_offset;
+  logic cut;
 
   assign tick_i_array[0] = tick_i;
   assign tick_q_array[0] = tick_q;
@@ -46,6 +48,7 @@ module jcs_acq_win_formal
       .rst_n        (rst_n),
       .flush        (flush),
       .stop         (stop),
+      .drop         (drop),
       .start        (start),
       .start_time   (start_time),
       .start_mode   (start_mode),
@@ -65,7 +68,8 @@ module jcs_acq_win_formal
       .period       (period),
       .win          (win),
       .sync         (sync),
-      .window_offset(window_offset)
+      .window_offset(window_offset),
+      .cut          (cut)
   );
 
   // ---------------------------------------------------------------------------
@@ -213,7 +217,7 @@ endmodule
 bind jcs_acq_win jcs_acq_win_props u_props (
     .clk          (clk),
     .rst_n        (rst_n),
-    .flush        (flush),
+    .flush        (flush || drop),
     .stop         (stop),
     .tick         (tick),
     .take         (take),

@@ -343,6 +343,7 @@ module jcs_acq
   // Window generator
   // ---------------------------------------------------------------------------
   logic [  ACC_W-1:0] window_offset;
+  logic               window_cut;
   logic [SPACING_W:0] pilot_spacing;
   logic [SPACING_W:0] pilot_step;
   logic [        2:0] pattern_period;
@@ -369,8 +370,9 @@ module jcs_acq
   ) u_win (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (firmware_flush),
       .stop         (acq.reacquire),
+      .drop         (dropout),
       .start        (confirm_now),
       .start_time   (ev_start),
       .start_mode   (mode_e'(ev_pair[3:2])),
@@ -390,7 +392,8 @@ module jcs_acq
       .period       (pattern_period),
       .win          (win),
       .sync         (sync),
-      .window_offset(window_offset)
+      .window_offset(window_offset),
+      .cut          (window_cut)
   );
 
   // ---------------------------------------------------------------------------
@@ -406,6 +409,7 @@ module jcs_acq
       stat.ev_branch_lost <= '0;
       stat.ev_pair_change <= 1'b0;
       stat.ev_window      <= 1'b0;
+      stat.ev_window_cut  <= 1'b0;
     end else begin
       stat.mode           <= mode_e'(run_pair[3:2]);
       stat.guard          <= guard_e'(run_pair[1:0]);
@@ -415,6 +419,7 @@ module jcs_acq
       stat.ev_branch_lost <= MAX_BRANCHES'(lost_event);
       stat.ev_pair_change <= change_now;
       stat.ev_window      <= sync.boundary;
+      stat.ev_window_cut  <= window_cut;
     end
   end
 

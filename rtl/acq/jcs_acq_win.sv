@@ -11,6 +11,7 @@ module jcs_acq_win
     input logic rst_n,
     input logic flush,
     input logic stop,
+    input logic drop,
 
     // Start from acquisition
     input logic                start,
@@ -37,7 +38,8 @@ module jcs_acq_win
 
            jcs_win_if.src              win,
            jcs_sync_if.src             sync,
-    output logic           [ACC_W-1:0] window_offset
+    output logic           [ACC_W-1:0] window_offset,
+    output logic                       cut
 );
 
   // ---------------------------------------------------------------------------
@@ -121,6 +123,11 @@ module jcs_acq_win
   logic signed [ DELTA_W-1:0] applied_delta;
   logic        [   ACC_W-1:0] acc_next;
   logic                       shift_jump;
+  logic                       clear;
+  logic                       window_open;
+  logic                       boundary_out;
+  logic                       last_boundary;
+  logic                       cut_now;
 
   assign guard_samples = guard_len(mode, guard);
   assign last_index = BIN_W'(fft_size(mode) - 1'b1);
@@ -133,6 +140,16 @@ module jcs_acq_win
   assign boundary = (state == WG_END) && (beat_pend == '0);
   assign abort_now = lost & open_set;
   assign live_pend = beat_pend & ~abort_now;
+
+  // A window ends with a boundary when a branch has completed it. At the end
+  // of a run that boundary is still given, because jcs_fft reads that branch
+  // out. A window that no branch completed is cut and counted instead.
+  assign clear = flush || stop || drop;
+  assign window_open = (state == WG_COLLECT) || (state == WG_END);
+  assign boundary_out = boundary && (win_set != '0);
+  assign last_boundary = drop && !flush && !stop && boundary_out;
+  assign cut_now = (stop || drop) && !flush && window_open && !last_boundary
+                 && ((win_set & ~open_set) == '0);
 
   assign applied_shift = pend ? pend_shift : '0;
   assign applied_step = pend ? pend_step : '0;
@@ -162,7 +179,7 @@ module jcs_acq_win
   // Sequencing
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
+    if (!rst_n || clear) begin
       state           <= WG_IDLE;
       wait_time       <= '0;
       mode            <= MODE_1;
@@ -248,7 +265,7 @@ module jcs_acq_win
   // cmd_valid up to sync.boundary, so a command seen in the boundary cycle or
   // the one after it is the one just applied and must not be taken again.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
+    if (!rst_n || clear) begin
       pend       <= 1'b0;
       pend_shift <= '0;
       pend_step  <= '0;
@@ -269,7 +286,7 @@ module jcs_acq_win
   // Descriptor
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
+    if (!rst_n || clear) begin
       desc <= '0;
     end else if (begin_window) begin
       desc.symbol          <= count;
@@ -322,8 +339,8 @@ module jcs_acq_win
       out_valid <= 1'b0;
       out_abort <= '0;
     end else begin
-      out_valid <= !flush && !stop && !take && live_pend != '0;
-      out_abort <= (flush || stop) ? open_set : abort_now;
+      out_valid <= !clear && !take && live_pend != '0;
+      out_abort <= clear ? open_set : abort_now;
     end
   end
 
@@ -364,8 +381,8 @@ module jcs_acq_win
       sync.step_applied  <= '0;
       sync.acc           <= '0;
     end else begin
-      sync.boundary <= boundary;
-      if (boundary) begin
+      sync.boundary <= boundary_out;
+      if (boundary_out) begin
         sync.symbol        <= desc.symbol;
         sync.shift_applied <= applied_shift;
         sync.step_applied  <= applied_step;
@@ -380,12 +397,20 @@ module jcs_acq_win
     if (!rst_n) begin
       sync.running    <= 1'b0;
       sync.collecting <= 1'b0;
-    end else if (flush || stop) begin
-      sync.running    <= open_set != '0;
-      sync.collecting <= open_set != '0;
+    end else if (clear) begin
+      sync.running    <= (open_set != '0) || last_boundary;
+      sync.collecting <= (open_set != '0) || last_boundary;
     end else begin
       sync.running    <= state != WG_IDLE || start;
       sync.collecting <= state == WG_COLLECT || state == WG_END || begin_window;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut <= 1'b0;
+    end else begin
+      cut <= cut_now;
     end
   end
 

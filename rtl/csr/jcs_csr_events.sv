@@ -35,14 +35,18 @@ module jcs_csr_events
   localparam int C_REFUSED = 7;
 
   logic [COUNTERS-1:0] count_event;
+  logic                flush_both;
+
+  // A cut window and a flushed symbol of jcs_eq can meet in one cycle
+  assign flush_both = stat.ev_window_cut && stat.ev_drop_flush;
 
   always_comb begin
     count_event                  = '0;
-    count_event[C_WINDOWS]       = stat.ev_window;
+    count_event[C_WINDOWS]       = stat.ev_window || stat.ev_window_cut;
     count_event[C_SYMBOLS]       = stat.ev_symbol_out;
     count_event[C_DROP_UNLOCKED] = stat.ev_drop_unlocked;
     count_event[C_DROP_BUSY]     = stat.ev_drop_busy;
-    count_event[C_DROP_FLUSH]    = stat.ev_drop_flush;
+    count_event[C_DROP_FLUSH]    = stat.ev_drop_flush || stat.ev_window_cut;
     count_event[C_LOCK_LOSSES]   = stat.ev_unlock;
     count_event[C_COMMITS]       = land;
     count_event[C_REFUSED]       = refuse;
@@ -54,7 +58,7 @@ module jcs_csr_events
     end else begin
       for (int c = 0; c < COUNTERS; c++) begin
         if (count_event[c]) begin
-          counters[c] <= counters[c] + 1'b1;
+          counters[c] <= counters[c] + COUNT_W'((c == C_DROP_FLUSH && flush_both) ? 2'd2 : 2'd1);
         end
       end
     end
@@ -74,6 +78,11 @@ module jcs_csr_events
 
   logic [IRQ_W-1:0] irq_set;
 
+  logic drop_event;
+
+  assign drop_event = stat.ev_drop_unlocked || stat.ev_drop_busy || stat.ev_drop_flush
+                    || stat.ev_window_cut;
+
   always_comb begin
     irq_set                = '0;
     irq_set[I_LOCK]        = stat.ev_lock;
@@ -81,7 +90,7 @@ module jcs_csr_events
     irq_set[I_PAIR_CHANGE] = stat.ev_pair_change;
     irq_set[I_LANDED]      = land;
     irq_set[I_REFUSED]     = refuse;
-    irq_set[I_DROP]        = stat.ev_drop_unlocked || stat.ev_drop_busy || stat.ev_drop_flush;
+    irq_set[I_DROP]        = drop_event;
     irq_set[I_BRANCH_LOST] = |stat.ev_branch_lost;
     irq_set[I_OVERRUN]     = stat.ev_overrun;
   end

@@ -24,6 +24,7 @@ interface jcs_stat_if;
   logic [MAX_BRANCHES-1:0]     ev_branch_lost;
   logic                        ev_pair_change;
   logic                        ev_window;
+  logic                        ev_window_cut;  // a window ended by an abort, counted as a drop
 
   // jcs_fft
   logic                        ev_overrun;
@@ -54,7 +55,8 @@ interface jcs_stat_if;
     output branch_active,
     output ev_branch_lost,
     output ev_pair_change,
-    output ev_window
+    output ev_window,
+    output ev_window_cut
   );
 
   modport fft (
@@ -86,6 +88,7 @@ interface jcs_stat_if;
     input ev_branch_lost,
     input ev_pair_change,
     input ev_window,
+    input ev_window_cut,
     input ev_overrun,
     input ev_symbol_out,
     input ev_drop_unlocked,

@@ -623,6 +623,9 @@ def dropout_case(binary, work, branches, where):
         errors.append(f"{tag}: open window not aborted in the cycle of acq.dropout")
     elif where != "mid-window" and of_kind(before, "ABORT"):
         errors.append(f"{tag}: abort between windows {of_kind(before, 'ABORT')}")
+    cuts = of_kind(before, "CUT")
+    if len(cuts) != (1 if where == "mid-window" else 0):
+        errors.append(f"{tag}: cut windows {cuts}")
     if of_kind(after, "DROPOUT"):
         errors.append(f"{tag}: dropout after the return")
     wins = of_kind(before, "WIN")
@@ -660,6 +663,58 @@ def test_dropout(binary, work, jobs):
     for where in ("mid-window", "between windows", "disabled"):
         errors += dropout_case(binary, os.path.join(work, where.split()[0]), 1, where)
     return errors
+
+
+def dropout_edge(binary, work, branches):
+    """Every branch lost 1 to 4 cycles after the last sample of window 1. The
+    window ends either at a boundary, when a branch sent its last beat, or as
+    one cut window, never both and never neither."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 0
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    files = []
+    for b in range(branches):
+        i, q, _ = make_signal([(mode, guard, 10)], 57, SNR_DB, 0.21, 1500, noise_seed=600 + b)
+        files.append(os.path.join(work, f"b{b}.hex"))
+        write_samples(files[-1], i, q)
+        if b == 0:
+            refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    lose_at = refs[0]["start"] + (n + ng) + n
+    errors = []
+    for after in (1, 2, 3, 4):
+        sub = os.path.join(work, f"after{after}")
+        os.makedirs(sub, exist_ok=True)
+        plusargs = {"lose_all": 1, "lose_at": lose_at, "lose_after": after}
+        rc, text, events = simulate(binary, sub, files, plusargs)
+        tag = f"{branches} branch(es), lost {after} cycles after the last sample"
+        if not sim_ok(rc, text):
+            errors.append(f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        bnd = [v for v in of_kind(events, "BND") if v[0] == 1]
+        cuts = of_kind(events, "CUT")
+        lasts = [v for v in of_kind(events, "LASTBEAT") if v[0] == 1]
+        if len(of_kind(events, "DROPOUT")) != 1:
+            errors.append(f"{tag}: dropouts {of_kind(events, 'DROPOUT')}")
+        if len(bnd) + len(cuts) != 1:
+            errors.append(f"{tag}: window 1 ended by {len(bnd)} boundaries and {len(cuts)} cuts")
+        elif bnd and not lasts:
+            errors.append(f"{tag}: boundary without a last beat")
+        elif cuts and lasts:
+            errors.append(f"{tag}: cut after a last beat of branch {lasts[0][1]}")
+        print(f"{tag}: {'boundary' if bnd else 'cut'}, last beats of branches "
+              f"{[v[1] for v in lasts]}")
+    return errors
+
+
+def test_dropout_edge(binary, work, jobs):
+    return dropout_edge(binary, work, 1)
+
+
+def test_dropout_edge_d(binary, work, jobs):
+    return dropout_edge(binary, work, 2)
 
 
 def test_dropout_d(binary, work, jobs):
@@ -1110,6 +1165,8 @@ TESTS = {
     "branch_loss": test_branch_loss,
     "dropout": test_dropout,
     "dropout_d": test_dropout_d,
+    "dropout_edge": test_dropout_edge,
+    "dropout_edge_d": test_dropout_edge_d,
     "reset": test_reset,
     "restart": test_restart,
     "spacing_assert": test_spacing_assert,

@@ -58,6 +58,7 @@ module tb_acq #(
   int lose_all = 0;  // 1: every branch stops at lose_at
   int return_at = -1;  // lost branches disabled, enabled and strobing again
   int disable_at = -1;  // every branch disabled by a commit
+  int lose_after = -1;  // loss this many cycles after the last strobe, not at lose_at
   int symbol_preset = -1;
   int good_init = 3;
   int good_at = -1;
@@ -174,6 +175,7 @@ module tb_acq #(
   int     lat_bnd = -1;
   longint last_beat = 0;
   longint land_cycle = -8;
+  longint last_abort = -8;
 
   function automatic string latencies();
     string text = "";
@@ -203,7 +205,7 @@ module tb_acq #(
       drv_valid[b] = !dead;
       drv_i[b]     = samples[b][s][31:16];
       drv_q[b]     = samples[b][s][15:0];
-      drv_lost[b]  = chosen && (s == lose_at);
+      drv_lost[b]  = chosen && (s == lose_at) && (lose_after < 0);
       if (dead) begin
         drv_active[b] = 1'b0;
       end
@@ -222,6 +224,20 @@ module tb_acq #(
     for (int b = 0; b < BRANCHES; b++) begin
       drv_valid[b] = 1'b0;
       drv_lost[b]  = 1'b0;
+    end
+    if (lose_after > 0 && s == lose_at - 1) begin
+      fork
+        begin
+          wait_cycles(lose_after - 1);
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_lost[b] = (lose_branch == b) || (lose_all != 0);
+          end
+          @(negedge clk);
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_lost[b] = 1'b0;
+          end
+        end
+      join_none
     end
   endtask
 
@@ -250,6 +266,7 @@ module tb_acq #(
     void'($value$plusargs("lose_all=%d", lose_all));
     void'($value$plusargs("return_at=%d", return_at));
     void'($value$plusargs("disable_at=%d", disable_at));
+    void'($value$plusargs("lose_after=%d", lose_after));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
     void'($value$plusargs("good_init=%d", good_init));
@@ -473,6 +490,7 @@ module tb_acq #(
                   int'(acq.pulse_trail));
       end
       if (win.abort != '0) begin
+        last_abort = cycle;
         $fdisplay(log_fd, "ABORT %0d %0d", fed - base, win.abort);
         for (int b = 0; b < BRANCHES; b++) begin
           if (win.abort[b]) begin
@@ -486,7 +504,7 @@ module tb_acq #(
           lat_bnd = lat;
           $fdisplay(log_fd, "LATENCY boundary %0d", lat);
         end
-        if (cycle != last_beat + 1) begin
+        if (cycle != last_beat + 1 && cycle != last_abort + 1) begin
           errors++;
           $display("ERROR boundary %0d cycles after the last beat", cycle - last_beat);
         end
@@ -499,6 +517,12 @@ module tb_acq #(
       if (cfg.land) begin
         land_cycle = cycle;
       end
+      if (stat.ev_window_cut) begin
+        $fdisplay(log_fd, "CUT %0d", fed - base);
+      end
+      if (win.valid && win.last) begin
+        $fdisplay(log_fd, "LASTBEAT %0d %0d", win.desc.symbol, win.branch);
+      end
       if (acq.dropout) begin
         $fdisplay(log_fd, "DROPOUT %0d %0d %0d", fed - base, stat.ev_branch_lost, win.abort);
         if (stat.ev_branch_lost == '0 && cycle != land_cycle + 1) begin
@@ -507,7 +531,11 @@ module tb_acq #(
         end
         fork
           begin
+            // A window completed on a branch ends at a boundary first
             @(posedge clk);
+            if (sync.boundary) begin
+              @(posedge clk);
+            end
             if (sync.running || sync.collecting) begin
               errors++;
               $display("ERROR running %0b collecting %0b in the cycle after acq.dropout",

@@ -253,6 +253,7 @@ module tb_csr;
     stat.ev_branch_lost   = '0;
     stat.ev_pair_change   = 1'b0;
     stat.ev_window        = 1'b0;
+    stat.ev_window_cut    = 1'b0;
     stat.ev_overrun       = 1'b0;
     stat.ev_symbol_out    = 1'b0;
     stat.ev_drop_unlocked = 1'b0;
@@ -1002,17 +1003,19 @@ module tb_csr;
   always @(posedge clk) begin
     #2;
     if (events_on) begin
+      // jcs_acq never gives a boundary and a cut window in one cycle
       stat.ev_window        = ($urandom % 3) == 0;
+      stat.ev_window_cut    = !stat.ev_window && ($urandom % 9) == 0;
       stat.ev_symbol_out    = ($urandom % 4) == 0;
       stat.ev_drop_unlocked = ($urandom % 5) == 0;
       stat.ev_drop_busy     = ($urandom % 7) == 0;
       stat.ev_drop_flush    = ($urandom % 11) == 0;
       stat.ev_unlock        = ($urandom % 13) == 0;
-      expected_count[0] += int'(stat.ev_window);
+      expected_count[0] += int'(stat.ev_window) + int'(stat.ev_window_cut);
       expected_count[1] += int'(stat.ev_symbol_out);
       expected_count[2] += int'(stat.ev_drop_unlocked);
       expected_count[3] += int'(stat.ev_drop_busy);
-      expected_count[4] += int'(stat.ev_drop_flush);
+      expected_count[4] += int'(stat.ev_drop_flush) + int'(stat.ev_window_cut);
       expected_count[5] += int'(stat.ev_unlock);
     end
   end
@@ -1020,6 +1023,7 @@ module tb_csr;
   task automatic stop_events();
     events_on             = 1'b0;
     stat.ev_window        = 1'b0;
+    stat.ev_window_cut    = 1'b0;
     stat.ev_symbol_out    = 1'b0;
     stat.ev_drop_unlocked = 1'b0;
     stat.ev_drop_busy     = 1'b0;
@@ -1114,6 +1118,10 @@ module tb_csr;
     tick();
     stat.ev_drop_flush = 1'b0;
     expect_irq(8'h20, "drop flush");
+    stat.ev_window_cut = 1'b1;
+    tick();
+    stat.ev_window_cut = 1'b0;
+    expect_irq(8'h20, "cut window");
     stat.ev_branch_lost = 2'b01;
     tick();
     stat.ev_branch_lost = 2'b00;

@@ -578,6 +578,13 @@ class Bench:
         self.ref.dropout()
         self.expect()
 
+    def dropout_restart(self):
+        # The restart takes precedence: no ev_unlock, carrier cleared
+        self.lines.append("Z")
+        self.ref.restart()
+        self.ref.dropout()
+        self.expect()
+
     def pulse(self, lead, trail):
         self.lines.append("P %d %d" % (lead, trail))
         self.ref.pulse(lead, trail)
@@ -832,6 +839,9 @@ def scenario_dropout(b, fails):
     for _ in range(4):
         b.symbol_step()
     check(r.state == LOCKED, "locked again after the dropouts", fails)
+    b.dropout_restart()
+    check(r.state == SEARCH and r.nco == 0 and b.lines[-1].split()[13:16] == ["1", "0", "0"],
+          "restart with dropout in LOCKED: no ev_unlock, carrier cleared", fails)
 
 
 def settle_metrics(xs, size):

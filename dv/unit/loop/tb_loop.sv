@@ -296,6 +296,17 @@ module tb_loop;
           wait_cycles(4);
         end
 
+        "Z": begin
+          // Dropout and soft restart in one cycle
+          acq_bus.dropout = 1'b1;
+          cfg_bus.restart = 1'b1;
+          wait_cycles(1);
+          acq_bus.dropout  = 1'b0;
+          cfg_bus.restart  = 1'b0;
+          sync_bus.running = 1'b0;
+          wait_cycles(4);
+        end
+
         "S": begin
           // The next line lands in the first cycle after the restart
           cfg_bus.restart = 1'b1;
