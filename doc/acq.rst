@@ -93,7 +93,8 @@ never needs one branch first.
 
 The timeline counter advances on every strobe of a branch in use (in variant
 D the two strobes coincide), so it keeps counting on the survivor when a
-branch drops out. All sample times below are counts of this timeline,
+branch drops out. While no branch is in use but the running set (below) is
+not empty, it advances on the strobes of the branches in the set. All sample times below are counts of this timeline,
 starting at 0 with the first strobe after a reset or soft restart.
 
 A pulse on fs[b].lost removes branch b at once. If the branch has a partial
@@ -119,10 +120,11 @@ The branches in use since the last flush form the running set. A branch
 leaves the set when it is declared lost or when a landing clears its enable
 bit, and it joins the set again when it is next in use. A branch whose
 strobes pause for fewer missed slots than BRANCH_LOSS (cfg.cfg.loss_strobes)
-stays in the set during the pause, although it is not in use then. Note that
-the timeline does not advance on the fs samples that the down-converter makes
-during such a pause of the only branch in use, so the windows after the pause
-lag the signal by those samples and are not flagged (known_issues.rst).
+stays in the set during the pause, although it is not in use then. When every
+branch in the set pauses, the fs samples that their down-converters repeat
+during the pause carry the timeline, so the windows keep their place. The
+window that takes those samples holds repeats for the length of the pause and
+is not flagged.
 
 When the last branch leaves the running set, no strobe remains to advance
 the timeline, so the run ends. acq.dropout pulses for one cycle, in the cycle
@@ -683,6 +685,9 @@ acq_dropout         mode 1 guard 1/4, the only branch lost in the middle of
                     (acq.dropout in the cycle after cfg.land)
 acq_dropout_d       variant D, both branches lost together mid-window and
                     between windows, as in acq_dropout
+acq_pause           the only branch inactive, not lost, for 1 sample in one
+                    window and 3 in the next, every window spacing N + Ng
+                    (acq_pause_d with both branches of variant D)
 acq_dropout_edge    every branch lost 1 to 4 cycles after the last sample
                     of a window, the window ended by exactly one boundary
                     (after a last beat) or one cut (without one), in

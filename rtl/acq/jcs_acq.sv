@@ -29,9 +29,9 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Branch inputs
   // ---------------------------------------------------------------------------
-  logic                       fs_valid       [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_i           [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_q           [BRANCHES];
+  logic                       fs_valid        [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_i            [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_q            [BRANCHES];
   logic        [BRANCHES-1:0] fs_active;
   logic        [BRANCHES-1:0] fs_lost;
   logic        [BRANCHES-1:0] lost_hold;
@@ -44,6 +44,8 @@ module jcs_acq
   logic        [BRANCHES-1:0] kept;
   logic        [BRANCHES-1:0] member;
   logic        [BRANCHES-1:0] member_next;
+  logic        [BRANCHES-1:0] timeline_set;
+  logic        [BRANCHES-1:0] fs_valid_vector;
   logic                       dropout;
   logic                       firmware_flush;
   logic                       flush;
@@ -94,14 +96,19 @@ module jcs_acq
     assign candidate[b] = cfg.cfg.branch_en[b] && fs_active[b] && !lost_hold[b] && !fs_lost[b];
     assign warm[b] = warm_count == WARM_W'(WARM);
     assign in_use[b] = candidate[b] && (joined[b] || warm[b] || joined == '0);
-    assign tick_set[b] = fs_valid[b] && in_use[b];
     assign lost_event[b] = fs_lost[b] && !lost_hold[b];
     assign kept[b] = cfg.cfg.branch_en[b] && !lost_hold[b] && !fs_lost[b];
+    assign fs_valid_vector[b] = fs_valid[b];
   end
 
   // Running set. A branch leaves it when lost or disabled, not when its
   // strobes merely pause, and the run ends when the set empties.
-  assign member_next = (member | in_use) & kept;
+  assign member_next  = (member | in_use) & kept;
+
+  // While every branch in the set pauses, its repeated samples carry the
+  // timeline, so the windows after a short pause keep their place
+  assign timeline_set = (in_use != '0) ? in_use : (member & kept);
+  assign tick_set     = timeline_set & fs_valid_vector;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -381,7 +388,7 @@ module jcs_acq
       .tick_time    (tick_time),
       .tick_i       (fs_i),
       .tick_q       (fs_q),
-      .in_use       (in_use),
+      .in_use       (timeline_set),
       .lost         (fs_lost),
       .cmd_valid    (ctl.cmd_valid),
       .cmd_shift    (ctl.shift),

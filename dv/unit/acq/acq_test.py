@@ -717,6 +717,55 @@ def test_dropout_edge_d(binary, work, jobs):
     return dropout_edge(binary, work, 2)
 
 
+def pause_case(binary, work, branches):
+    """Every branch inactive for 1 sample in window 1 and 3 samples in window 2,
+    not lost: the timeline runs on, so every window keeps its place."""
+    os.makedirs(work, exist_ok=True)
+    mode, guard = 0, 0
+    n = fft_size(mode)
+    ng = guard_len(mode, guard)
+    files = []
+    for b in range(branches):
+        i, q, _ = make_signal([(mode, guard, 12)], 57, SNR_DB, 0.21, 1500, noise_seed=600 + b)
+        files.append(os.path.join(work, f"b{b}.hex"))
+        write_samples(files[-1], i, q)
+        if b == 0:
+            refs = reference(i, q, stop_after_confirm=True)
+    if not refs:
+        return ["reference did not confirm"]
+    start = refs[0]["start"]
+    errors = []
+    for at, length in ((start + (n + ng) + n // 3, 1), (start + 2 * (n + ng) + n // 2, 3)):
+        sub = os.path.join(work, f"pause{length}")
+        os.makedirs(sub, exist_ok=True)
+        plusargs = {"lose_all": 1, "pause_at": at, "pause_len": length}
+        rc, text, events = simulate(binary, sub, files, plusargs)
+        tag = f"{branches} branch(es), {length} sample(s) inactive at {at}"
+        if not sim_ok(rc, text):
+            errors.append(f"{tag}: simulation failed: {text.strip().splitlines()[-3:]}")
+            continue
+        wins = of_kind(events, "WIN")
+        for kind in ("DROPOUT", "LOST", "ABORT", "CUT"):
+            if of_kind(events, kind):
+                errors.append(f"{tag}: {kind} {of_kind(events, kind)}")
+        if len(wins) < 4 or wins[0][1] != start:
+            errors.append(f"{tag}: windows {[w[:2] for w in wins]}")
+        for a, b in zip(wins, wins[1:]):
+            if b[1] - a[1] != n + ng or b[0] != a[0] + 1:
+                errors.append(f"{tag}: windows {a[0]} at {a[1]} and {b[0]} at {b[1]}")
+        print(f"{tag}: {len(wins)} windows, spacing "
+              f"{sorted({b[1] - a[1] for a, b in zip(wins, wins[1:])})}")
+    return errors
+
+
+def test_pause(binary, work, jobs):
+    return pause_case(binary, work, 1)
+
+
+def test_pause_d(binary, work, jobs):
+    return pause_case(binary, work, 2)
+
+
 def test_dropout_d(binary, work, jobs):
     errors = []
     for where in ("mid-window", "between windows"):
@@ -1166,6 +1215,8 @@ TESTS = {
     "dropout": test_dropout,
     "dropout_d": test_dropout_d,
     "dropout_edge": test_dropout_edge,
+    "pause": test_pause,
+    "pause_d": test_pause_d,
     "dropout_edge_d": test_dropout_edge_d,
     "reset": test_reset,
     "restart": test_restart,

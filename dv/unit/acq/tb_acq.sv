@@ -59,6 +59,8 @@ module tb_acq #(
   int return_at = -1;  // lost branches disabled, enabled and strobing again
   int disable_at = -1;  // every branch disabled by a commit
   int lose_after = -1;  // loss this many cycles after the last strobe, not at lose_at
+  int pause_at = -1;  // chosen branches inactive for pause_len samples, not lost
+  int pause_len = 0;
   int symbol_preset = -1;
   int good_init = 3;
   int good_at = -1;
@@ -208,6 +210,8 @@ module tb_acq #(
       drv_lost[b]  = chosen && (s == lose_at) && (lose_after < 0);
       if (dead) begin
         drv_active[b] = 1'b0;
+      end else if (chosen && pause_at >= 0) begin
+        drv_active[b] = !(s >= pause_at && s < pause_at + pause_len);
       end
     end
     if (s == nco_switch_at) begin
@@ -267,6 +271,8 @@ module tb_acq #(
     void'($value$plusargs("return_at=%d", return_at));
     void'($value$plusargs("disable_at=%d", disable_at));
     void'($value$plusargs("lose_after=%d", lose_after));
+    void'($value$plusargs("pause_at=%d", pause_at));
+    void'($value$plusargs("pause_len=%d", pause_len));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
     void'($value$plusargs("good_init=%d", good_init));

@@ -14,8 +14,8 @@ $(BUILD)/acq/s/Vtb_acq: $(ACQ_SRC)
 $(BUILD)/acq/d/Vtb_acq: $(ACQ_SRC)
 	$(call vbuild,$(BUILD)/acq/d,tb_acq,$(ACQ_SRC) -GBRANCHES=2)
 
-ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire frac_corr dropout dropout_edge
-ACQ_D_TESTS := branch_loss branch_quality dual dropout_d dropout_edge_d
+ACQ_S_TESTS := detect cadence guard_change ppm echo shift reset restart spacing_assert pattern pulse_side reacquire frac_corr dropout dropout_edge pause
+ACQ_D_TESTS := branch_loss branch_quality dual dropout_d dropout_edge_d pause_d
 TESTS += $(addprefix acq_,$(ACQ_S_TESTS) $(ACQ_D_TESTS))
 
 $(addprefix run-acq_,$(ACQ_S_TESTS)): run-acq_%: $(BUILD)/acq/s/Vtb_acq $(ACQ_PY)
