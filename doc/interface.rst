@@ -189,11 +189,13 @@ m_axis_*          no packet is cut; the window being collected is discarded and
 psel .. pslverr   unaffected; SYNC_STATUS reads zero in bits 17:0 (state
                   SEARCH, no pair, no lock flag, no branch active) in every
                   read decoded from the cycle after IRQ_RAW.BRANCH_LOST is
-                  set; CNT_WINDOWS stops; a pending commit is decided by the
-                  drain rule (registers.rst, section "Commits")
+                  set; CNT_WINDOWS stops once the window of the cut is
+                  counted; a pending commit is decided by the drain rule
+                  (registers.rst, section "Commits")
 irq               IRQ_RAW.BRANCH_LOST is set; when the state was LOCKED,
                   IRQ_RAW.UNLOCK is set one cycle later and CNT_LOCK_LOSSES
-                  counts one, as at any loss of lock
+                  counts one, as at any loss of lock; a cut window sets
+                  IRQ_RAW.DROP two cycles after IRQ_RAW.BRANCH_LOST
 ================= ===============================================================
 
 Collisions
