@@ -329,8 +329,8 @@ merges with the first.
 
 Collection also stops when the run ends because no branch remains in use
 (acq.rst, section "Branches and timeline"). sync.collecting is low from the
-cycle after acq.dropout, so a request pending then, or made later, is decided
-by the second rule. The two commits that bring a lost branch back
+second cycle after acq.dropout at the latest, so a request pending then, or
+made later, is decided by the second rule. The two commits that bring a lost branch back
 (CTRL.branch_en cleared, then set) are therefore decided while no window runs.
 Each one is decided at the latest 491,520 cycles after the last boundary
 before the loss, or when CFG_STATUS.TABLE_BUSY falls after the landing before

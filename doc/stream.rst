@@ -144,9 +144,10 @@ cut and counted once in CNT_WINDOWS and once in CNT_DROP_FLUSH. In variant D
 a window whose last sample one branch had already sent ends at its boundary
 instead and is treated as a complete window. A complete window still in the
 pipeline leaves as a packet when its pass starts in LOCKED, before the
-return, and is dropped and counted in CNT_DROP_UNLOCK otherwise. A packet that has started is sent to its last beat. Every window
-counted by CNT_WINDOWS therefore leaves as one packet or one counted drop
-across the loss. No packet follows until the returning branch is locked
+return, and is dropped and counted in CNT_DROP_UNLOCK otherwise. A packet
+that has started is sent to its last beat. Every window counted by
+CNT_WINDOWS therefore leaves as one packet or one counted drop across the
+loss. No packet follows until the returning branch is locked
 again. Symbol numbers count again from 0 at the new confirmation, the first
 packet carries the discontinuity flag, and no pilot store entry or noise
 power from before the loss enters any packet, because every branch repeats
