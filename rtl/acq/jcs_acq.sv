@@ -29,9 +29,9 @@ module jcs_acq
   // ---------------------------------------------------------------------------
   // Branch inputs
   // ---------------------------------------------------------------------------
-  logic                       fs_valid   [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_i       [BRANCHES];
-  logic signed [   SMP_W-1:0] fs_q       [BRANCHES];
+  logic                       fs_valid        [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_i            [BRANCHES];
+  logic signed [   SMP_W-1:0] fs_q            [BRANCHES];
   logic        [BRANCHES-1:0] fs_active;
   logic        [BRANCHES-1:0] fs_lost;
   logic        [BRANCHES-1:0] lost_hold;
@@ -41,9 +41,17 @@ module jcs_acq
   logic        [BRANCHES-1:0] joined;
   logic        [BRANCHES-1:0] tick_set;
   logic        [BRANCHES-1:0] lost_event;
+  logic        [BRANCHES-1:0] kept;
+  logic        [BRANCHES-1:0] member;
+  logic        [BRANCHES-1:0] member_next;
+  logic        [BRANCHES-1:0] timeline_set;
+  logic        [BRANCHES-1:0] fs_valid_vector;
+  logic                       dropout;
+  logic                       firmware_flush;
   logic                       flush;
 
-  assign flush = cfg.restart || !cfg.cfg.enable;
+  assign firmware_flush = cfg.restart || !cfg.cfg.enable;
+  assign flush          = firmware_flush || dropout;
 
   for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
     always_ff @(posedge clk) begin
@@ -88,8 +96,28 @@ module jcs_acq
     assign candidate[b] = cfg.cfg.branch_en[b] && fs_active[b] && !lost_hold[b] && !fs_lost[b];
     assign warm[b] = warm_count == WARM_W'(WARM);
     assign in_use[b] = candidate[b] && (joined[b] || warm[b] || joined == '0);
-    assign tick_set[b] = fs_valid[b] && in_use[b];
     assign lost_event[b] = fs_lost[b] && !lost_hold[b];
+    assign kept[b] = cfg.cfg.branch_en[b] && !lost_hold[b] && !fs_lost[b];
+    assign fs_valid_vector[b] = fs_valid[b];
+  end
+
+  // Running set. A branch leaves it when lost or disabled, not when its
+  // strobes merely pause, and the run ends when the set empties.
+  assign member_next  = (member | in_use) & kept;
+
+  // While every branch in the set pauses, its repeated samples carry the
+  // timeline, so the windows after a short pause keep their place
+  assign timeline_set = (in_use != '0) ? in_use : (member & kept);
+  assign tick_set     = timeline_set & fs_valid_vector;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      member  <= '0;
+      dropout <= 1'b0;
+    end else begin
+      member  <= member_next;
+      dropout <= (member != '0) && (member_next == '0);
+    end
   end
 
   // A branch that becomes a candidate while no branch is in use starts the
@@ -279,6 +307,8 @@ module jcs_acq
     end
   end
 
+  assign acq.dropout = dropout;
+
   // Pulse extent of the running pair
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -320,6 +350,7 @@ module jcs_acq
   // Window generator
   // ---------------------------------------------------------------------------
   logic [  ACC_W-1:0] window_offset;
+  logic               window_cut;
   logic [SPACING_W:0] pilot_spacing;
   logic [SPACING_W:0] pilot_step;
   logic [        2:0] pattern_period;
@@ -346,8 +377,9 @@ module jcs_acq
   ) u_win (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (firmware_flush),
       .stop         (acq.reacquire),
+      .drop         (dropout),
       .start        (confirm_now),
       .start_time   (ev_start),
       .start_mode   (mode_e'(ev_pair[3:2])),
@@ -356,7 +388,7 @@ module jcs_acq
       .tick_time    (tick_time),
       .tick_i       (fs_i),
       .tick_q       (fs_q),
-      .in_use       (in_use),
+      .in_use       (timeline_set),
       .lost         (fs_lost),
       .cmd_valid    (ctl.cmd_valid),
       .cmd_shift    (ctl.shift),
@@ -367,7 +399,8 @@ module jcs_acq
       .period       (pattern_period),
       .win          (win),
       .sync         (sync),
-      .window_offset(window_offset)
+      .window_offset(window_offset),
+      .cut          (window_cut)
   );
 
   // ---------------------------------------------------------------------------
@@ -383,6 +416,7 @@ module jcs_acq
       stat.ev_branch_lost <= '0;
       stat.ev_pair_change <= 1'b0;
       stat.ev_window      <= 1'b0;
+      stat.ev_window_cut  <= 1'b0;
     end else begin
       stat.mode           <= mode_e'(run_pair[3:2]);
       stat.guard          <= guard_e'(run_pair[1:0]);
@@ -392,6 +426,7 @@ module jcs_acq
       stat.ev_branch_lost <= MAX_BRANCHES'(lost_event);
       stat.ev_pair_change <= change_now;
       stat.ev_window      <= sync.boundary;
+      stat.ev_window_cut  <= window_cut;
     end
   end
 

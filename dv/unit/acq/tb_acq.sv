@@ -55,6 +55,12 @@ module tb_acq #(
   int commit_at = -1;
   int lose_branch = -1;
   int lose_at = -1;
+  int lose_all = 0;  // 1: every branch stops at lose_at
+  int return_at = -1;  // lost branches disabled, enabled and strobing again
+  int disable_at = -1;  // every branch disabled by a commit
+  int lose_after = -1;  // loss this many cycles after the last strobe, not at lose_at
+  int pause_at = -1;  // chosen branches inactive for pause_len samples, not lost
+  int pause_len = 0;
   int symbol_preset = -1;
   int good_init = 3;
   int good_at = -1;
@@ -166,10 +172,12 @@ module tb_acq #(
   end
 
   longint cycle = 0;
-  longint strobe_at     [int];
-  int     lat_win       [BRANCHES];
+  longint strobe_at       [int];
+  int     lat_win         [BRANCHES];
   int     lat_bnd = -1;
   longint last_beat = 0;
+  longint land_cycle = -8;
+  longint last_abort = -8;
 
   function automatic string latencies();
     string text = "";
@@ -192,14 +200,18 @@ module tb_acq #(
 
   task automatic feed(int s);
     for (int b = 0; b < BRANCHES; b++) begin
+      logic chosen;
       logic dead;
-      dead         = (lose_branch == b) && (lose_at >= 0) && (s >= lose_at);
+      chosen       = (lose_branch == b) || (lose_all != 0);
+      dead         = chosen && (lose_at >= 0) && (s >= lose_at) && (return_at < 0 || s < return_at);
       drv_valid[b] = !dead;
       drv_i[b]     = samples[b][s][31:16];
       drv_q[b]     = samples[b][s][15:0];
-      drv_lost[b]  = (lose_branch == b) && (s == lose_at);
+      drv_lost[b]  = chosen && (s == lose_at) && (lose_after < 0);
       if (dead) begin
         drv_active[b] = 1'b0;
+      end else if (chosen && pause_at >= 0) begin
+        drv_active[b] = !(s >= pause_at && s < pause_at + pause_len);
       end
     end
     if (s == nco_switch_at) begin
@@ -216,6 +228,20 @@ module tb_acq #(
     for (int b = 0; b < BRANCHES; b++) begin
       drv_valid[b] = 1'b0;
       drv_lost[b]  = 1'b0;
+    end
+    if (lose_after > 0 && s == lose_at - 1) begin
+      fork
+        begin
+          wait_cycles(lose_after - 1);
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_lost[b] = (lose_branch == b) || (lose_all != 0);
+          end
+          @(negedge clk);
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_lost[b] = 1'b0;
+          end
+        end
+      join_none
     end
   endtask
 
@@ -241,6 +267,12 @@ module tb_acq #(
     void'($value$plusargs("commit_at=%d", commit_at));
     void'($value$plusargs("lose_branch=%d", lose_branch));
     void'($value$plusargs("lose_at=%d", lose_at));
+    void'($value$plusargs("lose_all=%d", lose_all));
+    void'($value$plusargs("return_at=%d", return_at));
+    void'($value$plusargs("disable_at=%d", disable_at));
+    void'($value$plusargs("lose_after=%d", lose_after));
+    void'($value$plusargs("pause_at=%d", pause_at));
+    void'($value$plusargs("pause_len=%d", pause_len));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("symbol_preset=%d", symbol_preset));
     void'($value$plusargs("good_init=%d", good_init));
@@ -317,6 +349,33 @@ module tb_acq #(
           @(negedge clk);
           reacquire_pulse = 1'b0;
           $fdisplay(log_fd, "REACQUIRE %0d", s - base);
+        end
+        // Firmware brings the lost branches back with two commits
+        if (s == return_at) begin
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = '0;
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          wait_cycles(3);
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = MAX_BRANCHES'((1 << BRANCHES) - 1);
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          for (int b = 0; b < BRANCHES; b++) begin
+            drv_active[b] = 1'b1;
+          end
+          base = s;
+          $fdisplay(log_fd, "RETURN %0d", s);
+        end
+        if (s == disable_at) begin
+          cfg_value.generation = cfg_value.generation + 1'b1;
+          cfg_value.branch_en  = '0;
+          land_pulse           = 1'b1;
+          @(negedge clk);
+          land_pulse = 1'b0;
+          $fdisplay(log_fd, "DISABLE %0d", s - base);
         end
         if (s == commit_at) begin
           cfg_value.generation = cfg_value.generation + 1'b1;
@@ -437,6 +496,7 @@ module tb_acq #(
                   int'(acq.pulse_trail));
       end
       if (win.abort != '0) begin
+        last_abort = cycle;
         $fdisplay(log_fd, "ABORT %0d %0d", fed - base, win.abort);
         for (int b = 0; b < BRANCHES; b++) begin
           if (win.abort[b]) begin
@@ -450,7 +510,7 @@ module tb_acq #(
           lat_bnd = lat;
           $fdisplay(log_fd, "LATENCY boundary %0d", lat);
         end
-        if (cycle != last_beat + 1) begin
+        if (cycle != last_beat + 1 && cycle != last_abort + 1) begin
           errors++;
           $display("ERROR boundary %0d cycles after the last beat", cycle - last_beat);
         end
@@ -459,6 +519,36 @@ module tb_acq #(
       end
       if (stat.ev_branch_lost != '0) begin
         $fdisplay(log_fd, "LOST %0d %0d", fed - base, stat.ev_branch_lost);
+      end
+      if (cfg.land) begin
+        land_cycle = cycle;
+      end
+      if (stat.ev_window_cut) begin
+        $fdisplay(log_fd, "CUT %0d", fed - base);
+      end
+      if (win.valid && win.last) begin
+        $fdisplay(log_fd, "LASTBEAT %0d %0d", win.desc.symbol, win.branch);
+      end
+      if (acq.dropout) begin
+        $fdisplay(log_fd, "DROPOUT %0d %0d %0d", fed - base, stat.ev_branch_lost, win.abort);
+        if (stat.ev_branch_lost == '0 && cycle != land_cycle + 1) begin
+          errors++;
+          $display("ERROR acq.dropout %0d cycles after cfg.land", cycle - land_cycle);
+        end
+        fork
+          begin
+            // A window completed on a branch ends at a boundary first
+            @(posedge clk);
+            if (sync.boundary) begin
+              @(posedge clk);
+            end
+            if (sync.running || sync.collecting) begin
+              errors++;
+              $display("ERROR running %0b collecting %0b in the cycle after acq.dropout",
+                       sync.running, sync.collecting);
+            end
+          end
+        join_none
       end
       if (win.valid) begin
         automatic desc_t desc_copy = win.desc;
