@@ -57,6 +57,8 @@ rtl/eq/jcs_eq.sv
 rtl/eq/jcs_eq_comb.sv
 rtl/eq/jcs_eq_est.sv
 rtl/eq/jcs_eq_grid.sv
+rtl/eq/jcs_eq_interp.sv
+rtl/eq/jcs_eq_interp_rom.sv
 rtl/eq/jcs_eq_out.sv
 rtl/eq/jcs_eq_recip_rom.sv
 rtl/eq/jcs_eq_rotate.sv

@@ -71,10 +71,14 @@ module jcs_eq_est
     output logic                       busy
 );
 
-  localparam int WINDOW = 8;
-  localparam int WIN_W = 3;
+  localparam int TAPS = 12;
+  localparam int TAP_W = 4;
+  localparam int ROW_W = 4;
+  localparam int RING = 16;
+  localparam int RING_W = 4;
+  localparam int LS_PITCH = 3;
   localparam int ROTATE_LATENCY = 13;
-  localparam int FIFO_DEPTH = BRANCHES * 16 + 8 + ROTATE_LATENCY;
+  localparam int FIFO_DEPTH = BRANCHES * (11 * LS_PITCH + 1) + 8 + ROTATE_LATENCY;
   localparam int COUNT_W = GRID_W + 1;
   localparam int ROTATE_TURN_W = 20;
   localparam int WRITE_BACK_DEPTH = 4;
@@ -93,7 +97,7 @@ module jcs_eq_est
   typedef struct packed {
     beat_t               beat;
     logic [GRID_W-1:0]   grid;
-    logic                has_right;
+    logic [TAP_W-1:0]    tap;
     logic [PSHIFT_W-1:0] phase;
   } entry_t;
 
@@ -127,6 +131,11 @@ module jcs_eq_est
   logic [   CAR_W-1:0] beat_grid_carrier;
   logic                beat_has_right;
   logic [     CAR_W:0] next_grid_carrier;
+  logic                least_squares;
+  logic [  GRID_W-1:0] window_start;
+  logic [  GRID_W-1:0] beat_window_start;
+  logic                next_has_six;
+  logic [   TAP_W-1:0] beat_tap;
 
   assign beat_phase        = in_sop ? '0 : phase;
   assign beat_grid         = in_sop ? '0 : grid;
@@ -135,20 +144,38 @@ module jcs_eq_est
   assign beat_has_right    = (next_grid_carrier <= (CAR_W + 1)'(last_carrier));
   assign in_grid           = beat_grid;
 
+  // Window of 12 grid values, held inside the grid at both band edges
+  assign least_squares     = (pitch == PSHIFT_W'(LS_PITCH));
+  assign beat_window_start = in_sop ? '0 : window_start;
+  assign next_has_six      = (next_grid_carrier + (CAR_W + 1)'(pitch) * (CAR_W + 1)'(6))
+                          <= (CAR_W + 1)'(last_carrier);
+
+  always_comb begin
+    if (least_squares) begin
+      beat_tap = TAP_W'(beat_grid - beat_window_start);
+    end else begin
+      beat_tap = beat_has_right ? TAP_W'(TAPS - 2) : TAP_W'(TAPS - 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       phase        <= '0;
       grid         <= '0;
       grid_carrier <= '0;
+      window_start <= '0;
     end else if (in_valid) begin
       if (in_carrier_last && beat_phase == pitch - 1'b1) begin
         phase        <= '0;
         grid         <= beat_grid + 1'b1;
         grid_carrier <= CAR_W'(next_grid_carrier);
+        window_start <= (beat_grid >= GRID_W'(4) && next_has_six) ? beat_grid - GRID_W'(4)
+                                                                  : beat_window_start;
       end else begin
         phase        <= in_carrier_last ? beat_phase + 1'b1 : beat_phase;
         grid         <= beat_grid;
         grid_carrier <= beat_grid_carrier;
+        window_start <= beat_window_start;
       end
     end
   end
@@ -247,7 +274,7 @@ module jcs_eq_est
   logic        [BRANCH_W-1:0]              event_branch_q;
   logic        [  GRID_W-1:0]              event_grid_q;
   grid_value_t                             event_value_q;
-  grid_value_t                             window         [BRANCHES][WINDOW];
+  grid_value_t                             ring           [BRANCHES][RING];
   logic        [BRANCHES-1:0][COUNT_W-1:0] produced;
 
   always_ff @(posedge clk) begin
@@ -365,7 +392,7 @@ module jcs_eq_est
 
   always_ff @(posedge clk) begin
     if (rotated_valid) begin
-      window[rotated_tag.branch][rotated_tag.grid[WIN_W-1:0]] <=
+      ring[rotated_tag.branch][rotated_tag.grid[RING_W-1:0]] <=
           rotated_tag.keep ? rotated_tag.value : rotated_value;
     end
   end
@@ -402,7 +429,7 @@ module jcs_eq_est
   assign push_entry.beat.y_q          = in_q;
   assign push_entry.beat.y_exponent   = in_exponent;
   assign push_entry.grid              = beat_grid;
-  assign push_entry.has_right         = beat_has_right;
+  assign push_entry.tap               = beat_tap;
   assign push_entry.phase             = beat_phase;
 
   jcs_eq_wait #(
@@ -439,136 +466,170 @@ module jcs_eq_est
   always_ff @(posedge clk) begin
     if (load) begin
       head      <= front;
-      head_need <= COUNT_W'(front.grid) + COUNT_W'(1) + COUNT_W'(front.has_right);
+      head_need <= COUNT_W'(front.grid) + COUNT_W'(TAPS) - COUNT_W'(front.tap);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Interpolation pipeline
+  // Tap window per branch
   // ---------------------------------------------------------------------------
-  localparam int STAGES = 6;
+  // taps[b] holds the grid values wend[b] - 12 .. wend[b] - 1 of the pass. It
+  // fills from the ring as values arrive and then moves one grid value when a
+  // beat needs the next window. Filter rows hold the lower positions only.
+  localparam logic [1:0] KIND_UNIT = 2'd0;
+  localparam logic [1:0] KIND_TABLE = 2'd1;
+  localparam logic [1:0] KIND_LINEAR = 2'd2;
+  localparam int MIDDLE_TAP = 5;
 
-  logic        [   STAGES-1:1] stage_valid;
-  beat_t                       stage_beat   [STAGES-1:1];
+  logic        [     1:0]                           head_kind;
+  logic        [ ROW_W-1:0]                         head_row;
+  logic                                             head_reverse;
+  logic                                             head_mirror;
+  logic        [ TAP_W-1:0]                         lower_tap;
+  logic        [PSHIFT_W-1:0]                       lower_phase;
+  logic        [BRANCHES-1:0][      COUNT_W-1:0]    wend;
+  logic        [BRANCHES-1:0]                       tap_shift;
+  grid_value_t                                      taps              [BRANCHES][TAPS];
+  logic        [ COUNT_W-1:0]                       fill_target;
 
-  // Stage 1, popped entry
-  logic        [    WIN_W-1:0] s1_slot;
-  logic                        s1_has_right;
-  logic        [   FRAC_W-1:0] s1_frac;
+  assign head_mirror = (head.tap > TAP_W'(MIDDLE_TAP))
+                    || (head.tap == TAP_W'(MIDDLE_TAP) && head.phase == PSHIFT_W'(2));
+  assign lower_tap   = head_mirror ? TAP_W'(2 * MIDDLE_TAP) - head.tap : head.tap;
+  assign lower_phase = head_mirror ? PSHIFT_W'(LS_PITCH) - head.phase : head.phase;
 
-  // Stage 2, neighbours
-  grid_value_t                 s2_left;
-  grid_value_t                 s2_right;
-  logic        [   FRAC_W-1:0] s2_frac;
+  always_comb begin
+    head_kind    = KIND_UNIT;
+    head_reverse = 1'b0;
+    if (head.phase != '0) begin
+      if (!least_squares) begin
+        head_kind = (head.tap == TAP_W'(TAPS - 2)) ? KIND_LINEAR : KIND_UNIT;
+      end else if (head.tap != TAP_W'(TAPS - 1)) begin
+        head_kind    = KIND_TABLE;
+        head_reverse = head_mirror;
+      end
+    end
+    if (lower_tap == TAP_W'(MIDDLE_TAP)) begin
+      head_row = ROW_W'(2 * MIDDLE_TAP);
+    end else begin
+      head_row = ROW_W'({lower_tap, 1'b0} + TAP_W'(lower_phase) - 1'b1);
+    end
+  end
 
-  // Stage 3, aligned neighbours
-  logic signed [     HM_W-1:0] s3_left_i;
-  logic signed [     HM_W-1:0] s3_left_q;
-  logic signed [     HM_W-1:0] s3_right_i;
-  logic signed [     HM_W-1:0] s3_right_q;
-  logic        [   HEXP_W-1:0] s3_exponent;
-  logic        [   FRAC_W-1:0] s3_frac;
+  // Stage 1, window moves
+  logic [  COUNT_W-1:0] s1_target;
+  logic [          1:0] s1_kind;
+  logic [    TAP_W-1:0] s1_tap;
+  logic [    ROW_W-1:0] s1_row;
+  logic                 s1_reverse;
+  logic [   FRAC_W-1:0] s1_frac;
 
-  // Stage 4, slope
-  logic signed [     HM_W-1:0] s4_left_i;
-  logic signed [     HM_W-1:0] s4_left_q;
-  logic signed [       HM_W:0] s4_diff_i;
-  logic signed [       HM_W:0] s4_diff_q;
-  logic        [   HEXP_W-1:0] s4_exponent;
-  logic        [   FRAC_W-1:0] s4_frac;
+  // Stage 2, window read
+  logic [          1:0] s2_kind;
+  logic [    TAP_W-1:0] s2_tap;
+  logic [    ROW_W-1:0] s2_row;
+  logic                 s2_reverse;
+  logic [   FRAC_W-1:0] s2_frac;
 
-  // Stage 5, slope times fraction
-  logic signed [     HM_W-1:0] s5_left_i;
-  logic signed [     HM_W-1:0] s5_left_q;
-  logic signed [HM_W+FRAC_W:0] s5_step_i;
-  logic signed [HM_W+FRAC_W:0] s5_step_q;
-  logic        [   HEXP_W-1:0] s5_exponent;
+  localparam int STAGES = 3;
+
+  logic  [STAGES-1:1] stage_valid;
+  beat_t              stage_beat [STAGES-1:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       stage_valid <= '0;
-      out_valid   <= 1'b0;
     end else begin
       stage_valid <= {stage_valid[STAGES-2:1], pop};
-      out_valid   <= stage_valid[STAGES-1];
     end
   end
 
   always_ff @(posedge clk) begin
     stage_beat[1] <= head.beat;
-    for (int s = 2; s < STAGES; s++) begin
-      stage_beat[s] <= stage_beat[s-1];
+    stage_beat[2] <= stage_beat[1];
+    s1_target     <= COUNT_W'(head.grid) + COUNT_W'(TAPS) - COUNT_W'(head.tap);
+    s1_kind       <= head_kind;
+    s1_tap        <= head.tap;
+    s1_row        <= head_row;
+    s1_reverse    <= head_reverse;
+    s1_frac       <= FRAC_W'(head.phase * pitch_recip);
+    s2_kind       <= s1_kind;
+    s2_tap        <= s1_tap;
+    s2_row        <= s1_row;
+    s2_reverse    <= s1_reverse;
+    s2_frac       <= s1_frac;
+  end
+
+  assign fill_target = least_squares ? COUNT_W'(TAPS) : COUNT_W'(2);
+
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_taps
+    logic beat_here;
+
+    assign beat_here = stage_valid[1] && (stage_beat[1].branch == BRANCH_W'(b));
+    assign tap_shift[b] = (produced[b] > wend[b])
+                       && ((wend[b] < fill_target) || (beat_here && wend[b] < s1_target));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || (in_valid && in_sop)) begin
+        wend[b] <= '0;
+      end else if (tap_shift[b]) begin
+        wend[b] <= wend[b] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tap_shift[b]) begin
+        for (int t = 0; t < TAPS - 1; t++) begin
+          taps[b][t] <= taps[b][t+1];
+        end
+        taps[b][TAPS-1] <= ring[b][wend[b][RING_W-1:0]];
+      end
     end
   end
 
-  function automatic logic signed [HM_W-1:0] align(logic signed [HM_W-1:0] mantissa,
-                                                   logic [HEXP_W-1:0] distance);
-    if (distance >= HEXP_W'(HM_W)) begin
-      return mantissa >>> (HM_W - 1);
+  // ---------------------------------------------------------------------------
+  // Interpolation filter
+  // ---------------------------------------------------------------------------
+  logic [TAPS-1:0][STORE_W-1:0] filter_taps;
+  beat_t                        filter_beat;
+  logic                         interp_busy;
+
+  always_comb begin
+    for (int t = 0; t < TAPS; t++) begin
+      filter_taps[t] = taps[stage_beat[2].branch][t];
     end
-    return mantissa >>> distance;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    // Stage 1
-    s1_slot <= head.grid[WIN_W-1:0];
-    s1_has_right <= head.has_right;
-    s1_frac <= FRAC_W'(head.phase * pitch_recip);
-
-    // Stage 2
-    s2_left <= window[stage_beat[1].branch][s1_slot];
-    s2_right <= s1_has_right ? window[stage_beat[1].branch][s1_slot + 1'b1]
-                             : window[stage_beat[1].branch][s1_slot];
-    s2_frac <= s1_frac;
-
-    // Stage 3
-    if (s2_left.exponent >= s2_right.exponent) begin
-      s3_left_i   <= s2_left.i;
-      s3_left_q   <= s2_left.q;
-      s3_right_i  <= align(s2_right.i, s2_left.exponent - s2_right.exponent);
-      s3_right_q  <= align(s2_right.q, s2_left.exponent - s2_right.exponent);
-      s3_exponent <= s2_left.exponent;
-    end else begin
-      s3_left_i   <= align(s2_left.i, s2_right.exponent - s2_left.exponent);
-      s3_left_q   <= align(s2_left.q, s2_right.exponent - s2_left.exponent);
-      s3_right_i  <= s2_right.i;
-      s3_right_q  <= s2_right.q;
-      s3_exponent <= s2_right.exponent;
-    end
-    s3_frac        <= s2_frac;
-
-    // Stage 4
-    s4_left_i      <= s3_left_i;
-    s4_left_q      <= s3_left_q;
-    s4_diff_i      <= (HM_W + 1)'(s3_right_i) - (HM_W + 1)'(s3_left_i);
-    s4_diff_q      <= (HM_W + 1)'(s3_right_q) - (HM_W + 1)'(s3_left_q);
-    s4_exponent    <= s3_exponent;
-    s4_frac        <= s3_frac;
-
-    // Stage 5
-    s5_left_i      <= s4_left_i;
-    s5_left_q      <= s4_left_q;
-    s5_step_i      <= s4_diff_i * $signed({1'b0, s4_frac});
-    s5_step_q      <= s4_diff_q * $signed({1'b0, s4_frac});
-    s5_exponent    <= s4_exponent;
-
-    // Output
-    out_h_i        <= s5_left_i + HM_W'(s5_step_i >>> FRAC_W);
-    out_h_q        <= s5_left_q + HM_W'(s5_step_q >>> FRAC_W);
-    out_h_exponent <= s5_exponent;
   end
 
-  always_ff @(posedge clk) begin
-    out_eop          <= stage_beat[STAGES-1].eop;
-    out_carrier_last <= stage_beat[STAGES-1].carrier_last;
-    out_branch       <= stage_beat[STAGES-1].branch;
-    out_index        <= stage_beat[STAGES-1].index;
-    out_y_i          <= stage_beat[STAGES-1].y_i;
-    out_y_q          <= stage_beat[STAGES-1].y_q;
-    out_y_exponent   <= stage_beat[STAGES-1].y_exponent;
-  end
+  jcs_eq_interp #(
+      .TAG_W($bits(beat_t))
+  ) u_interp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (stage_valid[2]),
+      .in_tag      (stage_beat[2]),
+      .in_taps     (filter_taps),
+      .in_kind     (s2_kind),
+      .in_tap      (s2_tap),
+      .in_row      (s2_row),
+      .in_reverse  (s2_reverse),
+      .in_mu       (HM_W'(s2_frac >> 2)),
+      .out_valid   (out_valid),
+      .out_tag     (filter_beat),
+      .out_i       (out_h_i),
+      .out_q       (out_h_q),
+      .out_exponent(out_h_exponent),
+      .busy        (interp_busy)
+  );
+
+  assign out_eop          = filter_beat.eop;
+  assign out_carrier_last = filter_beat.carrier_last;
+  assign out_branch       = filter_beat.branch;
+  assign out_index        = filter_beat.index;
+  assign out_y_i          = filter_beat.y_i;
+  assign out_y_q          = filter_beat.y_q;
+  assign out_y_exponent   = filter_beat.y_exponent;
 
   assign busy = !fifo_empty || head_valid || event_q || fetch_valid || rotate_busy
-             || (|write_back_busy) || (|stage_valid) || out_valid;
+             || (|write_back_busy) || (|stage_valid) || interp_busy;
 
 endmodule

@@ -3,9 +3,9 @@
 # =============================================================================
 """Floating-point reference of jcs_eq, written from doc/eq.rst.
 
-The pilot store, hold in time and linear interpolation in frequency are
-modelled in floating point on the carrier values as delivered (word times
-2^exponent). Every entry keeps the window reference (A + r) of its own symbol
+The pilot store, hold in time and interpolation in frequency (the
+least-squares filter at pilot shift 3, linear otherwise) are modelled in
+floating point on the carrier values as delivered (word times 2^exponent). Every entry keeps the window reference (A + r) of its own symbol
 and is turned to the current window when it is used. The grid transfer is
 modelled bit for bit for entries that have never been turned, and within the
 rotation bound of doc/eq.rst for the others.
@@ -61,6 +61,45 @@ def scattered(mode, symbol, spacing, shift, phase):
 # -----------------------------------------------------------------------------
 # Channel estimate and equalizer
 # -----------------------------------------------------------------------------
+LS_PITCH = 3            # pilot shift of the least-squares interpolation
+LS_TAPS = 12
+LS_PASSBAND = 0.75 * np.pi
+
+
+def ls_filter(position):
+    """Least-squares taps for a flat passband of +-0.75 pi rad per grid
+    step, estimating at `position` within a window of 12 grid values."""
+    taps = np.arange(LS_TAPS)
+    lag = taps[:, None] - taps[None, :]
+    matrix = 2 * LS_PASSBAND * np.sinc(LS_PASSBAND * lag / np.pi)
+    target = 2 * LS_PASSBAND * np.sinc(LS_PASSBAND * (taps - position) / np.pi)
+    return np.linalg.solve(matrix, target)
+
+
+def least_squares(stored, exponent, count):
+    """H(3g + c) = sum h_c(i) O(start + i), the window of 12 grid values
+    moved inward at both band edges, and H(3g) = O(g)."""
+    grids = (count - 1) // LS_PITCH + 1
+    value = np.zeros(count, dtype=complex)
+    precision = np.zeros(count)
+    filters = {}
+    for k in range(count):
+        g, c = divmod(k, LS_PITCH)
+        if c == 0 or g == grids - 1:
+            value[k] = stored[g]
+            precision[k] = exponent[g]
+            continue
+        start = min(max(g - 5, 0), grids - LS_TAPS)
+        position = g - start + c / LS_PITCH
+        if position not in filters:
+            filters[position] = ls_filter(position)
+        h = filters[position]
+        window = slice(start, start + LS_TAPS)
+        value[k] = np.sum(h * stored[window])
+        precision[k] = np.max(exponent[window]) + np.log2(np.sum(np.abs(h)))
+    return value, precision
+
+
 class Store:
     """Newest pilot observation per grid carrier of one branch."""
 
@@ -118,8 +157,12 @@ class Store:
         return np.exp(2j * np.pi * f * movement / (2048 << mode))
 
     def estimate(self, count, pitch, mode=0):
-        """Interpolated channel, and the larger stored exponent of the two
-        neighbours, per carrier."""
+        """Interpolated channel per carrier, and the precision exponent: the
+        larger stored exponent of the observations in use plus log2 of the
+        sum of the magnitudes of their coefficients."""
+        stored = self.value * self.turn(mode, pitch)
+        if pitch == LS_PITCH:
+            return least_squares(stored, self.exponent, count)
         k = np.arange(count)
         left = k // pitch
         phase = k % pitch
@@ -127,7 +170,6 @@ class Store:
         has_right = right * pitch <= count - 1
         right = np.where(has_right, right, left)
         frac = np.where(has_right, phase / pitch, 0.0)
-        stored = self.value * self.turn(mode, pitch)
         value = stored[left] + (stored[right] - stored[left]) * frac
         exponent = np.maximum(self.exponent[left], self.exponent[right])
         return value, exponent

@@ -1,0 +1,288 @@
+// =============================================================================
+// jcs_eq_interp.sv : 12-tap frequency interpolation filter
+// =============================================================================
+module jcs_eq_interp #(
+    parameter  int TAG_W  = 1,
+    localparam int TAPS   = 12,
+    localparam int TAP_W  = 4,
+    localparam int ROW_W  = 4,
+    localparam int HEXP_W = 6,
+    localparam int HM_W   = 16,
+    localparam int COEF_W = 16,
+    localparam int VALUE_W = HEXP_W + 2 * HM_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic                            in_valid,
+    input logic [               TAG_W-1:0] in_tag,
+    input logic [TAPS-1:0][VALUE_W-1:0]    in_taps,
+    input logic [               1:0]       in_kind,
+    input logic [               TAP_W-1:0] in_tap,
+    input logic [               ROW_W-1:0] in_row,
+    input logic                            in_reverse,
+    input logic [              COEF_W-1:0] in_mu,
+
+    output logic                     out_valid,
+    output logic        [ TAG_W-1:0] out_tag,
+    output logic signed [  HM_W-1:0] out_i,
+    output logic signed [  HM_W-1:0] out_q,
+    output logic        [HEXP_W-1:0] out_exponent,
+    output logic                     busy
+);
+
+  // verilog_format: off
+  localparam int COEF_FRAC = 14;
+  localparam int PROD_W    = HM_W + COEF_W;
+  localparam int SUM_W     = PROD_W + 4;
+  localparam int STAGES    = 8;
+  localparam int NORM_MAX  = 7;
+  localparam logic [COEF_W-1:0] ONE = COEF_W'(1 << COEF_FRAC);
+  // verilog_format: on
+
+  localparam logic [1:0] KIND_TABLE = 2'd1;
+  localparam logic [1:0] KIND_LINEAR = 2'd2;
+
+  typedef struct packed {
+    logic [HEXP_W-1:0]      exponent;
+    logic signed [HM_W-1:0] i;
+    logic signed [HM_W-1:0] q;
+  } value_t;
+
+  logic [STAGES-1:0] stage_valid;
+  logic [ TAG_W-1:0] stage_tag   [STAGES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage_valid <= '0;
+      out_valid   <= 1'b0;
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:0], in_valid};
+      out_valid   <= stage_valid[STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_tag[0] <= in_tag;
+    for (int s = 1; s < STAGES; s++) begin
+      stage_tag[s] <= stage_tag[s-1];
+    end
+    out_tag <= stage_tag[STAGES-1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficients and tap order
+  // ---------------------------------------------------------------------------
+  logic   [TAPS-1:0][COEF_W-1:0] table_coef;
+  logic   [TAPS-1:0][COEF_W-1:0] coef;
+  logic   [TAPS-1:0]             used;
+  value_t                        taps      [TAPS];
+
+  jcs_eq_interp_rom u_rom (
+      .row (in_row),
+      .coef(table_coef)
+  );
+
+  // The upper half of the positions reuses the lower half's rows with the
+  // data window reversed, so the table holds 11 rows.
+  always_comb begin
+    coef = '0;
+    used = '0;
+    case (in_kind)
+      KIND_TABLE: begin
+        coef = table_coef;
+        used = '1;
+      end
+      KIND_LINEAR: begin
+        coef[TAPS-2] = ONE - in_mu;
+        coef[TAPS-1] = in_mu;
+        used[TAPS-2] = 1'b1;
+        used[TAPS-1] = 1'b1;
+      end
+      default: begin
+        coef[in_tap] = ONE;
+        used[in_tap] = 1'b1;
+      end
+    endcase
+  end
+
+  // Stage 0, taps in filter order
+  logic [TAPS-1:0][COEF_W-1:0] s0_coef;
+  logic [TAPS-1:0]             s0_used;
+  value_t                      s0_taps[TAPS];
+
+  always_ff @(posedge clk) begin
+    s0_coef <= coef;
+    s0_used <= used;
+    for (int t = 0; t < TAPS; t++) begin
+      s0_taps[t] <= value_t'(in_reverse ? in_taps[TAPS-1-t] : in_taps[t]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Common exponent of the taps in use
+  // ---------------------------------------------------------------------------
+  logic [HEXP_W-1:0] exponent_level1[TAPS/2];
+  logic [HEXP_W-1:0] exponent_level2[TAPS/4];
+  logic [HEXP_W-1:0] exponent_max;
+
+  function automatic logic [HEXP_W-1:0] larger(logic [HEXP_W-1:0] a, logic [HEXP_W-1:0] b);
+    return (a >= b) ? a : b;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < TAPS / 2; t++) begin
+      exponent_level1[t] = larger(s0_used[2*t] ? s0_taps[2*t].exponent : '0,
+                                  s0_used[2*t+1] ? s0_taps[2*t+1].exponent : '0);
+    end
+    for (int t = 0; t < TAPS / 4; t++) begin
+      exponent_level2[t] = larger(exponent_level1[2*t], exponent_level1[2*t+1]);
+    end
+    exponent_max = larger(larger(exponent_level2[0], exponent_level2[1]), exponent_level2[2]);
+  end
+
+  // Stage 1
+  logic   [TAPS-1:0][COEF_W-1:0] s1_coef;
+  logic   [TAPS-1:0]             s1_used;
+  value_t                        s1_taps     [TAPS];
+  logic   [HEXP_W-1:0]           s1_exponent;
+
+  always_ff @(posedge clk) begin
+    s1_coef     <= s0_coef;
+    s1_used     <= s0_used;
+    s1_taps     <= s0_taps;
+    s1_exponent <= exponent_max;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Alignment to the common exponent
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [HM_W-1:0] align(logic signed [HM_W-1:0] mantissa,
+                                                   logic [HEXP_W-1:0] distance);
+    if (distance >= HEXP_W'(HM_W)) begin
+      return mantissa >>> (HM_W - 1);
+    end
+    return mantissa >>> distance;
+  endfunction
+
+  // Stage 2
+  logic        [TAPS-1:0][COEF_W-1:0] s2_coef;
+  logic signed [    HM_W-1:0]         s2_i       [TAPS];
+  logic signed [    HM_W-1:0]         s2_q       [TAPS];
+  logic        [  HEXP_W-1:0]         s2_exponent;
+
+  always_ff @(posedge clk) begin
+    s2_coef     <= s1_coef;
+    s2_exponent <= s1_exponent;
+    for (int t = 0; t < TAPS; t++) begin
+      s2_i[t] <= s1_used[t] ? align(s1_taps[t].i, s1_exponent - s1_taps[t].exponent) : '0;
+      s2_q[t] <= s1_used[t] ? align(s1_taps[t].q, s1_exponent - s1_taps[t].exponent) : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products and adder tree
+  // ---------------------------------------------------------------------------
+  // Stage 3, products
+  logic signed [PROD_W-1:0] s3_i       [TAPS];
+  logic signed [PROD_W-1:0] s3_q       [TAPS];
+  logic        [HEXP_W-1:0] s3_exponent;
+
+  always_ff @(posedge clk) begin
+    s3_exponent <= s2_exponent;
+    for (int t = 0; t < TAPS; t++) begin
+      s3_i[t] <= s2_i[t] * $signed(s2_coef[t]);
+      s3_q[t] <= s2_q[t] * $signed(s2_coef[t]);
+    end
+  end
+
+  // Stage 4, six sums
+  logic signed [ SUM_W-1:0] s4_i       [TAPS/2];
+  logic signed [ SUM_W-1:0] s4_q       [TAPS/2];
+  logic        [HEXP_W-1:0] s4_exponent;
+
+  always_ff @(posedge clk) begin
+    s4_exponent <= s3_exponent;
+    for (int t = 0; t < TAPS / 2; t++) begin
+      s4_i[t] <= SUM_W'(s3_i[2*t]) + SUM_W'(s3_i[2*t+1]);
+      s4_q[t] <= SUM_W'(s3_q[2*t]) + SUM_W'(s3_q[2*t+1]);
+    end
+  end
+
+  // Stage 5, three sums
+  logic signed [ SUM_W-1:0] s5_i       [TAPS/4];
+  logic signed [ SUM_W-1:0] s5_q       [TAPS/4];
+  logic        [HEXP_W-1:0] s5_exponent;
+
+  always_ff @(posedge clk) begin
+    s5_exponent <= s4_exponent;
+    for (int t = 0; t < TAPS / 4; t++) begin
+      s5_i[t] <= s4_i[2*t] + s4_i[2*t+1];
+      s5_q[t] <= s4_q[2*t] + s4_q[2*t+1];
+    end
+  end
+
+  // Stage 6, two sums
+  logic signed [ SUM_W-1:0] s6_i       [2];
+  logic signed [ SUM_W-1:0] s6_q       [2];
+  logic        [HEXP_W-1:0] s6_exponent;
+
+  always_ff @(posedge clk) begin
+    s6_exponent <= s5_exponent;
+    s6_i[0]     <= s5_i[0] + s5_i[1];
+    s6_q[0]     <= s5_q[0] + s5_q[1];
+    s6_i[1]     <= s5_i[2];
+    s6_q[1]     <= s5_q[2];
+  end
+
+  // Stage 7, total in Q.14
+  logic signed [ SUM_W-1:0] s7_i;
+  logic signed [ SUM_W-1:0] s7_q;
+  logic        [HEXP_W-1:0] s7_exponent;
+
+  always_ff @(posedge clk) begin
+    s7_exponent <= s6_exponent;
+    s7_i        <= s6_i[0] + s6_i[1];
+    s7_q        <= s6_q[0] + s6_q[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalization to a 16-bit mantissa
+  // ---------------------------------------------------------------------------
+  // The filters of the band edges have a gain of up to 5.2, so the sum is
+  // halved until both parts fit and the exponent is raised to match.
+  localparam int WHOLE_W = SUM_W - COEF_FRAC;
+
+  logic signed [WHOLE_W-1:0] whole_i;
+  logic signed [WHOLE_W-1:0] whole_q;
+  logic        [        2:0] norm_shift;
+
+  function automatic logic fits(logic signed [WHOLE_W-1:0] value, int shift);
+    logic signed [WHOLE_W-1:0] shifted;
+    shifted = value >>> shift;
+    return (shifted >= -$signed(WHOLE_W'(1) << (HM_W - 1)))
+        && (shifted < $signed(WHOLE_W'(1) << (HM_W - 1)));
+  endfunction
+
+  assign whole_i = WHOLE_W'(s7_i >>> COEF_FRAC);
+  assign whole_q = WHOLE_W'(s7_q >>> COEF_FRAC);
+
+  always_comb begin
+    norm_shift = 3'(NORM_MAX);
+    for (int n = NORM_MAX; n >= 0; n--) begin
+      if (fits(whole_i, n) && fits(whole_q, n)) begin
+        norm_shift = 3'(n);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_i        <= HM_W'(s7_i >>> (COEF_FRAC + int'(norm_shift)));
+    out_q        <= HM_W'(s7_q >>> (COEF_FRAC + int'(norm_shift)));
+    out_exponent <= s7_exponent + HEXP_W'(norm_shift);
+  end
+
+  assign busy = (|stage_valid) || out_valid;
+
+endmodule
