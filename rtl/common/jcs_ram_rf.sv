@@ -27,11 +27,11 @@ module jcs_ram_rf #(
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [     TILES*TILE_WIDTH-1:0] tile_wdata;
-  logic [ROWS-1:0][TILES*TILE_WIDTH-1:0] tile_rdata;
-  logic [                ROW_W-1:0] write_row;
-  logic [                ROW_W-1:0] read_row;
-  logic [                ROW_W-1:0] read_row_q;
+  logic [TILES*TILE_WIDTH-1:0]                       tile_wdata;
+  logic [            ROWS-1:0][TILES*TILE_WIDTH-1:0] tile_rdata;
+  logic [           ROW_W-1:0]                       write_row;
+  logic [           ROW_W-1:0]                       read_row;
+  logic [           ROW_W-1:0]                       read_row_q;
 
   assign tile_wdata = (TILES * TILE_WIDTH)'(wdata);
   assign write_row  = (ROWS > 1) ? ROW_W'(waddr >> TILE_ADDR_W) : '0;

@@ -58,7 +58,8 @@ def main(path):
         lines.append(f"      4'd{r}: begin")
         for t, value in enumerate(taps):
             word = int(round(value * (1 << COEF_FRAC))) & ((1 << COEF_W) - 1)
-            lines.append(f"        coef[{t}] = 16'h{word:04x};")
+            label = f"coef[{t}]"
+            lines.append(f"        {label:<8} = 16'h{word:04x};")
         lines.append("      end")
     lines += [
         "      default: coef = '0;",

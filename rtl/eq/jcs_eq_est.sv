@@ -147,7 +147,7 @@ module jcs_eq_est
   // Window of 12 grid values, held inside the grid at both band edges
   assign least_squares     = (pitch == PSHIFT_W'(LS_PITCH));
   assign beat_window_start = in_sop ? '0 : window_start;
-  assign next_has_six      = (next_grid_carrier + (CAR_W + 1)'(pitch) * (CAR_W + 1)'(6))
+  assign next_has_six      = next_grid_carrier + (CAR_W + 1)'(pitch) * (CAR_W + 1)'(6)
                           <= (CAR_W + 1)'(last_carrier);
 
   always_comb begin
@@ -481,16 +481,16 @@ module jcs_eq_est
   localparam logic [1:0] KIND_LINEAR = 2'd2;
   localparam int MIDDLE_TAP = 5;
 
-  logic        [     1:0]                           head_kind;
-  logic        [ ROW_W-1:0]                         head_row;
-  logic                                             head_reverse;
-  logic                                             head_mirror;
-  logic        [ TAP_W-1:0]                         lower_tap;
-  logic        [PSHIFT_W-1:0]                       lower_phase;
-  logic        [BRANCHES-1:0][      COUNT_W-1:0]    wend;
-  logic        [BRANCHES-1:0]                       tap_shift;
-  grid_value_t                                      taps              [BRANCHES][TAPS];
-  logic        [ COUNT_W-1:0]                       fill_target;
+  logic        [         1:0]              head_kind;
+  logic        [   ROW_W-1:0]              head_row;
+  logic                                    head_reverse;
+  logic                                    head_mirror;
+  logic        [   TAP_W-1:0]              lower_tap;
+  logic        [PSHIFT_W-1:0]              lower_phase;
+  logic        [BRANCHES-1:0][COUNT_W-1:0] wend;
+  logic        [BRANCHES-1:0]              tap_shift;
+  grid_value_t                             taps         [BRANCHES][TAPS];
+  logic        [ COUNT_W-1:0]              fill_target;
 
   assign head_mirror = (head.tap > TAP_W'(MIDDLE_TAP))
                     || (head.tap == TAP_W'(MIDDLE_TAP) && head.phase == PSHIFT_W'(2));
@@ -516,24 +516,24 @@ module jcs_eq_est
   end
 
   // Stage 1, window moves
-  logic [  COUNT_W-1:0] s1_target;
-  logic [          1:0] s1_kind;
-  logic [    TAP_W-1:0] s1_tap;
-  logic [    ROW_W-1:0] s1_row;
-  logic                 s1_reverse;
-  logic [   FRAC_W-1:0] s1_frac;
+  logic [COUNT_W-1:0] s1_target;
+  logic [        1:0] s1_kind;
+  logic [  TAP_W-1:0] s1_tap;
+  logic [  ROW_W-1:0] s1_row;
+  logic               s1_reverse;
+  logic [ FRAC_W-1:0] s1_frac;
 
   // Stage 2, window read
-  logic [          1:0] s2_kind;
-  logic [    TAP_W-1:0] s2_tap;
-  logic [    ROW_W-1:0] s2_row;
-  logic                 s2_reverse;
-  logic [   FRAC_W-1:0] s2_frac;
+  logic [        1:0] s2_kind;
+  logic [  TAP_W-1:0] s2_tap;
+  logic [  ROW_W-1:0] s2_row;
+  logic               s2_reverse;
+  logic [ FRAC_W-1:0] s2_frac;
 
   localparam int STAGES = 3;
 
   logic  [STAGES-1:1] stage_valid;
-  beat_t              stage_beat [STAGES-1:1];
+  beat_t              stage_beat  [STAGES-1:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -589,9 +589,9 @@ module jcs_eq_est
   // ---------------------------------------------------------------------------
   // Interpolation filter
   // ---------------------------------------------------------------------------
-  logic [TAPS-1:0][STORE_W-1:0] filter_taps;
-  beat_t                        filter_beat;
-  logic                         interp_busy;
+  logic  [TAPS-1:0][STORE_W-1:0] filter_taps;
+  beat_t                         filter_beat;
+  logic                          interp_busy;
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin

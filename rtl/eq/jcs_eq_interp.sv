@@ -2,12 +2,12 @@
 // jcs_eq_interp.sv : 12-tap frequency interpolation filter
 // =============================================================================
 module jcs_eq_interp #(
-    parameter  int TAG_W  = 1,
-    localparam int TAPS   = 12,
-    localparam int TAP_W  = 4,
-    localparam int ROW_W  = 4,
+    parameter int TAG_W = 1,
+    localparam int TAPS = 12,
+    localparam int TAP_W = 4,
+    localparam int ROW_W = 4,
     localparam int HEXP_W = 6,
-    localparam int HM_W   = 16,
+    localparam int HM_W = 16,
     localparam int COEF_W = 16,
     localparam int VALUE_W = HEXP_W + 2 * HM_W
 ) (
@@ -15,14 +15,14 @@ module jcs_eq_interp #(
     input logic rst_n,
     input logic flush,
 
-    input logic                            in_valid,
-    input logic [               TAG_W-1:0] in_tag,
-    input logic [TAPS-1:0][VALUE_W-1:0]    in_taps,
-    input logic [               1:0]       in_kind,
-    input logic [               TAP_W-1:0] in_tap,
-    input logic [               ROW_W-1:0] in_row,
-    input logic                            in_reverse,
-    input logic [              COEF_W-1:0] in_mu,
+    input logic                           in_valid,
+    input logic [ TAG_W-1:0]              in_tag,
+    input logic [  TAPS-1:0][VALUE_W-1:0] in_taps,
+    input logic [       1:0]              in_kind,
+    input logic [ TAP_W-1:0]              in_tap,
+    input logic [ ROW_W-1:0]              in_row,
+    input logic                           in_reverse,
+    input logic [COEF_W-1:0]              in_mu,
 
     output logic                     out_valid,
     output logic        [ TAG_W-1:0] out_tag,
@@ -34,9 +34,12 @@ module jcs_eq_interp #(
 
   // verilog_format: off
   localparam int COEF_FRAC = 14;
-  localparam int PROD_W    = HM_W + COEF_W;
+  localparam int GUARD     = 2;                 // bits kept below the common LSB
+  localparam int DATA_W    = HM_W + GUARD;
+  localparam int SUM_FRAC  = COEF_FRAC + GUARD;
+  localparam int PROD_W    = DATA_W + COEF_W;
   localparam int SUM_W     = PROD_W + 4;
-  localparam int STAGES    = 8;
+  localparam int STAGES    = 9;
   localparam int NORM_MAX  = 7;
   localparam logic [COEF_W-1:0] ONE = COEF_W'(1 << COEF_FRAC);
   // verilog_format: on
@@ -77,7 +80,7 @@ module jcs_eq_interp #(
   logic   [TAPS-1:0][COEF_W-1:0] table_coef;
   logic   [TAPS-1:0][COEF_W-1:0] coef;
   logic   [TAPS-1:0]             used;
-  value_t                        taps      [TAPS];
+  value_t                        taps       [TAPS];
 
   jcs_eq_interp_rom u_rom (
       .row (in_row),
@@ -108,9 +111,9 @@ module jcs_eq_interp #(
   end
 
   // Stage 0, taps in filter order
-  logic [TAPS-1:0][COEF_W-1:0] s0_coef;
-  logic [TAPS-1:0]             s0_used;
-  value_t                      s0_taps[TAPS];
+  logic   [TAPS-1:0][COEF_W-1:0] s0_coef;
+  logic   [TAPS-1:0]             s0_used;
+  value_t                        s0_taps [TAPS];
 
   always_ff @(posedge clk) begin
     s0_coef <= coef;
@@ -143,10 +146,10 @@ module jcs_eq_interp #(
   end
 
   // Stage 1
-  logic   [TAPS-1:0][COEF_W-1:0] s1_coef;
-  logic   [TAPS-1:0]             s1_used;
-  value_t                        s1_taps     [TAPS];
-  logic   [HEXP_W-1:0]           s1_exponent;
+  logic   [  TAPS-1:0][COEF_W-1:0] s1_coef;
+  logic   [  TAPS-1:0]             s1_used;
+  value_t                          s1_taps     [TAPS];
+  logic   [HEXP_W-1:0]             s1_exponent;
 
   always_ff @(posedge clk) begin
     s1_coef     <= s0_coef;
@@ -158,19 +161,21 @@ module jcs_eq_interp #(
   // ---------------------------------------------------------------------------
   // Alignment to the common exponent
   // ---------------------------------------------------------------------------
-  function automatic logic signed [HM_W-1:0] align(logic signed [HM_W-1:0] mantissa,
-                                                   logic [HEXP_W-1:0] distance);
-    if (distance >= HEXP_W'(HM_W)) begin
-      return mantissa >>> (HM_W - 1);
+  function automatic logic signed [DATA_W-1:0] align(logic signed [HM_W-1:0] mantissa,
+                                                     logic [HEXP_W-1:0] distance);
+    logic signed [DATA_W-1:0] widened;
+    widened = DATA_W'(mantissa) <<< GUARD;
+    if (distance >= HEXP_W'(DATA_W)) begin
+      return widened >>> (DATA_W - 1);
     end
-    return mantissa >>> distance;
+    return widened >>> distance;
   endfunction
 
   // Stage 2
-  logic        [TAPS-1:0][COEF_W-1:0] s2_coef;
-  logic signed [    HM_W-1:0]         s2_i       [TAPS];
-  logic signed [    HM_W-1:0]         s2_q       [TAPS];
-  logic        [  HEXP_W-1:0]         s2_exponent;
+  logic        [  TAPS-1:0][COEF_W-1:0] s2_coef;
+  logic signed [DATA_W-1:0]             s2_i        [TAPS];
+  logic signed [DATA_W-1:0]             s2_q        [TAPS];
+  logic        [HEXP_W-1:0]             s2_exponent;
 
   always_ff @(posedge clk) begin
     s2_coef     <= s1_coef;
@@ -185,8 +190,8 @@ module jcs_eq_interp #(
   // Products and adder tree
   // ---------------------------------------------------------------------------
   // Stage 3, products
-  logic signed [PROD_W-1:0] s3_i       [TAPS];
-  logic signed [PROD_W-1:0] s3_q       [TAPS];
+  logic signed [PROD_W-1:0] s3_i        [TAPS];
+  logic signed [PROD_W-1:0] s3_q        [TAPS];
   logic        [HEXP_W-1:0] s3_exponent;
 
   always_ff @(posedge clk) begin
@@ -198,8 +203,8 @@ module jcs_eq_interp #(
   end
 
   // Stage 4, six sums
-  logic signed [ SUM_W-1:0] s4_i       [TAPS/2];
-  logic signed [ SUM_W-1:0] s4_q       [TAPS/2];
+  logic signed [ SUM_W-1:0] s4_i        [TAPS/2];
+  logic signed [ SUM_W-1:0] s4_q        [TAPS/2];
   logic        [HEXP_W-1:0] s4_exponent;
 
   always_ff @(posedge clk) begin
@@ -211,8 +216,8 @@ module jcs_eq_interp #(
   end
 
   // Stage 5, three sums
-  logic signed [ SUM_W-1:0] s5_i       [TAPS/4];
-  logic signed [ SUM_W-1:0] s5_q       [TAPS/4];
+  logic signed [ SUM_W-1:0] s5_i        [TAPS/4];
+  logic signed [ SUM_W-1:0] s5_q        [TAPS/4];
   logic        [HEXP_W-1:0] s5_exponent;
 
   always_ff @(posedge clk) begin
@@ -224,8 +229,8 @@ module jcs_eq_interp #(
   end
 
   // Stage 6, two sums
-  logic signed [ SUM_W-1:0] s6_i       [2];
-  logic signed [ SUM_W-1:0] s6_q       [2];
+  logic signed [ SUM_W-1:0] s6_i        [2];
+  logic signed [ SUM_W-1:0] s6_q        [2];
   logic        [HEXP_W-1:0] s6_exponent;
 
   always_ff @(posedge clk) begin
@@ -248,11 +253,13 @@ module jcs_eq_interp #(
   end
 
   // ---------------------------------------------------------------------------
-  // Normalization to a 16-bit mantissa
+  // Normalization to a 16-bit mantissa, rounded
   // ---------------------------------------------------------------------------
   // The filters of the band edges have a gain of up to 5.2, so the sum is
-  // halved until both parts fit and the exponent is raised to match.
-  localparam int WHOLE_W = SUM_W - COEF_FRAC;
+  // halved until both parts fit and the exponent is raised to match. The
+  // limit leaves room for the rounding increment.
+  localparam int WHOLE_W = SUM_W - SUM_FRAC;
+  localparam int HALF_W = HM_W + 1;
 
   logic signed [WHOLE_W-1:0] whole_i;
   logic signed [WHOLE_W-1:0] whole_q;
@@ -261,12 +268,15 @@ module jcs_eq_interp #(
   function automatic logic fits(logic signed [WHOLE_W-1:0] value, int shift);
     logic signed [WHOLE_W-1:0] shifted;
     shifted = value >>> shift;
-    return (shifted >= -$signed(WHOLE_W'(1) << (HM_W - 1)))
-        && (shifted < $signed(WHOLE_W'(1) << (HM_W - 1)));
+    return (shifted > -$signed(
+        WHOLE_W'(1) << (HM_W - 1)
+    )) && (shifted < $signed(
+        WHOLE_W'(1) << (HM_W - 1)
+    ) - 1);
   endfunction
 
-  assign whole_i = WHOLE_W'(s7_i >>> COEF_FRAC);
-  assign whole_q = WHOLE_W'(s7_q >>> COEF_FRAC);
+  assign whole_i = WHOLE_W'(s7_i >>> SUM_FRAC);
+  assign whole_q = WHOLE_W'(s7_q >>> SUM_FRAC);
 
   always_comb begin
     norm_shift = 3'(NORM_MAX);
@@ -277,10 +287,28 @@ module jcs_eq_interp #(
     end
   end
 
+  // Stage 8, shift chosen
+  logic signed [ SUM_W-1:0] s8_i;
+  logic signed [ SUM_W-1:0] s8_q;
+  logic        [       2:0] s8_shift;
+  logic        [HEXP_W-1:0] s8_exponent;
+  logic signed [HALF_W-1:0] half_i;
+  logic signed [HALF_W-1:0] half_q;
+
   always_ff @(posedge clk) begin
-    out_i        <= HM_W'(s7_i >>> (COEF_FRAC + int'(norm_shift)));
-    out_q        <= HM_W'(s7_q >>> (COEF_FRAC + int'(norm_shift)));
-    out_exponent <= s7_exponent + HEXP_W'(norm_shift);
+    s8_i        <= s7_i;
+    s8_q        <= s7_q;
+    s8_shift    <= norm_shift;
+    s8_exponent <= s7_exponent;
+  end
+
+  assign half_i = HALF_W'(s8_i >>> (SUM_FRAC - 1 + int'(s8_shift)));
+  assign half_q = HALF_W'(s8_q >>> (SUM_FRAC - 1 + int'(s8_shift)));
+
+  always_ff @(posedge clk) begin
+    out_i        <= HM_W'((half_i + 1'b1) >>> 1);
+    out_q        <= HM_W'((half_q + 1'b1) >>> 1);
+    out_exponent <= s8_exponent + HEXP_W'(s8_shift);
   end
 
   assign busy = (|stage_valid) || out_valid;

@@ -119,6 +119,7 @@ class Scenario:
         x = np.where(sp, pilot, self.data_symbols())
         ramp = np.exp(2j * np.pi * self.offsets * error / self.n_fft)
         carriers = {}
+        known = {}
         noise_rms = 10 ** (-SNR_DB / 20) / np.sqrt(2)
         for b in range(self.branches):
             if not (present if beats_from is None else beats_from) >> b & 1:
@@ -135,10 +136,13 @@ class Scenario:
                 "sp": sp.astype(np.int64),
                 "sign": self.bits.copy(),
             }
+            # Receiver that knows the channel
+            received = (carriers[b]["y_i"] + 1j * carriers[b]["y_q"]) * 2.0 ** exponent
+            known[b] = received / (self.level * gain * self.channel[b] * ramp)
         record = {
             "symbol": symbol, "present": present, "disc": disc, "cut": cut,
             "shift": shift_applied, "carriers": carriers, "reference": acc + offset,
-            "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp,
+            "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp, "known": known,
         }
         self.passes.append(record)
         used = sorted(carriers)
@@ -267,6 +271,25 @@ def scenario_channel_step(seed):
         s.add_pass(n, 3, levels=levels, shift_applied=(n % 3) - 1)
         s.wait(8000 - 2 * s.count)
     s.wait(6000)
+    return s
+
+
+def scenario_delay_spread(seed):
+    """Guard 1/4 in mode 1 admits paths up to N/8 = 256 samples either side
+    of the window reference. A path at +224 samples and one 6 dB weaker at
+    -224 samples turn the channel by 2.06 rad per grid step. The estimate
+    noise of one pilot per grid carrier costs about 1.8 dB at boost 4/3, so
+    the design must come within 3 dB of a receiver that knows the channel."""
+    s = Scenario(1, seed)
+    k = np.arange(s.count) - (s.count - 1) / 2
+    s.channel[0] = 0.8 * (np.exp(-2j * np.pi * k * 224 / s.n_fft)
+                          + 0.5 * np.exp(2j * np.pi * k * 224 / s.n_fft)) * np.exp(0.3j)
+    s.known_margin = 3.0
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    s.gaps(32)
+    periodic(s, 10, 5000)
+    s.wait(4000)
     return s
 
 
@@ -558,6 +581,7 @@ SCENARIOS = {
     "eq_exponent_rise": (scenario_exponent_rise, 28),
     "eq_noise_weight": (scenario_noise_weight, 29),
     "eq_channel_step": (scenario_channel_step, 30),
+    "eq_delay_spread": (scenario_delay_spread, 31),
 }
 
 
@@ -908,6 +932,11 @@ class Checker:
                       if len(rec.get("weights", {})) > 1]
             if ratios:
                 print(f"reference weight ratio A / B: {min(ratios):.2f} to {max(ratios):.2f}")
+            known = [(rec["symbol"], rec["mer"], rec["mer_known"]) for rec in expected
+                     if "mer_known" in rec]
+            if known:
+                print("MER in dB (symbol: design, receiver that knows the channel):")
+                print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f}" for n, a, b in known))
             low = min(m[1] for m in mer)
             print(f"lowest MER of the design: {low:.2f} dB")
 
@@ -949,6 +978,12 @@ class Checker:
         rec["mer_all"] = mer_db(rec["all_ready"][data], ideal[data])
         if rec["mer"] < rec["mer_ref"] - 0.2:
             self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
+        margin = getattr(self.s, "known_margin", None)
+        if margin is not None:
+            rec["mer_known"] = mer_db(rec["known"][0][data] * eq_ref.OUT_ONE, ideal[data])
+            if rec["mer"] < rec["mer_known"] - margin:
+                self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, known channel "
+                           f"{rec['mer_known']:.2f} dB")
         bound = eq_ref.tolerance(np.abs(z), precision, spread)
         bound_csi = eq_ref.tolerance_csi(csi_ref, precision)
         ratio = np.maximum.reduce([np.abs(out_i - z_i) / bound, np.abs(out_q - z_q) / bound,
