@@ -77,10 +77,9 @@ module jcs_eq_interp #(
   // ---------------------------------------------------------------------------
   // Coefficients and tap order
   // ---------------------------------------------------------------------------
-  logic   [TAPS-1:0][COEF_W-1:0] table_coef;
-  logic   [TAPS-1:0][COEF_W-1:0] coef;
-  logic   [TAPS-1:0]             used;
-  value_t                        taps       [TAPS];
+  logic [TAPS-1:0][COEF_W-1:0] table_coef;
+  logic [TAPS-1:0][COEF_W-1:0] coef;
+  logic [TAPS-1:0]             used;
 
   jcs_eq_interp_rom u_rom (
       .row (in_row),
