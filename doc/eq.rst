@@ -15,10 +15,10 @@ packet per symbol. After every symbol in TRACK and LOCKED it also sends the
 grid channel of the primary branch to jcs_fft for the delay profile.
 
 A symbol arrives as one pass of carriers in ascending index. The channel
-estimator keeps a pilot store per branch and interpolates between the grid
-carriers on either side of each carrier. Because the pilot to the right of a
-carrier arrives after it, carriers wait in a short lookahead FIFO until the
-grid value to their right is known. The combiner forms ``conj(H) * Y`` and ``|H|^2``
+estimator keeps a pilot store per branch and interpolates in frequency with a
+12-tap filter over the grid carriers around each carrier. Because the pilots
+to the right of a carrier arrive after it, carriers wait in a lookahead FIFO
+until the last grid value of their filter window is known. The combiner forms ``conj(H) * Y`` and ``|H|^2``
 per branch, sums them over the branches in use and multiplies by the
 reciprocal of the power, which comes from a 128-entry seed table and one Newton
 step.
@@ -104,15 +104,76 @@ Q             [15:0]  min(floor(+-word_q / 4), 32767)
 The store is written on every pass, whatever the fate of the symbol. The
 estimate for a carrier uses the newest observation of each grid carrier, the
 current symbol's pilots included, so an entry is at most P - 1 symbols old,
-with P = spacing / shift. Between grid carriers the estimate is linear in
-frequency. For carrier k = g * s + c with 0 <= c < s the estimate is::
+with P = spacing / shift.
 
-    H(k) = O(g) + (O(g + 1) - O(g)) * c / s
+With the pilot shift s = 3 of ISDB-T the estimate between grid carriers is a
+12-tap least-squares interpolation. For carrier k = 3g + c::
 
-where O(g) is the stored observation. Carriers above the last grid carrier
-hold O(G - 1). The two observations are aligned to the larger of their
-exponents by an arithmetic right shift of the other, and c / s is computed as
-c * round(2^16 / s) / 2^16, with the product floored.
+    H(3g + c) = sum over i = 0 .. 11 of h_p(i) * O(w + i),    c = 1, 2
+
+    H(3g) = O(g)
+
+    w = min(max(g - 5, 0), G - 12),    p = g - w + c / 3
+
+where O(g) is the stored observation, w the first grid carrier of the window
+and p the position of the carrier in it. Inside the band the window holds
+O(g - 5) to O(g + 6) and p = 5 + c / 3. At the band edges the window is moved
+inward so that it stays inside the grid. The taps are the least-squares
+design for a flat passband of +-0.75 pi rad per grid step, which holds every
+path within +-N/8 samples of the window reference, the widest delay spread
+that guard 1/4 admits about the half-guard reference. For position p they
+minimize::
+
+    integral from -wp to wp of | sum_i h_p(i) exp(-j w (i - p)) - 1 |^2 dw,   wp = 0.75 pi
+
+and solve R h_p = q_p with R(i, m) = 2 wp sinc(wp (i - m) / pi) and
+q_p(i) = 2 wp sinc(wp (i - p) / pi), where sinc(x) = sin(pi x) / (pi x). The
+filter of position 11 - p is that of p reversed, so inside the band h for
+c = 2 is h for c = 1 reversed. The coefficients are rounded to nearest Q1.14
+words of 16 bits. The table holds the 11 positions below 5.5 and is written
+by rtl/eq/gen_jcs_eq_interp_rom.py. The positions above 5.5 use the row of
+11 - p with the window reversed. The table lists the interior filter for
+c = 1 (p = 5 1/3) in Q1.14.
+
+===== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+h(0)  h(1)   h(2)   h(3)   h(4)   h(5)   h(6)   h(7)   h(8)   h(9)   h(10)  h(11)
+===== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+-77   251    -606   1307   -2953  13365  6689   -2370  1150   -555   235    -73
+===== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+
+The interior filter follows a path at the passband edge (0.75 pi rad per grid
+step) within -40.5 dB and one at 0.7 pi within -49 dB, and its noise gain
+(the sum of h^2) is 0.90. The edge filters extrapolate. At the first and last
+window positions their error at 0.7 pi rises to -27.5 dB, their noise gain
+to 2.9 and their gain (the sum of ``|h|``) to 5.2, so the outermost carriers of
+the band are equalized from a noisier estimate.
+
+With any other pilot shift the estimate is linear between the grid carriers
+on either side, H(k) = O(g) (1 - mu) + O(g + 1) mu for k = g s + c, with
+mu = floor(c * round(2^16 / s) / 4) / 2^14. The pilot tables of ISDB-T use
+shift 3, and the linear estimate serves other tables only. In both cases
+carriers above the last grid carrier hold O(G - 1).
+
+The observations in use are aligned to the largest of their exponents by an
+arithmetic right shift that keeps two bits below the common LSB, multiplied
+by their coefficients and summed exactly. The sum is rounded to nearest into
+a 16-bit mantissa. A sum that does not fit, which the gain of the edge
+filters can cause, is halved until it fits and its exponent raised by one for
+each halving.
+
+On a static channel inside the guard the estimate comes within the noise of
+one pilot observation per grid carrier of a receiver that knows the channel.
+The table gives the unit-level figure of make run-eq_delay_spread (mode 1,
+30 dB SNR, a path at +224 samples and one 6 dB weaker at -224 samples, so
+2.06 rad per grid step). No top-level figure at guard 1/4 has been measured
+for this estimate.
+
+=================================== ================
+Receiver                            MER (dB)
+=================================== ================
+Design, 12-tap estimate             24.7 to 25.2
+Channel known                       26.5 to 26.9
+=================================== ================
 
 Store rotation
 --------------
@@ -327,9 +388,13 @@ the model's value by at most::
 
 with ``|Z_ref|`` the model's output magnitude in LSB, Z_b the model's output of
 branch b alone, and A the smallest, over the branches in use, of
-``|H_b| / 2^x_b``, where x_b is the larger stored exponent of the two
-observations behind H_b. A is the estimate's magnitude in store mantissa LSB,
-so the bound follows the truncation of the store. The last term covers a
+``|H_b| / (2^x_b * S_b)``, where x_b is the largest stored exponent of the
+observations behind H_b and S_b the sum of the magnitudes of their
+coefficients (1 for a grid carrier and for the linear estimate, 1.8 inside
+the band and up to 5.2 at its edges for the 12-tap estimate). A is the
+estimate's magnitude in store mantissa LSB divided by the filter's gain for
+the truncation of each observation, so the bound follows the truncation of
+the store. The last term covers a
 relative error of 2^-5 in each noise weight, which moves Z only where the
 branches disagree. Every weight is within 2^-5 of the model's. CSI obeys the
 bound::
@@ -425,7 +490,9 @@ Module                Contents
 ===================== =========================================================
 jcs_eq                input register, pass rules, warm-up counts, events
 jcs_eq_est            grid counters, pilot store, store rotation and write-back,
-                      lookahead FIFO, interpolation
+                      lookahead FIFO, tap windows
+jcs_eq_interp         12-tap interpolation filter
+jcs_eq_interp_rom     interpolation coefficients, generated
 jcs_eq_rotate         CORDIC rotation of store entries
 jcs_eq_noise          pilot residual sums, weight update (vectoring CORDIC,
                       smoothing, reciprocal), one branch at a time
@@ -443,8 +510,9 @@ Memory           Size                   Macros (fakeram7_2048x39)
 ================ ====================== ==========================================
 Pilot store      BRANCHES x 2048 x 38   one per branch
 Output buffer    5617 x 44              six (three rows of two)
-Lookahead FIFO   (16 x BRANCHES + 21)   none, two fakeregfile_64x64 side by side
-                 x 73                   when JCS_ASAP7_REGFILE is defined
+Lookahead FIFO   (34 x BRANCHES + 21)   none, fakeregfile_64x64 in rows of two
+                 x 76                   (two in S, four in D) when
+                                        JCS_ASAP7_REGFILE is defined
 ================ ====================== ==========================================
 
 Each branch's pilot store takes one read per grid carrier of its pass and one
@@ -454,19 +522,45 @@ sees the entry it replaces. A write-back waits in a four-entry queue for a
 cycle the pass leaves free, which comes within two cycles because the pilot
 shift is at least 3 (the bound checker asserts it). The grid transfer uses
 the remaining cycles. The output buffer is written only while it is filling and
-read only while its packet is sent, so one port serves both. The lookahead
-FIFO holds 16 * BRANCHES + 21 beats, which covers a pilot shift of 15 and the
-13 cycles of the rotation, and its front beat waits in a register of its own
-so that the release decision starts from a flop. An entry is 73 bits wide
-because it carries the position within the grid step (4 bits) instead of the
-16-bit interpolation fraction, which is formed after the head register. The
-FIFO is thus 3,869 bits in variant D. It is kept in a two-port register file
+read only while its packet is sent, so one port serves both. A beat leaves
+the lookahead FIFO when the last grid value of its window has been turned.
+The first carrier of a pass waits longest, for grid carrier 11 (carrier 33),
+so the FIFO holds 34 * BRANCHES + 21 beats, which covers the 13 cycles of the
+rotation. The linear estimate of other pilot shifts waits only for the next
+grid carrier, at most 16 carriers at a shift of 15. The front beat waits in a
+register of its own so that the release decision starts from a flop. An
+entry is 76 bits wide because it carries the position within the grid step
+and the position in the window (4 bits each) instead of the coefficients,
+which are chosen after the head register. The FIFO is thus 6,764 bits in
+variant D. It is kept in a two-port register file
 (jcs_ram_rf), which is read in every cycle at the entry that will be the
 front in the next cycle. An entry written in that same cycle is not yet in
 the register file and is taken from a bypass register instead, so the front
 is available as early as from flip-flops. The bound checker jcs_eq_wait_chk
-compares the front with a reference queue in every simulation. The
-interpolation takes 6 stages after that register and the combiner 16 stages.
+compares the front with a reference queue in every simulation.
+
+The turned grid values of each branch are written into a 16-entry ring. A
+12-entry shift register per branch holds the window of the next beat of that
+branch. It fills from the ring as the first 12 values of a pass arrive (2 for
+the linear estimate) and then moves by one value when a beat needs the next
+window, which happens at most once per beat because windows advance by at
+most one grid carrier. The producer runs at most about eight grid values
+ahead of the oldest window entry, so the ring is not overwritten before it is
+read. jcs_eq_interp then takes 9 stages: coefficients and tap order, common
+exponent, alignment, products, three adder levels, the last sum, and the
+normalizing shift with rounding. The interpolation takes 11 stages after the
+head register, two for the window and nine for the filter, and the combiner
+16 stages.
+
+The filter forms 24 real products of an 18-bit aligned mantissa (two guard
+bits) and a 16-bit coefficient in one stage, one per tap and part. One filter
+serves every branch, because beats arrive at one per cycle whatever the
+branch. The table rows for positions above 5.5 are the rows of the lower
+positions reversed, so a reversing multiplexer on the 12 taps halves the
+table to 11 rows. A unit coefficient at the grid carrier's own tap gives
+H(3g) = O(g), and two coefficients give the linear estimate, so the same
+multipliers serve every case. Every adder is at most 38 bits wide and every
+stage holds one add or one product.
 
 The noise unit aligns each pilot pair in one stage and forms its eight
 products on three multipliers of at most 18 x 18 bits in three consecutive
@@ -522,28 +616,32 @@ part otherwise (n turns since the entry was written, d its exponent minus the
 grid exponent), and zero outside the profile span. eq_ref.py turns each
 stored pilot directly by the T difference to its own symbol, not pass by pass
 as the design does, and computes the noise residual in floating point from
-the unquantized pilots. Every test also computes the MER of the data carriers against the
-transmitted symbols and fails when the design's MER is more than 0.2 dB below
-the reference's. The bound checker is active in
-every test. The table lists the tests, each run with make run-<test>, the
+the unquantized pilots. It computes the interpolation filters itself from
+the least-squares rule of section "Channel estimate" in floating point, not
+from the design's table. Every test also computes the MER of the data
+carriers against the transmitted symbols and fails when the design's MER is
+more than 0.2 dB below the reference's. eq_delay_spread also fails when it is
+more than 3 dB below the MER of a receiver that knows the channel (the
+received carriers divided by the true channel). The bound checker is active
+in every test. The table lists the tests, each run with make run-<test>, the
 largest ratio of error to E that each measured and the largest relative
 error of a noise weight.
 
 ================ ===== ====== ===================================================
 Test             Ratio Weight Scenario
 ================ ===== ====== ===================================================
-eq_static        0.20  0.0012 variant S, LOCKED, random TREADY (5/8 ready), random
+eq_static        0.26  0.0012 variant S, LOCKED, random TREADY (5/8 ready), random
                               gaps in rot.valid (1/8), 10 symbols
-eq_mrc           0.17  0.0010 variant D, branch B joins at symbol 2, both combined
+eq_mrc           0.20  0.0010 variant D, branch B joins at symbol 2, both combined
                               from symbol 7 after B's first noise measurement
                               (flag set on the branch-set change), then one pass
                               without branch B and one without branch A while
                               desc.branches lists both, each branch warming up
                               again afterwards (symbol 11 output as zeros, 12 to
                               15 dropped, B alone at 16, both from 17)
-eq_busy          0.20  0.0010 TREADY held low for three symbol periods, three symbols
+eq_busy          0.25  0.0010 TREADY held low for three symbol periods, three symbols
                               dropped busy, the stalled packet sent intact afterwards
-eq_unlocked      0.27  0.0017 TRACK and PHASE symbols dropped, warm-up restarted after
+eq_unlocked      0.26  0.0017 TRACK and PHASE symbols dropped, warm-up restarted after
                               PHASE, the noise measured again by the first LOCKED
                               pass after each (symbols 9 and 16 dropped for it),
                               commit and lock bits of desc.disc on symbols that
@@ -558,30 +656,30 @@ eq_mode2         0.12  0.0003 variant D, mode 2 (K = 2809), pilot bank 1 with bo
                               1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
 eq_pitch15       0.09  0.0004 variant D, spacing 30 and shift 15 (P = 2), the largest
                               shift, with carriers held above the last grid carrier
-eq_rotate        0.28  0.0008 mode 2, window 153.6 samples late for six symbols, pulled
+eq_rotate        0.28  0.0009 mode 2, window 153.6 samples late for six symbols, pulled
                               in at one boundary with desc.disc.timing, then r moved by
                               20.5 samples with the window following, then a step of
                               0.3 samples
 eq_drift         0.44  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
                               phase steps that correct 0.02 samples RMS of error and
                               follow a drift of 1 ppm, then 20 ppm, one symbol late
-eq_csi           0.41  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+eq_csi           0.45  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
                               commit, a symbol of the old generation after a commit,
                               desc.disc.timing held over P = 4 packets
-eq_grid_skip     0.18  0.0006 grid.ready held low over two passes, which send no
+eq_grid_skip     0.18  0.0007 grid.ready held low over two passes, which send no
                               transfer, and the held transfer completed afterwards
-eq_loss          0.17  0.0027 variant D, branch B missing from a pass listed in its
+eq_loss          0.19  0.0027 variant D, branch B missing from a pass listed in its
                               descriptor, with no discontinuity from upstream (output
                               from A, flag set by the unit), out of the
                               branch set for two windows, then back and combined
                               after P = 4 windows and its first noise
                               measurement, the window moving by up to 6
-                              samples at every boundary (MER 29.4 to 29.6 dB
-                              combined, 26.3 to 26.7 dB from A alone)
+                              samples at every boundary (MER 29.1 to 29.2 dB
+                              combined, 25.8 to 26.3 dB from A alone)
 eq_turn_peak     0.35  0.0012 pilots near full scale turned by window moves of +-37.3
                               samples, 91 rotated entries taking one more exponent bit
                               (counted by the testbench, at least one required)
-eq_exponent_rise 0.20  0.0049 block exponent rising by four while the channel turns
+eq_exponent_rise 0.16  0.0049 block exponent rising by four while the channel turns
                               through every quadrant, so that older negative pilots
                               of the grid transfer are shifted right
 eq_verdict       0.21  0.0014 loop verdicts after every pass, jumps on the records of
@@ -597,20 +695,24 @@ eq_incoherent    0.36  0.0014 variant D, branch B noise only and marked incohere
                               and noise measurement, then
                               at full level with no branch coherent (both combined),
                               then only B coherent (B alone, primary for the grid)
-eq_noise_weight  0.27  0.0011 variant D, branch B with 10 dB more noise than A
+eq_noise_weight  0.25  0.0011 variant D, branch B with 10 dB more noise than A
                               (weight ratio 8.7 to 10.7 in the reference),
                               B out for two windows and combined again after
                               its warm-up and measurement (symbol 16 from A
                               alone), grid branch from ctl.primary and profile
-                              spans of one and two symbols. MER 26.2 to 27.2
-                              dB combined, against 22.5 to 23.1 dB for the
+                              spans of one and two symbols. MER 26.1 to 26.9
+                              dB combined, against 22.0 to 22.5 dB for the
                               reference with equal weights
 eq_channel_step  0.11  0.0016 variant D, a delay step of 3.6 samples on both
-                              branches at symbol 10 (MER -2.7 to 0.4 dB on
+                              branches at symbol 10 (MER -2.6 to 0.4 dB on
                               symbols 10 to 12 while the store spans it), then
                               20 dB more noise on branch B from symbol 18,
                               13 outliers left out (at least 3 P required),
                               B's noise taken at its fifth outlier in a row
+eq_delay_spread  0.22  0.0011 variant S, a path at +224 samples and one 6 dB
+                              weaker at -224 samples (2.06 rad per grid step),
+                              MER within 3 dB of a receiver that knows the
+                              channel (section "Channel estimate")
 ================ ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
@@ -620,36 +722,38 @@ two-path channel, and that of the reference without the store rotation.
 =================================== =============== ==========================
 Case                                MER (design)    MER (no store rotation)
 =================================== =============== ==========================
-eq_rotate, symbols 6 to 8           26.3 to 26.4    -3.5 to -0.6
-eq_rotate, symbols 12 to 14         26.2 to 26.5    9.9 to 15.4
-eq_drift, 1 ppm, symbols 4 to 13    26.1 to 26.5    23.7 to 26.5
-eq_drift, 20 ppm, symbols 16 to 27  17.7 to 18.2    22.7 to 26.2
-eq_rejoin_step, symbols 13 to 15    26.1 to 26.5    2.9 to 7.5
+eq_rotate, symbols 6 to 8           25.8 to 26.0    -3.1 to -1.4
+eq_rotate, symbols 12 to 14         25.7 to 26.0    9.7 to 14.5
+eq_drift, 1 ppm, symbols 5 to 13    25.6 to 26.1    24.0 to 26.1
+eq_drift, 20 ppm, symbols 16 to 27  17.3 to 17.7    22.2 to 25.7
+eq_rejoin_step, symbols 13 to 15    25.7 to 26.0    2.9 to 7.2
 =================================== =============== ==========================
 
 The store rotation removes the ramp of a window step, and its MER does not fall
 as T grows. When phase steps follow a drift that the Farrow rate has not
 removed, the rotation turns the store by the drift over its age although the
-channel has not moved, and at 20 ppm in mode 1 the design loses about 7 dB
-against no rotation. The loss grows with the residual drift per symbol, so the
+channel has not moved, and at 20 ppm in mode 1 the design loses about 5 to
+8 dB against no rotation. The loss grows with the residual drift per symbol, so the
 rate word of jcs_loop must keep it small.
 
 In eq_incoherent the noise-only branch has a valid store at symbol 4, where
 it measures its noise, and its count restarts at every pass after that. The
-design's MER with the branch left out was 26.5 dB at symbol 5, and the
-reference that combines every usable branch by its noise weight gives the same
-26.5 dB, because the weight of a branch with 28 dB more noise is small. With B
-20 dB below A and combined (symbols 12 and 13), the MER was 26.4 to 26.6 dB,
+design's MER with the branch left out was 25.6 dB at symbol 11, and the
+reference that combines every usable branch by its noise weight gives
+25.7 dB, because the weight of a branch with 28 dB more noise is small. With
+B 20 dB below A and combined (symbols 12 and 13), the MER was 26.1 to 26.2 dB,
 as with A alone. At symbol 14 the signal of B rises by 20 dB while its store
-still holds the weak pilots, so its estimate is wrong for P symbols, and the
-design and the reference both read 15.0 dB there and about -7 to -9 dB at
-symbol 16, where B is combined alone.
+still holds the weak pilots, so its estimate is wrong for P symbols. The
+design and the reference both read 15.7 to 15.8 dB at symbols 14 and 15, and
+at symbol 16, where B is combined alone, the design read -8.0 dB and the
+reference -10.0 dB.
 
-The twenty tests took about 30 s of CPU time in one measured run, not counting
-the two Verilator builds.
+The 21 tests took about 60 s of CPU time in one measured run, not
+counting the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), the residual floor of the noise measurement
 (pilots without noise), a channel that changes between two observations of a
-pilot, profile spans with P other than 4, and timing at 390.1 MHz, which no
-make target of this unit measures.
+pilot, profile spans with P other than 4, a channel with paths near N/8 in
+variant D or at the other modes, and timing at 390.1 MHz, which no make
+target of this unit measures.

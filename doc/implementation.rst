@@ -136,11 +136,13 @@ Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 
 jcs_ram_rf is a two-port register file with one write and one registered
 read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
-fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
-64 words, with every write mask bit set, and otherwise it is built from
-flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
-and 53 in variant D) takes two macros, and the residue sums of
-jcs_pilot_search (46 bits, 32 words) take one. syn/config.mk sets the define
+fakeregfile_64x64 macros, ceil(WIDTH / 64) side by side in each of
+ceil(DEPTH / 64) rows, with every write mask bit set. The upper address bits
+select the row that is written, and the row of the last read is registered to
+select the output. Otherwise it is built from flip-flops. The lookahead FIFO
+of jcs_eq_est (76 bits, 55 words in variant S and 89 in variant D) takes two
+macros in S and four in D, and the residue sums of jcs_pilot_search (46 bits,
+32 words) take one. syn/config.mk sets the define
 and lists the macro's LEF and Liberty files. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
 word being written returns the old word, which jcs_eq_wait never uses.
