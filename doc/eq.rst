@@ -148,6 +148,14 @@ window positions their error at 0.7 pi rises to -27.5 dB, their noise gain
 to 2.9 and their gain (the sum of ``|h|``) to 5.2, so the outermost carriers of
 the band are equalized from a noisier estimate.
 
+The window reference is the half-guard point of the reference path, where
+jcs_pilot's rotator puts the phase origin (Ng/2 + r). A path more than N/8
+samples from the reference path is outside the passband even when it lies
+inside the guard, which happens when guard centering puts the reference path
+near one end of the ISI-free region. An example is a -6 dB path 448 samples
+before a stronger one at guard 1/4 in mode 1, because the weaker path does
+not enter the reference and the stronger one is then the reference.
+
 With any other pilot shift the estimate is linear between the grid carriers
 on either side, H(k) = O(g) (1 - mu) + O(g + 1) mu for k = g s + c, with
 mu = floor(c * round(2^16 / s) / 4) / 2^14. The pilot tables of ISDB-T use
