@@ -469,6 +469,31 @@ module jcs_eq
     end
   end
 
+  // Passband centre at delay -r, theta(k) = f(k) r / N in 2^-32 turn
+  logic signed [TERR_W-1:0] pass_offset;
+  logic signed [TERR_W-1:0] pass_offset_neg;
+  logic        [TURN_W-1:0] centre_high;
+  logic        [TURN_W-1:0] centre_low;
+  logic        [TURN_W-1:0] centre_base;
+  logic        [TURN_W-1:0] centre_rate;
+
+  always_ff @(posedge clk) begin
+    logic [TURN_W-1:0] minus_r;
+    minus_r = TURN_W'(pass_offset_neg);
+    if (accept) begin
+      pass_offset     <= ctl.r;
+      pass_offset_neg <= -ctl.r;
+    end
+    if (turn_load) begin
+      centre_high <= (minus_r << 18) + (minus_r << 16);
+      centre_low  <= (minus_r << 15) - (minus_r << 10);
+      centre_rate <= TURN_W'(pass_offset) << (4'd9 - 4'(pass_mode));
+    end
+    if (turn_sum) begin
+      centre_base <= centre_high + centre_low;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Beat into the channel estimator
   // ---------------------------------------------------------------------------
@@ -591,6 +616,8 @@ module jcs_eq
       .last_carrier     (pass_last_carrier),
       .turn_start       (turn_start),
       .turn_step        (turn_step),
+      .centre_base      (centre_base),
+      .centre_rate      (centre_rate),
       .grid_rd          (store_rd),
       .grid_branch      (store_branch),
       .grid_addr        (store_addr),

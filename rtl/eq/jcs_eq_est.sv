@@ -39,6 +39,10 @@ module jcs_eq_est
     input logic [BRANCHES-1:0][TURN_W-1:0] turn_start,
     input logic [BRANCHES-1:0][TURN_W-1:0] turn_step,
 
+    // Passband centre, turn of carrier k is centre_base + k * centre_rate
+    input logic [TURN_W-1:0] centre_base,
+    input logic [TURN_W-1:0] centre_rate,
+
     // Grid read port
     input  logic                grid_rd,
     input  logic [BRANCH_W-1:0] grid_branch,
@@ -78,7 +82,7 @@ module jcs_eq_est
   localparam int RING_W = 4;
   localparam int LS_PITCH = 3;
   localparam int ROTATE_LATENCY = 13;
-  localparam int FIFO_DEPTH = BRANCHES * (11 * LS_PITCH + 1) + 8 + ROTATE_LATENCY;
+  localparam int FIFO_DEPTH = BRANCHES * (11 * LS_PITCH + 1) + 8 + 2 * ROTATE_LATENCY;
   localparam int COUNT_W = GRID_W + 1;
   localparam int ROTATE_TURN_W = 20;
   localparam int WRITE_BACK_DEPTH = 4;
@@ -137,15 +141,15 @@ module jcs_eq_est
   logic                next_has_six;
   logic [   TAP_W-1:0] beat_tap;
 
-  assign beat_phase        = in_sop ? '0 : phase;
-  assign beat_grid         = in_sop ? '0 : grid;
+  assign beat_phase = in_sop ? '0 : phase;
+  assign beat_grid = in_sop ? '0 : grid;
   assign beat_grid_carrier = in_sop ? '0 : grid_carrier;
   assign next_grid_carrier = (CAR_W + 1)'(beat_grid_carrier) + (CAR_W + 1)'(pitch);
-  assign beat_has_right    = (next_grid_carrier <= (CAR_W + 1)'(last_carrier));
-  assign in_grid           = beat_grid;
+  assign beat_has_right = (next_grid_carrier <= (CAR_W + 1)'(last_carrier));
+  assign in_grid = beat_grid;
 
   // Window of 12 grid values, held inside the grid at both band edges
-  assign least_squares     = (pitch == PSHIFT_W'(LS_PITCH));
+  assign least_squares = (pitch == PSHIFT_W'(LS_PITCH));
   assign beat_window_start = in_sop ? '0 : window_start;
   assign next_has_six      = next_grid_carrier + (CAR_W + 1)'(pitch) * (CAR_W + 1)'(6)
                           <= (CAR_W + 1)'(last_carrier);
@@ -166,8 +170,8 @@ module jcs_eq_est
       window_start <= '0;
     end else if (in_valid) begin
       if (in_carrier_last && beat_phase == pitch - 1'b1) begin
-        phase        <= '0;
-        grid         <= beat_grid + 1'b1;
+        phase <= '0;
+        grid <= beat_grid + 1'b1;
         grid_carrier <= CAR_W'(next_grid_carrier);
         window_start <= (beat_grid >= GRID_W'(4) && next_has_six) ? beat_grid - GRID_W'(4)
                                                                   : beat_window_start;
@@ -390,18 +394,88 @@ module jcs_eq_est
   assign pair_old_q             = rotated_value.q;
   assign pair_old_exponent      = rotated_value.exponent;
 
+  // ---------------------------------------------------------------------------
+  // Grid values turned to the passband centre
+  // ---------------------------------------------------------------------------
+  // The paths sit about delay -r after the rotator, so every grid value is
+  // turned by -theta(g s) before the filter and the estimate back by
+  // theta(k). A zero turn passes the value unchanged.
+  typedef struct packed {
+    logic                keep;
+    logic [BRANCH_W-1:0] branch;
+    logic [GRID_W-1:0]   grid;
+    grid_value_t         value;
+  } centre_tag_t;
+
+  logic        [  TURN_W-1:0]             base_negated;
+  logic        [  TURN_W-1:0]             grid_rate_high;
+  logic        [  TURN_W-1:0]             grid_rate_low;
+  logic        [  TURN_W-1:0]             grid_rate_negated;
+  logic        [BRANCHES-1:0][TURN_W-1:0] centre_turn;
+  logic        [  TURN_W-1:0]             ring_turn;
+  grid_value_t                            ring_value;
+  centre_tag_t                            centre_in_tag;
+  centre_tag_t                            centre_out_tag;
+  grid_value_t                            centred_value;
+  logic                                   centred_valid;
+  logic                                   centre_busy;
+
+  // Pass constants, settled long before the first grid value
+  always_ff @(posedge clk) begin
+    base_negated      <= -centre_base;
+    grid_rate_high    <= (pitch[3] ? centre_rate << 3 : '0) + (pitch[2] ? centre_rate << 2 : '0);
+    grid_rate_low     <= (pitch[1] ? centre_rate << 1 : '0) + (pitch[0] ? centre_rate : '0);
+    grid_rate_negated <= -(grid_rate_high + grid_rate_low);
+  end
+
+  assign ring_value = rotated_tag.keep ? rotated_tag.value : rotated_value;
+  assign ring_turn  = (rotated_tag.grid == '0) ? base_negated : centre_turn[rotated_tag.branch];
+
   always_ff @(posedge clk) begin
     if (rotated_valid) begin
-      ring[rotated_tag.branch][rotated_tag.grid[RING_W-1:0]] <=
-          rotated_tag.keep ? rotated_tag.value : rotated_value;
+      centre_turn[rotated_tag.branch] <= ring_turn + grid_rate_negated;
+    end
+  end
+
+  always_comb begin
+    centre_in_tag.keep   = (ring_turn[TURN_W-1-:ROTATE_TURN_W] == '0);
+    centre_in_tag.branch = rotated_tag.branch;
+    centre_in_tag.grid   = rotated_tag.grid;
+    centre_in_tag.value  = ring_value;
+  end
+
+  jcs_eq_rotate #(
+      .TAG_W($bits(centre_tag_t))
+  ) u_centre (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (rotated_valid),
+      .in_tag      (centre_in_tag),
+      .in_i        (ring_value.i),
+      .in_q        (ring_value.q),
+      .in_exponent (ring_value.exponent),
+      .in_turn     (ring_turn[TURN_W-1-:ROTATE_TURN_W]),
+      .out_valid   (centred_valid),
+      .out_tag     (centre_out_tag),
+      .out_i       (centred_value.i),
+      .out_q       (centred_value.q),
+      .out_exponent(centred_value.exponent),
+      .busy        (centre_busy)
+  );
+
+  always_ff @(posedge clk) begin
+    if (centred_valid) begin
+      ring[centre_out_tag.branch][centre_out_tag.grid[RING_W-1:0]] <=
+          centre_out_tag.keep ? centre_out_tag.value : centred_value;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || (in_valid && in_sop)) begin
       produced <= '0;
-    end else if (rotated_valid) begin
-      produced[rotated_tag.branch] <= COUNT_W'(rotated_tag.grid) + 1'b1;
+    end else if (centred_valid) begin
+      produced[centre_out_tag.branch] <= COUNT_W'(centre_out_tag.grid) + 1'b1;
     end
   end
 
@@ -494,7 +568,7 @@ module jcs_eq_est
 
   assign head_mirror = (head.tap > TAP_W'(MIDDLE_TAP))
                     || (head.tap == TAP_W'(MIDDLE_TAP) && head.phase == PSHIFT_W'(2));
-  assign lower_tap   = head_mirror ? TAP_W'(2 * MIDDLE_TAP) - head.tap : head.tap;
+  assign lower_tap = head_mirror ? TAP_W'(2 * MIDDLE_TAP) - head.tap : head.tap;
   assign lower_phase = head_mirror ? PSHIFT_W'(LS_PITCH) - head.phase : head.phase;
 
   always_comb begin
@@ -589,9 +663,13 @@ module jcs_eq_est
   // ---------------------------------------------------------------------------
   // Interpolation filter
   // ---------------------------------------------------------------------------
-  logic  [TAPS-1:0][STORE_W-1:0] filter_taps;
-  beat_t                         filter_beat;
-  logic                          interp_busy;
+  logic        [  TAPS-1:0][STORE_W-1:0] filter_taps;
+  beat_t                                 filter_beat;
+  logic                                  filter_valid;
+  logic signed [  HM_W-1:0]              filter_i;
+  logic signed [  HM_W-1:0]              filter_q;
+  logic        [HEXP_W-1:0]              filter_exponent;
+  logic                                  interp_busy;
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin
@@ -613,23 +691,88 @@ module jcs_eq_est
       .in_row      (s2_row),
       .in_reverse  (s2_reverse),
       .in_mu       (HM_W'(s2_frac >> 2)),
-      .out_valid   (out_valid),
+      .out_valid   (filter_valid),
       .out_tag     (filter_beat),
-      .out_i       (out_h_i),
-      .out_q       (out_h_q),
-      .out_exponent(out_h_exponent),
+      .out_i       (filter_i),
+      .out_q       (filter_q),
+      .out_exponent(filter_exponent),
       .busy        (interp_busy)
   );
 
-  assign out_eop          = filter_beat.eop;
-  assign out_carrier_last = filter_beat.carrier_last;
-  assign out_branch       = filter_beat.branch;
-  assign out_index        = filter_beat.index;
-  assign out_y_i          = filter_beat.y_i;
-  assign out_y_q          = filter_beat.y_q;
-  assign out_y_exponent   = filter_beat.y_exponent;
+  // ---------------------------------------------------------------------------
+  // Estimate turned back from the passband centre
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        keep;
+    beat_t       beat;
+    grid_value_t value;
+  } back_tag_t;
+
+  logic                     back_first;
+  logic        [TURN_W-1:0] back_sum;
+  logic        [TURN_W-1:0] back_turn;
+  back_tag_t                back_in_tag;
+  back_tag_t                back_out_tag;
+  grid_value_t              back_value;
+  logic                     back_busy;
+
+  assign back_turn = back_first ? centre_base : back_sum;
+
+  // Carriers leave in ascending index, so the turn steps once per carrier
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      back_first <= 1'b1;
+    end else if (filter_valid) begin
+      back_first <= filter_beat.eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (filter_valid) begin
+      back_sum <= filter_beat.carrier_last ? back_turn + centre_rate : back_turn;
+    end
+  end
+
+  always_comb begin
+    back_in_tag.keep           = (back_turn[TURN_W-1-:ROTATE_TURN_W] == '0);
+    back_in_tag.beat           = filter_beat;
+    back_in_tag.value.i        = filter_i;
+    back_in_tag.value.q        = filter_q;
+    back_in_tag.value.exponent = filter_exponent;
+  end
+
+  jcs_eq_rotate #(
+      .TAG_W($bits(back_tag_t))
+  ) u_back (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (filter_valid),
+      .in_tag      (back_in_tag),
+      .in_i        (filter_i),
+      .in_q        (filter_q),
+      .in_exponent (filter_exponent),
+      .in_turn     (back_turn[TURN_W-1-:ROTATE_TURN_W]),
+      .out_valid   (out_valid),
+      .out_tag     (back_out_tag),
+      .out_i       (back_value.i),
+      .out_q       (back_value.q),
+      .out_exponent(back_value.exponent),
+      .busy        (back_busy)
+  );
+
+  assign out_h_i = back_out_tag.keep ? back_out_tag.value.i : back_value.i;
+  assign out_h_q = back_out_tag.keep ? back_out_tag.value.q : back_value.q;
+  assign out_h_exponent = back_out_tag.keep ? back_out_tag.value.exponent : back_value.exponent;
+  assign out_eop = back_out_tag.beat.eop;
+  assign out_carrier_last = back_out_tag.beat.carrier_last;
+  assign out_branch = back_out_tag.beat.branch;
+  assign out_index = back_out_tag.beat.index;
+  assign out_y_i = back_out_tag.beat.y_i;
+  assign out_y_q = back_out_tag.beat.y_q;
+  assign out_y_exponent = back_out_tag.beat.y_exponent;
 
   assign busy = !fifo_empty || head_valid || event_q || fetch_valid || rotate_busy
-             || (|write_back_busy) || (|stage_valid) || interp_busy;
+             || (|write_back_busy) || (|stage_valid) || interp_busy || centre_busy || back_busy;
 
 endmodule

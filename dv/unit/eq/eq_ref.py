@@ -76,17 +76,20 @@ def ls_filter(position):
     return np.linalg.solve(matrix, target)
 
 
-def least_squares(stored, exponent, count):
+def least_squares(stored, exponent, count, centre):
     """H(3g + c) = sum h_c(i) O(start + i), the window of 12 grid values
-    moved inward at both band edges, and H(3g) = O(g)."""
+    moved inward at both band edges, and H(3g) = O(g). The grid values are
+    turned by conj(centre) before the filter and the estimate back by centre,
+    so that the passband sits on the paths."""
     grids = (count - 1) // LS_PITCH + 1
+    stored = stored[:grids] * np.conj(centre[::LS_PITCH])
     value = np.zeros(count, dtype=complex)
     precision = np.zeros(count)
     filters = {}
     for k in range(count):
         g, c = divmod(k, LS_PITCH)
         if c == 0 or g == grids - 1:
-            value[k] = stored[g]
+            value[k] = stored[g] * centre[k]
             precision[k] = exponent[g]
             continue
         start = min(max(g - 5, 0), grids - LS_TAPS)
@@ -95,7 +98,7 @@ def least_squares(stored, exponent, count):
             filters[position] = ls_filter(position)
         h = filters[position]
         window = slice(start, start + LS_TAPS)
-        value[k] = np.sum(h * stored[window])
+        value[k] = np.sum(h * stored[window]) * centre[k]
         precision[k] = np.max(exponent[window]) + np.log2(np.sum(np.abs(h)))
     return value, precision
 
@@ -156,13 +159,15 @@ class Store:
         movement = (self.last - self.reference) / 4096.0
         return np.exp(2j * np.pi * f * movement / (2048 << mode))
 
-    def estimate(self, count, pitch, mode=0):
+    def estimate(self, count, pitch, mode=0, offset=0):
         """Interpolated channel per carrier, and the precision exponent: the
         larger stored exponent of the observations in use plus log2 of the
         sum of the magnitudes of their coefficients."""
         stored = self.value * self.turn(mode, pitch)
         if pitch == LS_PITCH:
-            return least_squares(stored, self.exponent, count)
+            f = np.arange(count) - (count - 1) // 2
+            centre = np.exp(2j * np.pi * f * offset / 4096.0 / (2048 << mode))
+            return least_squares(stored, self.exponent, count, centre)
         k = np.arange(count)
         left = k // pitch
         phase = k % pitch

@@ -138,11 +138,13 @@ class Scenario:
             }
             # Receiver that knows the channel
             received = (carriers[b]["y_i"] + 1j * carriers[b]["y_q"]) * 2.0 ** exponent
-            known[b] = received / (self.level * gain * self.channel[b] * ramp)
+            known[b] = (received / (self.level * gain * self.channel[b] * ramp),
+                        np.abs(gain * self.channel[b]) ** 2 / noise_gain ** 2)
         record = {
             "symbol": symbol, "present": present, "disc": disc, "cut": cut,
             "shift": shift_applied, "carriers": carriers, "reference": acc + offset,
             "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp, "known": known,
+            "offset": offset,
         }
         self.passes.append(record)
         used = sorted(carriers)
@@ -274,21 +276,50 @@ def scenario_channel_step(seed):
     return s
 
 
+def far_paths(scenario, branch, late, phase):
+    """The stronger path at the reference and one 6 dB weaker 448 samples
+    before it (after it when late), as jcs_pilot delivers them once guard
+    centering has set r to 224 samples (-224 when late), so the paths sit
+    at -r +- 224 samples, within the N/8 = 256 that guard 1/4 admits."""
+    k = np.arange(scenario.count) - (scenario.count - 1) / 2
+    delay = 448 if late else -448
+    scenario.channel[branch] = 0.8 * (1 + 0.5 * np.exp(-2j * np.pi * k * delay / scenario.n_fft
+                                                      + 1j * phase))
+    return -delay // 2 * 4096
+
+
 def scenario_delay_spread(seed):
-    """Guard 1/4 in mode 1 admits paths up to N/8 = 256 samples either side
-    of the window reference. A path at +224 samples and one 6 dB weaker at
-    -224 samples turn the channel by 2.06 rad per grid step. The estimate
-    noise of one pilot per grid carrier costs about 1.8 dB at boost 4/3, so
-    the design must come within 3 dB of a receiver that knows the channel."""
+    """Two paths 448 samples apart at guard 1/4 in mode 1, placed as the
+    closed loop places them. The estimate noise of one pilot per grid carrier
+    costs about 1.8 dB at boost 4/3, so the design must come within 3 dB of a
+    receiver that knows the channel."""
     s = Scenario(1, seed)
-    k = np.arange(s.count) - (s.count - 1) / 2
-    s.channel[0] = 0.8 * (np.exp(-2j * np.pi * k * 224 / s.n_fft)
-                          + 0.5 * np.exp(2j * np.pi * k * 224 / s.n_fft)) * np.exp(0.3j)
+    offset = far_paths(s, 0, False, 1.0)
     s.known_margin = 3.0
     s.state(ST_LOCKED)
     s.tready(0, 160)
     s.gaps(32)
-    periodic(s, 10, 5000)
+    beats = s.count
+    for n in range(10):
+        s.add_pass(n, 1, shift_applied=(n % 7) - 3, offset=offset)
+        s.wait(5000 - beats)
+    s.wait(4000)
+    return s
+
+
+def scenario_delay_spread_d(seed):
+    """The mirror of eq_delay_spread in variant D, the weaker path 448
+    samples after the stronger one on both branches, r = -224 samples."""
+    s = Scenario(2, seed)
+    offset = far_paths(s, 0, True, 2.0)
+    far_paths(s, 1, True, -0.7)
+    s.known_margin = 3.0
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    beats = 2 * s.count
+    for n in range(10):
+        s.add_pass(n, 3, shift_applied=(n % 7) - 3, offset=offset)
+        s.wait(5000 - beats)
     s.wait(4000)
     return s
 
@@ -582,6 +613,7 @@ SCENARIOS = {
     "eq_noise_weight": (scenario_noise_weight, 29),
     "eq_channel_step": (scenario_channel_step, 30),
     "eq_delay_spread": (scenario_delay_spread, 31),
+    "eq_delay_spread_d": (scenario_delay_spread_d, 32),
 }
 
 
@@ -865,7 +897,8 @@ class Checker:
 
     def expected_values(self, rec, stores, branches=None):
         used = [b for b in (rec["use"] if branches is None else branches) if b in rec["carriers"]]
-        estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode) for b in used}
+        estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode, rec["offset"])
+                     for b in used}
         weights = rec["weights"] if all(b in rec["weights"] for b in used) else None
         return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"],
                                weights)
@@ -980,7 +1013,10 @@ class Checker:
             self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
         margin = getattr(self.s, "known_margin", None)
         if margin is not None:
-            rec["mer_known"] = mer_db(rec["known"][0][data] * eq_ref.OUT_ONE, ideal[data])
+            # Maximal-ratio combining with the true channels and noise powers
+            ratio = sum(w * z for z, w in rec["known"].values())
+            ratio = ratio / sum(w for _, w in rec["known"].values())
+            rec["mer_known"] = mer_db(ratio[data] * eq_ref.OUT_ONE, ideal[data])
             if rec["mer"] < rec["mer_known"] - margin:
                 self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, known channel "
                            f"{rec['mer_known']:.2f} dB")

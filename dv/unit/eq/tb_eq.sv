@@ -220,6 +220,7 @@ module tb_eq;
     desc.disc       = disc_t'(disc);
     desc.acc        = ACC_W'(acc + offset);
     desc.generation = GEN_W'(generation);
+    ctl_if.r <= TERR_W'(offset);
     $fdisplay(fd_out, "PS %0d %0d", cycle, symbol);
     for (int n = 0; n < beats; n++) begin
       void'($fscanf(
