@@ -43,7 +43,7 @@ rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
                                cfg.csi_scale, cfg.generation
 ctl             jcs_ctl_if     state, branch_good, primary, profile_symbols,
-                               error_done, error_symbol, error_jump
+                               error_done, error_symbol, error_jump, r
 rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r + W),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
@@ -107,21 +107,30 @@ current symbol's pilots included, so an entry is at most P - 1 symbols old,
 with P = spacing / shift.
 
 With the pilot shift s = 3 of ISDB-T the estimate between grid carriers is a
-12-tap least-squares interpolation. For carrier k = 3g + c::
+12-tap least-squares interpolation centred on delay -r. After jcs_pilot's
+rotator a path at distance d from the reference path sits at delay d, and
+guard centering puts the centre of the ISI-free region, and so the centre of
+the paths that the guard admits, at delay -r. The grid values are therefore
+turned so that delay -r moves to delay 0, filtered, and the estimate is
+turned back. For carrier k = 3g + c::
 
-    H(3g + c) = sum over i = 0 .. 11 of h_p(i) * O(w + i),    c = 1, 2
+    C(g) = O(g) * exp(-j 2 pi theta(3g)),    theta(k) = f(k) r / (4096 N)
+
+    H(3g + c) = exp(j 2 pi theta(k)) * sum over i = 0 .. 11 of h_p(i) * C(w + i),    c = 1, 2
 
     H(3g) = O(g)
 
     w = min(max(g - 5, 0), G - 12),    p = g - w + c / 3
 
-where O(g) is the stored observation, w the first grid carrier of the window
-and p the position of the carrier in it. Inside the band the window holds
+where O(g) is the stored observation (turned to the current window, section
+"Store rotation"), f(k) = k - (K - 1) / 2, r is ctl.r in 1/4096 sample,
+sampled when the first beat of the pass is accepted, w is the first grid
+carrier of the window and p the position of the carrier in it. Inside the band the window holds
 O(g - 5) to O(g + 6) and p = 5 + c / 3. At the band edges the window is moved
 inward so that it stays inside the grid. The taps are the least-squares
 design for a flat passband of +-0.75 pi rad per grid step, which holds every
-path within +-N/8 samples of the window reference, the widest delay spread
-that guard 1/4 admits about the half-guard reference. For position p they
+path within +-N/8 samples of delay -r, the widest delay spread that guard
+1/4 admits about the centre of the ISI-free region. For position p they
 minimize::
 
     integral from -wp to wp of | sum_i h_p(i) exp(-j w (i - p)) - 1 |^2 dw,   wp = 0.75 pi
@@ -148,16 +157,14 @@ window positions their error at 0.7 pi rises to -27.5 dB, their noise gain
 to 2.9 and their gain (the sum of ``|h|``) to 5.2, so the outermost carriers of
 the band are equalized from a noisier estimate.
 
-The window reference is the half-guard point of the reference path, where
-jcs_pilot's rotator puts the phase origin (Ng/2 + r). A path more than N/8
-samples from the reference path is outside the passband even when it lies
-inside the guard, which happens when guard centering puts the reference path
-near one end of the ISI-free region. An example is a -6 dB path 448 samples
-before a stronger one at guard 1/4 in mode 1, because the weaker path does
-not enter the reference and the stronger one is then the reference.
+jcs_pilot holds the r of a symbol when it starts reading it, and the loop can
+change ctl.r before jcs_eq accepts the first beat of that symbol. The
+passband is then centred on the new r, which moves it by the change of r (a
+few samples per symbol in LOCKED).
 
 With any other pilot shift the estimate is linear between the grid carriers
-on either side, H(k) = O(g) (1 - mu) + O(g + 1) mu for k = g s + c, with
+on either side, without the turn, H(k) = O(g) (1 - mu) + O(g + 1) mu for
+k = g s + c, with
 mu = floor(c * round(2^16 / s) / 4) / 2^14. The pilot tables of ISDB-T use
 shift 3, and the linear estimate serves other tables only. In both cases
 carriers above the last grid carrier hold O(G - 1).
@@ -167,21 +174,26 @@ arithmetic right shift that keeps two bits below the common LSB, multiplied
 by their coefficients and summed exactly. The sum is rounded to nearest into
 a 16-bit mantissa. A sum that does not fit, which the gain of the edge
 filters can cause, is halved until it fits and its exponent raised by one for
-each halving.
+each halving. The turns by theta use the CORDIC of section "Store rotation"
+with the upper 20 bits of a 32-bit turn, and a zero turn (r = 0) passes the
+value unchanged.
 
 On a static channel inside the guard the estimate comes within the noise of
 one pilot observation per grid carrier of a receiver that knows the channel.
-The table gives the unit-level figure of make run-eq_delay_spread (mode 1,
-30 dB SNR, a path at +224 samples and one 6 dB weaker at -224 samples, so
-2.06 rad per grid step). No top-level figure at guard 1/4 has been measured
-for this estimate.
+The table gives the unit-level figures in mode 1 at 30 dB SNR with a path at
+the reference and one 6 dB weaker 448 samples before it (eq_delay_spread,
+variant S, r = +224 samples) or after it (eq_delay_spread_d, variant D,
+r = -224 samples), each measured with make run-<test>.
 
-=================================== ================
-Receiver                            MER (dB)
-=================================== ================
-Design, 12-tap estimate             24.7 to 25.2
-Channel known                       26.5 to 26.9
-=================================== ================
+================== ======================== ==============================
+Test               MER of the design (dB)   MER, channel known (dB)
+================== ======================== ==============================
+eq_delay_spread    24.7 to 25.1             26.6 to 26.8
+eq_delay_spread_d  30.1 to 30.2             31.9 to 32.0
+================== ======================== ==============================
+
+No make target of this tree measures the estimate at guard 1/4 at the top
+level.
 
 Store rotation
 --------------
@@ -498,10 +510,12 @@ Module                Contents
 ===================== =========================================================
 jcs_eq                input register, pass rules, warm-up counts, events
 jcs_eq_est            grid counters, pilot store, store rotation and write-back,
-                      lookahead FIFO, tap windows
+                      lookahead FIFO, turns to and from the passband centre,
+                      tap windows
 jcs_eq_interp         12-tap interpolation filter
 jcs_eq_interp_rom     interpolation coefficients, generated
-jcs_eq_rotate         CORDIC rotation of store entries
+jcs_eq_rotate         CORDIC rotation of store entries, grid values and
+                      estimates (three instances)
 jcs_eq_noise          pilot residual sums, weight update (vectoring CORDIC,
                       smoothing, reciprocal), one branch at a time
 jcs_eq_comb           noise weighting, products, branch alignment and sum,
@@ -518,9 +532,9 @@ Memory           Size                   Macros (fakeram7_2048x39)
 ================ ====================== ==========================================
 Pilot store      BRANCHES x 2048 x 38   one per branch
 Output buffer    5617 x 44              six (three rows of two)
-Lookahead FIFO   (34 x BRANCHES + 21)   none, fakeregfile_64x64 in rows of two
-                 x 76                   (two in S, four in D) when
-                                        JCS_ASAP7_REGFILE is defined
+Lookahead FIFO   (34 x BRANCHES + 34)   none, four fakeregfile_64x64 in two
+                 x 76                   rows of two when JCS_ASAP7_REGFILE is
+                                        defined
 ================ ====================== ==========================================
 
 Each branch's pilot store takes one read per grid carrier of its pass and one
@@ -533,13 +547,13 @@ the remaining cycles. The output buffer is written only while it is filling and
 read only while its packet is sent, so one port serves both. A beat leaves
 the lookahead FIFO when the last grid value of its window has been turned.
 The first carrier of a pass waits longest, for grid carrier 11 (carrier 33),
-so the FIFO holds 34 * BRANCHES + 21 beats, which covers the 13 cycles of the
-rotation. The linear estimate of other pilot shifts waits only for the next
+so the FIFO holds 34 * BRANCHES + 34 beats, which covers the 13 cycles of the
+store rotation and the 13 of the turn to the passband centre. The linear estimate of other pilot shifts waits only for the next
 grid carrier, at most 16 carriers at a shift of 15. The front beat waits in a
 register of its own so that the release decision starts from a flop. An
 entry is 76 bits wide because it carries the position within the grid step
 and the position in the window (4 bits each) instead of the coefficients,
-which are chosen after the head register. The FIFO is thus 6,764 bits in
+which are chosen after the head register. The FIFO is thus 7,752 bits in
 variant D. It is kept in a two-port register file
 (jcs_ram_rf), which is read in every cycle at the entry that will be the
 front in the next cycle. An entry written in that same cycle is not yet in
@@ -547,7 +561,9 @@ the register file and is taken from a bypass register instead, so the front
 is available as early as from flip-flops. The bound checker jcs_eq_wait_chk
 compares the front with a reference queue in every simulation.
 
-The turned grid values of each branch are written into a 16-entry ring. A
+Each grid value leaves the store rotation into a second rotator that turns it
+to the passband centre, and is then written into the 16-entry ring of its
+branch. A
 12-entry shift register per branch holds the window of the next beat of that
 branch. It fills from the ring as the first 12 values of a pass arrive (2 for
 the linear estimate) and then moves by one value when a beat needs the next
@@ -556,9 +572,10 @@ most one grid carrier. The producer runs at most about eight grid values
 ahead of the oldest window entry, so the ring is not overwritten before it is
 read. jcs_eq_interp then takes 9 stages: coefficients and tap order, common
 exponent, alignment, products, three adder levels, the last sum, and the
-normalizing shift with rounding. The interpolation takes 11 stages after the
-head register, two for the window and nine for the filter, and the combiner
-16 stages.
+normalizing shift with rounding. A third rotator turns the estimate back.
+The interpolation takes 24 stages after the head register, two for the
+window, nine for the filter and 13 for the turn back, and the combiner 16
+stages.
 
 The filter forms 24 real products of an 18-bit aligned mantissa (two guard
 bits) and a 16-bit coefficient in one stage, one per tap and part. One filter
@@ -628,100 +645,105 @@ the unquantized pilots. It computes the interpolation filters itself from
 the least-squares rule of section "Channel estimate" in floating point, not
 from the design's table. Every test also computes the MER of the data
 carriers against the transmitted symbols and fails when the design's MER is
-more than 0.2 dB below the reference's. eq_delay_spread also fails when it is
-more than 3 dB below the MER of a receiver that knows the channel (the
-received carriers divided by the true channel). The bound checker is active
+more than 0.2 dB below the reference's. eq_delay_spread and eq_delay_spread_d
+also fail when it is more than 3 dB below the MER of a receiver that knows
+the channel (the received carriers divided by the true channel, combined by
+maximal-ratio combining in variant D). The testbench drives ctl.r with the r
+of each pass. The bound checker is active
 in every test. The table lists the tests, each run with make run-<test>, the
 largest ratio of error to E that each measured and the largest relative
 error of a noise weight.
 
-================ ===== ====== ===================================================
-Test             Ratio Weight Scenario
-================ ===== ====== ===================================================
-eq_static        0.26  0.0012 variant S, LOCKED, random TREADY (5/8 ready), random
-                              gaps in rot.valid (1/8), 10 symbols
-eq_mrc           0.20  0.0010 variant D, branch B joins at symbol 2, both combined
-                              from symbol 7 after B's first noise measurement
-                              (flag set on the branch-set change), then one pass
-                              without branch B and one without branch A while
-                              desc.branches lists both, each branch warming up
-                              again afterwards (symbol 11 output as zeros, 12 to
-                              15 dropped, B alone at 16, both from 17)
-eq_busy          0.25  0.0010 TREADY held low for three symbol periods, three symbols
-                              dropped busy, the stalled packet sent intact afterwards
-eq_unlocked      0.26  0.0017 TRACK and PHASE symbols dropped, warm-up restarted after
-                              PHASE, the noise measured again by the first LOCKED
-                              pass after each (symbols 9 and 16 dropped for it),
-                              commit and lock bits of desc.disc on symbols that
-                              follow a packet
-eq_restart       0.21  0.0026 soft restart mid-packet (packet completes), soft restart
-                              mid-symbol (flushed), reset mid-packet, a pass starting
-                              in the first cycle after the mid-packet restart and
-                              after the reset
-eq_mode3         0.14  0.0000 mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
-                              2047/1024
-eq_mode2         0.12  0.0003 variant D, mode 2 (K = 2809), pilot bank 1 with boost
-                              1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
-eq_pitch15       0.09  0.0004 variant D, spacing 30 and shift 15 (P = 2), the largest
-                              shift, with carriers held above the last grid carrier
-eq_rotate        0.28  0.0009 mode 2, window 153.6 samples late for six symbols, pulled
-                              in at one boundary with desc.disc.timing, then r moved by
-                              20.5 samples with the window following, then a step of
-                              0.3 samples
-eq_drift         0.44  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
-                              phase steps that correct 0.02 samples RMS of error and
-                              follow a drift of 1 ppm, then 20 ppm, one symbol late
-eq_csi           0.45  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
-                              commit, a symbol of the old generation after a commit,
-                              desc.disc.timing held over P = 4 packets
-eq_grid_skip     0.18  0.0007 grid.ready held low over two passes, which send no
-                              transfer, and the held transfer completed afterwards
-eq_loss          0.19  0.0027 variant D, branch B missing from a pass listed in its
-                              descriptor, with no discontinuity from upstream (output
-                              from A, flag set by the unit), out of the
-                              branch set for two windows, then back and combined
-                              after P = 4 windows and its first noise
-                              measurement, the window moving by up to 6
-                              samples at every boundary (MER 29.1 to 29.2 dB
-                              combined, 25.8 to 26.3 dB from A alone)
-eq_turn_peak     0.35  0.0012 pilots near full scale turned by window moves of +-37.3
-                              samples, 91 rotated entries taking one more exponent bit
-                              (counted by the testbench, at least one required)
-eq_exponent_rise 0.16  0.0049 block exponent rising by four while the channel turns
-                              through every quadrant, so that older negative pilots
-                              of the grid transfer are shifted right
-eq_verdict       0.21  0.0014 loop verdicts after every pass, jumps on the records of
-                              symbols 5 and 10, desc.disc.timing on symbol 12 (flags
-                              on 6 to 8 and 11 to 15)
-eq_rejoin_step   0.20  0.0014 variant D, branch B out for four windows and back, r
-                              moving by 0.59 sample per window with the window
-                              following, then A + r stepping by 0.4 sample at the
-                              second and third windows of B's warm-up
-eq_incoherent    0.36  0.0014 variant D, branch B noise only and marked incoherent by
-                              ctl.branch_good, then 20 dB below A, coherent from
-                              symbol 8 and combined from 12 after its warm-up
-                              and noise measurement, then
-                              at full level with no branch coherent (both combined),
-                              then only B coherent (B alone, primary for the grid)
-eq_noise_weight  0.25  0.0011 variant D, branch B with 10 dB more noise than A
-                              (weight ratio 8.7 to 10.7 in the reference),
-                              B out for two windows and combined again after
-                              its warm-up and measurement (symbol 16 from A
-                              alone), grid branch from ctl.primary and profile
-                              spans of one and two symbols. MER 26.1 to 26.9
-                              dB combined, against 22.0 to 22.5 dB for the
-                              reference with equal weights
-eq_channel_step  0.11  0.0016 variant D, a delay step of 3.6 samples on both
-                              branches at symbol 10 (MER -2.6 to 0.4 dB on
-                              symbols 10 to 12 while the store spans it), then
-                              20 dB more noise on branch B from symbol 18,
-                              13 outliers left out (at least 3 P required),
-                              B's noise taken at its fifth outlier in a row
-eq_delay_spread  0.22  0.0011 variant S, a path at +224 samples and one 6 dB
-                              weaker at -224 samples (2.06 rad per grid step),
-                              MER within 3 dB of a receiver that knows the
-                              channel (section "Channel estimate")
-================ ===== ====== ===================================================
+================= ===== ====== ===================================================
+Test              Ratio Weight Scenario
+================= ===== ====== ===================================================
+eq_static         0.26  0.0012 variant S, LOCKED, random TREADY (5/8 ready), random
+                               gaps in rot.valid (1/8), 10 symbols
+eq_mrc            0.20  0.0010 variant D, branch B joins at symbol 2, both combined
+                               from symbol 7 after B's first noise measurement
+                               (flag set on the branch-set change), then one pass
+                               without branch B and one without branch A while
+                               desc.branches lists both, each branch warming up
+                               again afterwards (symbol 11 output as zeros, 12 to
+                               15 dropped, B alone at 16, both from 17)
+eq_busy           0.25  0.0010 TREADY held low for three symbol periods, three symbols
+                               dropped busy, the stalled packet sent intact afterwards
+eq_unlocked       0.26  0.0017 TRACK and PHASE symbols dropped, warm-up restarted after
+                               PHASE, the noise measured again by the first LOCKED
+                               pass after each (symbols 9 and 16 dropped for it),
+                               commit and lock bits of desc.disc on symbols that
+                               follow a packet
+eq_restart        0.21  0.0026 soft restart mid-packet (packet completes), soft restart
+                               mid-symbol (flushed), reset mid-packet, a pass starting
+                               in the first cycle after the mid-packet restart and
+                               after the reset
+eq_mode3          0.14  0.0000 mode 3 (K = 5617), pilot bank 2 with shift 4 and boost
+                               2047/1024
+eq_mode2          0.12  0.0003 variant D, mode 2 (K = 2809), pilot bank 1 with boost
+                               1024/1024, random TREADY (1/2), gaps in rot.valid (1/16)
+eq_pitch15        0.09  0.0004 variant D, spacing 30 and shift 15 (P = 2), the largest
+                               shift, with carriers held above the last grid carrier
+eq_rotate         0.28  0.0009 mode 2, window 153.6 samples late for six symbols, pulled
+                               in at one boundary with desc.disc.timing, then r moved by
+                               20.5 samples with the window following, then a step of
+                               0.3 samples
+eq_drift          0.44  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
+                               phase steps that correct 0.02 samples RMS of error and
+                               follow a drift of 1 ppm, then 20 ppm, one symbol late
+eq_csi            0.45  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
+                               commit, a symbol of the old generation after a commit,
+                               desc.disc.timing held over P = 4 packets
+eq_grid_skip      0.18  0.0007 grid.ready held low over two passes, which send no
+                               transfer, and the held transfer completed afterwards
+eq_loss           0.19  0.0027 variant D, branch B missing from a pass listed in its
+                               descriptor, with no discontinuity from upstream (output
+                               from A, flag set by the unit), out of the
+                               branch set for two windows, then back and combined
+                               after P = 4 windows and its first noise
+                               measurement, the window moving by up to 6
+                               samples at every boundary (MER 29.1 to 29.2 dB
+                               combined, 25.8 to 26.3 dB from A alone)
+eq_turn_peak      0.35  0.0012 pilots near full scale turned by window moves of +-37.3
+                               samples, 91 rotated entries taking one more exponent bit
+                               (counted by the testbench, at least one required)
+eq_exponent_rise  0.16  0.0049 block exponent rising by four while the channel turns
+                               through every quadrant, so that older negative pilots
+                               of the grid transfer are shifted right
+eq_verdict        0.21  0.0014 loop verdicts after every pass, jumps on the records of
+                               symbols 5 and 10, desc.disc.timing on symbol 12 (flags
+                               on 6 to 8 and 11 to 15)
+eq_rejoin_step    0.20  0.0014 variant D, branch B out for four windows and back, r
+                               moving by 0.59 sample per window with the window
+                               following, then A + r stepping by 0.4 sample at the
+                               second and third windows of B's warm-up
+eq_incoherent     0.36  0.0014 variant D, branch B noise only and marked incoherent by
+                               ctl.branch_good, then 20 dB below A, coherent from
+                               symbol 8 and combined from 12 after its warm-up
+                               and noise measurement, then
+                               at full level with no branch coherent (both combined),
+                               then only B coherent (B alone, primary for the grid)
+eq_noise_weight   0.25  0.0011 variant D, branch B with 10 dB more noise than A
+                               (weight ratio 8.7 to 10.7 in the reference),
+                               B out for two windows and combined again after
+                               its warm-up and measurement (symbol 16 from A
+                               alone), grid branch from ctl.primary and profile
+                               spans of one and two symbols. MER 26.1 to 26.9
+                               dB combined, against 22.0 to 22.5 dB for the
+                               reference with equal weights
+eq_channel_step   0.11  0.0016 variant D, a delay step of 3.6 samples on both
+                               branches at symbol 10 (MER -2.6 to 0.4 dB on
+                               symbols 10 to 12 while the store spans it), then
+                               20 dB more noise on branch B from symbol 18,
+                               13 outliers left out (at least 3 P required),
+                               B's noise taken at its fifth outlier in a row
+eq_delay_spread   0.26  0.0008 variant S, r = +224 samples, a path at the
+                               reference and one 6 dB weaker 448 samples before
+                               it, MER within 3 dB of a receiver that knows the
+                               channel (section "Channel estimate")
+eq_delay_spread_d 0.09  0.0009 variant D, the mirror of eq_delay_spread on both
+                               branches, r = -224 samples, the weaker path 448
+                               samples after the stronger one
+================= ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
 The table gives the MER of the design on the data carriers, at 30 dB SNR on a
@@ -731,7 +753,7 @@ two-path channel, and that of the reference without the store rotation.
 Case                                MER (design)    MER (no store rotation)
 =================================== =============== ==========================
 eq_rotate, symbols 6 to 8           25.8 to 26.0    -3.1 to -1.4
-eq_rotate, symbols 12 to 14         25.7 to 26.0    9.7 to 14.5
+eq_rotate, symbols 12 to 14         25.7 to 26.0    9.6 to 14.5
 eq_drift, 1 ppm, symbols 5 to 13    25.6 to 26.1    24.0 to 26.1
 eq_drift, 20 ppm, symbols 16 to 27  17.3 to 17.7    22.2 to 25.7
 eq_rejoin_step, symbols 13 to 15    25.7 to 26.0    2.9 to 7.2
@@ -756,12 +778,13 @@ design and the reference both read 15.7 to 15.8 dB at symbols 14 and 15, and
 at symbol 16, where B is combined alone, the design read -8.0 dB and the
 reference -10.0 dB.
 
-The 21 tests took about 60 s of CPU time in one measured run, not
+The 22 tests took about 40 s of CPU time in one measured run, not
 counting the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), the residual floor of the noise measurement
 (pilots without noise), a channel that changes between two observations of a
-pilot, profile spans with P other than 4, a channel with paths near N/8 in
-variant D or at the other modes, and timing at 390.1 MHz, which no make
-target of this unit measures.
+pilot, profile spans with P other than 4, paths near +-N/8 about -r in
+modes 2 and 3, a change of ctl.r between jcs_pilot's symbol start and the
+first beat, and timing at 390.1 MHz, which no make target of this unit
+measures.

@@ -140,9 +140,9 @@ fakeregfile_64x64 macros, ceil(WIDTH / 64) side by side in each of
 ceil(DEPTH / 64) rows, with every write mask bit set. The upper address bits
 select the row that is written, and the row of the last read is registered to
 select the output. Otherwise it is built from flip-flops. The lookahead FIFO
-of jcs_eq_est (76 bits, 55 words in variant S and 89 in variant D) takes two
-macros in S and four in D, and the residue sums of jcs_pilot_search (46 bits,
-32 words) take one. syn/config.mk sets the define
+of jcs_eq_est (76 bits, 68 words in variant S and 102 in variant D) takes
+four macros, and the residue sums of jcs_pilot_search (46 bits, 32 words)
+take one. syn/config.mk sets the define
 and lists the macro's LEF and Liberty files. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
 word being written returns the old word, which jcs_eq_wait never uses.
