@@ -570,7 +570,9 @@ the linear estimate) and then moves by one value when a beat needs the next
 window, which happens at most once per beat because windows advance by at
 most one grid carrier. The producer runs at most about eight grid values
 ahead of the oldest window entry, so the ring is not overwritten before it is
-read. jcs_eq_interp then takes 9 stages: coefficients and tap order, common
+read. The bound checker jcs_eq_est_chk asserts both, that no ring slot is
+written before its value entered the window and that every beat finds its
+window at most one value short. jcs_eq_interp then takes 9 stages: coefficients and tap order, common
 exponent, alignment, products, three adder levels, the last sum, and the
 normalizing shift with rounding. A third rotator turns the estimate back.
 The interpolation takes 24 stages after the head register, two for the

@@ -5,6 +5,7 @@ EQ_RTL := rtl/common/jcs_ram_rf.sv rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rota
           rtl/eq/jcs_eq_wait.sv rtl/eq/jcs_eq_interp_rom.sv rtl/eq/jcs_eq_interp.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv \
           rtl/eq/jcs_eq.sv
 EQ_CHK := dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv dv/checkers/jcs_eq_noise_chk.sv \
+          dv/checkers/jcs_eq_est_chk.sv \
           dv/checkers/jcs_eq_wait_chk.sv
 EQ_SRC := $(RTL_BASE) $(EQ_CHK) $(EQ_RTL) dv/unit/eq/tb_eq.sv
 EQ_RUN := $(PYTHON) dv/unit/eq/eq_test.py --build $(BUILD)/eq
