@@ -563,21 +563,20 @@ compares the front with a reference queue in every simulation.
 
 Each grid value leaves the store rotation into a second rotator that turns it
 to the passband centre, and is then written into the 16-entry ring of its
-branch. A
-12-entry shift register per branch holds the window of the next beat of that
-branch. It fills from the ring as the first 12 values of a pass arrive (2 for
-the linear estimate) and then moves by one value when a beat needs the next
-window, which happens at most once per beat because windows advance by at
-most one grid carrier. The producer runs at most about eight grid values
-ahead of the oldest window entry, so the ring is not overwritten before it is
-read. The bound checker jcs_eq_est_chk asserts both, that no ring slot is
-written before its value entered the window and that every beat finds its
-window at most one value short. jcs_eq_interp then takes 9 stages: coefficients and tap order, common
-exponent, alignment, products, three adder levels, the last sum, and the
-normalizing shift with rounding. A third rotator turns the estimate back.
-The interpolation takes 24 stages after the head register, two for the
-window, nine for the filter and 13 for the turn back, and the combiner 16
-stages.
+branch. A 12-entry shift register per branch holds the window of the next
+beat of that branch. It fills from the ring as the first 12 values of a pass
+arrive (2 for the linear estimate) and then moves by one value when a beat
+needs the next window, which happens at most once per beat because windows
+advance by at most one grid carrier. The producer runs at most about eight
+grid values ahead of the end of the window, so a ring slot is not written
+again before its value has entered the window. The bound checker
+jcs_eq_est_chk asserts this, and that every beat finds its window complete or
+one value short. jcs_eq_interp then takes 9 stages: coefficients and tap
+order, common exponent, alignment, products, three adder levels, the last
+sum, and the normalizing shift with rounding. A third rotator turns the
+estimate back. The interpolation takes 24 stages after the head register,
+two for the window, nine for the filter and 13 for the turn back, and the
+combiner 16 stages.
 
 The filter forms 24 real products of an 18-bit aligned mantissa (two guard
 bits) and a 16-bit coefficient in one stage, one per tap and part. One filter
