@@ -106,8 +106,10 @@ select the row through ce_in, and the row of the last read is registered to
 select the output. Smaller arrays stay in flip-flops.
 
 The flow's memory check passes in both variants. In variant S the largest
-array left to Yosys is the 3,840-bit table of the jcs_ddc mixer, and in
-variant D the entry FIFO of jcs_eq_est with 3,869 bits.
+array left to Yosys is the 3,840-bit table of the jcs_ddc mixer. The lookahead
+FIFO of jcs_eq_est, 7,752 bits in variant D, sits on register-file macros
+(jcs_ram_rf below). The check has not been run on variant D since the FIFO
+grew.
 
 The table gives the macros of each unit in the netlists of ``make synth``.
 
