@@ -125,13 +125,13 @@ turned back. For carrier k = 3g + c::
 where O(g) is the stored observation (turned to the current window, section
 "Store rotation"), f(k) = k - (K - 1) / 2, r is ctl.r in 1/4096 sample,
 sampled when the first beat of the pass is accepted, w is the first grid
-carrier of the window and p the position of the carrier in it. Inside the band the window holds
-O(g - 5) to O(g + 6) and p = 5 + c / 3. At the band edges the window is moved
-inward so that it stays inside the grid. The taps are the least-squares
-design for a flat passband of +-0.75 pi rad per grid step, which holds every
-path within +-N/8 samples of delay -r, the widest delay spread that guard
-1/4 admits about the centre of the ISI-free region. For position p they
-minimize::
+carrier of the window and p the position of the carrier in it. Inside the
+band the window holds O(g - 5) to O(g + 6) and p = 5 + c / 3. At the band
+edges the window is moved inward so that it stays inside the grid. The taps
+are the least-squares design for a flat passband of +-0.75 pi rad per grid
+step, which holds every path within +-N/8 samples of delay -r, the widest
+delay spread that guard 1/4 admits about the centre of the ISI-free region.
+For position p they minimize::
 
     integral from -wp to wp of | sum_i h_p(i) exp(-j w (i - p)) - 1 |^2 dw,   wp = 0.75 pi
 
@@ -164,10 +164,9 @@ few samples per symbol in LOCKED).
 
 With any other pilot shift the estimate is linear between the grid carriers
 on either side, without the turn, H(k) = O(g) (1 - mu) + O(g + 1) mu for
-k = g s + c, with
-mu = floor(c * round(2^16 / s) / 4) / 2^14. The pilot tables of ISDB-T use
-shift 3, and the linear estimate serves other tables only. In both cases
-carriers above the last grid carrier hold O(G - 1).
+k = g s + c, with mu = floor(c * round(2^16 / s) / 4) / 2^14. The pilot
+tables of ISDB-T use shift 3, and the linear estimate serves other tables
+only. In both cases carriers above the last grid carrier hold O(G - 1).
 
 The observations in use are aligned to the largest of their exponents by an
 arithmetic right shift that keeps two bits below the common LSB, multiplied
