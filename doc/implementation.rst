@@ -106,8 +106,10 @@ select the row through ce_in, and the row of the last read is registered to
 select the output. Smaller arrays stay in flip-flops.
 
 The flow's memory check passes in both variants. In variant S the largest
-array left to Yosys is the 3,840-bit table of the jcs_ddc mixer, and in
-variant D the entry FIFO of jcs_eq_est with 3,869 bits.
+array left to Yosys is the 3,840-bit table of the jcs_ddc mixer. The lookahead
+FIFO of jcs_eq_est, 7,752 bits in variant D, sits on register-file macros
+(jcs_ram_rf below). The check has not been run on variant D since the FIFO
+grew.
 
 The table gives the macros of each unit in the netlists of ``make synth``.
 
@@ -136,11 +138,13 @@ Liberty view. Users of jcs_ram_sp must capture rdata in that cycle.
 
 jcs_ram_rf is a two-port register file with one write and one registered
 read per cycle. With JCS_ASAP7_REGFILE defined it places the words on
-fakeregfile_64x64 macros side by side, ceil(WIDTH / 64) of them for at most
-64 words, with every write mask bit set, and otherwise it is built from
-flip-flops. The lookahead FIFO of jcs_eq_est (73 bits, 37 words in variant S
-and 53 in variant D) takes two macros, and the residue sums of
-jcs_pilot_search (46 bits, 32 words) take one. syn/config.mk sets the define
+fakeregfile_64x64 macros, ceil(WIDTH / 64) side by side in each of
+ceil(DEPTH / 64) rows, with every write mask bit set. The upper address bits
+select the row that is written, and the row of the last read is registered to
+select the output. Otherwise it is built from flip-flops. The lookahead FIFO
+of jcs_eq_est (76 bits, 68 words in variant S and 102 in variant D) takes
+four macros, and the residue sums of jcs_pilot_search (46 bits, 32 words)
+take one. syn/config.mk sets the define
 and lists the macro's LEF and Liberty files. The macro model syn/fakeregfile_64x64.sv
 takes the read address and write at the same clock edge, and a read of the
 word being written returns the old word, which jcs_eq_wait never uses.

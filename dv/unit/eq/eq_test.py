@@ -119,6 +119,7 @@ class Scenario:
         x = np.where(sp, pilot, self.data_symbols())
         ramp = np.exp(2j * np.pi * self.offsets * error / self.n_fft)
         carriers = {}
+        known = {}
         noise_rms = 10 ** (-SNR_DB / 20) / np.sqrt(2)
         for b in range(self.branches):
             if not (present if beats_from is None else beats_from) >> b & 1:
@@ -135,10 +136,15 @@ class Scenario:
                 "sp": sp.astype(np.int64),
                 "sign": self.bits.copy(),
             }
+            # Receiver that knows the channel
+            received = (carriers[b]["y_i"] + 1j * carriers[b]["y_q"]) * 2.0 ** exponent
+            known[b] = (received / (self.level * gain * self.channel[b] * ramp),
+                        np.abs(gain * self.channel[b]) ** 2 / noise_gain ** 2)
         record = {
             "symbol": symbol, "present": present, "disc": disc, "cut": cut,
             "shift": shift_applied, "carriers": carriers, "reference": acc + offset,
-            "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp,
+            "csi_scale": self.scale_of(generation), "sent": x, "data": ~sp, "known": known,
+            "offset": offset,
         }
         self.passes.append(record)
         used = sorted(carriers)
@@ -267,6 +273,54 @@ def scenario_channel_step(seed):
         s.add_pass(n, 3, levels=levels, shift_applied=(n % 3) - 1)
         s.wait(8000 - 2 * s.count)
     s.wait(6000)
+    return s
+
+
+def far_paths(scenario, branch, late, phase):
+    """The stronger path at the reference and one 6 dB weaker 448 samples
+    before it (after it when late), as jcs_pilot delivers them once guard
+    centering has set r to 224 samples (-224 when late), so the paths sit
+    at -r +- 224 samples, within the N/8 = 256 that guard 1/4 admits."""
+    k = np.arange(scenario.count) - (scenario.count - 1) / 2
+    delay = 448 if late else -448
+    scenario.channel[branch] = 0.8 * (1 + 0.5 * np.exp(-2j * np.pi * k * delay / scenario.n_fft
+                                                      + 1j * phase))
+    return -delay // 2 * 4096
+
+
+def scenario_delay_spread(seed):
+    """Two paths 448 samples apart at guard 1/4 in mode 1, placed as the
+    closed loop places them. The estimate noise of one pilot per grid carrier
+    costs about 1.8 dB at boost 4/3, so the design must come within 3 dB of a
+    receiver that knows the channel."""
+    s = Scenario(1, seed)
+    offset = far_paths(s, 0, False, 1.0)
+    s.known_margin = 3.0
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    s.gaps(32)
+    beats = s.count
+    for n in range(10):
+        s.add_pass(n, 1, shift_applied=(n % 7) - 3, offset=offset)
+        s.wait(5000 - beats)
+    s.wait(4000)
+    return s
+
+
+def scenario_delay_spread_d(seed):
+    """The mirror of eq_delay_spread in variant D, the weaker path 448
+    samples after the stronger one on both branches, r = -224 samples."""
+    s = Scenario(2, seed)
+    offset = far_paths(s, 0, True, 2.0)
+    far_paths(s, 1, True, -0.7)
+    s.known_margin = 3.0
+    s.state(ST_LOCKED)
+    s.tready(0, 160)
+    beats = 2 * s.count
+    for n in range(10):
+        s.add_pass(n, 3, shift_applied=(n % 7) - 3, offset=offset)
+        s.wait(5000 - beats)
+    s.wait(4000)
     return s
 
 
@@ -558,6 +612,8 @@ SCENARIOS = {
     "eq_exponent_rise": (scenario_exponent_rise, 28),
     "eq_noise_weight": (scenario_noise_weight, 29),
     "eq_channel_step": (scenario_channel_step, 30),
+    "eq_delay_spread": (scenario_delay_spread, 31),
+    "eq_delay_spread_d": (scenario_delay_spread_d, 32),
 }
 
 
@@ -841,7 +897,8 @@ class Checker:
 
     def expected_values(self, rec, stores, branches=None):
         used = [b for b in (rec["use"] if branches is None else branches) if b in rec["carriers"]]
-        estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode) for b in used}
+        estimates = {b: stores[b].estimate(self.s.count, self.s.shift, self.s.mode, rec["offset"])
+                     for b in used}
         weights = rec["weights"] if all(b in rec["weights"] for b in used) else None
         return eq_ref.equalize(rec["carriers"], estimates, used, self.s.boost, rec["csi_scale"],
                                weights)
@@ -908,6 +965,11 @@ class Checker:
                       if len(rec.get("weights", {})) > 1]
             if ratios:
                 print(f"reference weight ratio A / B: {min(ratios):.2f} to {max(ratios):.2f}")
+            known = [(rec["symbol"], rec["mer"], rec["mer_known"]) for rec in expected
+                     if "mer_known" in rec]
+            if known:
+                print("MER in dB (symbol: design, receiver that knows the channel):")
+                print("  " + "  ".join(f"{n}: {a:.1f} {b:.1f}" for n, a, b in known))
             low = min(m[1] for m in mer)
             print(f"lowest MER of the design: {low:.2f} dB")
 
@@ -949,6 +1011,15 @@ class Checker:
         rec["mer_all"] = mer_db(rec["all_ready"][data], ideal[data])
         if rec["mer"] < rec["mer_ref"] - 0.2:
             self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, reference {rec['mer_ref']:.2f} dB")
+        margin = getattr(self.s, "known_margin", None)
+        if margin is not None:
+            # Maximal-ratio combining with the true channels and noise powers
+            ratio = sum(w * z for z, w in rec["known"].values())
+            ratio = ratio / sum(w for _, w in rec["known"].values())
+            rec["mer_known"] = mer_db(ratio[data] * eq_ref.OUT_ONE, ideal[data])
+            if rec["mer"] < rec["mer_known"] - margin:
+                self.error(f"symbol {symbol}: MER {rec['mer']:.2f} dB, known channel "
+                           f"{rec['mer_known']:.2f} dB")
         bound = eq_ref.tolerance(np.abs(z), precision, spread)
         bound_csi = eq_ref.tolerance_csi(csi_ref, precision)
         ratio = np.maximum.reduce([np.abs(out_i - z_i) / bound, np.abs(out_q - z_q) / bound,
