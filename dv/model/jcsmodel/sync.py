@@ -396,7 +396,7 @@ class SyncModel:
             return count >= 0
         inc = 2.0 * (1 + self.rate * 2.0 ** -32)
         position = self.position + inc * np.arange(count)
-        if position[-1] + 3 >= self.z2.size:
+        if position[-1] + 3 >= self.z2.size or end > self.out.size:
             return False
         lo = int(np.floor(position[0])) - 1
         hi = int(np.floor(position[-1])) + 3
