@@ -141,7 +141,6 @@ class DualModel(sync.SyncModel):
         self.generations = []
         self.csi_scale = CSI_SCALE
         self.scales = []
-        self.gain_force = 0
         self.branch_mask = (1 << len(adcs)) - 1
         self.window_end = 0.0
         self.starts_after = {}
@@ -242,13 +241,6 @@ class DualModel(sync.SyncModel):
             elif kind == "csi":
                 self.csi_scale = value
         return nco
-
-    def loop_gains(self, state):
-        if self.gain_force == 1:
-            return self.s.gain_acq
-        if self.gain_force == 2:
-            return self.s.gain_trk
-        return super().loop_gains(state)
 
     def run(self, max_windows=None, max_runs=4):
         windows = super().run(max_windows, max_runs)

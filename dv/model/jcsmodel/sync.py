@@ -38,6 +38,7 @@ class Settings:
     gain_trk: Gains = dataclasses.field(
         default_factory=lambda: Gains(t_kp=0.5, t_kd=0.25, c_kp=0.03125, c_ki=0.1875,
                                       r_k=0.0625))
+    gain_force: int = 0      # cfg.gain_force from reset
     hold_window: bool = False  # timing gains zero, lock thresholds open
     delay: int = 2
     slope_entries: int = 16
@@ -373,6 +374,7 @@ class SyncModel:
         self.windows = []
         self.keep_raw = False
         self.trace = []
+        self.gain_force = self.s.gain_force
 
     # Timeline --------------------------------------------------------------
     def rotation(self, index):
@@ -416,7 +418,19 @@ class SyncModel:
         return nco
 
     def loop_gains(self, state):
-        return self.s.gain_trk if state == LOCKED else self.s.gain_acq
+        """Gain set of cfg.gain_force, with the acquisition r_k in TRACK."""
+        if self.gain_force == 1:
+            gains = self.s.gain_acq
+        elif self.gain_force == 2:
+            gains = self.s.gain_trk
+        else:
+            gains = self.s.gain_trk if state == LOCKED else self.s.gain_acq
+
+        # The TRACK time-out assumes the acquisition walk of guard centering,
+        # so TRACK keeps that r_k under every force.
+        if state == TRACK:
+            gains = dataclasses.replace(gains, r_k=self.s.gain_acq.r_k)
+        return gains
 
     # Main loop ---------------------------------------------------------------
     def run(self, max_windows=None, max_runs=4):
