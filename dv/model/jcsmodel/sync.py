@@ -244,19 +244,29 @@ def pattern_energy(carriers, cfg, mode, symbol):
     return energy
 
 
+def round_away(value):
+    """Nearest integer, halves away from zero."""
+    return int(np.sign(value) * np.floor(abs(value) + 0.5))
+
+
 def delay_profile(store, cfg, mode, threshold, period=2048):
-    """Significant paths in samples from the strongest, folded into one period.
+    """Significant paths in samples from the reference, folded into one period.
 
     The profile of one symbol's pilots repeats every 2048 / P points, so its
-    sweep covers that period around the strongest path.
+    sweep covers that period around the strongest point. The reference is the
+    centroid of the sweep weighted by max(0, 2 p - p_max), so only points within
+    3 dB of the strongest one pull it, and equal paths give their midpoint.
     """
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
-    offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
-               + period // 2) % period - period // 2
+    peak = power[strongest]
+    offsets = np.arange(-(period // 2), period - period // 2)
+    sweep = power[(strongest + offsets) % size]
+    weight = np.maximum(0.0, 2 * sweep - peak)
+    centre = round_away(np.sum(weight * offsets) / np.sum(weight)) if peak > 0 else 0
     scale = (1 << mode) / cfg.shift
-    return [round(o * scale) for o in offsets]
+    return [round_away((o - centre) * scale) for o in offsets[sweep >= threshold * peak]]
 
 
 def guard_coherence(samples, lo, hi, n):
@@ -275,8 +285,8 @@ def resolve_sides(offsets, samples, guard_start, n, ng, span):
 
     The profile repeats every span samples. A path at o can also be at o - span
     or o + span when that lies within the guard. The guard correlation tells the
-    two apart: only a path after the strongest one correlates just after the
-    strongest path's guard, and only one before it just before that guard.
+    two apart: only a path after the reference correlates just after the
+    reference's guard, and only one before it just before that guard.
     """
     placed = []
     for o in offsets:
@@ -454,7 +464,7 @@ class SyncModel:
         """First and last path for guard centering, and whether a path was ambiguous.
 
         One symbol's profile repeats every N/12 samples. At guards 1/8 and 1/4
-        any path off the lobe of the strongest one makes it unusable (first and
+        any path off the lobe of the reference makes it unusable (first and
         last None), at guard 1/16 a path beyond N/48 is placed by the guard
         correlation. The whole store repeats every N/3 samples, which only
         guard 1/4 has to resolve.
