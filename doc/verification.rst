@@ -45,20 +45,24 @@ correlation at the confirmed peak, until two records in a row find it
 incoherent beside a coherent branch. The window drift W(n) of pilot.rst
 is added to A + r wherever stored pilots and continual pilots are turned.
 
-The model's equalizer follows eq.rst in both variants. Each branch keeps its
-own pilot store and warm-up count and measures its noise power from the
-residual of every pilot against the stored observation it replaces, after one
-common phase is removed, smoothed by a filter whose gain falls from 1 to 1/8
-and which is loaded again at the measurement after the warm-up. A residual
-per pilot above eight times the smoothed one stays out of the filter unless
-it is the (P + 1)-th in a row. It measures only on passes that start in
-LOCKED and drops the measurement on any other pass. The carriers of
-the branches in use are combined with weights of one over the noise power,
-and CSI is the combined signal-to-noise ratio times CSI_SCALE / 256. A symbol
-is output in LOCKED once a branch has a valid store and a noise power
-measured on an earlier pass in LOCKED. The floor of
-one store LSB squared on the residual and the fixed-point widths are not
-modelled.
+The model's equalizer follows eq.rst in both variants. Between grid carriers
+it applies the 12-tap least-squares interpolator of eq.rst, designed in
+floating point from its formula, with the taps moved inward at the band edges.
+For the interpolation the store is turned from the reference path to the
+half-guard point of the window and the estimate is turned back, so the
+passband of N/8 samples either way is centred on the paths that guard
+centering has placed. Each branch keeps its own pilot store and warm-up count
+and measures its noise power from the residual of every pilot against the
+stored observation it replaces, after one common phase is removed, smoothed by
+a filter whose gain falls from 1 to 1/8 and which is loaded again at the
+measurement after the warm-up. A residual per pilot above eight times the
+smoothed one stays out of the filter unless it is the (P + 1)-th in a row. It
+measures only on passes that start in LOCKED and drops the measurement on any
+other pass. The carriers of the branches in use are combined with weights of
+one over the noise power, and CSI is the combined signal-to-noise ratio times
+CSI_SCALE / 256. A symbol is output in LOCKED once a branch has a valid store
+and a noise power measured on an earlier pass in LOCKED. The floor of one
+store LSB squared on the residual and the fixed-point widths are not modelled.
 
 The reference receiver (dv/model/jcsmodel/perfect.py) places every window at
 the centre of the ISI-free region and removes the true carrier and sampling

@@ -1,13 +1,61 @@
 # =============================================================================
 # equalizer.py : pilot store, interpolation, one-tap equalizer, MER
 # =============================================================================
+import functools
+
 import numpy as np
 
 from . import ofdm
 
+# Frequency interpolator
+TAPS = 12
+FIRST_TAP = -5
+PASSBAND = 0.75 * np.pi  # rad per grid step
+
+
+def ls_taps(positions, target):
+    """Least-squares taps at grid positions for a flat passband at target."""
+    positions = np.asarray(positions, dtype=float)
+    gram = 2 * PASSBAND * np.sinc(PASSBAND * (positions[:, None] - positions[None, :]) / np.pi)
+    cross = 2 * PASSBAND * np.sinc(PASSBAND * (positions - target) / np.pi)
+    return np.linalg.solve(gram, cross)
+
+
+@functools.lru_cache(maxsize=None)
+def interpolator(carriers, shift):
+    """First grid index and taps of every carrier.
+
+    The window of a carrier near a band edge is moved inward to stay inside
+    the grid, with its own design for the shifted positions.
+    """
+    size = (carriers - 1) // shift + 1
+    first = np.zeros(carriers, dtype=np.int64)
+    taps = np.zeros((carriers, TAPS))
+    designs = {}
+    for k in range(carriers):
+        g, c = divmod(k, shift)
+
+        # Grid carriers, and carriers above the last one
+        if c == 0:
+            first[k] = g
+            taps[k, 0] = 1.0
+            continue
+        if g >= size - 1:
+            first[k] = size - 1
+            taps[k, 0] = 1.0
+            continue
+        lo = int(np.clip(g + FIRST_TAP, 0, size - TAPS))
+        key = (g - lo, c)
+        if key not in designs:
+            designs[key] = ls_taps(np.arange(TAPS), g - lo + c / shift)
+        first[k] = lo
+        taps[k] = designs[key]
+    index = first[:, None] + np.arange(TAPS)[None, :]
+    return np.minimum(index, size - 1), taps
+
 
 class Equalizer:
-    """Newest pilot of every grid carrier, linear in frequency."""
+    """Newest pilot of every grid carrier, least-squares FIR in frequency."""
 
     def __init__(self, cfg, mode):
         self.cfg = cfg
@@ -36,13 +84,21 @@ class Equalizer:
     def profile_ready(self):
         return self.ready
 
-    def channel(self):
-        position = self.k / self.cfg.shift
-        return (np.interp(position, np.arange(self.grid.size), self.store.real)
-                + 1j * np.interp(position, np.arange(self.grid.size), self.store.imag))
+    def channel(self, r=0.0):
+        """Estimate of every carrier, interpolated about the window's half-guard point.
 
-    def equalize(self, carriers):
-        h = self.channel()
+        The store is referred to a point r samples from the window's half-guard
+        point. It is turned to that point for the interpolation and back, so the
+        passband is centred on the paths that guard centering has placed.
+        """
+        index, taps = interpolator(self.k.size, self.cfg.shift)
+        turn = np.exp(2j * np.pi * ofdm.carrier_offsets(self.mode) * r
+                      / ofdm.fft_size(self.mode))
+        centred = self.store * np.conj(turn[self.grid])
+        return np.sum(taps * centred[index], axis=1) * turn
+
+    def equalize(self, carriers, r=0.0):
+        h = self.channel(r)
         power = np.abs(h) ** 2
         out = carriers * np.conj(h) / np.maximum(power, 1e-30)
         return out, power
@@ -208,12 +264,12 @@ class BranchEqualizer:
     def store(self):
         return self.stores[self.primary].store
 
-    def equalize(self, carriers):
+    def equalize(self, carriers, r=0.0):
         carriers = np.atleast_2d(carriers)
         numerator = np.zeros(carriers.shape[-1], dtype=complex)
         power = np.zeros(carriers.shape[-1])
         for b in self.used:
-            h = self.stores[b].channel()
+            h = self.stores[b].channel(r)
             numerator += self.weights[b] * np.conj(h) * carriers[b]
             power += self.weights[b] * np.abs(h) ** 2
         return numerator / np.maximum(power, 1e-30), power * self.csi_scale()

@@ -787,7 +787,7 @@ class SyncModel:
 
                 # Equalizer output
                 if record.state == LOCKED and state == LOCKED and eq.ready:
-                    record.carriers, record.csi = eq.equalize(rotated)
+                    record.carriers, record.csi = eq.equalize(rotated, r)
                     record.output = True
             carrier_prev = rotated
             if state == TRACK:
