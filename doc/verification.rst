@@ -66,13 +66,15 @@ store LSB squared on the residual and the fixed-point widths are not modelled.
 
 The reference receiver (dv/model/jcsmodel/perfect.py) places every window at
 the centre of the ISI-free region and removes the true carrier and sampling
-offsets. Each branch has its own pilot store, and in variant D the branches
-are combined by maximal-ratio combining with weights of one over each
-branch's true noise power. That power is taken from the transmitted carriers:
-the channel of every carrier is its least-squares gain over the whole run,
-which holds for the static channels of these tests, and the noise power is
-the mean power of what remains. A branch at noise only thus takes part with
-a negligible weight.
+offsets. Its carriers are referred to the half-guard point of the window,
+midway between the first and last paths. It estimates the channel as the model
+does, from a pilot store per branch and the model's interpolator, and in
+variant D the branches are combined by maximal-ratio combining with weights of
+one over each branch's true noise power. That power is taken from the
+transmitted carriers: the channel of every carrier is its least-squares gain
+over the whole run, which holds for the static channels of these tests, and
+the noise power is the mean power of what remains. A branch at noise only thus
+takes part with a negligible weight.
 
 Testbenches
 ===========

@@ -16,7 +16,9 @@ def perfect_windows(adc, truth):
     """Carriers of every symbol whose window lies in the file, by symbol.
 
     The window is placed at the centre of the ISI-free region, and the carrier
-    offset and the sampling rate are taken from the truth.
+    offset and the sampling rate are taken from the truth. The carriers are
+    referred to the half-guard point of the window, midway between the first
+    and last paths, where the block's are after guard centering.
     """
     eps = truth["eps"]
     z2 = ddc.mix_decimate(adc)
@@ -30,9 +32,8 @@ def perfect_windows(adc, truth):
         if position[0] < 16 or position[-1] > z2.size - 16:
             continue
         carriers = fft_carriers(ddc.interp_sinc(z2, position), sym.mode)
-        delta = (start - row["useful_start"]) / (8 * (1 + eps))
-        result[sym.index] = carriers * np.exp(-2j * np.pi * ofdm.carrier_offsets(sym.mode)
-                                              * delta / n)
+        result[sym.index] = carriers * np.exp(2j * np.pi * ofdm.carrier_offsets(sym.mode)
+                                              * row["ng"] / 2 / n)
     return result
 
 
