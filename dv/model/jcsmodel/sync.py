@@ -254,19 +254,21 @@ def delay_profile(store, cfg, mode, threshold, period=2048):
 
     The profile of one symbol's pilots repeats every 2048 / P points, so its
     sweep covers that period around the strongest point. The reference is the
-    centroid of the sweep weighted by max(0, 2 p - p_max), so only points within
-    3 dB of the strongest one pull it, and equal paths give their midpoint.
+    centroid of the sweep weighted by max(0, 16 q - 15 q_ref), with q the power
+    of three neighbouring points, so only lobes within about 0.28 dB of the
+    strongest one pull it and two equal paths give their midpoint.
     """
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
     peak = power[strongest]
+    lobe = power + np.roll(power, 1) + np.roll(power, -1)
     offsets = np.arange(-(period // 2), period - period // 2)
-    sweep = power[(strongest + offsets) % size]
-    weight = np.maximum(0.0, 2 * sweep - peak)
+    points = (strongest + offsets) % size
+    weight = np.maximum(0.0, 16 * lobe[points] - 15 * lobe[strongest])
     centre = round_away(np.sum(weight * offsets) / np.sum(weight)) if peak > 0 else 0
     scale = (1 << mode) / cfg.shift
-    return [round_away((o - centre) * scale) for o in offsets[sweep >= threshold * peak]]
+    return [round_away((o - centre) * scale) for o in offsets[power[points] >= threshold * peak]]
 
 
 def guard_coherence(samples, lo, hi, n):
