@@ -45,11 +45,12 @@ correlation at the confirmed peak, until two records in a row find it
 incoherent beside a coherent branch. The window drift W(n) of pilot.rst
 is added to A + r wherever stored pilots and continual pilots are turned.
 
-The model's equalizer follows eq.rst in both variants. Between grid carriers
-it applies the 12-tap least-squares interpolator of eq.rst, designed in
-floating point from its formula, with the taps moved inward at the band edges.
-For the interpolation the store is turned from the reference path to the
-half-guard point of the window and the estimate is turned back, so the
+The model's equalizer follows eq.rst in both variants. At a pilot shift of 3
+it applies the 12-tap least-squares interpolator of eq.rst between grid
+carriers, designed in floating point from its formula, with the taps moved
+inward at the band edges, and at other shifts it interpolates linearly. For
+the least-squares interpolation the store is turned from the reference path to
+the half-guard point of the window and the estimate is turned back, so the
 passband of N/8 samples either way is centred on the paths that guard
 centering has placed. Each branch keeps its own pilot store and warm-up count
 and measures its noise power from the residual of every pilot against the

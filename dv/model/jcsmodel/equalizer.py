@@ -11,6 +11,7 @@ from . import ofdm
 TAPS = 12
 FIRST_TAP = -5
 PASSBAND = 0.75 * np.pi  # rad per grid step
+FIR_SHIFT = 3            # pilot shift of the design, others interpolate linearly
 
 
 def ls_taps(positions, target):
@@ -91,6 +92,12 @@ class Equalizer:
         point. It is turned to that point for the interpolation and back, so the
         passband is centred on the paths that guard centering has placed.
         """
+        if self.cfg.shift != FIR_SHIFT:
+            position = self.k / self.cfg.shift
+            grid = np.arange(self.grid.size)
+            return (np.interp(position, grid, self.store.real)
+                    + 1j * np.interp(position, grid, self.store.imag))
+
         index, taps = interpolator(self.k.size, self.cfg.shift)
         turn = np.exp(2j * np.pi * ofdm.carrier_offsets(self.mode) * r
                       / ofdm.fft_size(self.mode))
