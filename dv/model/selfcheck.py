@@ -96,32 +96,9 @@ def check_pilots(failures):
             failures.append(f"mode {mode} symbol 0 has {count} scattered pilots")
 
 
-def check_slope(failures):
-    """A null at the set-point moves the unmasked slope and not the masked one."""
-    cfg = ofdm.default_pilot_config()
-    mode, guard = 0, 2
-    n = ofdm.fft_size(mode)
-    ng = ofdm.guard_len(mode, guard)
-    ramp = np.exp(-2j * np.pi * ofdm.carrier_offsets(mode) * (ng / 2) / n)
-    carriers = ofdm.pilot_values(cfg, mode) * ramp
-    flat = sync.timing_error(carriers, cfg, mode, guard, 0, 0, 0.0, cfg.boost / 8)
-
-    # Null at pilot 40, with the sign flip of the channel after it
-    weak = np.flatnonzero(ofdm.sp_mask(cfg, mode, 0))[40]
-    carriers[weak + 1:] *= -1
-    carriers[weak] *= 0.05j
-    plain = sync.timing_error(carriers, cfg, mode, guard, 0, 0, 0.0)
-    masked = sync.timing_error(carriers, cfg, mode, guard, 0, 0, 0.0, cfg.boost / 8)
-    print(f"phase slope at the set-point: flat {flat:.2e}, null {plain:.3f} unmasked, "
-          f"{masked:.2e} masked")
-    if abs(flat) > 1e-9 or abs(masked) > 1e-9 or abs(plain) < 0.5:
-        failures.append("null masking of the phase slope")
-
-
 def main():
     failures = []
     check_pilots(failures)
-    check_slope(failures)
     check_perfect(failures)
     check_lock(failures)
     for f in failures:

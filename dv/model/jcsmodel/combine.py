@@ -256,14 +256,7 @@ class DualModel(sync.SyncModel):
         return self.eq
 
     # Measurements over the branches in use ---------------------------------------
-    def measure_peak(self, carriers, cfg, mode, symbol, phase):
-        """Largest scattered-pilot magnitude per branch, 0 for a branch not in use."""
-        peaks = np.zeros(self.count)
-        for b in self.present:
-            peaks[b] = sync.pilot_peak(carriers[b], cfg, mode, symbol, phase)
-        return peaks
-
-    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0, threshold=0.0):
+    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
         errors = np.zeros(self.count)
         values = np.zeros(self.count)
         spread = [np.zeros(0)] * self.count
@@ -273,8 +266,7 @@ class DualModel(sync.SyncModel):
         follows = (self.last_stack is not None and self.last_symbol == symbol - 1
                    and not self.set_changed and not landed)
         for b in self.present:
-            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r,
-                                          np.broadcast_to(threshold, self.count)[b])
+            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
             spread[b] = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
             values[b] = coherence(spread[b])
 

@@ -225,13 +225,7 @@ def slope_weights(count):
     return i * (count + 1 - i) * 6.0 / (count * (count + 1) * (count + 2))
 
 
-def pilot_peak(carriers, cfg, mode, symbol, phase):
-    """Largest scattered-pilot magnitude of the symbol, 0 without pilots."""
-    sp = ofdm.sp_mask(cfg, mode, symbol, phase)
-    return float(np.max(np.abs(carriers[sp]), initial=0.0))
-
-
-def timing_error(carriers, cfg, mode, guard, symbol, phase, r=0.0, threshold=0.0):
+def timing_error(carriers, cfg, mode, guard, symbol, phase, r=0.0):
     n = ofdm.fft_size(mode)
     ng = ofdm.guard_len(mode, guard)
     sp = np.flatnonzero(ofdm.sp_mask(cfg, mode, symbol, phase))
@@ -240,13 +234,6 @@ def timing_error(carriers, cfg, mode, guard, symbol, phase, r=0.0, threshold=0.0
     diff = np.angle(pilots[1:] * np.conj(pilots[:-1]))
     theta_r = 2 * np.pi * (ng / 2 + r) * cfg.spacing / n
     terms = wrap(diff + theta_r)
-
-    # Null masking. A difference across a channel null reads +-pi with a
-    # random sign, so it counts as 0 when either pilot is below threshold.
-    # The weights and their sum stay those of all differences.
-    weak = np.abs(pilots) < threshold
-    terms = np.where(weak[1:] | weak[:-1], 0.0, terms)
-
     slope = np.sum(slope_weights(terms.size) * terms)
     return slope * n / (2 * np.pi * cfg.spacing)
 
@@ -374,7 +361,6 @@ class SyncModel:
 
     # Per-symbol measurements, replaced by combine.DualModel in variant D
     measure_timing = staticmethod(timing_error)
-    measure_peak = staticmethod(pilot_peak)
     measure_offset = staticmethod(offset_scores)
     measure_pattern = staticmethod(pattern_energy)
     measure_energy = staticmethod(energy_ratio)
@@ -553,7 +539,6 @@ class SyncModel:
         ambiguous = False
         span = 0              # ctl.profile_symbols, 0 for the whole store
         profile = None        # (first, last, one symbol, window) for the next record
-        peak_prev = 0.0       # largest pilot magnitude of the previous symbol
         gc_used = False
         settled = True
         drift = 0.0           # W(n), samples
@@ -574,7 +559,6 @@ class SyncModel:
             record.raw = carriers if self.keep_raw else None
             record.r = r
             r_window = r
-            peak = self.measure_peak(carriers, self.cfg, mode, number, phase)
 
             # Boundary at the end of this window
             shift, step = 0, 0
@@ -662,11 +646,7 @@ class SyncModel:
                 gc_used, settled = False, True
 
             if tracking:
-                # Only the ratio of magnitudes matters, so the model leaves
-                # out the floor that the design takes of its integer maximum.
-                threshold = peak_prev / 8
-                terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r,
-                                           threshold)
+                terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
                 # No carrier error across a timing discontinuity of this window
                 cerr = None
                 discontinuity = abs(record.shift) > 8 or (number - 2) in jumps
@@ -825,6 +805,5 @@ class SyncModel:
                 return True
             acc = acc + shift + step / 4096
             start = next_start
-            peak_prev = peak
             number += 1
         return False
