@@ -623,9 +623,15 @@ def main():
             if sample / period > args.lock_within:
                 failures.append(f"lock after {sample / period:.2f} symbols")
 
-    # Lock kept
-    if args.no_loss and re.search(r"^top: lock lost", log, re.M):
-        failures.append("lock lost")
+    # Lock kept. The ADC strobes stop at the end of the file, and the block then
+    # ends its run as it does at a loss of every branch, so a loss there counts
+    # only if it comes before the last sample.
+    if args.no_loss:
+        with open(out / "adc_b0.hex") as f:
+            last_sample = sum(1 for _ in f)
+        losses = [int(x) for x in re.findall(r"^top: lock lost at ADC sample (\d+)", log, re.M)]
+        if any(sample < last_sample for sample in losses):
+            failures.append("lock lost")
 
     # Reacquisition after a stimulus event or a guard change
     if args.relock_within is not None:
