@@ -293,3 +293,135 @@ DR-13 replaces that of DR-4.
        top_uc2, top_uc3, top_uc4). The CI wall time on two jobs is stated in
        the README. The one measurement, on two shared cores, had not finished
        make test after 77 minutes (known-issues list).
+
+Review of the later changes
+===========================
+
+Four later changes were reviewed in the same way before their RTL was merged:
+the loss of every branch in use, the guard-centering gain under a forced gain
+set, the reference path of the delay profile and the frequency interpolation
+of the channel estimate. The reviewer read the requirements, the plan and the
+specification, not the RTL, and worked the cases in a floating-point model of
+the stated rules. The table lists the findings. Those without a fix are in the
+known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - A 12-tap interpolator centred on the reference path, with guard
+       centering placing the paths about delay -r. Mode 1, guard 1/4, a -6 dB
+       path 452 samples early and r near +226 samples: estimate error -4.0 dB,
+       worse than the linear interpolation it replaces (-6.4 dB).
+     - high
+     - The grid values are turned so that delay -r falls on the centre of the
+       passband, and the estimate is turned back (eq.rst, section "Channel
+       estimate").
+     - eq_delay_spread and eq_delay_spread_d (make test), top_early_echo
+       (make test, known-issues list).
+   * - DR-22
+     - The phase-slope timing error holds the stronger of two paths once they
+       are about 0.3 dB apart. A reference from every point within 3 dB of the
+       strongest puts the window 65 samples outside the ISI-free region at
+       mode 1 guard 1/8 with paths 200 samples and 0.3 dB apart.
+     - high
+     - Only lobes within 0.28 dB of the strongest lobe weigh in the reference
+       (pilot.rst, section "Delay-profile scanner"). Paths closer in power than
+       that stay open.
+     - pilot_s_profile (paths 60 samples apart at 0.1, 0.2 and 0.5 dB),
+       top_equal_paths_13 and top_equal_paths_47 (make test).
+   * - DR-23
+     - Two paths of exactly equal power: the pilot differences across a
+       channel null read +pi or -pi with a sign set by noise, and the timing
+       error spreads by 2.4 to 5.2 samples per record. Jumps refreeze guard
+       centering and the window drift takes false drift.
+     - high
+     - None. A mask of the differences beside weak pilots was tried and
+       withdrawn, because it pulls the error towards the weaker of two paths
+       within about 2 dB (up to 25 samples in mode 3).
+     - top_equal_paths_13 and top_equal_paths_47 (make test).
+   * - DR-24
+     - The ambiguity tests of guard centering measure from the reference
+       point. A folded path within 0.28 dB of the strongest pulls the
+       reference towards itself and can escape them (guard 1/16, a -0.1 dB
+       path folded from +110 samples).
+     - medium
+     - None. loop.rst states what the tests measure from.
+     - Not covered.
+   * - DR-25
+     - The least-squares interpolator is defined for a pilot shift of 3 only.
+     - medium
+     - Other shifts keep the linear interpolation (eq.rst).
+     - eq_pitch15 (make test).
+   * - DR-26
+     - A path below the significance threshold (-13 dB, 452 samples early at
+       guard 1/4) is outside both guard centering and the passband. The
+       estimate error is -10.2 dB while CSI claims about 28 dB.
+     - medium
+     - None.
+     - Not covered.
+   * - DR-27
+     - The band-edge windows have a noise gain of up to 2.9 and a gain of up
+       to 5.2.
+     - low
+     - None. The interpolator keeps two guard bits.
+     - eq_delay_spread (make test).
+   * - DR-28
+     - An acquisition r_k of zero with the tracking r_k at reset: LOCKED comes
+       without guard centering, and the tracking r_k then walks the window
+       into the ISI-free region while symbols are put out.
+     - medium
+     - None. Firmware that stops guard centering sets both r_k to zero.
+     - loop_force (make test, r_k of zero case).
+   * - DR-29
+     - A pause of the strobes shorter than BRANCH_LOSS stops the timeline, so
+       later windows slip by the missed samples with no flag.
+     - medium
+     - While every branch in use pauses, the timeline runs on the repeated
+       samples of the down-converter (acq.rst).
+     - acq_pause and acq_pause_d (make test).
+   * - DR-30
+     - The window open at the end of a run is aborted without a count.
+     - medium
+     - A cut window is counted in CNT_WINDOWS and CNT_DROP_FLUSH.
+     - acq_dropout, top_loss_mid and top_d_loss_mid (make test).
+   * - DR-31
+     - With BRANCH_LOSS of 0 or 1 a loss can fall between the last sample of a
+       window and its boundary.
+     - low
+     - A window whose samples are complete gets its boundary.
+     - acq_dropout_edge and acq_dropout_edge_d (make test).
+   * - DR-32
+     - A commit that disables the only branch counts a lost lock and drops the
+       symbol of the window that ended at that boundary.
+     - low
+     - Kept and stated in loop.rst. CTRL.enable stops the block without these
+       events.
+     - acq_dropout (make test).
+   * - DR-33
+     - The kept profiles of the scanner survive the end of a run, and a soft
+       restart can meet acq.dropout in one cycle.
+     - low
+     - The restart wins and raises no lock loss (loop.rst). The kept profiles
+       are not cleared.
+     - loop_dropout (make test).
+   * - DR-34
+     - In modes 2 and 3 a path's lobe spans about one profile point, so the
+       reference of two equal paths moves between them as the window moves by
+       a fraction of a sample.
+     - high
+     - None.
+     - Not covered.
+   * - DR-35
+     - Variant D: a reacquisition between the last samples of the two
+       branches reads out the finished half of the window without counting a
+       window.
+     - low
+     - None.
+     - Not covered.
