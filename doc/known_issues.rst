@@ -186,22 +186,23 @@ Features not yet built or not tested
   been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run), and variant D
   was not synthesized again.
 - jcs_pilot (70,629 cells synthesized alone on 94e7b61 with its residue sums
-  in a register-file macro, 88,272 before its reduction) and jcs_eq (105,447)
+  in a register-file macro, 88,272 before its reduction) and jcs_eq (158,096)
   are above
   the size the flow lays out on this machine and were not laid out. Their
   largest contributors are listed in implementation.rst (make contributors).
   Sharing their CORDICs and combiner over several cycles would need a ready
   signal on the carrier interface, because jcs_fft reads out one carrier per
   cycle.
-- jcs_eq on its own has 93,944 cells in variant S with the noise unit shared
-  in time (make synth UNIT=jcs_eq VARIANT=s, commit 214281d), and 79,643 with
-  its lookahead FIFO in two fakeregfile_64x64 macros as well (RTL of commit
-  ccaaf16, with JCS_ASAP7_REGFILE and the macro's LEF and Liberty files given
-  on the make command line). Both stay above the 60,000 cells a layout fits,
-  because u_comb (33,393 cells), the store rotation and the interpolation take
-  one carrier per cycle. syn/config.mk now defines JCS_ASAP7_REGFILE and
-  lists the macro. Without them the flow built the FIFO from flip-flops
-  behind jcs_ram_rf, and the unit had 94,268 cells (commit 15c832a).
+- jcs_eq on its own has 158,096 cells in variant S (make synth UNIT=jcs_eq
+  VARIANT=s, commit 5408635), against 79,643 before the least-squares
+  interpolator of eq.rst, section "Channel estimate". The interpolator adds 24
+  multipliers of 18 by 16 bits, two rotators and a deeper lookahead FIFO.
+  Sum and difference of the coefficients and their reverse would halve its
+  multipliers in the interior of the band, which is not built. The unit stays
+  far above the 60,000 cells a layout fits, because u_comb, the store
+  rotation and the interpolation take one carrier per cycle. Variant D was
+  not synthesized after the change, and the interpolator and its rotators
+  have not been timed.
 - The synthesized netlist has not passed the top-level test (make gate-top),
   which counts as failed. On the netlist of a1113e8 the simulator builds in
   30 minutes, but at -O0 it runs 251 cycles per CPU second, and the stimulus
@@ -325,7 +326,9 @@ Weaknesses
   correlation. With two paths of nearly equal power the apex changes from one
   pulse to the next, and the averaged position falls between the paths. An
   echo later than Ng/2 leaves the first windows inside its guard until guard
-  centering has moved r. Neither case has a unit test.
+  centering has moved r. Neither case has a unit test. The timing loop
+  removes the offset of the first window in TRACK on two paths of equal
+  power (top_equal_paths_13 and top_equal_paths_47).
 - The 24-bit sample timeline of jcs_acq wraps after 2^24 samples (2.06 s).
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
@@ -416,10 +419,6 @@ Weaknesses
   and reported again as the right pair by a change one and a half symbols
   later. The scattered pilots of a 4K symbol correlate at the 2K lag, and the
   confirmation does not reject that pair.
-- After a loss, acq.rst lets a branch return with a commit that has its enable
-  bit set, while ddc.rst keeps it in the lost state until it is disabled. The
-  tests commit the enables without the branch and then with it. The firmware
-  sequence is not stated in interface.rst.
 - jcs_eq takes the coherence of a branch from ctl.branch_good at the first
   beat of a pass, that is from the previous window's record. A branch that
   turns incoherent is combined for one more symbol, and one that recovers
@@ -533,8 +532,57 @@ Weaknesses
   port and the units, so it needs a buffer tree that fits in the part of the
   period left after its input delay.
 - In variant D the scanner refers the union of the two branches' paths to
-  the strongest path of branch 0 (pilot.rst, section "Paths of two
-  branches"). Where the branches' strongest paths differ, guard centering
-  is placed as if the timing loop held branch 0's strongest path at the
+  the reference point of branch 0 (pilot.rst, section "Paths of two
+  branches"). Where the branches' reference points differ, guard centering
+  is placed as if the timing loop held branch 0's reference path at the
   set-point, which no test checks. The model guards from one branch's
   profile, so top_d_dr18 compares MER only (design 25.32 dB, model 23.64 dB).
+- With two paths of equal power the channel has nulls, and the pilot
+  differences across a null read +pi or -pi with a sign set by noise. The
+  timing error then spreads by 2.0 to 5.4 samples RMS even with the window
+  at the centre of the ISI-free region (model, mode 1 guard 1/16, 30 dB, 13
+  to 60 samples apart, runs outside the make targets). The Farrow rate and
+  the window drift W(n) take part of that spread as drift, so stored pilots
+  are turned wrongly. A mask of the differences beside weak pilots was tried
+  in the design and the model and withdrawn, because it pulls the error
+  towards the weaker of two paths within about 2 dB (up to 25 samples in mode
+  3).
+- The reference point of the delay profile weighs only lobes within 0.28 dB
+  of the strongest lobe, because the phase-slope timing error holds the
+  stronger of two paths once they are about 0.3 dB apart. For paths closer
+  than that in power the window can be placed off the ISI-free centre by up
+  to half their distance (49.5 samples outside the region at mode 1 guard
+  1/8 with paths 200 samples and 0.1 dB apart, a floating-point computation
+  of the rules, not a simulation). In modes 2 and 3 a lobe spans about one
+  profile point, so the reference of two equal paths moves between 0.29 and
+  0.71 of their distance as the window moves by a fraction of a point
+  (computed with the pilot unit reference on noiseless lobes). No test has
+  two equal paths in mode 2 or 3.
+- The ambiguity tests of guard centering at guard 1/4 and for one-symbol
+  profiles measure from the reference point. A folded path within 0.28 dB of
+  the strongest pulls the reference towards itself and can escape the tests
+  (loop.rst, section "Ambiguous paths at guard 1/4"). No test covers it.
+- A path below the significance threshold of guard centering (a -13 dB path
+  452 samples early at guard 1/4) lies outside both the guard centering and
+  the passband of the interpolator, so its carriers are estimated with an
+  error of about -10 dB while CSI does not show it (floating-point
+  computation of the rules, not simulated).
+- The least-squares interpolator passes more noise than the linear one it
+  replaced (noise gain 0.90 in the interior, up to 2.9 in the band-edge
+  windows). On short channels at 25 dB this costs about 0.4 dB, in design,
+  model and reference receiver alike (top_static_m3g8: 25.50 dB against
+  25.91 dB before, make run-top_static_m3g8 on afda815).
+- jcs_eq takes ctl.r at the first beat of a pass, while jcs_pilot rotated the
+  symbol with ctl.r at its start. A change of r between the two moves the
+  passband of the interpolator by that change. No test checks it.
+- jcs_top_chk numbers ADC samples by strobes, so after an outage of every
+  branch that is not a whole number of symbol periods its ISI-free check
+  compares with a truth displaced by the missing strobes (14 false errors in
+  a hand run of variant S with an outage of 2.5 periods).
+- In variant D, a reacquisition between the last samples of the two branches
+  reads out the finished half of the window without counting a window, and a
+  window that takes the repeated samples of a pause shorter than BRANCH_LOSS
+  is not flagged. Neither is tested.
+- The kept profiles of the scanner survive the end of a run and a
+  reacquisition, so the first union after a new TRACK entry in variant D can
+  pair a profile of the previous run (found by reasoning, not tested).
