@@ -281,8 +281,21 @@ module jcs_top_chk
   // first edge is the ADC model's random initial value, so it is not counted.
   bit counting;
 
+  // Slots without a strobe on any branch, added by the testbench when every
+  // branch stops, because the truth keeps counting the samples of the file.
+  longint skipped;
+
+  task automatic skip_samples(input longint count);
+    skipped = skipped + count;
+  endtask
+
+  function automatic longint adc_sample();
+    return strobes + skipped;
+  endfunction
+
   initial begin
     strobes  = 0;
+    skipped  = 0;
     counting = 1'b0;
   end
 
@@ -300,12 +313,12 @@ module jcs_top_chk
       state_seen <= state;
       if (state == ST_LOCKED && state_seen != ST_LOCKED)
         $display(
-            "top: LOCKED at ADC sample %0d, mode %0d guard %0d", strobes, sync_mode, sync_guard
+            "top: LOCKED at ADC sample %0d, mode %0d guard %0d", adc_sample(), sync_mode, sync_guard
         );
       if (state != ST_LOCKED && state_seen == ST_LOCKED)
-        $display("top: lock lost at ADC sample %0d", strobes);
+        $display("top: lock lost at ADC sample %0d", adc_sample());
       if (state == ST_SEARCH && state_seen != ST_SEARCH)
-        $display("top: SEARCH from state %0d at ADC sample %0d", int'(state_seen), strobes);
+        $display("top: SEARCH from state %0d at ADC sample %0d", int'(state_seen), adc_sample());
     end
   end
 
@@ -329,7 +342,7 @@ module jcs_top_chk
     logic signed [SHIFT_W-1:0] shift;
     logic        [  ACC_W-1:0] acc;
     if (rst_n && win_valid && win_first && win_branch == lowest(win_desc.branches)) begin
-      start = real'(strobes - 1) - ddc_delay;
+      start = real'(adc_sample() - 1) - ddc_delay;
       shift = win_desc.shift;
       acc   = win_desc.acc;
       if (win_fd != 0)

@@ -394,6 +394,87 @@ def lock_windows(out, model):
         print(f"first window in LOCKED, run {k}: design {d}, model {m}")
 
 
+def symbol_mer(got, sym):
+    """MER of one output symbol over the data carriers of its transmitted symbol."""
+    data = sym.kind == 0
+    error = np.sum(np.abs(got[data] - sym.carriers[data]) ** 2)
+    return 10 * np.log10(np.sum(np.abs(sym.carriers[data]) ** 2) / error) if error > 0 \
+        else float("inf")
+
+
+def cut_checks(log, out, packets, order, mapping, symbols, model_by_tx, ideal_by_tx, margin,
+               after, failures):
+    """Packets around the loss of every branch, by position in the stream.
+
+    Every packet from the cut to the new LOCKED that is more than margin below
+    the model on its transmitted symbol (the perfect receiver where the model
+    has none) must carry the flag. The packets before the cut and those after
+    the new LOCKED are each held within margin of the model over their run.
+    """
+    cut = re.search(r"^tb: every branch stops at ADC sample \d+.* after packet (\d+)", log, re.M)
+    back = re.search(r"^tb: LOCKED again at ADC sample \d+.* after packet (\d+)", log, re.M)
+    if not cut:
+        failures.append("no loss of every branch in the log")
+        return
+    first = int(cut.group(1))
+    last = int(back.group(1)) if back else len(order)
+    if not back:
+        failures.append("no LOCKED after the loss of every branch")
+    flags = read_flags(out / "stream.txt")
+    between, bad, unflagged = 0, 0, 0
+    for position in range(first, min(last, len(order))):
+        tx = mapping[position]
+        if tx >= len(symbols) or packets[position].size != symbols[tx].carriers.size:
+            failures.append(f"packet {position} (symbol {order[position]}) matches no "
+                            f"transmitted symbol")
+            continue
+        got = symbol_mer(packets[position], symbols[tx])
+        if tx in model_by_tx:
+            reference, source = symbol_mer(model_by_tx[tx].carriers, symbols[tx]), "model"
+        elif tx in ideal_by_tx:
+            reference, source = symbol_mer(ideal_by_tx[tx]["carriers"], symbols[tx]), "perfect"
+        else:
+            failures.append(f"packet {position} (transmitted {tx}) has no reference")
+            continue
+        between += 1
+        flagged = flags.get(position, False)
+        print(f"after the cut: packet {position} symbol {order[position]} transmitted {tx} "
+              f"MER {got:.2f} dB, {source} {reference:.2f} dB, flag {int(flagged)}")
+        if got < reference - margin:
+            bad += 1
+            if not flagged:
+                unflagged += 1
+                failures.append(f"packet {position} (symbol {order[position]}, transmitted "
+                                f"{tx}) at {got:.2f} dB against {reference:.2f} dB leaves "
+                                f"without the flag")
+    print(f"{between} packets from the cut to the new LOCKED, {bad} more than {margin} dB "
+          f"below the reference, {unflagged} of them unflagged")
+
+    for name, span, least in (("before the cut", range(0, first), 1),
+                              ("after the new LOCKED", range(last, len(order)), after)):
+        sums = [0.0, 0.0, 0.0]
+        count = 0
+        for position in span:
+            tx = mapping[position]
+            if tx >= len(symbols) or tx not in model_by_tx or \
+                    packets[position].size != symbols[tx].carriers.size:
+                continue
+            data = symbols[tx].kind == 0
+            sent = symbols[tx].carriers[data]
+            sums[0] += np.sum(np.abs(sent) ** 2)
+            sums[1] += np.sum(np.abs(packets[position][data] - sent) ** 2)
+            sums[2] += np.sum(np.abs(model_by_tx[tx].carriers[data] - sent) ** 2)
+            count += 1
+        if count < least or sums[1] == 0 or sums[2] == 0:
+            failures.append(f"{count} packets {name} compared with the model, {least} needed")
+            continue
+        design, reference = (10 * np.log10(sums[0] / e) for e in sums[1:])
+        print(f"{count} packets {name}: MER design {design:.2f} dB, model {reference:.2f} dB")
+        if not design >= reference - margin:
+            failures.append(f"MER {design:.2f} dB {name}, more than {margin} dB below the "
+                            f"model")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -436,6 +517,9 @@ def main():
                         "with the perfect receiver alone, within --perfect-margin")
     parser.add_argument("--window-moves", type=float, default=None,
                         help="largest difference of window moves from the truth, Fs samples")
+    parser.add_argument("--after-cut", type=int, default=None,
+                        help="packets needed after the new LOCKED that follows the loss of "
+                        "every branch, with the flag rule from the cut to that LOCKED")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
     args = parser.parse_args()
@@ -634,6 +718,11 @@ def main():
     # Return to SEARCH after the event
     if args.via_search:
         searched(log, model, sc, failures)
+
+    # Loss of every branch
+    if args.after_cut is not None:
+        cut_checks(log, out, packets, order, mapping, symbols, model_by_tx, ideal_by_tx,
+                   args.model_margin, args.after_cut, failures)
 
     # Window movement over the locked run
     if args.moved is not None:

@@ -330,6 +330,307 @@ always @(posedge clk) begin
 end
 
 // -----------------------------------------------------------------------------
+// Loss of every branch in use (+cut_offset)
+// -----------------------------------------------------------------------------
+// Once the block is LOCKED and has sent three packets, the strobes of every
+// branch stop +cut_offset Fs samples after the instant of a window boundary
+// and return +cut_length ADC samples later on the same cadence. Firmware then
+// commits the branch enables cleared and, once that commit is decided, set
+// again. The run ends +relock_packets packets after the new LOCKED.
+// +cut_in_window tells where the cut must fall, +search_within gives the ADC
+// samples from the cut to SEARCH and +relock_within the symbol periods from
+// the landing of the second commit to LOCKED.
+localparam logic [PADDR_W-1:0] REG_CNT_LOCK_LOSSES = 12'h314;
+localparam int IRQ_UNLOCK = 1;
+localparam int IRQ_BRANCH_LOST = 6;
+
+// Decision limits of a commit while no window is collected
+localparam longint DRAIN_CYCLES = 491_520;
+localparam longint REFRESH_CYCLES = 1344;
+localparam longint POLL_CYCLES = 64;
+
+bit          cut_on;
+bit          cut_enable_due;
+longint      cut_sample;
+longint      cut_enable;
+longint      cut_left_at;
+longint      cut_search_at;
+longint      cut_confirm_at;
+longint      cut_relock_at;
+longint      cut_windows_at;
+bit          cut_first_seen;
+int unsigned cut_reacquires;
+sync_state_e cut_state_was;
+longint      last_boundary_cycle;
+longint      landing_boundary_cycle;
+longint      last_land_cycle;
+
+always @(posedge clk) begin
+  if (rst_n && dut.sync_bus.boundary) last_boundary_cycle <= cycles;
+  if (rst_n && dut.cfg_bus.land) begin
+    last_land_cycle        <= cycles;
+    landing_boundary_cycle <= dut.sync_bus.boundary ? cycles : last_boundary_cycle;
+  end
+end
+
+always @(posedge clk) begin
+  cut_state_was <= dut.ctl_bus.state;
+  if (cut_on && rst_n) begin
+    if (dut.acq_bus.reacquire) cut_reacquires++;
+    if (cut_left_at < 0 && dut.ctl_bus.state != ST_LOCKED) begin
+      cut_left_at = adc_position(0);
+      $display("tb: state %0d after LOCKED at ADC sample %0d", int'(dut.ctl_bus.state),
+               cut_left_at);
+    end
+    if (cut_search_at < 0 && dut.ctl_bus.state == ST_SEARCH) begin
+      cut_search_at = adc_position(0);
+      $display("tb: SEARCH at ADC sample %0d", cut_search_at);
+    end
+    if (cut_enable_due && dut.cfg_bus.land) begin
+      cut_enable_due = 1'b0;
+      cut_enable     = adc_position(0);
+    end
+    if (cut_enable >= 0 && cut_confirm_at < 0 && dut.acq_bus.confirmed) begin
+      cut_confirm_at = adc_position(0);
+      cut_windows_at = window_count;
+    end
+    if (cut_enable >= 0 && cut_relock_at < 0 && dut.ctl_bus.state == ST_LOCKED
+        && cut_state_was != ST_LOCKED)
+      cut_relock_at = adc_position(0);
+
+    // First packet after the new LOCKED, numbered from the confirmation
+    if (cut_relock_at >= 0 && !cut_first_seen && m_axis_tvalid && m_axis_tready
+        && m_axis_tuser[SYM_W+CAR_W-1:SYM_W] == '0) begin
+      cut_first_seen = 1'b1;
+      $display("tb: first packet after the new LOCKED is symbol %0d, flag %0b, %0d windows since the confirmation",
+               m_axis_tuser[SYM_W-1:0], m_axis_tuser[TUSER_W-1], window_count - cut_windows_at);
+      if (!m_axis_tuser[TUSER_W-1]) begin
+        $display("tb: ERROR first packet after the new LOCKED without the flag");
+        events_errors++;
+      end
+      if (longint'(m_axis_tuser[SYM_W-1:0]) >= window_count - cut_windows_at) begin
+        $display("tb: ERROR symbol %0d not numbered from the new confirmation",
+                 m_axis_tuser[SYM_W-1:0]);
+        events_errors++;
+      end
+    end
+  end
+end
+
+// A request with no window collected is decided once the retiring bank has
+// drained and the refresh after the previous landing has ended.
+task automatic commit_decided(input string what);
+  logic   [PDATA_W-1:0] status;
+  longint               asked;
+  longint               limit;
+  asked = cycles;
+  limit = asked;
+  if (landing_boundary_cycle + DRAIN_CYCLES > limit)
+    limit = landing_boundary_cycle + DRAIN_CYCLES;
+  if (last_land_cycle + 2 * REFRESH_CYCLES > limit) limit = last_land_cycle + 2 * REFRESH_CYCLES;
+  limit += POLL_CYCLES;
+  do begin
+    repeat (8) @(posedge clk);
+    u_apb.read(REG_CFG_STATUS, status);
+  end while (status[16] && cycles < limit);
+  if (status[16]) begin
+    $display("tb: ERROR %s still pending %0d cycles after the request, limit %0d", what,
+             cycles - asked, limit - asked);
+    events_errors++;
+  end else begin
+    $display("tb: %s decided within %0d cycles of the request (limit %0d), generation %0d",
+             what, cycles - asked, limit - asked, status[7:0]);
+  end
+endtask
+
+task automatic all_branches_mute(input int strobes);
+  for (int b = 0; b < BRANCHES; b++) adc_mute(b, strobes);
+endtask
+
+task automatic stop_files();
+  for (int b = 0; b < BRANCHES; b++) begin
+    if (b == 0) g_adc[0].u_adc.stop();
+    else g_adc[BRANCHES-1].u_adc.stop();
+  end
+endtask
+
+function automatic longint symbol_samples();
+  return 8 * (longint'(fft_size(mode_e'(mode))) + longint'(guard_len(mode_e'(mode),
+                                                                     guard_e'(guard))));
+endfunction
+
+task automatic cut_all_sequence();
+  longint               offset;
+  longint               length;
+  longint               boundary_at;
+  longint               back;
+  longint               packets_at;
+  int                   relock_packets;
+  int                   in_window;
+  logic   [PDATA_W-1:0] ctrl;
+  logic   [PDATA_W-1:0] status;
+  logic   [PDATA_W-1:0] generation;
+  logic   [PDATA_W-1:0] raw;
+  logic   [PDATA_W-1:0] losses;
+  logic   [PDATA_W-1:0] losses_after;
+  if (!$value$plusargs("cut_offset=%d", offset)) return;
+  if (!$value$plusargs("cut_length=%d", length)) $fatal(1, "tb: +cut_length missing");
+  if (!$value$plusargs("cut_in_window=%d", in_window)) in_window = -1;
+  if (!$value$plusargs("relock_packets=%d", relock_packets)) relock_packets = 5;
+
+  // Cut at a boundary plus the offset
+  wait (dut.ctl_bus.state == ST_LOCKED && u_sink.packets >= 3);
+  u_apb.read(REG_CNT_LOCK_LOSSES, losses);
+  u_apb.write(REG_IRQ_RAW, 32'h0000_00FF);
+  @(posedge clk iff dut.sync_bus.boundary);
+  boundary_at = adc_position(0) - longint'(dut.u_top_chk.ddc_delay);
+  wait_adc(0, boundary_at + 8 * offset);
+  all_branches_mute(-1);
+  cut_sample     = adc_position(0);
+  cut_left_at    = -1;
+  cut_search_at  = -1;
+  cut_confirm_at = -1;
+  cut_relock_at  = -1;
+  cut_enable     = -1;
+  cut_on         = 1'b1;
+  $display("tb: every branch stops at ADC sample %0d, %0d Fs samples after the boundary of window %0d, collecting %0b, after packet %0d, cycle %0d",
+           cut_sample, offset, dut.sync_bus.symbol, dut.sync_bus.collecting, u_sink.packets,
+           cycles);
+  if (in_window >= 0 && dut.sync_bus.collecting != in_window[0]) begin
+    $display("tb: ERROR the cut was to fall %0s a window", in_window != 0 ? "inside" : "outside");
+    events_errors++;
+  end
+
+  // Strobes back on the old cadence
+  wait_adc(0, cut_sample + length);
+  all_branches_mute(0);
+  back = adc_position(0);
+  dut.u_top_chk.skip_samples(back - cut_sample);
+  $display("tb: strobes back at ADC sample %0d after %0d ADC samples (%.2f symbol periods), state %0d, cycle %0d",
+           back, back - cut_sample, real'(back - cut_sample) / real'(symbol_samples()),
+           int'(dut.ctl_bus.state), cycles);
+
+  // Events of a lost lock
+  u_apb.read(REG_IRQ_RAW, raw);
+  u_apb.read(REG_CNT_LOCK_LOSSES, losses_after);
+  u_apb.read(REG_SYNC_STATUS, status);
+  $display("tb: before the commits SYNC_STATUS 0x%08h, IRQ_RAW 0x%02h, CNT_LOCK_LOSSES %0d to %0d",
+           status, raw[7:0], losses, losses_after);
+  if (!raw[IRQ_BRANCH_LOST] || !raw[IRQ_UNLOCK]) begin
+    $display("tb: ERROR IRQ_RAW 0x%02h after the loss, BRANCH_LOST and UNLOCK expected",
+             raw[7:0]);
+    events_errors++;
+  end
+  if (losses_after != losses + 1) begin
+    $display("tb: ERROR CNT_LOCK_LOSSES moved by %0d over the loss, 1 expected",
+             losses_after - losses);
+    events_errors++;
+  end
+  if (status[2:0] != 3'(ST_SEARCH) || status[8] || status[17:16] != '0) begin
+    $display("tb: ERROR SYNC_STATUS 0x%08h, SEARCH without a pair or a branch expected",
+             status);
+    events_errors++;
+  end
+
+  // Enables cleared, then set again
+  u_apb.read(REG_CFG_STATUS, generation);
+  u_apb.read(REG_CTRL, ctrl);
+  u_apb.write(REG_CTRL, ctrl & ~(32'((1 << BRANCHES) - 1) << CTRL_BRANCH));
+  commit();
+  commit_decided("the commit of branch_en 0");
+  u_apb.read(REG_CFG_STATUS, status);
+  if (status[7:0] != generation[7:0] + 8'd1) begin
+    $display("tb: ERROR generation %0d after the commit of branch_en 0, %0d expected",
+             status[7:0], generation[7:0] + 8'd1);
+    events_errors++;
+  end
+  u_apb.write(REG_CTRL, ctrl);
+  cut_enable_due = 1'b1;
+  commit();
+  commit_decided("the commit of branch_en 1");
+  u_apb.read(REG_CFG_STATUS, status);
+  if (status[7:0] != generation[7:0] + 8'd2) begin
+    $display("tb: ERROR generation %0d after the commit of branch_en 1, %0d expected",
+             status[7:0], generation[7:0] + 8'd2);
+    events_errors++;
+  end
+
+  // Reacquisition
+  wait (cut_relock_at >= 0 || g_adc[0].u_adc.done);
+  if (cut_relock_at < 0) return;
+  packets_at = u_sink.packets;
+  u_apb.read(REG_SYNC_STATUS, status);
+  $display("tb: LOCKED again at ADC sample %0d, %.2f symbol periods after the enable landed, mode %0d guard %0d, after packet %0d",
+           cut_relock_at, real'(cut_relock_at - cut_enable) / real'(symbol_samples()),
+           status[5:4], status[7:6], packets_at);
+  if (status[5:4] != 2'(mode) || status[7:6] != 2'(guard)) begin
+    $display("tb: ERROR locked again on mode %0d guard %0d", status[5:4], status[7:6]);
+    events_errors++;
+  end
+  wait (u_sink.packets >= packets_at + relock_packets || g_adc[0].u_adc.done);
+  if (!g_adc[0].u_adc.done) begin
+    $display("tb: ADC files stopped %0d packets after the new LOCKED, cycle %0d", relock_packets,
+             cycles);
+    stop_files();
+  end
+endtask
+
+task automatic cut_all_report();
+  longint search_bound;
+  real    relock_bound;
+  real    confirm_bound;
+  real    period;
+  if (!cut_on) return;
+  if (!$value$plusargs("search_within=%d", search_bound)) $fatal(1, "tb: +search_within missing");
+  if (!$value$plusargs("relock_within=%f", relock_bound)) $fatal(1, "tb: +relock_within missing");
+  if (!$value$plusargs("confirm_within=%f", confirm_bound))
+    $fatal(1, "tb: +confirm_within missing");
+  period = real'(symbol_samples());
+  $display("tb: loss of every branch: LOCKED left %0d, SEARCH %0d ADC samples after the cut, %0d acq.reacquire pulses",
+           cut_left_at < 0 ? -1 : cut_left_at - cut_sample,
+           cut_search_at < 0 ? -1 : cut_search_at - cut_sample, cut_reacquires);
+  if (cut_search_at < 0 || cut_search_at - cut_sample > search_bound) begin
+    $display("tb: ERROR no return to SEARCH within %0d ADC samples of the cut", search_bound);
+    events_errors++;
+  end
+  if (cut_reacquires == 0) begin
+    $display("tb: ERROR no acq.reacquire pulse after the cut");
+    events_errors++;
+  end
+  if (cut_enable < 0) begin
+    $display("tb: ERROR the commit of branch_en 1 never landed");
+    events_errors++;
+    return;
+  end
+  if (cut_confirm_at < 0) begin
+    $display("tb: ERROR no pair confirmed after the enable");
+    events_errors++;
+  end else begin
+    $display("tb: pair confirmed %.2f symbol periods after the enable landed, limit %.1f",
+             real'(cut_confirm_at - cut_enable) / period, confirm_bound);
+    if (real'(cut_confirm_at - cut_enable) / period > confirm_bound) begin
+      $display("tb: ERROR pair confirmed late");
+      events_errors++;
+    end
+  end
+  if (cut_relock_at < 0) begin
+    $display("tb: ERROR not LOCKED again after the enable");
+    events_errors++;
+  end else begin
+    $display("tb: LOCKED %.2f symbol periods after the enable landed, limit %.1f",
+             real'(cut_relock_at - cut_enable) / period, relock_bound);
+    if (real'(cut_relock_at - cut_enable) / period > relock_bound) begin
+      $display("tb: ERROR LOCKED again late");
+      events_errors++;
+    end
+    if (!cut_first_seen) begin
+      $display("tb: ERROR no packet after the new LOCKED");
+      events_errors++;
+    end
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Start and report
 // -----------------------------------------------------------------------------
 initial begin
@@ -343,6 +644,13 @@ initial begin
   stress_event_cycle = 0;
   stress_lock_due    = 1'b0;
   state_committed    = '0;
+  cut_on                 = 1'b0;
+  cut_enable_due         = 1'b0;
+  cut_first_seen         = 1'b0;
+  cut_reacquires         = 0;
+  last_boundary_cycle    = -DRAIN_CYCLES;
+  landing_boundary_cycle = -DRAIN_CYCLES;
+  last_land_cycle        = -REFRESH_CYCLES;
   for (int i = 0; i < IRQ_BITS; i++) begin
     irq_raised[i]  = 0;
     irq_cleared[i] = 0;
@@ -354,6 +662,7 @@ task automatic events_sequences();
     irq_handler();
     state_commit_sequence();
     flush_restart_sequence();
+    cut_all_sequence();
   join_none
   if ($test$plusargs("stress")) begin
     fork
@@ -365,6 +674,7 @@ endtask
 task automatic events_report();
   logic [PDATA_W-1:0] flushed;
   irq_report();
+  cut_all_report();
   if ($test$plusargs("state_commits"))
     $display("tb: state-keyed commits in states 0 to 3: %b", state_committed[3:0]);
   if ($test$plusargs("expect_flush_drops")) begin

@@ -162,3 +162,36 @@ run-top_cov_flush: $(TOP_SIM)
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +flush_restart=2 +irq_handler +irq_expect=29 \
 	  +check_counters +expect_flush_drops +min_packets=4 +model_margin_db=100 +verilator+seed+56 \
 	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 4
+
+# -----------------------------------------------------------------------------
+# Loss of every branch in use
+# -----------------------------------------------------------------------------
+# Mode 1, guard 1/4 (N 2048, Ng 512), clean channel, reset configuration. Once
+# LOCKED, the strobes stop 1536 Fs samples after a boundary, in the middle of
+# the next window (mid), for two symbol periods (40,960 ADC samples), or 128 Fs
+# samples after it, in the gap before the next window (gap), for 2.5 symbol
+# periods. Firmware then commits branch_en cleared and set again. SEARCH must
+# follow within the four missed slots of BRANCH_LOSS and the latencies of
+# acq.dropout, so within 5 ADC samples. The pair must be confirmed within the
+# 4.5 symbols of the acquisition budget and LOCKED within the 12 symbol periods
+# of the acquisition timeline, both counted from the landing of the second
+# commit. Every packet from the cut to the new LOCKED that falls more than the
+# model margin below the model must be flagged, and the packets before the cut
+# and after the new LOCKED are held to the model. The files stop five packets
+# after the new LOCKED, and the large end_after_lock only lets the run end as
+# soon as the pipeline has drained.
+LOSS_TESTS   := top_loss_mid top_loss_gap
+LOSS_CUT_mid := +cut_offset=1536 +cut_length=40960 +cut_in_window=1
+LOSS_CUT_gap := +cut_offset=128 +cut_length=51200 +cut_in_window=0
+LOSS_ARGS     = $(LOSS_CUT_$(1)) +search_within=5 +confirm_within=4.5 +relock_within=12 \
+                +relock_packets=5 +check_counters +min_packets=8 +model_margin_db=100 \
+                +end_after_lock=1000 +verilator+seed+58
+LOSS_CHECK   := --scale $(TOP_SCALE) --no-mer --min-symbols 8 --after-cut 5 --model-margin 1.0
+TESTS        += $(LOSS_TESTS)
+
+# Failing on this tree, each with its line in doc/known_issues.rst
+KNOWN_FAIL   += $(LOSS_TESTS)
+
+run-top_loss_mid run-top_loss_gap: run-top_loss_%: $(TOP_SIM)
+	@scripts/run_test top_loss_$* $(TOP_RUN) top_loss_$* ctl_loss_s $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)

@@ -174,3 +174,18 @@ $(addprefix run-,$(STRESS_RUNS)): run-%: $(TOP_SIM_D)
 	  +stress_cut_at=626688 +loss_noise=514 +min_packets=1 +model_margin_db=100 \
 	  +isi_exempt_from=34 +isi_exempt_count=20 +verilator+seed+57 \
 	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 1
+
+# -----------------------------------------------------------------------------
+# Loss of both branches together
+# -----------------------------------------------------------------------------
+# The variant S runs of top.mk with a dual ADC whose strobes stop and return
+# on both branches in the same slot, each branch on its own clean channel.
+LOSS_D_TESTS := top_d_loss_mid top_d_loss_gap
+TESTS        += $(LOSS_D_TESTS)
+
+# Failing on this tree, each with its line in doc/known_issues.rst
+KNOWN_FAIL   += $(LOSS_D_TESTS)
+
+run-top_d_loss_mid run-top_d_loss_gap: run-top_d_loss_%: $(TOP_SIM_D)
+	@scripts/run_test top_d_loss_$* $(TOP_RUN) top_d_loss_$* ctl_loss_d $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)

@@ -106,6 +106,18 @@ def control(branches, symbols=None):
     return sc, Settings()
 
 
+def loss_all(branches):
+    """Clean mode 1, guard 1/4 signal on every branch, all of which stop once.
+
+    The file holds a lock, the loss, a reacquisition within 16 symbols and the
+    packets after it.
+    """
+    paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
+    sc = DualScenario(mode=0, guard=0, symbols=48, ppm=4.0, cfo=1.2, branches=branches,
+                      branch_paths=paths[:branches], seed=58 + branches)
+    return sc, Settings()
+
+
 def shift_commit():
     """Window steps of a few samples, each met by a pending commit."""
     sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
@@ -168,6 +180,8 @@ NAMES = {
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
     "ctl_s_reset": lambda: control(1, 64),
+    "ctl_loss_s": lambda: loss_all(1),
+    "ctl_loss_d": lambda: loss_all(2),
     "d_hold_m3": hold_mode3,
     "uc2_cross_s_skip": lambda: cross(1, 3.3),
     "uc2_cross_s_repeat": lambda: cross(1, -3.3),
