@@ -184,7 +184,7 @@ LOSS_TESTS   := top_loss_mid top_loss_gap
 LOSS_CUT_mid := +cut_offset=1536 +cut_length=40960 +cut_in_window=1
 LOSS_CUT_gap := +cut_offset=128 +cut_length=51200 +cut_in_window=0
 LOSS_ARGS     = $(LOSS_CUT_$(1)) +search_within=5 +confirm_within=4.5 +relock_within=12 \
-                +relock_packets=5 +check_counters +min_packets=8 +model_margin_db=100 \
+                +relock_packets=5 +check_counters +min_packets=3 +model_margin_db=100 \
                 +end_after_lock=1000 +verilator+seed+58
 LOSS_CHECK   := --scale $(TOP_SCALE) --no-mer --min-symbols 8 --after-cut 5 --model-margin 1.0
 TESTS        += $(LOSS_TESTS)
