@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from jcsmodel import ddc, ofdm
+from jcsmodel import combine, ddc, ofdm, sync
 from jcsmodel.equalizer import mer_db
 from jcsmodel.signal import significant
 
@@ -402,17 +402,49 @@ def symbol_mer(got, sym):
         else float("inf")
 
 
-def cut_checks(log, out, packets, order, mapping, symbols, model_by_tx, ideal_by_tx, margin,
-               after, failures):
+def fresh_model(out, model, start):
+    """Model outputs by transmitted symbol, acquired afresh from ADC sample start.
+
+    The model takes the file from start on, because the design takes none of
+    the samples before it after the loss. start is rounded up to a multiple of
+    4 so that the decimation phase stays that of the file, and the window
+    starts are moved back onto the file, where the truth applies.
+    """
+    sc = model["scenario"]
+    start = -(-start // 4) * 4
+    adcs = []
+    for b in range(sc.branches):
+        text = (out / f"adc_b{b}.hex").read_text().split()
+        adc = np.array([int(x, 16) for x in text], dtype=np.int64)
+        adcs.append(np.where(adc >= 2048, adc - 4096, adc)[start:])
+    if isinstance(sc, combine.DualScenario):
+        receiver = combine.DualModel(adcs, sc, None, settings=model["settings"])
+    else:
+        receiver = sync.SyncModel(adcs[0], settings=model["settings"])
+    windows = receiver.run()
+    useful = np.array([r["useful_start"] for r in model["rows"]])
+    result = {}
+    for w in windows:
+        if w.output:
+            result[int(np.argmin(np.abs(useful - (w.start_adc + start))))] = w
+    print(f"model acquired afresh from ADC sample {start}: {receiver.acquired}, "
+          f"{len(result)} output symbols")
+    return result
+
+
+def cut_checks(log, out, model, packets, order, mapping, symbols, model_by_tx, ideal_by_tx,
+               margin, after, failures):
     """Packets around the loss of every branch, by position in the stream.
 
     Every packet from the cut to the new LOCKED that is more than margin below
     the model on its transmitted symbol (the perfect receiver where the model
-    has none) must carry the flag. The packets before the cut and those after
-    the new LOCKED are each held within margin of the model over their run.
+    has none) must carry the flag. The packets before the cut are held within
+    margin of the model over their run, and those after the new LOCKED within
+    margin of the model acquired afresh from the landing of the enable.
     """
     cut = re.search(r"^tb: every branch stops at ADC sample \d+.* after packet (\d+)", log, re.M)
     back = re.search(r"^tb: LOCKED again at ADC sample \d+.* after packet (\d+)", log, re.M)
+    enable = re.search(r"^tb: branches enabled again at ADC sample (\d+)", log, re.M)
     if not cut:
         failures.append("no loss of every branch in the log")
         return
@@ -450,20 +482,29 @@ def cut_checks(log, out, packets, order, mapping, symbols, model_by_tx, ideal_by
     print(f"{between} packets from the cut to the new LOCKED, {bad} more than {margin} dB "
           f"below the reference, {unflagged} of them unflagged")
 
-    for name, span, least in (("before the cut", range(0, first), 1),
-                              ("after the new LOCKED", range(last, len(order)), after)):
+    runs = [("before the cut", range(0, first), 1, model_by_tx)]
+    if back and enable:
+        runs.append(("after the new LOCKED", range(last, len(order)), after,
+                     fresh_model(out, model, int(enable.group(1)))))
+    elif back:
+        failures.append("no landing of the enable in the log")
+    for name, span, least, reference_by_tx in runs:
         sums = [0.0, 0.0, 0.0]
         count = 0
         for position in span:
             tx = mapping[position]
-            if tx >= len(symbols) or tx not in model_by_tx or \
+            if tx >= len(symbols) or tx not in reference_by_tx or \
                     packets[position].size != symbols[tx].carriers.size:
+                print(f"{name}: packet {position} (transmitted {tx}) has no model symbol")
                 continue
             data = symbols[tx].kind == 0
             sent = symbols[tx].carriers[data]
+            print(f"{name}: packet {position} symbol {order[position]} transmitted {tx} MER "
+                  f"{symbol_mer(packets[position], symbols[tx]):.2f} dB, model "
+                  f"{symbol_mer(reference_by_tx[tx].carriers, symbols[tx]):.2f} dB")
             sums[0] += np.sum(np.abs(sent) ** 2)
             sums[1] += np.sum(np.abs(packets[position][data] - sent) ** 2)
-            sums[2] += np.sum(np.abs(model_by_tx[tx].carriers[data] - sent) ** 2)
+            sums[2] += np.sum(np.abs(reference_by_tx[tx].carriers[data] - sent) ** 2)
             count += 1
         if count < least or sums[1] == 0 or sums[2] == 0:
             failures.append(f"{count} packets {name} compared with the model, {least} needed")
@@ -721,7 +762,7 @@ def main():
 
     # Loss of every branch
     if args.after_cut is not None:
-        cut_checks(log, out, packets, order, mapping, symbols, model_by_tx, ideal_by_tx,
+        cut_checks(log, out, model, packets, order, mapping, symbols, model_by_tx, ideal_by_tx,
                    args.model_margin, args.after_cut, failures)
 
     # Window movement over the locked run

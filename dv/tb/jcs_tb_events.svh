@@ -548,6 +548,7 @@ task automatic cut_all_sequence();
   cut_enable_due = 1'b1;
   commit();
   commit_decided("the commit of branch_en 1");
+  if (cut_enable >= 0) $display("tb: branches enabled again at ADC sample %0d", cut_enable);
   u_apb.read(REG_CFG_STATUS, status);
   if (status[7:0] != generation[7:0] + 8'd2) begin
     $display("tb: ERROR generation %0d after the commit of branch_en 1, %0d expected",

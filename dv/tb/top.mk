@@ -177,14 +177,15 @@ run-top_cov_flush: $(TOP_SIM)
 # of the acquisition timeline, both counted from the landing of the second
 # commit. Every packet from the cut to the new LOCKED that falls more than the
 # model margin below the model must be flagged, and the packets before the cut
-# and after the new LOCKED are held to the model. The files stop five packets
+# and after the new LOCKED are held to the model, the latter to the model
+# acquired afresh from the landing of the enable. The files stop six packets
 # after the new LOCKED, and the large end_after_lock only lets the run end as
 # soon as the pipeline has drained.
 LOSS_TESTS   := top_loss_mid top_loss_gap
 LOSS_CUT_mid := +cut_offset=1536 +cut_length=40960 +cut_in_window=1
 LOSS_CUT_gap := +cut_offset=128 +cut_length=51200 +cut_in_window=0
 LOSS_ARGS     = $(LOSS_CUT_$(1)) +search_within=5 +confirm_within=4.5 +relock_within=12 \
-                +relock_packets=5 +check_counters +min_packets=3 +model_margin_db=100 \
+                +relock_packets=6 +check_counters +min_packets=3 +model_margin_db=100 \
                 +end_after_lock=1000 +verilator+seed+58
 LOSS_CHECK   := --scale $(TOP_SCALE) --no-mer --min-symbols 8 --after-cut 5 --model-margin 1.0
 TESTS        += $(LOSS_TESTS)
