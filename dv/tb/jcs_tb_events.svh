@@ -418,7 +418,9 @@ always @(posedge clk) begin
 end
 
 // A request with no window collected is decided once the retiring bank has
-// drained and the refresh after the previous landing has ended.
+// drained, 491,520 cycles after the last boundary at or before the previous
+// landing, and the refresh after that landing has ended. The refresh takes
+// 1344 cycles plus one per pilot read, taken here as at most 1344 more.
 task automatic commit_decided(input string what);
   logic   [PDATA_W-1:0] status;
   longint               asked;
@@ -473,6 +475,8 @@ task automatic cut_all_sequence();
   logic   [PDATA_W-1:0] raw;
   logic   [PDATA_W-1:0] losses;
   logic   [PDATA_W-1:0] losses_after;
+  logic   [PDATA_W-1:0] windows;
+  logic   [PDATA_W-1:0] windows_after;
   if (!$value$plusargs("cut_offset=%d", offset)) return;
   if (!$value$plusargs("cut_length=%d", length)) $fatal(1, "tb: +cut_length missing");
   if (!$value$plusargs("cut_in_window=%d", in_window)) in_window = -1;
@@ -501,6 +505,10 @@ task automatic cut_all_sequence();
     events_errors++;
   end
 
+  // CNT_WINDOWS stops once the loss is declared
+  wait_adc(0, cut_sample + 64);
+  u_apb.read(REG_CNT_WINDOWS, windows);
+
   // Strobes back on the old cadence
   wait_adc(0, cut_sample + length);
   all_branches_mute(0);
@@ -526,9 +534,14 @@ task automatic cut_all_sequence();
              losses_after - losses);
     events_errors++;
   end
-  if (status[2:0] != 3'(ST_SEARCH) || status[8] || status[17:16] != '0) begin
-    $display("tb: ERROR SYNC_STATUS 0x%08h, SEARCH without a pair or a branch expected",
-             status);
+  if (status[17:0] != '0) begin
+    $display("tb: ERROR SYNC_STATUS 0x%08h, bits 17:0 zero expected", status);
+    events_errors++;
+  end
+  u_apb.read(REG_CNT_WINDOWS, windows_after);
+  if (windows_after != windows) begin
+    $display("tb: ERROR CNT_WINDOWS moved from %0d to %0d while every branch was lost", windows,
+             windows_after);
     events_errors++;
   end
 

@@ -190,9 +190,6 @@ LOSS_ARGS     = $(LOSS_CUT_$(1)) +search_within=5 +confirm_within=4.5 +relock_wi
 LOSS_CHECK   := --scale $(TOP_SCALE) --no-mer --min-symbols 8 --after-cut 5 --model-margin 1.0
 TESTS        += $(LOSS_TESTS)
 
-# Failing on this tree, each with its line in doc/known_issues.rst
-KNOWN_FAIL   += $(LOSS_TESTS)
-
 run-top_loss_mid run-top_loss_gap: run-top_loss_%: $(TOP_SIM)
 	@scripts/run_test top_loss_$* $(TOP_RUN) top_loss_$* ctl_loss_s $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)

@@ -183,9 +183,6 @@ $(addprefix run-,$(STRESS_RUNS)): run-%: $(TOP_SIM_D)
 LOSS_D_TESTS := top_d_loss_mid top_d_loss_gap
 TESTS        += $(LOSS_D_TESTS)
 
-# Failing on this tree, each with its line in doc/known_issues.rst
-KNOWN_FAIL   += $(LOSS_D_TESTS)
-
 run-top_d_loss_mid run-top_d_loss_gap: run-top_d_loss_%: $(TOP_SIM_D)
 	@scripts/run_test top_d_loss_$* $(TOP_RUN) top_d_loss_$* ctl_loss_d $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)
