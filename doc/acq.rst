@@ -129,8 +129,9 @@ last branch, so it ends with win.abort and has no sync.boundary. It never
 becomes a symbol, and CNT_WINDOWS does not count it. A landing comes only
 while no window is collected, so a disable ends the run between windows.
 From the cycle after acq.dropout, sync.running and sync.collecting are low
-and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop takes acq.dropout as
-a lost lock (loop.rst, section "Synchronization sequence"). In variant D the
+and the state is SEARCH, and stat.pair_valid is low one cycle later. jcs_loop
+takes acq.dropout as a lost lock (loop.rst, section "Synchronization
+sequence"). In variant D the
 run ends when both branches are lost in the same cycle, or when the survivor
 of an earlier loss is lost. The loss of one branch of two leaves the run
 going on the other branch, as described above.
@@ -140,9 +141,9 @@ a candidate, as after a reset. The timeline restarts at 0 with that strobe,
 the delay memory reads as zero until rewritten, and the pair is acquired
 afresh within the budget of section `Acquisition time in SEARCH`_, counted
 from that strobe. No sample, sum, peak or window position from before the
-loss is used. A lost branch returns after the two commits described above or after a
-soft restart. A disabled branch returns after a commit that sets its enable
-bit.
+loss is used. A lost branch returns after the two commits described above
+or after a soft restart. A disabled branch returns after a commit that sets
+its enable bit.
 
 A pulse on cfg.restart, or cfg.cfg.enable low, flushes the unit. The delay
 memory contents are kept but read as zero until rewritten, the sums, trackers
@@ -658,8 +659,11 @@ acq_dropout         mode 1 guard 1/4, the only branch lost in the middle of
                     sync.collecting low in the next cycle, no window until
                     a new confirmation, which is checked against the
                     reference of the samples from the return as after a
-                    restart (window 0 with disc.restart)
-acq_dropout_d       variant D, the same with both branches lost together
+                    restart (window 0 with disc.restart), and the same with
+                    the branch disabled by a commit Ng/4 after the boundary
+                    (acq.dropout in the cycle after cfg.land)
+acq_dropout_d       variant D, both branches lost together mid-window and
+                    between windows, as in acq_dropout
 acq_branch_quality  variant D, branch 0 noise only and marked bad, branch 1
                     noise only with no branch marked, branch 0 fading to
                     noise while running and marked bad at the fade, branch 0
