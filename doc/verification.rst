@@ -204,7 +204,33 @@ top_refuse          six refused commits requested inside a window (spacing
                     model delay of zero), each decided at the boundary, with
                     COMMIT_ERROR, CNT_REFUSED, IRQ_RAW, irq and an unchanged
                     generation, traffic against the model throughout
+top_loss_mid, _gap  the strobes of the only branch stop while locked, in the
+                    middle of a window (mid) or Ng/4 after a boundary (gap),
+                    and return on the old cadence 2 or 2.5 symbol periods
+                    later, then firmware commits branch_en cleared and set
+                    again. SEARCH within 5 ADC slots of the cut with
+                    IRQ_RAW.UNLOCK and BRANCH_LOST, one count in
+                    CNT_LOCK_LOSSES and acq.reacquire, SYNC_STATUS bits 17:0
+                    zero and CNT_WINDOWS still, each commit decided within
+                    the drain and refresh times of registers.rst, the pair
+                    confirmed within 4.5 symbols and LOCKED within 12 symbol
+                    periods of the second landing, the first packet flagged
+                    and numbered from the new confirmation, windows equal to
+                    packets and drops, every packet from the cut to the new
+                    LOCKED that is more than 1 dB below the model flagged,
+                    the five packets after it within 1 dB of the model
+                    acquired afresh
+top_d_loss_mid,     as above in variant D, both branches stopping and
+_gap                returning in the same slot
 =================== ===========================================================
+
+The loss tests are run by dv/tb/jcs_tb_events.svh and check_top.py. The
+model never loses the signal, so check_top.py runs it again on the file from
+the ADC sample at which the second commit landed, and the packets after the
+new LOCKED are compared with that run. In these four runs no packet leaves
+between the cut and the new LOCKED, because the complete window in the
+pipeline at the cut is dropped as unlocked, so the flag rule of that span
+was exercised only on designs that failed.
 
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
