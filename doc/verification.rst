@@ -227,10 +227,10 @@ _gap                returning in the same slot
 The loss tests are run by dv/tb/jcs_tb_events.svh and check_top.py. The
 model never loses the signal, so check_top.py runs it again on the file from
 the ADC sample at which the second commit landed, and the packets after the
-new LOCKED are compared with that run. In these four runs no packet leaves
-between the cut and the new LOCKED, because the complete window in the
-pipeline at the cut is dropped as unlocked, so the flag rule of that span
-was exercised only on designs that failed.
+new LOCKED are compared with that run. No packet leaves between the cut and
+the new LOCKED in these runs, because every earlier packet has ended at the
+cut and the window that the gap runs hold complete in the pipeline is dropped
+as unlocked. The flag rule of that span therefore judges no packet here.
 
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
