@@ -482,6 +482,12 @@ def cut_checks(log, out, model, packets, order, mapping, symbols, model_by_tx, i
     print(f"{between} packets from the cut to the new LOCKED, {bad} more than {margin} dB "
           f"below the reference, {unflagged} of them unflagged")
 
+    # The new LOCKED starts a run of its own, whatever its first number is
+    if last < len(order):
+        base = best_match(packets[last], symbols)
+        for position in range(last, len(order)):
+            mapping[position] = base + ((order[position] - order[last]) & 0xFFFF)
+
     runs = [("before the cut", range(0, first), 1, model_by_tx)]
     if back and enable:
         runs.append(("after the new LOCKED", range(last, len(order)), after,
