@@ -477,6 +477,9 @@ task automatic cut_all_sequence();
   logic   [PDATA_W-1:0] losses_after;
   logic   [PDATA_W-1:0] windows;
   logic   [PDATA_W-1:0] windows_after;
+  logic   [PDATA_W-1:0] windows_before;
+  logic   [PDATA_W-1:0] flushed;
+  logic   [PDATA_W-1:0] flushed_before;
   if (!$value$plusargs("cut_offset=%d", offset)) return;
   if (!$value$plusargs("cut_length=%d", length)) $fatal(1, "tb: +cut_length missing");
   if (!$value$plusargs("cut_in_window=%d", in_window)) in_window = -1;
@@ -488,6 +491,9 @@ task automatic cut_all_sequence();
   u_apb.write(REG_IRQ_RAW, 32'h0000_00FF);
   @(posedge clk iff dut.sync_bus.boundary);
   boundary_at = adc_position(0) - longint'(dut.u_top_chk.ddc_delay);
+  repeat (16) @(posedge clk);
+  u_apb.read(REG_CNT_WINDOWS, windows_before);
+  u_apb.read(REG_CNT_DROP_FLUSH, flushed_before);
   wait_adc(0, boundary_at + 8 * offset);
   all_branches_mute(-1);
   cut_sample     = adc_position(0);
@@ -505,9 +511,18 @@ task automatic cut_all_sequence();
     events_errors++;
   end
 
-  // CNT_WINDOWS stops once the loss is declared
+  // A window cut by the loss counts once as a window and once as a flushed
+  // drop, and CNT_WINDOWS then stops.
   wait_adc(0, cut_sample + 64);
   u_apb.read(REG_CNT_WINDOWS, windows);
+  u_apb.read(REG_CNT_DROP_FLUSH, flushed);
+  $display("tb: CNT_WINDOWS %0d to %0d and CNT_DROP_FLUSH %0d to %0d over the cut", windows_before,
+           windows, flushed_before, flushed);
+  if (in_window >= 0
+      && (windows != windows_before + in_window || flushed != flushed_before + in_window)) begin
+    $display("tb: ERROR %0d window cut expected in CNT_WINDOWS and CNT_DROP_FLUSH", in_window);
+    events_errors++;
+  end
 
   // Strobes back on the old cadence
   wait_adc(0, cut_sample + length);
