@@ -210,8 +210,10 @@ top_loss_mid, _gap  the strobes of the only branch stop while locked, in the
                     later, then firmware commits branch_en cleared and set
                     again. SEARCH within 5 ADC slots of the cut with
                     IRQ_RAW.UNLOCK and BRANCH_LOST, one count in
-                    CNT_LOCK_LOSSES and acq.reacquire, SYNC_STATUS bits 17:0
-                    zero and CNT_WINDOWS still, each commit decided within
+                    CNT_LOCK_LOSSES and acq.reacquire, the window cut in
+                    mid counted once in CNT_WINDOWS and CNT_DROP_FLUSH and
+                    none in gap, SYNC_STATUS bits 17:0 zero and CNT_WINDOWS
+                    still after that, each commit decided within
                     the drain and refresh times of registers.rst, the pair
                     confirmed within 4.5 symbols and LOCKED within 12 symbol
                     periods of the second landing, the first packet flagged
