@@ -575,10 +575,10 @@ Weaknesses
 - jcs_eq takes ctl.r at the first beat of a pass, while jcs_pilot rotated the
   symbol with ctl.r at its start. A change of r between the two moves the
   passband of the interpolator by that change. No test checks it.
-- jcs_top_chk numbers ADC samples by strobes, so after an outage of every
-  branch that is not a whole number of symbol periods its ISI-free check
-  compares with a truth displaced by the missing strobes (14 false errors in
-  a hand run of variant S with an outage of 2.5 periods).
+- The loss tests (top_loss_mid, top_loss_gap, top_d_loss_mid and
+  top_d_loss_gap) run one seed and one placement each, and no packet is in
+  flight at the cut in any of them, so a complete window that leaves as a
+  packet after the loss is not tested at the top level.
 - In variant D, a reacquisition between the last samples of the two branches
   reads out the finished half of the window without counting a window, and a
   window that takes the repeated samples of a pause shorter than BRANCH_LOSS
