@@ -97,6 +97,16 @@ The table lists the tests and figures that miss the requirements.
        PI from the error of record 1 agrees within 3 LSB), so the difference
        lies in the acquisition's frac_word and first window, which were not
        traced further.
+   * - top_d_reset_ports
+     - Variant D port resets and a soft restart on one file (make
+       acceptance, run-top_d_reset_ports on 4158cb4). The run leaves 5
+       packets against its minimum of 6. The ADC file ends 1.8 symbols after
+       the last LOCKED, and the block now ends its run when every branch in
+       use stops, so the symbol of the last complete window, still in jcs_fft
+       when synchronization returns to SEARCH, is dropped as unlocked and
+       counted. On cf8d1d0, before that rule, the same run put out 6 packets
+       with LOCKED at the same ADC sample. A symbol whose window was complete
+       before the loss of every branch is therefore lost, not put out.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
