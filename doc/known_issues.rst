@@ -102,11 +102,13 @@ The table lists the tests and figures that miss the requirements.
        acceptance, run-top_d_reset_ports on 4158cb4). The run leaves 5
        packets against its minimum of 6. The ADC file ends 1.8 symbols after
        the last LOCKED, and the block now ends its run when every branch in
-       use stops, so the symbol of the last complete window, still in jcs_fft
-       when synchronization returns to SEARCH, is dropped as unlocked and
-       counted. On cf8d1d0, before that rule, the same run put out 6 packets
-       with LOCKED at the same ADC sample. A symbol whose window was complete
-       before the loss of every branch is therefore lost, not put out.
+       use stops (lock lost at the last ADC sample of the file). On cf8d1d0,
+       before that rule, the same run put out 6 packets with LOCKED at the
+       same ADC sample. The probable cause, not traced, is that the symbol of
+       the last complete window is still on its way through jcs_fft and jcs_eq
+       when synchronization returns to SEARCH, and is dropped as unlocked. The
+       run stops at the scoreboard's packet check before the window counts
+       are printed, so the drop was not read from the counters.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
