@@ -206,6 +206,38 @@ top_refuse          six refused commits requested inside a window (spacing
                     generation, traffic against the model throughout
 =================== ===========================================================
 
+Multipath channels
+==================
+
+Three checks of check_top.py judge channels with two strong paths. The TRACK
+budget of loop.rst (LOCKED at the latest on the record of window 19, or 20
+through PHASE) is checked on the record numbers of the synchronization trace
+and as a time: boundary k falls at most (6 + k) T after the first sample, so
+LOCKED must come within 26 T, or 27 T through PHASE. A second reference
+receiver knows the channel. It takes the windows of the perfect receiver and
+divides each carrier by its least-squares gain over the whole run, so no pilot
+interpolation enters. The CSI of the design promises an MER of
+-10 log10(mean(1/P)) over the data carriers, with P = (CSI + 0.5) 256 /
+CSI_SCALE, and that promise must not exceed the measured MER by more than 3 dB.
+
+The table lists the tests, all variant S, mode 1, 30 dB SNR, carrier offset
+below 0.45 spacing and sampling offset within 5 ppm. Each ends 12 windows
+after LOCKED and runs with make run-<test>.
+
+=================== ===========================================================
+Test                Channel and checks
+=================== ===========================================================
+top_force_echo      guard 1/4, -6 dB echo 221 samples late, gain_force = 2
+                    committed as the ADC files start; TRACK budget, ISI-free
+                    from LOCKED, MER within 0.5 dB of the model and 1.5 dB of
+                    the perfect receiver
+top_equal_paths_13, guard 1/16, two paths of equal power 13 or 47 samples apart
+_47                 with a seeded phase; the same checks without the force
+top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
+                    one; MER within 0.5 dB of the model and 1.5 dB of the
+                    receiver that knows the channel, CSI promise within 3 dB
+=================== ===========================================================
+
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
 lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in

@@ -200,6 +200,7 @@ module jcs_top_chk
              dropped);
     end
     $display("top: %0d windows in, %0d symbols out, %0d drops", entered, delivered, dropped);
+    $display("top: %0d locked windows checked against the ISI-free region", isi_checked);
   endtask
 
   // ---------------------------------------------------------------------------

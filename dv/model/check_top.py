@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from jcsmodel import ddc, ofdm
+from jcsmodel import ddc, ofdm, perfect
 from jcsmodel.equalizer import mer_db
 from jcsmodel.signal import significant
 
@@ -34,6 +34,20 @@ def read_stream(path, scale):
         packets[len(order)] = (data[a:b, 2] + 1j * data[a:b, 3]) / scale
         order.append(number)
     return packets, order
+
+
+def read_csi(path):
+    """CSI of every packet, by position in the stream."""
+    result = {}
+    if not path.exists():
+        return result
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if data.size == 0:
+        return result
+    starts = np.flatnonzero(data[:, 1] == 0)
+    for position, (a, b) in enumerate(zip(starts, list(starts[1:]) + [len(data)])):
+        result[position] = data[a:b, 4].astype(float)
+    return result
 
 
 def read_fft(path):
@@ -394,6 +408,74 @@ def lock_windows(out, model):
         print(f"first window in LOCKED, run {k}: design {d}, model {m}")
 
 
+def known_channel(out, model):
+    """Carriers of a receiver with perfect timing, frequency and channel.
+
+    The windows are those of the perfect receiver. The channel of each carrier
+    is its least-squares gain over every symbol of the file, which holds for a
+    static channel, so no pilot interpolation enters.
+    """
+    sc = model["scenario"]
+    adc = np.array([int(x, 16) for x in (out / "adc_b0.hex").read_text().split()],
+                   dtype=np.int64)
+    adc = np.where(adc >= 2048, adc - 4096, adc)
+    truth = dict(rows=model["rows"], symbols=model["symbols"], t0=model["t0"],
+                 eps=model["eps"], scenario=sc,
+                 residual_fs=sc.cfo / ofdm.fft_size(sc.mode) - 1.5 * model["eps"])
+    windows = perfect.perfect_windows(adc, truth)
+    index = sorted(windows)
+    received = np.array([windows[i] for i in index])
+    sent = np.array([model["symbols"][i].carriers for i in index])
+    gain = np.sum(received * np.conj(sent), axis=0) / np.sum(np.abs(sent) ** 2, axis=0)
+    return {i: windows[i] / gain for i in index}
+
+
+def csi_claim(csi, scale):
+    """MER that the CSI of a set of carriers promises, and their mean CSI SNR.
+
+    A carrier of SNR P leaves with error power 1/P against a unit-power
+    constellation, so the promised MER is the inverse of the mean of 1/P.
+    CSI is floor(P * scale / 256), so the middle of its step is taken.
+    """
+    snr = (np.asarray(csi, dtype=float) + 0.5) * 256.0 / scale
+    return float(-10 * np.log10(np.mean(1.0 / snr))), float(10 * np.log10(np.mean(snr)))
+
+
+def track_budget(log, sc, failures):
+    """LOCKED within the TRACK budget of the loop specification.
+
+    The record of window 19, or 20 when PHASE was passed, brings LOCKED at the
+    latest. Boundary k falls at most (6 + k) T after the first sample and its
+    record less than one period later, so LOCKED must come within 26 T, or
+    27 T through PHASE. The record numbers come from the +sync_trace lines.
+    """
+    period = 8 * (ofdm.fft_size(sc.mode) + ofdm.guard_len(sc.mode, sc.guard))
+    lock = re.search(r"^top: LOCKED at ADC sample (\d+)", log, re.M)
+    if not lock:
+        failures.append("never locked, TRACK budget not met")
+        return
+    before = log[:lock.start()]
+    records = re.findall(r"^sync: record (\d+) state (\d)", before, re.M)
+    if not records:
+        failures.append("no record trace before LOCKED, +sync_trace missing")
+        return
+    through_phase = any(state == "2" for _, state in records)
+    last = 20 if through_phase else 19
+    bound = 7 + last
+    record = int(records[-1][0])
+    time = int(lock.group(1)) / period
+    print(f"LOCKED on the record of window {record} after {time:.2f} symbols"
+          f"{' through PHASE' if through_phase else ''}, TRACK budget window {last}, "
+          f"{bound} symbols")
+    for state, sample in re.findall(r"^top: SEARCH from state (\d) at ADC sample (\d+)",
+                                    before, re.M):
+        failures.append(f"SEARCH from state {state} at ADC sample {sample} before LOCKED")
+    if record > last:
+        failures.append(f"LOCKED on the record of window {record}, budget window {last}")
+    if time > bound:
+        failures.append(f"LOCKED after {time:.2f} symbols, budget {bound}")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -438,6 +520,14 @@ def main():
                         help="largest difference of window moves from the truth, Fs samples")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
+    parser.add_argument("--track-budget", action="store_true",
+                        help="LOCKED within the TRACK budget, needs +sync_trace")
+    parser.add_argument("--known-margin", type=float, default=None,
+                        help="largest MER shortfall against the receiver that knows the channel")
+    parser.add_argument("--csi-margin", type=float, default=None,
+                        help="largest excess of the MER that the CSI promises over the MER")
+    parser.add_argument("--csi-scale", type=float, default=256.0,
+                        help="CSI_SCALE of the run")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -468,8 +558,12 @@ def main():
         if w.output:
             model_by_tx[int(np.argmin(np.abs(useful - w.start_adc)))] = w
     ideal_by_tx = {r["index"]: r for r in model["ideal"]}
-    sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
+    sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0],
+            "known": [0.0, 0.0]}
     compared = 0
+    known = known_channel(out, model) if args.known_margin is not None else {}
+    csi = read_csi(out / "stream.txt") if args.csi_margin is not None else {}
+    csi_design, csi_perfect = [], []
     for position in measured:
         number = order[position]
         tx = mapping[position]
@@ -490,14 +584,42 @@ def main():
         if tx not in model_by_tx or tx not in ideal_by_tx:
             continue
         compared += 1
-        for key, value in (("design", got), ("model", model_by_tx[tx].carriers),
-                           ("perfect", ideal_by_tx[tx]["carriers"])):
+        pairs = [("design", got), ("model", model_by_tx[tx].carriers),
+                 ("perfect", ideal_by_tx[tx]["carriers"])]
+        if tx in known:
+            pairs.append(("known", known[tx]))
+        for key, value in pairs:
             sums[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
             sums[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+        if position in csi and csi[position].size == data.size:
+            csi_design.append(csi[position][data])
+            csi_perfect.append(ideal_by_tx[tx]["csi"][data])
     mer = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan") for k, v in sums.items()}
     print(f"{args.name}: {len(order)} output symbols, {compared} compared with the model")
     print(f"MER design {mer['design']:.2f} dB, model {mer['model']:.2f} dB, "
           f"perfect receiver {mer['perfect']:.2f} dB")
+    if args.known_margin is not None:
+        print(f"MER of the receiver that knows the channel {mer['known']:.2f} dB")
+        if compared == 0 or not sums["known"][1] > 0:
+            failures.append("no output symbol could be compared with the receiver that knows "
+                            "the channel")
+        elif not mer["design"] >= mer["known"] - args.known_margin:
+            failures.append(f"MER {mer['design']:.2f} dB more than {args.known_margin} dB "
+                            f"below the receiver that knows the channel")
+    if args.csi_margin is not None:
+        if not csi_design:
+            failures.append("no output symbol with CSI to compare")
+        else:
+            promised, mean = csi_claim(np.concatenate(csi_design), args.csi_scale)
+            ideal_snr = np.concatenate(csi_perfect)
+            ideal_promised = float(-10 * np.log10(np.mean(1.0 / ideal_snr)))
+            print(f"CSI of the design promises {promised:.2f} dB MER (mean CSI SNR "
+                  f"{mean:.2f} dB) over {len(csi_design)} symbols, against {mer['design']:.2f} "
+                  f"dB; the perfect receiver's promises {ideal_promised:.2f} dB against "
+                  f"{mer['perfect']:.2f} dB")
+            if not promised <= mer["design"] + args.csi_margin:
+                failures.append(f"CSI promises {promised:.2f} dB MER, more than "
+                                f"{args.csi_margin} dB above the {mer['design']:.2f} dB measured")
     if args.no_mer:
         pass
     elif compared == 0:
@@ -608,6 +730,10 @@ def main():
                 failures.append("error not within one sample 10 symbols after the step")
             if overshoot >= 0.25:
                 failures.append(f"overshoot {100 * overshoot:.1f}% of the step")
+
+    # Lock within the TRACK budget
+    if args.track_budget:
+        track_budget(log, sc, failures)
 
     # Lock time from the first sample
     if args.lock_within is not None:

@@ -231,7 +231,7 @@ always @(posedge clk) begin
       commits_landed++;
       first_window_due  <= 1'b1;
       landed_generation <= dut.cfg_bus.cfg.generation;
-      if (commit_kind == 0) begin
+      if (commit_kind == 0 && dut.ctl_bus.state inside {ST_TRACK, ST_LOCKED}) begin
         nco_watch  <= 1'b1;
         nco_before <= longint'(dut.ctl_bus.nco_corr);
       end
@@ -250,7 +250,8 @@ always @(posedge clk) begin
     end
 
     // A gain switch keeps the carrier integrator, so the next update is a
-    // normal loop step and not a jump (1/16 carrier spacing at most).
+    // normal loop step and not a jump (1/16 carrier spacing at most). Before
+    // TRACK the next update is an acquisition or integer offset, which may jump.
     if (nco_watch && longint'(dut.ctl_bus.nco_corr) != nco_before) begin
       longint step;
       nco_watch <= 1'b0;

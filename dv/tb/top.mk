@@ -63,6 +63,27 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 	  +verilator+seed+3 -- --scale $(TOP_SCALE) --min-symbols 2 --model-margin 1.0
 
 # -----------------------------------------------------------------------------
+# Multipath channels against the TRACK budget and the equalizer
+# -----------------------------------------------------------------------------
+# top_force_echo commits gain_force = 2 as the ADC files start, before any
+# window. top_early_echo compares its MER with a receiver that knows the
+# channel and the CSI with the MER it promises.
+ECHO_TESTS := top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
+TESTS      += $(ECHO_TESTS)
+KNOWN_FAIL += top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
+
+ECHO_CHECK_force_echo     := --track-budget --perfect-margin 1.5
+ECHO_CHECK_equal_paths_13 := --track-budget --perfect-margin 1.5
+ECHO_CHECK_equal_paths_47 := --track-budget --perfect-margin 1.5
+ECHO_CHECK_early_echo     := --known-margin 1.5 --csi-margin 3.0
+
+$(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
+	@scripts/run_test top_$* $(TOP_RUN) top_$* $* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=6 \
+	  +end_after_lock=12 +verilator+seed+401 \
+	  -- --scale $(TOP_SCALE) --min-symbols 6 --model-margin 0.5 $(ECHO_CHECK_$*)
+
+# -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, one process per trial
 # -----------------------------------------------------------------------------
 UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))
