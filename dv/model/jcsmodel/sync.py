@@ -38,6 +38,7 @@ class Settings:
     gain_trk: Gains = dataclasses.field(
         default_factory=lambda: Gains(t_kp=0.5, t_kd=0.25, c_kp=0.03125, c_ki=0.1875,
                                       r_k=0.0625))
+    gain_force: int = 0      # cfg.gain_force from reset
     hold_window: bool = False  # timing gains zero, lock thresholds open
     delay: int = 2
     slope_entries: int = 16
@@ -243,19 +244,29 @@ def pattern_energy(carriers, cfg, mode, symbol):
     return energy
 
 
+def round_away(value):
+    """Nearest integer, halves away from zero."""
+    return int(np.sign(value) * np.floor(abs(value) + 0.5))
+
+
 def delay_profile(store, cfg, mode, threshold, period=2048):
-    """Significant paths in samples from the strongest, folded into one period.
+    """Significant paths in samples from the reference, folded into one period.
 
     The profile of one symbol's pilots repeats every 2048 / P points, so its
-    sweep covers that period around the strongest path.
+    sweep covers that period around the strongest point. The reference is the
+    centroid of the sweep weighted by max(0, 2 p - p_max), so only points within
+    3 dB of the strongest one pull it, and equal paths give their midpoint.
     """
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
-    offsets = (np.flatnonzero(power >= threshold * power[strongest]) - strongest
-               + period // 2) % period - period // 2
+    peak = power[strongest]
+    offsets = np.arange(-(period // 2), period - period // 2)
+    sweep = power[(strongest + offsets) % size]
+    weight = np.maximum(0.0, 2 * sweep - peak)
+    centre = round_away(np.sum(weight * offsets) / np.sum(weight)) if peak > 0 else 0
     scale = (1 << mode) / cfg.shift
-    return [round(o * scale) for o in offsets]
+    return [round_away((o - centre) * scale) for o in offsets[sweep >= threshold * peak]]
 
 
 def guard_coherence(samples, lo, hi, n):
@@ -274,8 +285,8 @@ def resolve_sides(offsets, samples, guard_start, n, ng, span):
 
     The profile repeats every span samples. A path at o can also be at o - span
     or o + span when that lies within the guard. The guard correlation tells the
-    two apart: only a path after the strongest one correlates just after the
-    strongest path's guard, and only one before it just before that guard.
+    two apart: only a path after the reference correlates just after the
+    reference's guard, and only one before it just before that guard.
     """
     placed = []
     for o in offsets:
@@ -373,6 +384,7 @@ class SyncModel:
         self.windows = []
         self.keep_raw = False
         self.trace = []
+        self.gain_force = self.s.gain_force
 
     # Timeline --------------------------------------------------------------
     def rotation(self, index):
@@ -396,7 +408,7 @@ class SyncModel:
             return count >= 0
         inc = 2.0 * (1 + self.rate * 2.0 ** -32)
         position = self.position + inc * np.arange(count)
-        if position[-1] + 3 >= self.z2.size:
+        if position[-1] + 3 >= self.z2.size or end > self.out.size:
             return False
         lo = int(np.floor(position[0])) - 1
         hi = int(np.floor(position[-1])) + 3
@@ -416,7 +428,19 @@ class SyncModel:
         return nco
 
     def loop_gains(self, state):
-        return self.s.gain_trk if state == LOCKED else self.s.gain_acq
+        """Gain set of cfg.gain_force, with the acquisition r_k in TRACK."""
+        if self.gain_force == 1:
+            gains = self.s.gain_acq
+        elif self.gain_force == 2:
+            gains = self.s.gain_trk
+        else:
+            gains = self.s.gain_trk if state == LOCKED else self.s.gain_acq
+
+        # The TRACK time-out assumes the acquisition walk of guard centering,
+        # so TRACK keeps that r_k under every force.
+        if state == TRACK:
+            gains = dataclasses.replace(gains, r_k=self.s.gain_acq.r_k)
+        return gains
 
     # Main loop ---------------------------------------------------------------
     def run(self, max_windows=None, max_runs=4):
@@ -440,7 +464,7 @@ class SyncModel:
         """First and last path for guard centering, and whether a path was ambiguous.
 
         One symbol's profile repeats every N/12 samples. At guards 1/8 and 1/4
-        any path off the lobe of the strongest one makes it unusable (first and
+        any path off the lobe of the reference makes it unusable (first and
         last None), at guard 1/16 a path beyond N/48 is placed by the guard
         correlation. The whole store repeats every N/3 samples, which only
         guard 1/4 has to resolve.
@@ -763,7 +787,7 @@ class SyncModel:
 
                 # Equalizer output
                 if record.state == LOCKED and state == LOCKED and eq.ready:
-                    record.carriers, record.csi = eq.equalize(rotated)
+                    record.carriers, record.csi = eq.equalize(rotated, r)
                     record.output = True
             carrier_prev = rotated
             if state == TRACK:
