@@ -70,7 +70,7 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 # channel and the CSI with the MER it promises.
 ECHO_TESTS := top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
 TESTS      += $(ECHO_TESTS)
-KNOWN_FAIL += top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
+KNOWN_FAIL += top_early_echo
 
 ECHO_CHECK_force_echo     := --track-budget --perfect-margin 1.5
 ECHO_CHECK_equal_paths_13 := --track-budget --perfect-margin 1.5
