@@ -229,7 +229,9 @@ CSI_SCALE, and that promise must not exceed the measured MER by more than 3 dB.
 
 The table lists the tests, all variant S, mode 1, 30 dB SNR, carrier offset
 below 0.45 spacing and sampling offset within 5 ppm. Each ends 12 windows
-after LOCKED and runs with make run-<test>.
+after LOCKED and runs with make run-<test>. The model margin is judged by
+check_top.py alone (+model_margin_db=100 for the scoreboard), so a failing run
+still prints every figure.
 
 =================== ===========================================================
 Test                Channel and checks
@@ -242,7 +244,8 @@ top_equal_paths_13, guard 1/16, two paths of equal power 13 or 47 samples apart
 _47                 with a seeded phase; the same checks without the force
 top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
                     one; MER within 0.5 dB of the model and 1.5 dB of the
-                    receiver that knows the channel, CSI promise within 3 dB
+                    perfect receiver and of the receiver that knows the
+                    channel, CSI promise within 3 dB
 =================== ===========================================================
 
 TREADY held low for more than a symbol is covered by top_stream

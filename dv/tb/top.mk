@@ -67,7 +67,8 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 # -----------------------------------------------------------------------------
 # top_force_echo commits gain_force = 2 as the ADC files start, before any
 # window. top_early_echo compares its MER with a receiver that knows the
-# channel and the CSI with the MER it promises.
+# channel and the CSI with the MER it promises. The model margin is judged by
+# check_top.py alone, so a run below the model still prints every figure.
 ECHO_TESTS := top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
 TESTS      += $(ECHO_TESTS)
 KNOWN_FAIL += top_early_echo
@@ -75,12 +76,12 @@ KNOWN_FAIL += top_early_echo
 ECHO_CHECK_force_echo     := --track-budget --perfect-margin 1.5
 ECHO_CHECK_equal_paths_13 := --track-budget --perfect-margin 1.5
 ECHO_CHECK_equal_paths_47 := --track-budget --perfect-margin 1.5
-ECHO_CHECK_early_echo     := --known-margin 1.5 --csi-margin 3.0
+ECHO_CHECK_early_echo     := --perfect-margin 1.5 --known-margin 1.5 --csi-margin 3.0
 
 $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 	@scripts/run_test top_$* $(TOP_RUN) top_$* $* $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=6 \
-	  +end_after_lock=12 +verilator+seed+401 \
+	  +end_after_lock=12 +model_margin_db=100 +verilator+seed+401 \
 	  -- --scale $(TOP_SCALE) --min-symbols 6 --model-margin 0.5 $(ECHO_CHECK_$*)
 
 # -----------------------------------------------------------------------------
