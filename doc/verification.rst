@@ -241,7 +241,10 @@ top_force_echo      guard 1/4, -6 dB echo 221 samples late, gain_force = 2
                     from LOCKED, MER within 0.5 dB of the model and 1.5 dB of
                     the perfect receiver
 top_equal_paths_13, guard 1/16, two paths of equal power 13 or 47 samples apart
-_47                 with a seeded phase; the same checks without the force
+_47                 with a seeded phase; the same checks without the force, the
+                    MER also without the data carriers whose channel power is
+                    more than 10 dB below its mean (the nulls, where the float
+                    receivers divide by almost zero and the design saturates)
 top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
                     one; MER within 0.5 dB of the model and 1.5 dB of the
                     perfect receiver and of the receiver that knows the

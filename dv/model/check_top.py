@@ -427,7 +427,7 @@ def known_channel(out, model):
     received = np.array([windows[i] for i in index])
     sent = np.array([model["symbols"][i].carriers for i in index])
     gain = np.sum(received * np.conj(sent), axis=0) / np.sum(np.abs(sent) ** 2, axis=0)
-    return {i: windows[i] / gain for i in index}
+    return {i: windows[i] / gain for i in index}, gain
 
 
 def csi_claim(csi, scale):
@@ -528,6 +528,9 @@ def main():
                         help="largest excess of the MER that the CSI promises over the MER")
     parser.add_argument("--csi-scale", type=float, default=256.0,
                         help="CSI_SCALE of the run")
+    parser.add_argument("--fade-floor", type=float, default=None,
+                        help="also judge the MER without the data carriers whose channel "
+                        "power lies more than this many dB below its mean")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -561,7 +564,14 @@ def main():
     sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0],
             "known": [0.0, 0.0]}
     compared = 0
-    known = known_channel(out, model) if args.known_margin is not None else {}
+    known, gain = {}, None
+    if args.known_margin is not None or args.fade_floor is not None:
+        known, gain = known_channel(out, model)
+    faded = None
+    if args.fade_floor is not None:
+        power = np.abs(gain) ** 2
+        faded = power < np.mean(power) * 10 ** (-args.fade_floor / 10)
+    away = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
     csi = read_csi(out / "stream.txt") if args.csi_margin is not None else {}
     csi_design, csi_perfect = [], []
     for position in measured:
@@ -591,6 +601,10 @@ def main():
         for key, value in pairs:
             sums[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
             sums[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+            if faded is not None and key in away:
+                kept = data & ~faded
+                away[key][0] += np.sum(np.abs(sym.carriers[kept]) ** 2)
+                away[key][1] += np.sum(np.abs(value[kept] - sym.carriers[kept]) ** 2)
         if position in csi and csi[position].size == data.size:
             csi_design.append(csi[position][data])
             csi_perfect.append(ideal_by_tx[tx]["csi"][data])
@@ -598,6 +612,20 @@ def main():
     print(f"{args.name}: {len(order)} output symbols, {compared} compared with the model")
     print(f"MER design {mer['design']:.2f} dB, model {mer['model']:.2f} dB, "
           f"perfect receiver {mer['perfect']:.2f} dB")
+    if faded is not None:
+        level = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan")
+                 for k, v in away.items()}
+        count = int(np.sum(faded & (symbols[0].kind == 0)))
+        print(f"without the {count} data carriers more than {args.fade_floor} dB below the "
+              f"mean channel power: MER design {level['design']:.2f} dB, model "
+              f"{level['model']:.2f} dB, perfect receiver {level['perfect']:.2f} dB")
+        if compared > 0 and not level["design"] >= level["model"] - args.model_margin:
+            failures.append(f"MER {level['design']:.2f} dB away from the nulls, more than "
+                            f"{args.model_margin} dB below the model")
+        if compared > 0 and args.perfect_margin is not None and \
+                not level["design"] >= level["perfect"] - args.perfect_margin:
+            failures.append(f"MER {level['design']:.2f} dB away from the nulls, more than "
+                            f"{args.perfect_margin} dB below the perfect receiver")
     if args.known_margin is not None:
         print(f"MER of the receiver that knows the channel {mer['known']:.2f} dB")
         if compared == 0 or not sums["known"][1] > 0:
