@@ -5,6 +5,7 @@ EQ_RTL := rtl/common/jcs_ram_rf.sv rtl/eq/jcs_eq_recip_rom.sv rtl/eq/jcs_eq_rota
           rtl/eq/jcs_eq_wait.sv rtl/eq/jcs_eq_interp_rom.sv rtl/eq/jcs_eq_interp.sv rtl/eq/jcs_eq_est.sv rtl/eq/jcs_eq_comb.sv rtl/eq/jcs_eq_out.sv rtl/eq/jcs_eq_grid.sv \
           rtl/eq/jcs_eq.sv
 EQ_CHK := dv/checkers/jcs_fifo_chk.sv dv/checkers/jcs_eq_chk.sv dv/checkers/jcs_eq_noise_chk.sv \
+          dv/checkers/jcs_eq_est_chk.sv \
           dv/checkers/jcs_eq_wait_chk.sv
 EQ_SRC := $(RTL_BASE) $(EQ_CHK) $(EQ_RTL) dv/unit/eq/tb_eq.sv
 EQ_RUN := $(PYTHON) dv/unit/eq/eq_test.py --build $(BUILD)/eq
@@ -18,7 +19,7 @@ $(BUILD)/eq/d/Vtb_eq: $(EQ_SRC)
 EQ_TESTS_S := eq_static eq_busy eq_unlocked eq_restart eq_mode3 eq_rotate eq_drift eq_csi \
               eq_grid_skip eq_turn_peak eq_verdict eq_exponent_rise eq_delay_spread
 EQ_TESTS_D := eq_mrc eq_mode2 eq_pitch15 eq_loss eq_incoherent eq_rejoin_step eq_noise_weight \
-              eq_channel_step
+              eq_channel_step eq_delay_spread_d
 TESTS      += $(EQ_TESTS_S) $(EQ_TESTS_D)
 
 $(addprefix run-,$(EQ_TESTS_S)): run-%: $(BUILD)/eq/s/Vtb_eq
