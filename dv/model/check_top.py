@@ -573,7 +573,7 @@ def main():
         faded = power < np.mean(power) * 10 ** (-args.fade_floor / 10)
     away = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
     csi = read_csi(out / "stream.txt") if args.csi_margin is not None else {}
-    csi_design, csi_perfect = [], []
+    csi_design, csi_model, csi_perfect = [], [], []
     for position in measured:
         number = order[position]
         tx = mapping[position]
@@ -607,6 +607,7 @@ def main():
                 away[key][1] += np.sum(np.abs(value[kept] - sym.carriers[kept]) ** 2)
         if position in csi and csi[position].size == data.size:
             csi_design.append(csi[position][data])
+            csi_model.append(np.asarray(model_by_tx[tx].csi)[data])
             csi_perfect.append(ideal_by_tx[tx]["csi"][data])
     mer = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan") for k, v in sums.items()}
     print(f"{args.name}: {len(order)} output symbols, {compared} compared with the model")
@@ -639,11 +640,13 @@ def main():
             failures.append("no output symbol with CSI to compare")
         else:
             promised, mean = csi_claim(np.concatenate(csi_design), args.csi_scale)
+            model_snr = np.concatenate(csi_model) * 256.0 / args.csi_scale
             ideal_snr = np.concatenate(csi_perfect)
-            ideal_promised = float(-10 * np.log10(np.mean(1.0 / ideal_snr)))
             print(f"CSI of the design promises {promised:.2f} dB MER (mean CSI SNR "
                   f"{mean:.2f} dB) over {len(csi_design)} symbols, against {mer['design']:.2f} "
-                  f"dB; the perfect receiver's promises {ideal_promised:.2f} dB against "
+                  f"dB; the model's promises {-10 * np.log10(np.mean(1.0 / model_snr)):.2f} dB "
+                  f"against {mer['model']:.2f} dB, the perfect receiver's "
+                  f"{-10 * np.log10(np.mean(1.0 / ideal_snr)):.2f} dB against "
                   f"{mer['perfect']:.2f} dB")
             if not promised <= mer["design"] + args.csi_margin:
                 failures.append(f"CSI promises {promised:.2f} dB MER, more than "
