@@ -159,11 +159,10 @@ top-d:
 # random kind two to six symbols apart, a soft restart at transmitted symbol
 # 16 and a signal cut of one to six symbols from symbol 34, in variant D.
 # Every commit must land and the windows must add up to symbols and drops.
-# top_stress_auto forces at most the acquisition gain set, because a forced
-# tracking set can keep guard centering from settling within TRACK.
+# top_stress_auto forces at most the acquisition gain set, so the tracking
+# set is never forced before LOCKED.
 STRESS_RUNS := top_stress top_stress_auto
 ACCEPTANCE  += $(STRESS_RUNS)
-KNOWN_FAIL  += top_stress
 STRESS_FORCE_top_stress      := 3
 STRESS_FORCE_top_stress_auto := 1
 
