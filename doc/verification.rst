@@ -554,9 +554,7 @@ top_stress      make acceptance, variant D: TREADY high 60 % of the cycles and
                 apart, each landing within four symbol periods, a soft restart
                 at transmitted symbol 16 and a signal cut of one to six symbols
                 from symbol 34. The events sit on the ADC timeline rather than
-                on LOCKED, because a forced gain set can hold LOCKED off
-                (known_issues.rst), and the time from each to LOCKED is
-                printed
+                on LOCKED, and the time from each to LOCKED is printed
 top_stress_auto as top_stress, with the gain-set force at most the
                 acquisition set
 =============== ================================================================
@@ -565,7 +563,9 @@ top_stress_auto on 3518d7b (make run-top_stress_auto) counted 54 windows,
 28 symbols out, 24 drops while unlocked and 2 while busy, with 14 commits
 landed and 38 TREADY spells. The block locked again 15.2 symbol periods after
 the soft restart and stayed LOCKED through a signal cut of 3.1 symbols.
-top_stress fails (known_issues.rst).
+top_stress on 30db266 (make run-top_stress) gave the same counts. Its
+commits forced the tracking set in TRACK at cycle 838,736, and LOCKED came at
+ADC sample 280,875.
 
 Results
 -------
