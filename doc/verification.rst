@@ -251,6 +251,23 @@ top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
                     channel, CSI promise within 3 dB
 =================== ===========================================================
 
+The table gives the figures of the runs on 7c9f4b4 (make run-<test>). MER
+away from the nulls leaves out the data carriers 10 dB below the mean channel
+power.
+
+=================== ========= ===================================== ========
+Test                LOCKED    MER design / model / perfect / known  Result
+                    (record)  (dB)
+=================== ========= ===================================== ========
+top_force_echo      17        25.36 / 25.39 / 25.42 / -             pass
+top_equal_paths_13  4         24.56 / -3.50 / 25.60 / -, away from  pass
+                              the nulls
+top_equal_paths_47  4         21.32 / -4.01 / 25.66 / -, away from  fail
+                              the nulls
+top_early_echo      17        25.50 / 25.50 / 25.54 / 27.47, CSI    fail
+                              promises 30.24
+=================== ========= ===================================== ========
+
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
 lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in
