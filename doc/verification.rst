@@ -222,8 +222,9 @@ through PHASE) is checked on the record numbers of the synchronization trace
 and as a time: boundary k falls at most (6 + k) T after the first sample, so
 LOCKED must come within 26 T, or 27 T through PHASE. A second reference
 receiver knows the channel. It takes the windows of the perfect receiver and
-divides each carrier by its least-squares gain over the whole run, so no pilot
-interpolation enters. The CSI of the design promises an MER of
+divides each carrier by the sum of the scenario's paths at that carrier, with
+the reference delay (1/16 sample grid) and one complex gain for the signal
+chain fitted over the whole run, so no pilot enters. The CSI of the design promises an MER of
 -10 log10(mean(1/P)) over the data carriers, with P = (CSI + 0.5) 256 /
 CSI_SCALE, and that promise must not exceed the measured MER by more than 3 dB.
 
@@ -251,7 +252,8 @@ top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
                     channel, CSI promise within 3 dB
 =================== ===========================================================
 
-The table gives the figures of the runs on 7c9f4b4 (make run-<test>). MER
+The table gives the figures of the runs on 7c9f4b4 (make run-<test>), the
+equal-path runs and top_early_echo with the checker of this tree. MER
 away from the nulls leaves out the data carriers 10 dB below the mean channel
 power.
 
@@ -260,11 +262,11 @@ Test                LOCKED    MER design / model / perfect / known  Result
                     (record)  (dB)
 =================== ========= ===================================== ========
 top_force_echo      17        25.36 / 25.39 / 25.42 / -             pass
-top_equal_paths_13  4         24.56 / -3.50 / 25.60 / -, away from  pass
+top_equal_paths_13  4         24.55 / -3.50 / 25.59 / -, away from  pass
                               the nulls
 top_equal_paths_47  4         21.32 / -4.01 / 25.66 / -, away from  fail
                               the nulls
-top_early_echo      17        25.50 / 25.50 / 25.54 / 27.47, CSI    fail
+top_early_echo      17        25.50 / 25.50 / 25.54 / 27.36, CSI    fail
                               promises 30.24
 =================== ========= ===================================== ========
 

@@ -411,9 +411,10 @@ def lock_windows(out, model):
 def known_channel(out, model):
     """Carriers of a receiver with perfect timing, frequency and channel.
 
-    The windows are those of the perfect receiver. The channel of each carrier
-    is its least-squares gain over every symbol of the file, which holds for a
-    static channel, so no pilot interpolation enters.
+    The windows are those of the perfect receiver. The channel is the sum of
+    the scenario's paths at each carrier, so no pilot enters. Its reference
+    delay, on a grid of 1/16 sample, and one complex gain for the scaling of
+    the signal chain are fitted to the received carriers of the whole run.
     """
     sc = model["scenario"]
     adc = np.array([int(x, 16) for x in (out / "adc_b0.hex").read_text().split()],
@@ -423,10 +424,24 @@ def known_channel(out, model):
                  eps=model["eps"], scenario=sc,
                  residual_fs=sc.cfo / ofdm.fft_size(sc.mode) - 1.5 * model["eps"])
     windows = perfect.perfect_windows(adc, truth)
+    n = ofdm.fft_size(sc.mode)
+    f = ofdm.carrier_offsets(sc.mode)
+    shape = sum(10 ** (p.gain_db / 20) * np.exp(1j * p.phase)
+                * np.exp(-2j * np.pi * f * p.delay / n) for p in sc.paths)
     index = sorted(windows)
     received = np.array([windows[i] for i in index])
     sent = np.array([model["symbols"][i].carriers for i in index])
-    gain = np.sum(received * np.conj(sent), axis=0) / np.sum(np.abs(sent) ** 2, axis=0)
+    fit = np.sum(received * np.conj(sent), axis=0) * np.conj(shape)
+
+    # Reference delay
+    delays = [p.delay for p in sc.paths]
+    ng = ofdm.guard_len(sc.mode, sc.guard)
+    trials = np.arange(min(delays) - ng, max(delays) + ng, 1.0 / 16)
+    scores = [abs(np.sum(fit * np.exp(-2j * np.pi * f * d / n))) for d in trials]
+    shape = shape * np.exp(2j * np.pi * f * trials[int(np.argmax(scores))] / n)
+
+    model_sent = sent * shape
+    gain = shape * np.sum(received * np.conj(model_sent)) / np.sum(np.abs(model_sent) ** 2)
     return {i: windows[i] / gain for i in index}, gain
 
 
