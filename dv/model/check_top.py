@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from jcsmodel import combine, ddc, ofdm, sync
+from jcsmodel import combine, ddc, ofdm, perfect, sync
 from jcsmodel.equalizer import mer_db
 from jcsmodel.signal import significant
 
@@ -34,6 +34,20 @@ def read_stream(path, scale):
         packets[len(order)] = (data[a:b, 2] + 1j * data[a:b, 3]) / scale
         order.append(number)
     return packets, order
+
+
+def read_csi(path):
+    """CSI of every packet, by position in the stream."""
+    result = {}
+    if not path.exists():
+        return result
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if data.size == 0:
+        return result
+    starts = np.flatnonzero(data[:, 1] == 0)
+    for position, (a, b) in enumerate(zip(starts, list(starts[1:]) + [len(data)])):
+        result[position] = data[a:b, 4].astype(float)
+    return result
 
 
 def read_fft(path):
@@ -521,6 +535,88 @@ def cut_checks(log, out, model, packets, order, mapping, symbols, model_by_tx, i
             failures.append(f"MER {design:.2f} dB {name}, more than {margin} dB below the "
                             f"model")
 
+def known_channel(out, model):
+    """Carriers of a receiver with perfect timing, frequency and channel.
+
+    The windows are those of the perfect receiver. The channel is the sum of
+    the scenario's paths at each carrier, so no pilot enters. Its reference
+    delay, on a grid of 1/16 sample, and one complex gain for the scaling of
+    the signal chain are fitted to the received carriers of the whole run.
+    """
+    sc = model["scenario"]
+    adc = np.array([int(x, 16) for x in (out / "adc_b0.hex").read_text().split()],
+                   dtype=np.int64)
+    adc = np.where(adc >= 2048, adc - 4096, adc)
+    truth = dict(rows=model["rows"], symbols=model["symbols"], t0=model["t0"],
+                 eps=model["eps"], scenario=sc,
+                 residual_fs=sc.cfo / ofdm.fft_size(sc.mode) - 1.5 * model["eps"])
+    windows = perfect.perfect_windows(adc, truth)
+    n = ofdm.fft_size(sc.mode)
+    f = ofdm.carrier_offsets(sc.mode)
+    shape = sum(10 ** (p.gain_db / 20) * np.exp(1j * p.phase)
+                * np.exp(-2j * np.pi * f * p.delay / n) for p in sc.paths)
+    index = sorted(windows)
+    received = np.array([windows[i] for i in index])
+    sent = np.array([model["symbols"][i].carriers for i in index])
+    fit = np.sum(received * np.conj(sent), axis=0) * np.conj(shape)
+
+    # Reference delay
+    delays = [p.delay for p in sc.paths]
+    ng = ofdm.guard_len(sc.mode, sc.guard)
+    trials = np.arange(min(delays) - ng, max(delays) + ng, 1.0 / 16)
+    scores = [abs(np.sum(fit * np.exp(-2j * np.pi * f * d / n))) for d in trials]
+    shape = shape * np.exp(2j * np.pi * f * trials[int(np.argmax(scores))] / n)
+
+    model_sent = sent * shape
+    gain = shape * np.sum(received * np.conj(model_sent)) / np.sum(np.abs(model_sent) ** 2)
+    return {i: windows[i] / gain for i in index}, gain
+
+
+def csi_claim(csi, scale):
+    """MER that the CSI of a set of carriers promises, and their mean CSI SNR.
+
+    A carrier of SNR P leaves with error power 1/P against a unit-power
+    constellation, so the promised MER is the inverse of the mean of 1/P.
+    CSI is floor(P * scale / 256), so the middle of its step is taken.
+    """
+    snr = (np.asarray(csi, dtype=float) + 0.5) * 256.0 / scale
+    return float(-10 * np.log10(np.mean(1.0 / snr))), float(10 * np.log10(np.mean(snr)))
+
+
+def track_budget(log, sc, failures):
+    """LOCKED within the TRACK budget of the loop specification.
+
+    The record of window 19, or 20 when PHASE was passed, brings LOCKED at the
+    latest. Boundary k falls at most (6 + k) T after the first sample and its
+    record less than one period later, so LOCKED must come within 26 T, or
+    27 T through PHASE. The record numbers come from the +sync_trace lines.
+    """
+    period = 8 * (ofdm.fft_size(sc.mode) + ofdm.guard_len(sc.mode, sc.guard))
+    lock = re.search(r"^top: LOCKED at ADC sample (\d+)", log, re.M)
+    if not lock:
+        failures.append("never locked, TRACK budget not met")
+        return
+    before = log[:lock.start()]
+    records = re.findall(r"^sync: record (\d+) state (\d)", before, re.M)
+    if not records:
+        failures.append("no record trace before LOCKED, +sync_trace missing")
+        return
+    through_phase = any(state == "2" for _, state in records)
+    last = 20 if through_phase else 19
+    bound = 7 + last
+    record = int(records[-1][0])
+    time = int(lock.group(1)) / period
+    print(f"LOCKED on the record of window {record} after {time:.2f} symbols"
+          f"{' through PHASE' if through_phase else ''}, TRACK budget window {last}, "
+          f"{bound} symbols")
+    for state, sample in re.findall(r"^top: SEARCH from state (\d) at ADC sample (\d+)",
+                                    before, re.M):
+        failures.append(f"SEARCH from state {state} at ADC sample {sample} before LOCKED")
+    if record > last:
+        failures.append(f"LOCKED on the record of window {record}, budget window {last}")
+    if time > bound:
+        failures.append(f"LOCKED after {time:.2f} symbols, budget {bound}")
+
 
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
@@ -569,6 +665,17 @@ def main():
                         "every branch, with the flag rule from the cut to that LOCKED")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
+    parser.add_argument("--track-budget", action="store_true",
+                        help="LOCKED within the TRACK budget, needs +sync_trace")
+    parser.add_argument("--known-margin", type=float, default=None,
+                        help="largest MER shortfall against the receiver that knows the channel")
+    parser.add_argument("--csi-margin", type=float, default=None,
+                        help="largest excess of the MER that the CSI promises over the MER")
+    parser.add_argument("--csi-scale", type=float, default=256.0,
+                        help="CSI_SCALE of the run")
+    parser.add_argument("--fade-floor", type=float, default=None,
+                        help="also judge the MER without the data carriers whose channel "
+                        "power lies more than this many dB below its mean")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -599,8 +706,19 @@ def main():
         if w.output:
             model_by_tx[int(np.argmin(np.abs(useful - w.start_adc)))] = w
     ideal_by_tx = {r["index"]: r for r in model["ideal"]}
-    sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
+    sums = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0],
+            "known": [0.0, 0.0]}
     compared = 0
+    known, gain = {}, None
+    if args.known_margin is not None or args.fade_floor is not None:
+        known, gain = known_channel(out, model)
+    faded = None
+    if args.fade_floor is not None:
+        power = np.abs(gain) ** 2
+        faded = power < np.mean(power) * 10 ** (-args.fade_floor / 10)
+    away = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
+    csi = read_csi(out / "stream.txt") if args.csi_margin is not None else {}
+    csi_design, csi_model, csi_perfect = [], [], []
     for position in measured:
         number = order[position]
         tx = mapping[position]
@@ -621,14 +739,63 @@ def main():
         if tx not in model_by_tx or tx not in ideal_by_tx:
             continue
         compared += 1
-        for key, value in (("design", got), ("model", model_by_tx[tx].carriers),
-                           ("perfect", ideal_by_tx[tx]["carriers"])):
+        pairs = [("design", got), ("model", model_by_tx[tx].carriers),
+                 ("perfect", ideal_by_tx[tx]["carriers"])]
+        if tx in known:
+            pairs.append(("known", known[tx]))
+        for key, value in pairs:
             sums[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
             sums[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+            if faded is not None and key in away:
+                kept = data & ~faded
+                away[key][0] += np.sum(np.abs(sym.carriers[kept]) ** 2)
+                away[key][1] += np.sum(np.abs(value[kept] - sym.carriers[kept]) ** 2)
+        if position in csi and csi[position].size == data.size:
+            csi_design.append(csi[position][data])
+            csi_model.append(np.asarray(model_by_tx[tx].csi)[data])
+            csi_perfect.append(ideal_by_tx[tx]["csi"][data])
     mer = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan") for k, v in sums.items()}
     print(f"{args.name}: {len(order)} output symbols, {compared} compared with the model")
     print(f"MER design {mer['design']:.2f} dB, model {mer['model']:.2f} dB, "
           f"perfect receiver {mer['perfect']:.2f} dB")
+    if faded is not None:
+        level = {k: 10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("nan")
+                 for k, v in away.items()}
+        count = int(np.sum(faded & (symbols[0].kind == 0)))
+        print(f"without the {count} data carriers more than {args.fade_floor} dB below the "
+              f"mean channel power: MER design {level['design']:.2f} dB, model "
+              f"{level['model']:.2f} dB, perfect receiver {level['perfect']:.2f} dB")
+        if compared > 0 and not level["design"] >= level["model"] - args.model_margin:
+            failures.append(f"MER {level['design']:.2f} dB away from the nulls, more than "
+                            f"{args.model_margin} dB below the model")
+        if compared > 0 and args.perfect_margin is not None and \
+                not level["design"] >= level["perfect"] - args.perfect_margin:
+            failures.append(f"MER {level['design']:.2f} dB away from the nulls, more than "
+                            f"{args.perfect_margin} dB below the perfect receiver")
+    if args.known_margin is not None:
+        print(f"MER of the receiver that knows the channel {mer['known']:.2f} dB")
+        if compared == 0 or not sums["known"][1] > 0:
+            failures.append("no output symbol could be compared with the receiver that knows "
+                            "the channel")
+        elif not mer["design"] >= mer["known"] - args.known_margin:
+            failures.append(f"MER {mer['design']:.2f} dB more than {args.known_margin} dB "
+                            f"below the receiver that knows the channel")
+    if args.csi_margin is not None:
+        if not csi_design:
+            failures.append("no output symbol with CSI to compare")
+        else:
+            promised, mean = csi_claim(np.concatenate(csi_design), args.csi_scale)
+            model_snr = np.concatenate(csi_model) * 256.0 / args.csi_scale
+            ideal_snr = np.concatenate(csi_perfect)
+            print(f"CSI of the design promises {promised:.2f} dB MER (mean CSI SNR "
+                  f"{mean:.2f} dB) over {len(csi_design)} symbols, against {mer['design']:.2f} "
+                  f"dB; the model's promises {-10 * np.log10(np.mean(1.0 / model_snr)):.2f} dB "
+                  f"against {mer['model']:.2f} dB, the perfect receiver's "
+                  f"{-10 * np.log10(np.mean(1.0 / ideal_snr)):.2f} dB against "
+                  f"{mer['perfect']:.2f} dB")
+            if not promised <= mer["design"] + args.csi_margin:
+                failures.append(f"CSI promises {promised:.2f} dB MER, more than "
+                                f"{args.csi_margin} dB above the {mer['design']:.2f} dB measured")
     if args.no_mer:
         pass
     elif compared == 0:
@@ -739,6 +906,10 @@ def main():
                 failures.append("error not within one sample 10 symbols after the step")
             if overshoot >= 0.25:
                 failures.append(f"overshoot {100 * overshoot:.1f}% of the step")
+
+    # Lock within the TRACK budget
+    if args.track_budget:
+        track_budget(log, sc, failures)
 
     # Lock time from the first sample
     if args.lock_within is not None:

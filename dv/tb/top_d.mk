@@ -159,7 +159,8 @@ top-d:
 # random kind two to six symbols apart, a soft restart at transmitted symbol
 # 16 and a signal cut of one to six symbols from symbol 34, in variant D.
 # Every commit must land and the windows must add up to symbols and drops.
-# top_stress_auto forces at most the acquisition gain set.
+# top_stress_auto forces at most the acquisition gain set, so the tracking
+# set is never forced before LOCKED.
 STRESS_RUNS := top_stress top_stress_auto
 ACCEPTANCE  += $(STRESS_RUNS)
 STRESS_FORCE_top_stress      := 3
