@@ -109,6 +109,30 @@ The table lists the tests and figures that miss the requirements.
        when synchronization returns to SEARCH, and is dropped as unlocked. The
        run stops at the scoreboard's packet check before the window counts
        are printed, so the drop was not read from the counters.
+   * - top_early_echo
+     - A -6 dB path 452 samples before the stronger one, mode 1 guard 1/4, 30
+       dB, variant S (make test, run-top_early_echo on 7c9f4b4). Design and
+       model give 25.50 dB and the perfect receiver 25.54 dB, but the receiver
+       given the true channel gives 27.36 dB, 1.86 dB above the design against
+       the 1.5 dB limit of the test. Before the least-squares interpolator the
+       design gave 4.77 dB. The CSI promises 30.24 dB (model 30.13 dB), 4.74
+       dB above the MER against the 3 dB limit of the test. The estimate
+       carries the noise of one pilot observation per grid carrier through a
+       filter of noise gain 0.90, and CSI is the pilot SNR at the reset
+       CSI_SCALE (eq.rst, section "Equalizer and combining"), 2.5 dB above the
+       data SNR at a boost of 4/3, without the estimate noise. Neither gap
+       closes while design and model follow eq.rst.
+   * - top_equal_paths_47
+     - Two paths of equal power 47 samples apart, mode 1 guard 1/16, 30 dB,
+       variant S (make test, run-top_equal_paths_47 on 7c9f4b4). LOCKED on
+       the record of window 4 and inside the ISI-free region, but every
+       locked window starts about 18 samples into the region of 81, 22.5
+       samples before its centre. Away from the nulls the MER is 21.32 dB
+       against 25.66 dB for the perfect receiver. The model gives -4.01 dB
+       there, so it is no reference on this channel (section "Weaknesses",
+       the timing error on equal paths). Cause of the placement not known.
+       top_equal_paths_13 passes (24.55 dB against 25.59 dB away from the
+       nulls).
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
@@ -598,3 +622,14 @@ Weaknesses
 - The kept profiles of the scanner survive the end of a run and a
   reacquisition, so the first union after a new TRACK entry in variant D can
   pair a profile of the previous run (found by reasoning, not tested).
+- The integer carrier-offset search of FREQ finds no margin on a mode 1
+  guard 1/4 channel with a -6 dB echo at 221 samples when the echo phase is
+  near pi. In the model, phases of 3.14 to 4.32 rad (4 of 16) never left
+  FREQ, or left it late, within 30 symbols, and the design at 4.36 rad never
+  left FREQ in 44 symbols (eight time-outs, cf8d1d0). No test holds such a
+  channel, and top_force_echo runs its echo at 1.66 rad.
+- With paths of equal power the MER over all carriers is set by the few
+  carriers at the nulls, where the floating-point receivers divide by almost
+  zero and the design saturates. The equal-path tests therefore also judge
+  the MER without the data carriers more than 10 dB below the mean channel
+  power.
