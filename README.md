@@ -28,7 +28,8 @@ whole block, including the APB4 register port and the stream.
   carrier offset, with the correlation and energy sums of both branches added
   in variant D (both branches' samples in one macro word) and the branch of
   larger correlation energy reported; the window generator and symbol
-  descriptors (jcs_acq).
+  descriptors, and the end of a run when every branch in use is lost
+  (jcs_acq).
 - Memory-based radix-2 FFT for 2K, 4K and 8K with one butterfly per cycle,
   block floating point and rotating buffers shared by both branches, plus the
   2048-point inverse transform of the delay profile (jcs_fft).
@@ -38,18 +39,22 @@ whole block, including the APB4 register port and the stream.
   with a margin, pattern-phase detection, rotation by the window's intended
   offset, the window drift left to phase steps, branch weights from pilot
   coherence and the delay-profile scanner over one period of a profile of
-  one symbol or of the whole store (jcs_pilot).
+  one symbol or of the whole store, whose paths are measured from a
+  reference point weighted over the lobes within 0.28 dB of the strongest
+  (jcs_pilot).
 - Synchronization state machine with a time-out and a reacquisition exit in
   every acquisition state, type 2 timing controller with proportional,
   differential and Smith-predictor terms, PI carrier loop, two gain sets with
-  bumpless switching, a first carrier update in TRACK that removes the whole
+  bumpless switching (guard centering in TRACK always at the acquisition
+  r_k), a first carrier update in TRACK that removes the whole
   offset within the lock threshold, lock detectors, guard centering from one-symbol delay
   profiles in the first windows of TRACK and from the whole store after, with
   the side of ambiguous paths taken from the guard correlation, and the
   primary branch from the correlation energy and then pilot coherence
   (jcs_loop).
-- Pilot store turned by the window movement since each entry, time and
-  frequency interpolation, one-tap equalizer by reciprocal, noise power of
+- Pilot store turned by the window movement since each entry, time
+  interpolation and a 12-tap least-squares frequency interpolation centred
+  on the ISI-free centre, one-tap equalizer by reciprocal, noise power of
   each branch measured on its own pilots, maximal-ratio combining of the
   coherent branches weighted by that noise in variant D, CSI as the combined
   SNR with a committed scale, output held until every branch in use has a
@@ -105,7 +110,12 @@ windows after its lock. The other top-level tests check one feature or
 invariant each on a short file, in variant S or D, and the requirements'
 corner cases that are not part of the corner set run there too (top_range_pos,
 top_shift_commit, top_cross_s_skip, top_cross_s_repeat, top_echo_m1g32,
-top_stream, top_d_hold_m1, top_d_branch_drop).
+top_stream, top_d_hold_m1, top_d_branch_drop), as do the loss of every branch
+in use in the middle of a window and between windows (top_loss_mid,
+top_loss_gap, top_d_loss_mid, top_d_loss_gap), a tracking gain set forced
+before LOCKED on an echo (top_force_echo), two paths of equal power
+(top_equal_paths_13, top_equal_paths_47) and an echo 452 samples early at
+guard 1/4 (top_early_echo).
 
 make acceptance runs what CI leaves out: the synchronization corner set and
 the echo-delay sweep (dv/tb/top_corner.mk), the variant D acquisition sets,
@@ -184,7 +194,7 @@ another commit names it.
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Cells of the units made smaller, variant S, each synthesized alone | under about 60,000 cells for a layout in 24 GiB | jcs_acq 54,296 (b33d788); jcs_pilot 70,629 and jcs_eq 79,643 with their register-file macros (f88f7f4), missed; before, 70,543, 88,272 and 105,447 | synth UNIT=jcs_acq, jcs_pilot, jcs_eq VARIANT=s |
-| Stress run, variant D: random TREADY stalls, commits of every kind, soft restart, signal cut | no hang, windows = symbols + drops | pass with at most the acquisition gain set forced (54 windows = 28 symbols + 26 drops, 14 commits landed); fails with the tracking set forced before LOCKED, which never locks (3518d7b), missed | run-top_stress_auto, run-top_stress |
+| Stress run, variant D: random TREADY stalls, commits of every kind, soft restart, signal cut | no hang, windows = symbols + drops | pass, with the tracking set forced in TRACK (top_stress) and with at most the acquisition set forced (top_stress_auto), 54 windows = 27 symbols + 27 drops each (make acceptance on 4158cb4) | run-top_stress, run-top_stress_auto |
 | Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | jcs_loop (8b42f6d): 23,931 of 23,931 nets routed, 0 DRC violations, setup +368.1 / +1,104.0 ps and hold +76.2 / +33.3 ps at WC / BC; jcs_csr, jcs_fft, jcs_ddc and jcs_acq globally routed, detailed routing not finished (jcs_acq at global routing: setup +4.4 / +925.8 ps, hold +41.7 / -3.5 ps at WC / BC, ce8a44f); jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s, pnr-sta UNIT=jcs_acq VARIANT=s STAGE=5_1_grt |
 | Netlist from X in Icarus, control outputs after reset | all known | all six known in every one of 2,104 cycles, netlist of a1113e8 | gate-reset |
 | Netlist in the top-level testbench | passes | no verdict (failed): the simulator of the a1113e8 netlist builds at -O0 and runs 251 cycles per CPU second, and the run of about 2.2 million cycles did not finish; the FFT carriers of window 0 and the Farrow samples it reached match the RTL | gate-top |
@@ -211,10 +221,18 @@ none of these is done. In short:
 - The clean mode 2 runs (top_pair_m2g1, top_pair_m2g3, top_clean_m2) fall
   more than 1 dB below the model on their first locked symbols.
 - In variant D one mode 1 trial of each acquisition set locks after 12
-  symbols, and forcing the tracking gain set before LOCKED keeps the block
-  from locking (top_stress). The weak-branch use case 1 runs of variant D
-  passed their CSI check on 7caca0b but stay listed until make acceptance
-  passes them on this tree.
+  symbols. The weak-branch use case 1 runs of variant D miss their CSI check
+  (1.24 and 1.85 dB against 1 dB in make acceptance on 4158cb4).
+- Two paths of equal power leave the phase-slope timing error noisy at the
+  channel nulls. top_equal_paths_47 locks inside the ISI-free region but
+  22.5 samples off its centre and 4.3 dB below the perfect receiver away from
+  the nulls.
+- On an echo 452 samples early at guard 1/4 the design equals the model but
+  stays 1.86 dB below a receiver that knows the channel, and its CSI promises
+  4.74 dB more than the MER (top_early_echo).
+- The 12-tap interpolator doubled jcs_eq to 158,096 cells in variant S.
+- When every branch in use stops, the symbol of the last complete window is
+  not put out (top_d_reset_ports, at the end of its file).
 - The symbols whose pilot store spans a step of the channel are equalized
   with pilots of both channels and come out near 0 dB, unflagged, in design
   and model alike.
