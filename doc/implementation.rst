@@ -273,18 +273,16 @@ filler and decap cells, and utilization is the area of cells and macros over
 the core area. Wall time is summed and peak memory taken over the steps of the
 flow.
 
-jcs_loop is the one unit with a routed result in this release. The table
-gives the state of each layout when the release was closed. The jcs_csr,
-jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17, with
-FLOW_CORES = 2 on six of the eight cores, side by side.
+jcs_loop and jcs_csr have routed results. The table gives the state of each
+layout. The jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17,
+with FLOW_CORES = 2 on six of the eight cores, side by side, and the jcs_csr
+run on cf8d1d0 with FLOW_CORES = 2 beside eight simulation jobs.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     7f810a1    globally routed, detailed routing running at the close (the first
-                       attempt ended at 50% of its first pass, 5.2 GiB, when the shell that
-                       started it ended, and it was started again from global routing)
+jcs_csr     cf8d1d0    routed, make pnr passed (scripts/pnr_check)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
 jcs_ddc     a151b17    globally routed, detailed routing running at the close, 40% of
                        its first pass with 6,378 violations after 36 minutes, 10.8 GiB
@@ -333,8 +331,36 @@ global routes (route.guide), as the flow's own repair does.
 Two later changes of jcs_loop are not in this layout: the grid branch that
 alternates between coherent branches (seven lines of jcs_loop.sv) and the
 record after the integer-offset landing that starts no slope of the Farrow
-rate (one register and one gate in jcs_loop_calc). Both keep the timing
-structure, and the unit was not laid out again after them.
+rate (one register and one gate in jcs_loop_calc). Neither are the
+acquisition r_k of TRACK and the lost-lock term of acq.dropout, each a
+multiplexer or a gate. All of them keep the timing structure, and the unit
+was not laid out again after them.
+
+The table gives the jcs_csr figures of ``make pnr UNIT=jcs_csr VARIANT=s`` on
+cf8d1d0, as scripts/pnr_check prints them. The events counter of jcs_csr
+changed after that commit (one more window event, the cut window), and the
+unit was not laid out again.
+
+======================================= =====================================================
+Figure                                  jcs_csr, variant S, cf8d1d0, routed
+======================================= =====================================================
+Standard cells (without tap cells)      19,128
+Macros                                  1
+Cell area                               5,938 um\ :sup:`2`
+Utilization                             55.1%
+Routed nets                             19,261 of 19,261
+Router DRC violations                   0
+Setup WNS / TNS, WC                     +525.4 ps / 0 ps, paddr[6] to cfg.pilot[1338]
+Setup WNS / TNS, BC                     +1,132.1 ps / 0 ps, paddr[2] to shadow[131]
+Hold WNS / TNS, WC                      +65.4 ps / 0 ps, cfg.tbl_addr[2] to the macro's addr_in[2]
+Hold WNS / TNS, BC                      +3.3 ps / 0 ps, cfg.tbl_addr[2] to the macro's addr_in[2]
+Wall time                               1.90 h over 19 steps
+Peak memory                             6.8 GiB, in detailed routing
+======================================= =====================================================
+
+The hold paths from input ports that showed -3.9 and -6.7 ps after global
+routing on 7f810a1 are repaired in the routed design, so no hold margin is
+set in config.mk.
 
 The first jcs_csr run stopped at the floorplan, because a core sized from the
 cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With

@@ -202,20 +202,18 @@ Features not yet built or not tested
   between two boundaries and none while the controller still works on the
   previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
   proved at the top level.
-- Only jcs_loop is laid out. make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d
-  routed every net with no router DRC violation and no negative slack at
-  either corner (implementation.rst, section "Layout"), before two small
-  changes of jcs_loop that were not laid out again. The jcs_csr, jcs_fft and
-  jcs_ddc layouts of a151b17 had not finished routing when the release was
-  closed, and no routed figure of them is given.
-- After global routing jcs_csr shows -3.9 ps of hold slack at the slow corner
-  and -6.7 ps at the fast corner, on paths from input ports
-  (make pnr-sta UNIT=jcs_csr VARIANT=s STAGE=5_1_grt, commit 7f810a1). The
-  flow's repair saw none. jcs_fft shows -3.9 ps at the fast corner, from a
-  datapath flip-flop to a macro's write data (make pnr-sta UNIT=jcs_fft
-  VARIANT=s STAGE=5_1_grt, commit 293add7). If the routed designs keep them,
-  a hold margin must be set in config.mk and the layouts repeated from the
-  clock tree.
+- Only jcs_loop and jcs_csr are laid out. make pnr UNIT=jcs_loop VARIANT=s
+  on 8b42f6d and make pnr UNIT=jcs_csr VARIANT=s on cf8d1d0 routed every net
+  with no router DRC violation and no negative slack at either corner
+  (implementation.rst, section "Layout"). Later changes of both units (two
+  small ones in jcs_loop, the cut-window event and the guard-centering gain
+  of this tree) were not laid out again. The jcs_fft and jcs_ddc layouts of
+  a151b17 had not finished routing, and no routed figure of them is given.
+- After global routing jcs_fft shows -3.9 ps of hold slack at the fast
+  corner, from a datapath flip-flop to a macro's write data (make pnr-sta
+  UNIT=jcs_fft VARIANT=s STAGE=5_1_grt, commit 293add7). The routed jcs_csr
+  repaired its own small negative holds of global routing, so no hold margin
+  is set, but jcs_fft is not routed.
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
   dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
@@ -633,3 +631,6 @@ Weaknesses
   zero and the design saturates. The equal-path tests therefore also judge
   the MER without the data carriers more than 10 dB below the mean channel
   power.
+- The stress runs do not judge MER (--no-mer), and they print a design MER
+  of -2.45 dB on cf8d1d0 and -2.14 dB on 4158cb4 against the model's 25 dB
+  (run-top_stress_auto). The figure was not traced.
