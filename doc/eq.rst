@@ -191,8 +191,10 @@ eq_delay_spread    24.7 to 25.1             26.6 to 26.8
 eq_delay_spread_d  30.1 to 30.2             31.9 to 32.0
 ================== ======================== ==============================
 
-No make target of this tree measures the estimate at guard 1/4 at the top
-level.
+At the top level, top_early_echo (mode 1, guard 1/4, 30 dB, a -6 dB path
+452 samples before the stronger one) gives 25.50 dB, equal to the model,
+against 25.54 dB for the perfect receiver and 27.36 dB for a receiver given
+the true channel (make run-top_early_echo on 7c9f4b4).
 
 Store rotation
 --------------
