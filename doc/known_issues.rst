@@ -82,21 +82,6 @@ The table lists the tests and figures that miss the requirements.
        which W(n) also carries the movement that the Farrow rate adds to the
        next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
-   * - top_clean_m2
-     - Clean mode 2 channel without offsets, variant S (make test). The first
-       carrier update of TRACK now removes the whole offset within cerr_thr
-       (loop.rst, section "Carrier loop"), and the model follows the rule.
-       The design gives 60.50 dB against the model's 65.38 dB
-       (run-top_clean_m2 on this tree), and 45.88 dB against 60.24 dB before
-       the rule. The slope rule plays no part, because the integer offset is
-       0. After jcs_acq the first carrier error is -480 LSB (2^18 per turn)
-       per symbol in the design and +96 in the model, and the first window
-       lies 21.4 samples from the set-point in the design and 0.99 in the
-       model, which puts LOCKED one record later in the design. jcs_loop
-       follows its specification on those records (a hand run of the carrier
-       PI from the error of record 1 agrees within 3 LSB), so the difference
-       lies in the acquisition's frac_word and first window, which were not
-       traced further.
    * - top_d_reset_ports
      - Variant D port resets and a soft restart on one file (make
        acceptance, run-top_d_reset_ports on 4158cb4). The run leaves 5
@@ -634,3 +619,13 @@ Weaknesses
 - The stress runs do not judge MER (--no-mer), and they print a design MER
   of -2.45 dB on cf8d1d0 and -2.14 dB on 4158cb4 against the model's 25 dB
   (run-top_stress_auto). The figure was not traced.
+- top_clean_m2 passes on this tree (55.37 dB against the model's 56.27 dB,
+  .ci/run on a08d840), because the least-squares interpolator lowers the
+  model's figure on a clean channel (65.38 dB before). The difference between
+  design and model behind its earlier failure remains: after jcs_acq the
+  first carrier error was -480 LSB (2^18 per turn) per symbol in the design
+  and +96 in the model, and the first window lay 21.4 samples from the
+  set-point in the design and 0.99 in the model (run-top_clean_m2 on
+  f88f7f4). jcs_loop follows its specification on those records, so the
+  difference lies in the acquisition's frac_word and first window, which
+  were not traced further.

@@ -163,34 +163,36 @@ written, with every test outside the known-issues list passed up to then.
 ## Measured results
 
 The table gives the figures measured on this tree, each with the make target
-that measured it. "CI run" is the six-core .ci/run on 875586c. Its RTL is
-older than this tree's, which since has the first carrier update of TRACK
-that takes the whole offset (jcs_loop) and the smaller jcs_acq, jcs_pilot and
-jcs_eq, whose outputs match the earlier ones bit for bit in their unit tests.
-"f88f7f4" marks a figure of the .ci/run of this tree. A figure taken on
-another commit names it.
+that measured it. "CI run" is .ci/run on a08d840 from a clean clone with an
+empty HOME on eight cores. Its RTL, tests and model are those of this tree,
+whose later commits change documents and the lists of known failures only. A
+figure taken on another commit names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0104 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.85 / 20.88 dB against the model's 20.87 / 20.88 dB and the perfect receiver's 20.96 / 20.94 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
-| Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 25.11 dB against the model's 25.09 and the ideal maximal-ratio receiver's 25.32 dB, RMS 0.0094 samples, CSI spread 0.11 dB (CI run) | run-top_d_uc1_pos |
-| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0092 / 0.0098 samples, 20.95 dB against the ideal receiver's 21.05 dB (5e8230c); CSI against the model 1.92 / 2.01 dB RMS (5e8230c) and 3.67 dB in agc (bed74ab), missed | run-top_d_uc1_low, run-top_d_uc1_agc |
-| Use case 1, variant D, one branch at noise only | as above | branch 1: 21.80 dB, model 21.79, ideal 21.84 (CI run); branch 0: 20.27 dB, model 20.28, ideal 20.33 (d7b8257) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
-| Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 12 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
-| Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.72 dB against the perfect receiver's 21.76 dB (CI run) | run-top_uc2_guard |
-| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%) (CI run and f88f7f4), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
+| Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0098 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.42 / 20.42 dB against the model's 20.44 / 20.42 dB and the perfect receiver's 20.52 / 20.49 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
+| Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 24.70 dB against the model's 24.67 and the ideal maximal-ratio receiver's 24.89 dB, RMS 0.0093 samples, CSI spread 0.12 dB (CI run) | run-top_d_uc1_pos |
+| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0095 / 0.0100 samples, 20.49 dB against the ideal receiver's 20.61 dB; CSI against the model 1.24 / 1.85 dB RMS, missed (make acceptance on 4158cb4) | run-top_d_uc1_low, run-top_d_uc1_agc |
+| Use case 1, variant D, one branch at noise only | as above | branch 1: 21.36 dB, model 21.35, ideal 21.40 (CI run); branch 0: pass (make acceptance on 4158cb4) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
+| Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 14 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
+| Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.26 dB against the perfect receiver's 21.31 dB (CI run) | run-top_uc2_guard |
+| Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
 | Use case 4, 40-sample step in mode 3 | within 1 sample in 10 symbols, overshoot under 25% | pass, with the flag rule of doc/stream.rst (CI run) | run-top_uc4 |
-| Guard centering from both branches (DR-18) | every locked window in the ISI-free region of both branches | pass, 25.32 dB against the perfect receiver's 25.49 dB (CI run) | run-top_d_dr18 |
+| Guard centering from both branches (DR-18) | every locked window in the ISI-free region of both branches | pass, 24.95 dB against the perfect receiver's 25.16 dB (CI run) | run-top_d_dr18 |
 | Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
-| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 58.51 / 60.50 / 53.07 dB against the model's 52.79 / 65.38 / 43.65 dB, mode 2 missed (f88f7f4) | run-top_clean_m1, _m2, _m3 |
+| Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 53.89 / 55.37 / 51.19 dB against the model's 50.45 / 56.27 / 42.89 dB (CI run) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
-| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.92 dB against 23.22 dB (e705e99) | run-top_c_drift_steps |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 1972f2e), missed | run-top_d_acq, run-top_d_acq_quiet |
+| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on 4158cb4) | run-top_c_drift_steps |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 symbols and later than 12 (make acceptance on 4158cb4), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
-| Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 220 s | formal |
+| Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 127 s | formal |
 | Line / branch coverage, lowest unit | 90% | 92.7% lines and 93.0% branches (jcs_loop), every unit at 90% or more; 35 of 73 test-plan cover points, the 38 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
 | Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived (CI run) | mutants |
+| Loss of every branch in use, in a window and between windows (S / D) | no hang, commits decided, SEARCH with the events of a lost lock, reacquired, every symbol out or counted | pass: SEARCH 5 ADC slots after the cut, LOCKED 7.11 / 7.21 symbol periods after the enable landed, packets after it at 49.5 to 52.1 dB against the fresh model's 46.4 to 48.8 dB (dev runs on 652390f) | run-top_loss_mid, run-top_loss_gap, run-top_d_loss_mid, run-top_d_loss_gap |
+| Tracking gain set forced before LOCKED, -6 dB echo at 221 samples, guard 1/4 | LOCKED within the TRACK budget (record of window 19) | record of window 17, 25.36 dB against the model's 25.39 dB (CI run) | run-top_force_echo |
+| Two paths of equal power, 13 / 47 samples apart, guard 1/16 | LOCKED within the TRACK budget, window in the ISI-free region, MER away from the nulls within 1.5 dB of the perfect receiver | both lock on the record of window 4 inside the region; 13 apart passes, 47 apart gives 21.29 dB against 25.66 dB, missed (CI run) | run-top_equal_paths_13, run-top_equal_paths_47 |
+| -6 dB path 452 samples early, guard 1/4 | within 1.5 dB of a receiver that knows the channel, CSI promise within 3 dB of the MER | 25.50 dB (model 25.50, perfect receiver 25.54) against the known channel's 27.36 dB, CSI promises 30.24 dB, both missed; 4.77 dB before the least-squares interpolator (CI run) | run-top_early_echo |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Cells of the units made smaller, variant S, each synthesized alone | under about 60,000 cells for a layout in 24 GiB | jcs_acq 54,296 (b33d788); jcs_pilot 70,629 and jcs_eq 79,643 with their register-file macros (f88f7f4), missed; before, 70,543, 88,272 and 105,447 | synth UNIT=jcs_acq, jcs_pilot, jcs_eq VARIANT=s |
@@ -218,7 +220,7 @@ none of these is done. In short:
   without ready.
 - The netlist has no verdict in the top-level test (make gate-top).
 - CI does not fit 75 minutes on two cores (table above).
-- The clean mode 2 runs (top_pair_m2g1, top_pair_m2g3, top_clean_m2) fall
+- The mode 2 pair runs (top_pair_m2g1, top_pair_m2g3) fall
   more than 1 dB below the model on their first locked symbols.
 - In variant D one mode 1 trial of each acquisition set locks after 12
   symbols. The weak-branch use case 1 runs of variant D miss their CSI check
