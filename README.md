@@ -184,7 +184,7 @@ figure taken on another commit names it.
 | Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 53.89 / 55.37 / 51.19 dB against the model's 50.45 / 56.27 / 42.89 dB (CI run) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
 | Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on 4158cb4) | run-top_c_drift_steps |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 symbols and later than 12 (make acceptance on 4158cb4), missed | run-top_d_acq, run-top_d_acq_quiet |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 4158cb4), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 127 s | formal |
 | Line / branch coverage, lowest unit | 90% | 92.7% lines and 93.0% branches (jcs_loop), every unit at 90% or more; 35 of 73 test-plan cover points, the 38 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
