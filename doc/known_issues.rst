@@ -52,9 +52,10 @@ The table lists the tests and figures that miss the requirements.
    * - top_pair_m2g1, top_pair_m2g3
      - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
        offset, variant S (make test). The first locked symbols fall below the
-       model by more than the 1 dB margin: 39.49 dB against 40.70 dB
-       (run-top_pair_m2g1) and 41.33 dB against 43.03 dB (run-top_pair_m2g3)
-       in .ci/run on f88f7f4, with the first carrier update of TRACK taking
+       model by more than the 1 dB margin: 38.21 dB against 39.68 dB
+       (run-top_pair_m2g1) and 40.18 dB against 41.70 dB (run-top_pair_m2g3)
+       in .ci/run on a08d840, 39.49 dB against 40.70 dB and 41.33 dB against
+       43.03 dB in .ci/run on f88f7f4, with the first carrier update of TRACK taking
        the whole offset in design and model, and 39.50 dB against 40.61 dB
        and 41.31 dB against 42.80 dB on a151b17, before it. Both passed on 8b42f6d, before the slope rule of loop.rst,
        section "Farrow rate", and before W(n). A trace of run-top_pair_m2g1

@@ -159,6 +159,10 @@ take about 50 CPU-minutes. On ea0d25d, an earlier commit of this release,
 whose RTL and tests are those of this tree, .ci/run on six cores shared with
 four layouts was still in make test after 85 minutes when this README was
 written, with every test outside the known-issues list passed up to then.
+On a08d840 .ci/run on eight cores passed from start to end in 34.5 minutes
+and 219 CPU-minutes, make coverage included. No two-core run was made on
+this tree, whose make test has eight more top-level runs of about one
+CPU-minute each.
 
 ## Measured results
 
@@ -187,7 +191,7 @@ figure taken on another commit names it.
 | Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 4158cb4), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 127 s | formal |
-| Line / branch coverage, lowest unit | 90% | 92.7% lines and 93.0% branches (jcs_loop), every unit at 90% or more; 35 of 73 test-plan cover points, the 38 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
+| Line / branch coverage, lowest unit | 90% | 92.9% lines and 93.2% branches (jcs_loop), every unit at 90% or more; 70 of 73 test-plan cover points, the 3 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
 | Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived (CI run) | mutants |
 | Loss of every branch in use, in a window and between windows (S / D) | no hang, commits decided, SEARCH with the events of a lost lock, reacquired, every symbol out or counted | pass: SEARCH 5 ADC slots after the cut, LOCKED 7.11 / 7.21 symbol periods after the enable landed, packets after it at 49.5 to 52.1 dB against the fresh model's 46.4 to 48.8 dB (dev runs on 652390f) | run-top_loss_mid, run-top_loss_gap, run-top_d_loss_mid, run-top_d_loss_gap |
 | Tracking gain set forced before LOCKED, -6 dB echo at 221 samples, guard 1/4 | LOCKED within the TRACK budget (record of window 19) | record of window 17, 25.36 dB against the model's 25.39 dB (CI run) | run-top_force_echo |
