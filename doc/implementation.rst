@@ -25,7 +25,10 @@ project, so ``make pnr UNIT=<unit>`` lays out one unit as its own design, from
 the same config.mk and SDC, in $(BUILD)/flow_<variant>_<unit>/. Yosys reads the
 unit as the top with --allow-toplevel-iface-ports, so that every interface port
 becomes a set of flat ports named after the interface and its signal
-(cfg.restart), with the direction of its modport. No wrapper is needed. The
+(cfg.restart), with the direction of its modport. No wrapper is needed. A
+unit that has the parameter BRANCHES (jcs_acq, jcs_fft, jcs_pilot, jcs_eq) gets
+the branch count of its variant, and the flow stops when UNIT names no file of
+the variant's file list. The
 flow runs from synthesis to the final report, syn/unit_sta.tcl then times the
 routed design with its extracted parasitics at both corners and counts the
 unrouted nets, and scripts/pnr_check prints one line per figure. pnr_check
@@ -45,7 +48,7 @@ Hierarchy              SYNTH_HIERARCHICAL = 1, jcs_acq, jcs_fft, jcs_pilot, jcs_
 Unit top               DESIGN_NAME = UNIT, SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 Sources                rtl/jcs_<variant>.f and rtl/common/jcs_ram_fakeram.sv
 Define                 JCS_ASAP7_MACROS, JCS_ASAP7_REGFILE
-Top parameter          BRANCHES = 2 (D, default) or 1 (S), of jcs_ofdm or jcs_fft
+Top parameter          BRANCHES = 2 (D, default) or 1 (S), of jcs_ofdm or of a unit that has it
 Memory limit           SYNTH_MEMORY_MAX_BITS = 4096 (flow default)
 Macros                 fakeram7_2048x39 and fakeregfile_64x64 in ADDITIONAL_LEFS and ADDITIONAL_LIBS
 Corners                CORNER = WC (SS libraries), CORNERS = WC BC

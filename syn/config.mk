@@ -29,7 +29,6 @@ export DESIGN_NAME        = $(UNIT)
 export DESIGN_NICKNAME    = $(UNIT)_$(VARIANT)
 export SYNTH_HIERARCHICAL = 0
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
-export VERILOG_TOP_PARAMS = $(if $(filter jcs_fft,$(UNIT)),BRANCHES $(if $(filter d,$(VARIANT)),2,1))
 endif
 
 # The macro tiling is not in the file lists. The macro itself is read from its
@@ -39,6 +38,18 @@ JCS_MACRO_TILES           = $(JCS_ROOT)/rtl/common/jcs_ram_fakeram.sv
 JCS_RTL_FILES             = $(shell sed -n 's|^rtl/|$(JCS_ROOT)/rtl/|p' $(JCS_ROOT)/rtl/jcs_$(VARIANT).f)
 export VERILOG_FILES      = $(filter-out $(JCS_MACRO_TILES),$(JCS_RTL_FILES)) \
                             $(JCS_MACRO_TILES)
+
+# A unit with the BRANCHES parameter is built with the branch count of its
+# variant, as jcs_ofdm instantiates it. Its default of 1 would give a variant D
+# unit the netlist of variant S without any warning.
+ifneq ($(UNIT),)
+JCS_UNIT_FILE            := $(filter %/$(UNIT).sv,$(JCS_RTL_FILES))
+ifeq ($(JCS_UNIT_FILE),)
+$(error config.mk: no file $(UNIT).sv in rtl/jcs_$(VARIANT).f)
+endif
+JCS_UNIT_BRANCHES        := $(shell grep -lE '^ *parameter +int +BRANCHES\b' $(JCS_UNIT_FILE))
+export VERILOG_TOP_PARAMS = $(if $(JCS_UNIT_BRANCHES),BRANCHES $(if $(filter d,$(VARIANT)),2,1))
+endif
 export VERILOG_DEFINES    = -D JCS_ASAP7_MACROS -D JCS_ASAP7_REGFILE
 export SDC_FILE           = $(JCS_ROOT)/syn/constraint.sdc
 
