@@ -35,6 +35,10 @@ pslverr          out       1                 APB transfer error
 irq              out       1                 interrupt, level, active high
 ================ ========= ================= ==================================================
 
+In variant D the two adc_valid bits must be asserted in the same cycles. With
+any skew between them the acquisition timeline counts every sample twice, and
+the block does not lock.
+
 The registers behind the APB port are specified in registers.rst, and the C
 header sw/jcs_regs.h gives their offsets and fields.
 
@@ -53,8 +57,8 @@ Transfer                                             Wait states
 register read or write, PSLVERR transfers            0
 table write (CP_TABLE), tables idle                  0
 table read, tables idle                              2
-table access after a table write                     until the write has reached
-                                                     the RAM (up to 3)
+table write set up right after a table write         2
+table read set up right after a table write          4
 table access in a landing cycle                      until the refresh ends
 table access during the clear after reset            until the clear ends
 table access during a refresh                        until the refresh ends
@@ -67,10 +71,14 @@ in that time (registers.rst, section "Pilot banks and tables"). A table access
 whose setup phase falls in the clear or a refresh waits with PREADY low and is
 performed in the first cycle after it, so its effect and its read data follow
 the refresh. A table write is posted. It completes at once, and the
-read-modify-write of the packed table word follows in the next three cycles. penable is not needed
-to decode a transfer, and the requester must keep paddr, pwrite, pwdata and
-pstrb stable until PREADY (asserted in the checker). A requester that drops
-psel while it waits abandons the transfer, and nothing is written.
+read-modify-write of the packed table word follows in the next three cycles.
+A table access set up in that time waits and is performed as if decoded in
+the first cycle after it, so each idle cycle between the two transfers saves
+one wait state. penable is not needed to decode a transfer. As APB4 requires,
+the requester must hold psel, penable, paddr, pwrite, pwdata and pstrb until
+PREADY, and the checker asserts this for all but penable. Dropping psel while
+PREADY is low breaks APB4 and is flagged by the checker, and the slave then
+writes nothing.
 
 Byte strobes act as follows:
 
@@ -78,7 +86,9 @@ Byte strobes act as follows:
   zero it changes nothing and completes without error.
 - CMD and IRQ_RAW act on the bits of byte lane 0 only when PSTRB[0] is set.
 - A table word (13 bits) is written only when PSTRB[1:0] is 0b11. Any other
-  strobe pattern leaves it unchanged and completes without error.
+  strobe pattern leaves it unchanged, starts no table job and completes
+  without error, so CFG_STATUS.TABLE_BUSY stays low and the next table access
+  does not wait.
 - Reads ignore PSTRB.
 
 PSLVERR is high with PREADY, with PRDATA zero and nothing changed, for a read

@@ -387,7 +387,8 @@ refresh             after a landing, the active lane of each word copied into
                     the shadow lane, 1344 cycles from the cycle after the
                     landing plus one for each pilot read that takes the port
 table write         the shadow lane of one word replaced, 3 cycles plus one
-                    for each pilot read that takes the port
+                    for each pilot read that takes the port, only for a
+                    write with PSTRB[1:0] 0b11
 table read          the shadow lane of one word read for the APB, 2 cycles
                     plus the same
 =================== ========================================================
