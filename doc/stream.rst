@@ -93,7 +93,9 @@ following holds:
   number from ctl.error_symbol;
 - a symbol has been dropped by the equalizer, for any of the three causes,
   since the previous packet;
-- a soft restart or a reset has occurred since the previous packet;
+- a soft restart or a reset has occurred since the previous packet was
+  written into the output buffer (a packet written before a soft restart and
+  sent after it keeps its own flag);
 - the set of branches combined differs from that of the previous packet (in
   variant D, a branch joining after its warm-up or leaving);
 - a branch in use brought no carriers in the symbol's pass, which happens when
