@@ -414,6 +414,11 @@ symbol that started in ST_FREQ when the best score is at least 9/8 of the
 second best and above it. Otherwise jcs_loop tries again on the next symbol.
 Noise alone gives ratios of 1.003 to 1.04 in the unit tests, and a signal at 5
 dB gives 1.08 to 1.12 in mode 1 (60 table entries) and more in modes 2 and 3.
+A smaller table gives a smaller margin. The acquisition times of loop.rst are
+given for tables of 48, 96 and 192 entries in modes 1, 2 and 3, the test
+configuration with which use case 3 was measured (make run-top_uc3). They are
+not bounded for smaller tables, because an attempt whose records all miss the
+margin ends at the time-out of FREQ.
 
 The scores are summed over the FREQ symbols of one acquisition attempt,
 because the offset cannot change before jcs_loop accepts it. A FREQ symbol
