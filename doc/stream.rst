@@ -127,6 +127,36 @@ move, while 30 is not. top_uc4 checks this rule: every symbol from 31 on whose
 store spans the step or whose window moved must carry the flag, and 30 may
 leave without it.
 
+The window settles within the figure of use case 4, but the MER of the
+carriers returns to its static value later, and the packets in between carry
+the flag only by the reasons above. The design sets no bound on this
+recovery. The table gives it for two runs at 30 dB with a static MER of 27.7
+dB, from the MER of each symbol in the stream of the make target. Symbol 0 is
+the first transmitted symbol after the step.
+
+===================== ==================== ============ ============ ==============================
+Make target           Step                 Window       MER within   Unflagged packets more than
+                                           within one   0.5 dB of    0.5 dB below the static MER
+                                           sample from  static from
+===================== ==================== ============ ============ ==============================
+run-top_uc4           mode 3, guard 1/8,   symbol 7     symbol 8     symbol 0 (31.3 dB below) and
+                      40 samples                                     symbol 7 (0.54 dB below)
+run-top_c_step_m1_pos mode 1, guard 1/32,  symbol 8     symbol 12    symbol 0 (31.6 dB below) and
+                      76.8 samples                                   symbols 8 to 11 (2.4 to 0.9
+                                                                     dB below)
+===================== ==================== ============ ============ ==============================
+
+Nothing announces a change of mode or guard by the broadcaster either. The
+windows of the old pair go on until acq.change or a lost lock returns
+synchronization to SEARCH (loop.rst, section "Synchronization sequence"), and
+every one whose pass starts in LOCKED leaves as a packet of the old pair. Such
+a packet holds no valid carriers, its CSI comes from the channel estimate of
+before the change, and it is flagged only by the reasons above, so the first
+of them can leave unflagged. In top_uc2_guard (mode 1, guard 1/8 to 1/16 at
+transmitted symbol 20, make run-top_uc2_guard) three packets of the old pair
+left at -3.0 to -6.7 dB MER with the CSI of before, and the first of them was
+not flagged.
+
 Output gate
 -----------
 
