@@ -220,8 +220,9 @@ endtask
 // mid-packet when a packet comes within a symbol period) and a signal cut of 1
 // to 6 symbols from ADC sample +stress_cut_at. The events are placed on the
 // ADC timeline, because a forced gain set can hold off LOCKED. Every commit
-// must land and the windows must add up to symbols and drops. The time from
-// each event to the next LOCKED is printed.
+// must land and the windows must add up to symbols and drops. The ADC sample
+// of each event is printed for check_top.py, which judges the relock after the
+// restart and after the return and the packets after the return.
 bit          stress_on;
 int unsigned stress_commits;
 int unsigned stress_stalls;
@@ -292,8 +293,9 @@ task automatic stress_events();
   wait_adc(0, restart_at);
   for (waited = 0; waited < drain / 3 && !m_axis_tvalid; waited++) @(posedge clk);
   if (m_axis_tvalid) repeat ($urandom_range(300, 1)) @(posedge clk);
-  $display("tb: stress: soft restart at cycle %0d, state %0d, %s", cycles,
-           int'(dut.ctl_bus.state), m_axis_tvalid ? "in mid-packet" : "no packet on the stream");
+  $display("tb: stress: soft restart at ADC sample %0d, cycle %0d, state %0d, %s",
+           dut.u_top_chk.adc_sample(), cycles, int'(dut.ctl_bus.state),
+           m_axis_tvalid ? "in mid-packet" : "no packet on the stream");
   u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
   u_score.new_run(1'b0);
   stress_event_cycle = cycles;
@@ -311,7 +313,8 @@ task automatic stress_events();
   stress_back        = cycles;
   stress_event_cycle = cycles;
   stress_lock_due    = 1'b1;
-  $display("tb: stress: signal back at cycle %0d, state %0d", cycles, int'(dut.ctl_bus.state));
+  $display("tb: stress: signal back at ADC sample %0d after packet %0d, cycle %0d, state %0d",
+           dut.u_top_chk.adc_sample(), u_sink.packets, cycles, int'(dut.ctl_bus.state));
 endtask
 
 task automatic stress_sequence();
