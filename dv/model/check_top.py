@@ -321,6 +321,106 @@ def searched(log, model, sc, failures):
               f"{after[0][1] - origin} ADC samples after the event")
 
 
+def stress_events(log, out, sc, rows, packets, order, symbols, within, least, failures):
+    """LOCKED after the soft restart and after the signal's return, packets after the return.
+
+    A LOCKED must follow the restart within the given symbol periods. At the
+    return the block must be LOCKED already or become LOCKED within the same
+    bound. A packet counts after the return when it leaves after it and its
+    symbol was transmitted after it. Where the file after the return is too
+    short for the minimum after a relock at the bound and one symbol dropped
+    for the first noise measurement, the minimum is what that span holds.
+    """
+    period = 8 * (ofdm.fft_size(sc.mode) + ofdm.guard_len(sc.mode, sc.guard))
+    restart = re.search(r"^tb: stress: soft restart at ADC sample (\d+)", log, re.M)
+    back = re.search(r"^tb: stress: signal back at ADC sample (\d+) after packet (\d+)", log,
+                     re.M)
+    changes = [(int(a), "LOCKED", (int(m), int(g))) for a, m, g in
+               re.findall(r"^top: LOCKED at ADC sample (\d+), mode (\d) guard (\d)", log, re.M)]
+    changes += [(int(a), "lock lost", None) for a in
+                re.findall(r"^top: lock lost at ADC sample (\d+)", log, re.M)]
+    changes += [(int(a), f"SEARCH from state {s}", None) for s, a in
+                re.findall(r"^top: SEARCH from state (\d) at ADC sample (\d+)", log, re.M)]
+    changes.sort(key=lambda change: change[0])
+    for sample, what, _ in changes:
+        print(f"state timeline: {what} at ADC sample {sample} ({sample / period:.2f} symbol "
+              f"periods)")
+    if not restart:
+        failures.append("no soft restart in the log")
+    if not back:
+        failures.append("no return of the signal in the log")
+    if not restart or not back:
+        return
+
+    # LOCKED after the soft restart
+    origin = int(restart.group(1))
+    after = [c for c in changes if c[0] > origin and c[1] == "LOCKED"]
+    if not after:
+        failures.append("never LOCKED after the soft restart")
+    else:
+        sample, _, pair = after[0]
+        time = (sample - origin) / period
+        print(f"soft restart at ADC sample {origin}: LOCKED {time:.2f} symbol periods later, "
+              f"mode {pair[0]} guard {pair[1]}, limit {within}")
+        if pair != (sc.mode, sc.guard):
+            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} after the soft restart")
+        if time > within:
+            failures.append(f"LOCKED {time:.2f} symbol periods after the soft restart, "
+                            f"limit {within}")
+
+    # LOCKED at or after the signal's return
+    origin, first = int(back.group(1)), int(back.group(2))
+    before = [c for c in changes if c[0] <= origin and c[1] in ("LOCKED", "lock lost")]
+    held = bool(before) and before[-1][1] == "LOCKED"
+    after = [c for c in changes if c[0] > origin and c[1] == "LOCKED"]
+    if held:
+        relocked, pair = origin, before[-1][2]
+        print(f"signal back at ADC sample {origin}: LOCKED through the cut, mode {pair[0]} "
+              f"guard {pair[1]}")
+        if pair != (sc.mode, sc.guard):
+            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} at the signal's return")
+    elif not after:
+        relocked = None
+        failures.append("never LOCKED after the signal's return")
+    else:
+        relocked, _, pair = after[0]
+        time = (relocked - origin) / period
+        print(f"signal back at ADC sample {origin}: LOCKED {time:.2f} symbol periods later, "
+              f"mode {pair[0]} guard {pair[1]}, limit {within}")
+        if pair != (sc.mode, sc.guard):
+            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} after the signal's "
+                            f"return")
+        if time > within:
+            failures.append(f"LOCKED {time:.2f} symbol periods after the signal's return, "
+                            f"limit {within}")
+    losses = [c[0] for c in changes if c[0] > origin and c[1] == "lock lost"]
+    if relocked is not None and losses:
+        print(f"lock lost after the return at ADC sample {losses[0]}, "
+              f"{(losses[0] - origin) / period:.2f} symbol periods after it")
+
+    # Packets after the return
+    with open(out / "adc_b0.hex") as f:
+        end = sum(1 for _ in f)
+    span = (end - origin) / period
+    needed = min(least, int(np.floor(span)) - int(np.ceil(within)) - 1)
+    print(f"{span:.2f} symbol periods from the return to the end of the file, packet minimum "
+          f"after the return {needed}" + ("" if needed == least else
+                                          f" ({least} do not fit after a relock at the limit)"))
+    if needed < 1:
+        failures.append(f"{span:.2f} symbol periods after the return hold no packet after a "
+                        f"relock at the limit, so the packet minimum cannot be judged")
+    counted = 0
+    for position in range(first, len(order)):
+        tx = best_match(packets[position], symbols)
+        late = rows[tx]["guard_start"] >= origin
+        counted += int(late)
+        print(f"after the return: packet {position} symbol {order[position]} transmitted {tx}"
+              f"{'' if late else ', matching no symbol sent after the return'}")
+    print(f"{counted} packets after the return, {needed} needed")
+    if counted < needed:
+        failures.append(f"{counted} packets after the signal's return, {needed} needed")
+
+
 def window_moved(monitor, rows, eps):
     """Movement of the locked windows against the nominal symbol period, Fs samples."""
     locked = sorted(tx for tx, e in monitor.items() if e["state"] == 4)
@@ -663,6 +763,11 @@ def main():
     parser.add_argument("--after-cut", type=int, default=None,
                         help="packets needed after the new LOCKED that follows the loss of "
                         "every branch, with the flag rule from the cut to that LOCKED")
+    parser.add_argument("--stress-relock", type=float, default=None,
+                        help="symbol periods from the soft restart and from the signal's "
+                        "return of the stress run to LOCKED")
+    parser.add_argument("--stress-packets", type=int, default=10,
+                        help="packets after the signal's return of the stress run")
     parser.add_argument("--moved", type=float, default=None,
                         help="least movement of the locked windows, Fs samples")
     parser.add_argument("--track-budget", action="store_true",
@@ -947,6 +1052,11 @@ def main():
     if args.after_cut is not None:
         cut_checks(log, out, model, packets, order, mapping, symbols, model_by_tx, ideal_by_tx,
                    args.model_margin, args.after_cut, failures)
+
+    # Relock and packets after the events of the stress run
+    if args.stress_relock is not None:
+        stress_events(log, out, sc, model["rows"], packets, order, symbols, args.stress_relock,
+                      args.stress_packets, failures)
 
     # Window movement over the locked run
     if args.moved is not None:

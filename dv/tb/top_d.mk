@@ -159,8 +159,13 @@ top-d:
 # random kind two to six symbols apart, a soft restart at transmitted symbol
 # 16 and a signal cut of one to six symbols from symbol 34, in variant D.
 # Every commit must land and the windows must add up to symbols and drops.
-# top_stress_auto forces at most the acquisition gain set, so the tracking
-# set is never forced before LOCKED.
+# LOCKED must follow the soft restart within 16 symbol periods, and the block
+# must be LOCKED within 16 symbol periods of the signal's return. At least 10
+# packets must carry symbols sent after the return, or as many as the file
+# holds after a relock at the limit and the symbol dropped for the first noise
+# measurement in LOCKED (9 with the cut of seed 57, as check_top.py prints).
+# top_stress_auto forces at most the acquisition gain set, so the tracking set
+# is never forced before LOCKED.
 STRESS_RUNS := top_stress top_stress_auto
 ACCEPTANCE  += $(STRESS_RUNS)
 STRESS_FORCE_top_stress      := 3
@@ -172,7 +177,8 @@ $(addprefix run-,$(STRESS_RUNS)): run-%: $(TOP_SIM_D)
 	  +ready_percent=60 +irq_handler +check_counters +stress_restart_at=294912 \
 	  +stress_cut_at=626688 +loss_noise=514 +min_packets=1 +model_margin_db=100 \
 	  +isi_exempt_from=34 +isi_exempt_count=20 +verilator+seed+57 \
-	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 1
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 1 --stress-relock 16 \
+	  --stress-packets 10
 
 # -----------------------------------------------------------------------------
 # Loss of both branches together
