@@ -601,18 +601,26 @@ top_stress      make acceptance, variant D: TREADY high 60 % of the cycles and
                 apart, each landing within four symbol periods, a soft restart
                 at transmitted symbol 16 and a signal cut of one to six symbols
                 from symbol 34. The events sit on the ADC timeline rather than
-                on LOCKED, and the time from each to LOCKED is printed
+                on LOCKED. LOCKED on the sent pair must follow the soft restart
+                within 16 symbol periods, and the block must be LOCKED at the
+                signal's return or within 16 symbol periods of it. At least 10
+                packets must carry symbols sent after the return, or as many as
+                the file holds after a relock at the limit and the symbol
+                dropped for the first noise measurement in LOCKED
 top_stress_auto as top_stress, with the gain-set force at most the
                 acquisition set
 =============== ================================================================
 
-top_stress_auto on 3518d7b (make run-top_stress_auto) counted 54 windows,
-28 symbols out, 24 drops while unlocked and 2 while busy, with 14 commits
-landed and 38 TREADY spells. The block locked again 15.2 symbol periods after
-the soft restart and stayed LOCKED through a signal cut of 3.1 symbols.
-top_stress on 30db266 (make run-top_stress) gave the same counts. Its
-commits forced the tracking set in TRACK at cycle 838,736, and LOCKED came at
-ADC sample 280,875.
+Both stress runs on 694d75d (make run-top_stress, make run-top_stress_auto)
+counted 54 windows, 27 symbols out, 25 drops while unlocked and 2 while busy,
+with 14 commits landed and 38 TREADY spells. The block locked again 15.24
+symbol periods after the soft restart and stayed LOCKED through a signal cut
+of 3.12 symbols, which is shorter than the loss count of 8 bad symbols, so no
+relock after the cut is exercised. The file then holds 26.03 symbol periods,
+so the packet minimum after the return is 9, and 21 packets were counted.
+The commits of top_stress forced the tracking set in TRACK from cycle 838,736
+until the commit at cycle 1,777,272, which is before the soft restart, so both
+runs put out the same stream.
 
 Results
 -------
