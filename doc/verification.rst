@@ -618,9 +618,10 @@ symbol periods after the soft restart and stayed LOCKED through a signal cut
 of 3.12 symbols, which is shorter than the loss count of 8 bad symbols, so no
 relock after the cut is exercised. The file then holds 26.03 symbol periods,
 so the packet minimum after the return is 9, and 21 packets were counted.
-The commits of top_stress forced the tracking set in TRACK from cycle 838,736
-until the commit at cycle 1,777,272, which is before the soft restart, so both
-runs put out the same stream.
+The commits of top_stress forced the tracking set from its landing in TRACK
+at cycle 899,500 to the landing of automatic selection at cycle 1,785,004,
+before the soft restart and before any packet, so the two runs differ only in
+the windows before the restart and put out the same stream.
 
 Results
 -------
