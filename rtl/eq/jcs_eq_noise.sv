@@ -691,11 +691,13 @@ module jcs_eq_noise
         end
         OUTLIER_TEST: begin
           if (!outlier_limit[LIMIT_W-1] && (LIMIT_W'(outlier_product) > outlier_limit)) begin
-            if (outlier_row[branch] < 3'(period)) begin
+            if (outlier_row[branch] <= 3'(period)) begin
               outlier_row[branch] <= outlier_row[branch] + 1'b1;
               step                <= PICK;
             end else begin
-              // A residual that stays high past the store refill is noise
+              // A step inside a window mixes that window's own pilots, so a
+              // step leaves up to P + 1 outliers. A residual that stays high
+              // past them is noise.
               outlier_row[branch] <= '0;
               taken[branch]       <= '0;
               gain_shift          <= 2'd0;

@@ -132,7 +132,7 @@ class NoiseMeter:
     filter is loaded again at measurement P + 1, the first whose stored
     entries were all written in LOCKED. A residual per pilot above eight
     times the smoothed one is an outlier and stays out, unless it is the
-    (P + 1)-th in a row, which loads the filter.
+    (P + 2)-th in a row, which loads the filter.
     """
 
     OUTLIER = 16
@@ -158,7 +158,7 @@ class NoiseMeter:
         residual = max(total - 2 * cross, 1e-30)
         if self.measured and residual * self.weight > self.OUTLIER * new.size:
             self.outliers += 1
-            if self.outliers <= self.warm:
+            if self.outliers <= self.warm + 1:
                 return
             self.residual, self.pilots, self.count, self.outliers = \
                 residual, float(new.size), 1, 0

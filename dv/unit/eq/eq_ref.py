@@ -209,7 +209,7 @@ class Noise:
     The filter gain is 2^-k with k = min(3, floor(log2 m)), m the index of the
     measurement since the last drop, counted again from 1 after the first
     period measurements. A measurement with R w > 16 Np is an outlier and is
-    left out, unless it is the (period + 1)-th in a row, which loads.
+    left out, unless it is the (period + 2)-th in a row, which loads.
     """
 
     def __init__(self, period=4):
@@ -230,7 +230,7 @@ class Noise:
         if self.measured and residual * self.weight() > 16 * count:
             self.row += 1
             self.outliers += 1
-            if self.row <= self.period:
+            if self.row <= self.period + 1:
                 return
             self.taken = 0
         self.row = 0
