@@ -163,6 +163,12 @@ module jcs_eq
   logic  [       SYM_W-1:0]              jump_symbol;
   logic  [       SYM_W-1:0]              jump_distance;
   logic                                  jump_near;
+  logic                                  freq_pass;
+  logic  [       NCO_W-1:0]              freq_nco;
+  logic                                  nco_moved;
+  logic                                  landing;
+  logic  [     COUNT_W-1:0]              landing_left;
+  logic                                  landing_replace;
 
   assign pilot_spacing     = cfg.pilot[in_bank].spacing;
   assign pilot_shift       = cfg.pilot[in_bank].shift;
@@ -213,14 +219,29 @@ module jcs_eq
     end
   end
 
+  // Landing window of an integer carrier correction, the first pass in TRACK
+  // or LOCKED after a pass in FREQ with ctl.nco_corr moved in between. It was
+  // collected at the old NCO word, so its pilots sit whole carriers off.
+  always_ff @(posedge clk) begin
+    nco_moved <= (ctl.nco_corr != freq_nco);
+    if (accept && (ctl.state == ST_FREQ)) begin
+      freq_nco <= ctl.nco_corr;
+    end
+  end
+
+  assign landing         = tracking && freq_pass && nco_moved;
+  assign landing_replace = (landing_left == COUNT_W'(1));
+
   // A pass in LOCKED measures the noise of a branch whose store is valid and
   // whose warm-up goes on. Before LOCKED the loops still move the window and
   // the carrier, which the residual would take for noise for many passes, so
   // the estimate is dropped outside LOCKED and whenever the warm-up restarts.
+  // The pass whose pilots replace those of a landing window measures nothing.
   always_comb begin
     for (int b = 0; b < BRANCHES; b++) begin
-      measure_next[b] = locked && ready_branches[b] && (warm_next[b] > COUNT_W'(1));
-      noise_clear[b]  = accept && (!locked || (warm_next[b] <= COUNT_W'(1)));
+      measure_next[b] = locked && ready_branches[b] && (warm_next[b] > COUNT_W'(1))
+                     && !landing_replace;
+      noise_clear[b] = accept && (!locked || (warm_next[b] <= COUNT_W'(1)));
     end
     if (beat && in_eos && !accept) begin
       for (int b = 0; b < BRANCHES; b++) begin
@@ -284,10 +305,18 @@ module jcs_eq
       last_use     <= '0;
       timing_left  <= '0;
       pass_write   <= 1'b0;
+      freq_pass    <= 1'b0;
+      landing_left <= '0;
     end else begin
       seen <= seen_now;
       if (accept) begin
         pass_write <= write_pass;
+        freq_pass  <= (ctl.state == ST_FREQ);
+        if (landing) begin
+          landing_left <= period;
+        end else if (landing_left != '0) begin
+          landing_left <= landing_left - 1'b1;
+        end
         in_pass    <= !in_eos;
         warm       <= warm_next;
         grid_known <= tracking;

@@ -208,8 +208,10 @@ class BranchEqualizer:
         self.weights = {}
         self.passes = []
 
-    def update(self, carriers, symbol, phase, locked=True):
-        """One pass, locked when it starts in LOCKED."""
+    def update(self, carriers, symbol, phase, locked=True, measure=True):
+        """One pass, locked when it starts in LOCKED. A pass with measure
+        False takes no noise measurement, as the pass that replaces the
+        pilots of the landing window of an integer carrier correction."""
         carriers = np.atleast_2d(carriers)
         present = self.present()
         good = self.good() if self.good is not None else present
@@ -237,7 +239,7 @@ class BranchEqualizer:
         self.last_slot = slot
         for b, store in enumerate(self.stores):
             if b in present:
-                if b in valid and locked:
+                if b in valid and locked and measure:
                     self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1

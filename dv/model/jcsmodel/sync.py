@@ -7,7 +7,7 @@ import numpy as np
 
 from . import ddc
 from . import ofdm
-from .equalizer import BranchEqualizer
+from .equalizer import BranchEqualizer, warm_up
 
 SEARCH, FREQ, PHASE, TRACK, LOCKED = range(5)
 STATE_NAMES = ["SEARCH", "FREQ", "PHASE", "TRACK", "LOCKED"]
@@ -671,7 +671,10 @@ class SyncModel:
                 self.on_record(state)
 
                 # Pilot store of the pass, and the profile for the next record
-                eq.update(rotated, number, phase, record.state == LOCKED)
+                # The pass that replaces the landing window's pilots measures
+                # no noise
+                replace = landing is not None and number == landing + warm_up(self.cfg)
+                eq.update(rotated, number, phase, record.state == LOCKED, not replace)
                 new_profile = None
                 profile_symbols = span
                 if profile_symbols == 1 and eq.count[eq.primary] >= 1:
