@@ -13,7 +13,7 @@ import numpy as np
 
 import eq_ref
 
-ST_PHASE, ST_TRACK, ST_LOCKED = 2, 3, 4
+ST_FREQ, ST_PHASE, ST_TRACK, ST_LOCKED = 1, 2, 3, 4
 
 # desc.disc bits
 DISC_TIMING, DISC_BRANCH, DISC_COMMIT, DISC_RESTART, DISC_DROP, DISC_LOCK = 1, 2, 4, 8, 16, 32
@@ -26,6 +26,7 @@ PHASE = 1
 LEVEL = 2.0 ** 18       # absolute carrier amplitude of a unit symbol on a unit channel
 SNR_DB = 30.0
 NOISE_LATENCY_MAX = 400  # cycles from the last beat of a pass, doc/eq.rst
+CSI_TRUTH_FACTOR = 4.0   # CSI against the true combined SNR, either way
 
 
 # -----------------------------------------------------------------------------
@@ -64,6 +65,9 @@ class Scenario:
 
     def state(self, value):
         self.commands.append(f"S {value}")
+
+    def nco(self, value):
+        self.commands.append(f"N {value}")
 
     def branch_good(self, mask):
         self.commands.append(f"Q {mask}")
@@ -107,11 +111,16 @@ class Scenario:
         return (self.rng.choice(levels, self.count) + 1j * self.rng.choice(levels, self.count)) / scale
 
     def add_pass(self, symbol, present, disc=0, cut=-1, shift_applied=0, beats_from=None,
-                 acc=0, offset=0, error=0.0, generation=None, levels=None, exponent_step=0):
+                 acc=0, offset=0, error=0.0, generation=None, levels=None, exponent_step=0,
+                 carrier_shift=0, before=None):
         """acc, offset: A and r of the descriptor and rotator, 1/4096 sample.
         error: timing error left on the rotated carriers, samples.
         levels: per branch (signal amplitude, noise amplitude), default (1, 1).
-        exponent_step: added to every block exponent, mantissas scaled down."""
+        exponent_step: added to every block exponent, mantissas scaled down.
+        carrier_shift: received spectrum moved up by whole carriers, as in a
+        window collected before an integer carrier correction.
+        before: (share, channels) for a channel step inside the window, the
+        carriers seeing share * old channel + (1 - share) * the current one."""
         if generation is None:
             generation = self.generation
         sp = eq_ref.scattered(self.mode, symbol, self.spacing, self.shift, PHASE)
@@ -128,7 +137,15 @@ class Scenario:
             gain, noise_gain = (levels or {}).get(b, (1.0, 1.0))
             noise = noise_gain * noise_rms * (self.rng.standard_normal(self.count)
                                               + 1j * self.rng.standard_normal(self.count))
-            y = (gain * self.channel[b] * ramp * x + noise) * self.level / 2.0 ** exponent
+            channel = self.channel[b]
+            if before is not None:
+                channel = before[0] * before[1][b] + (1 - before[0]) * channel
+            signal = np.roll(gain * channel * ramp * x, carrier_shift)
+            if carrier_shift > 0:
+                signal[:carrier_shift] = 0
+            elif carrier_shift < 0:
+                signal[carrier_shift:] = 0
+            y = (signal + noise) * self.level / 2.0 ** exponent
             carriers[b] = {
                 "y_i": np.clip(np.round(y.real), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
                 "y_q": np.clip(np.round(y.imag), -eq_ref.FFT_MAX, eq_ref.FFT_MAX).astype(np.int64),
@@ -272,6 +289,53 @@ def scenario_channel_step(seed):
         levels = {1: (1.0, 10.0)} if n >= 18 else None
         s.add_pass(n, 3, levels=levels, shift_applied=(n % 3) - 1)
         s.wait(8000 - 2 * s.count)
+    s.wait(6000)
+    return s
+
+
+def scenario_landing(seed, branches=1):
+    """Entry to TRACK from FREQ with an integer carrier correction: the
+    landing window's carriers sit one carrier off, LOCKED comes before the
+    pass that replaces its pilots, and every packet's CSI must stay within a
+    few times of the true SNR."""
+    s = Scenario(branches, seed)
+    present = (1 << branches) - 1
+    s.tready(0, 200)
+    s.csi_truth = lambda symbol: True
+    s.state(ST_FREQ)
+    for n in range(16):
+        if n == 2:
+            s.nco(1 << 18)
+            s.state(ST_TRACK)
+        if n == 4:
+            s.state(ST_LOCKED)
+        s.add_pass(n, present, carrier_shift=1 if n == 2 else 0, shift_applied=(n % 5) - 2)
+        s.wait(8000 - s.count * branches)
+    s.wait(6000)
+    return s
+
+
+def scenario_step_inside(seed, branches=1):
+    """A delay step of 76 samples late in window 10, so that window's pilots
+    mix both channels and the residual stays high for P + 1 passes. The
+    weights and the CSI of every packet whose store does not span the step
+    must hold."""
+    s = Scenario(branches, seed)
+    present = (1 << branches) - 1
+    s.state(ST_LOCKED)
+    s.tready(0, 200)
+    period = eq_ref.pattern_period(s.spacing, s.shift)
+    s.csi_truth = lambda symbol: not 10 <= symbol <= 10 + period
+    s.min_outliers = (period + 1) * branches
+    for n in range(22):
+        before = None
+        if n == 10:
+            old = list(s.channel)
+            step = np.exp(-2j * np.pi * s.offsets * 76 / s.n_fft)
+            s.channel = [h * step for h in s.channel]
+            before = (0.7, old)
+        s.add_pass(n, present, before=before, shift_applied=(n % 3) - 1)
+        s.wait(8000 - s.count * branches)
     s.wait(6000)
     return s
 
@@ -614,6 +678,10 @@ SCENARIOS = {
     "eq_channel_step": (scenario_channel_step, 30),
     "eq_delay_spread": (scenario_delay_spread, 31),
     "eq_delay_spread_d": (scenario_delay_spread_d, 32),
+    "eq_landing": (scenario_landing, 33),
+    "eq_landing_d": (lambda seed: scenario_landing(seed, 2), 34),
+    "eq_step_inside": (scenario_step_inside, 35),
+    "eq_step_inside_d": (lambda seed: scenario_step_inside(seed, 2), 36),
 }
 
 
@@ -705,6 +773,10 @@ class Checker:
         goods = self.timeline("BG", (1 << s.branches) - 1)
         primaries = self.timeline("PR", 0)
         spans = self.timeline("SP", 0)
+        ncos = self.timeline("NC", 0)
+        freq_pass = False
+        freq_nco = 0
+        landing_left = 0
         noises = [eq_ref.Noise(period) for _ in range(s.branches)]
         residues = [[] for _ in range(s.branches)]
         self.pass_weights = []
@@ -739,6 +811,8 @@ class Checker:
                     owner = None
                 warm = [0] * s.branches
                 grid_known = False
+                freq_pass = False
+                landing_left = 0
                 pending = True
                 last_use = 0
                 timing_left = 0
@@ -775,8 +849,19 @@ class Checker:
                     warm_next[b] = min(warm[b] + 1, 7) if grid_known and not stale[b] else 1
                 else:
                     warm_next[b] = 0
+            # The pass that replaces the pilots of the landing window of an
+            # integer carrier correction measures nothing
+            landing = tracking and freq_pass and ncos(cycle) != freq_nco
+            replace = landing_left == 1
+            if state == ST_FREQ:
+                freq_nco = ncos(cycle)
+            freq_pass = state == ST_FREQ
+            if landing:
+                landing_left = period
+            elif landing_left:
+                landing_left -= 1
             locked = state == ST_LOCKED
-            measure = [locked and bool(ready >> b & 1) and warm_next[b] > 1
+            measure = [locked and bool(ready >> b & 1) and warm_next[b] > 1 and not replace
                        for b in range(s.branches)]
             for b in range(s.branches):
                 if not locked or warm_next[b] <= 1:
@@ -933,6 +1018,7 @@ class Checker:
 
     # -------------------------------------------------------------------------
     def check_packets(self, expected):
+        self.check_truth()
         got = [p[0][2] & 0xFFFF for p in self.packets]
         want = [rec["symbol"] for rec in expected]
         if got != want:
@@ -1032,6 +1118,44 @@ class Checker:
                        f"(bound {bound[k]:.1f}, CSI {bound_csi[k]:.1f})")
         if len(bad):
             self.error(f"symbol {symbol}: {len(bad)} carriers outside the bound")
+
+    def check_truth(self):
+        """Every packet of a symbol that the scenario names, against the true
+        combined SNR of its branches, whatever the reference expects."""
+        truth = getattr(self.s, "csi_truth", None)
+        if truth is None:
+            return
+        self.truth_ratios = []
+        by_symbol = {rec["symbol"]: rec for rec in self.s.passes}
+        for packet in self.packets:
+            rec = by_symbol.get(packet[0][2] & 0xFFFF)
+            if rec is None or not truth(rec["symbol"]) or len(packet) != self.s.count:
+                continue
+            csi = np.array([(b[1] >> 32) & 0xFFF for b in packet], dtype=float)
+            self.check_csi_truth(rec, csi[rec["data"]], rec["data"])
+        print("median CSI over that of the true SNR (symbol: ratio):")
+        print("  " + "  ".join(f"{n}: {r:.2f}" for n, r in self.truth_ratios))
+        if not self.truth_ratios:
+            self.error("no packet to compare with the true SNR")
+
+    def check_csi_truth(self, rec, csi, data):
+        """Median of CSI over the CSI of the true combined SNR, on the data
+        carriers that do not saturate, within CSI_TRUTH_FACTOR either way."""
+        snr = 10 ** (SNR_DB / 10) * (self.s.boost / 1024.0) ** 2
+        power = sum(known[1] for known in rec["known"].values()) * snr
+        true_csi = np.minimum(np.floor(power * rec["csi_scale"] / 2.0 ** eq_ref.CSI_FRAC),
+                              eq_ref.CSI_MAX)
+        if np.ndim(true_csi) == 0:
+            true_csi = np.full(data.size, true_csi)
+        true_csi = true_csi[data]
+        keep = (true_csi < eq_ref.CSI_MAX) & (true_csi > 0)
+        if not np.any(keep):
+            self.error(f"symbol {rec['symbol']}: no carrier to compare CSI with the true SNR")
+            return
+        ratio = float(np.median(csi[keep] / true_csi[keep]))
+        self.truth_ratios.append((rec["symbol"], ratio))
+        if not 1 / CSI_TRUTH_FACTOR <= ratio <= CSI_TRUTH_FACTOR:
+            self.error(f"symbol {rec['symbol']}: CSI {ratio:.3f} times that of the true SNR")
 
     def check_events(self, counts):
         got = {name: 0 for name in counts}

@@ -325,6 +325,11 @@ module tb_eq;
           ctl_if.state <= sync_state_e'(value_a);
           $fdisplay(fd_out, "ST %0d %0d", cycle, value_a);
         end
+        "N": begin
+          void'($fscanf(fd_in, "%d", value_a));
+          ctl_if.nco_corr <= NCO_W'(value_a);
+          $fdisplay(fd_out, "NC %0d %0d", cycle, value_a);
+        end
         "Q": begin
           void'($fscanf(fd_in, "%d", value_a));
           ctl_if.branch_good <= MAX_BRANCHES'(value_a);

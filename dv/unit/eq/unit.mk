@@ -17,9 +17,10 @@ $(BUILD)/eq/d/Vtb_eq: $(EQ_SRC)
 	$(call vbuild,$(BUILD)/eq/d,tb_eq,$(EQ_SRC) -GBRANCHES=2)
 
 EQ_TESTS_S := eq_static eq_busy eq_unlocked eq_restart eq_mode3 eq_rotate eq_drift eq_csi \
-              eq_grid_skip eq_turn_peak eq_verdict eq_exponent_rise eq_delay_spread
+              eq_grid_skip eq_turn_peak eq_verdict eq_exponent_rise eq_delay_spread eq_landing \
+              eq_step_inside
 EQ_TESTS_D := eq_mrc eq_mode2 eq_pitch15 eq_loss eq_incoherent eq_rejoin_step eq_noise_weight \
-              eq_channel_step eq_delay_spread_d
+              eq_channel_step eq_delay_spread_d eq_landing_d eq_step_inside_d
 TESTS      += $(EQ_TESTS_S) $(EQ_TESTS_D)
 
 $(addprefix run-,$(EQ_TESTS_S)): run-%: $(BUILD)/eq/s/Vtb_eq
