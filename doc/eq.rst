@@ -42,8 +42,9 @@ clk             in             48 Fs clock
 rst_n           in             synchronous reset, active low
 cfg             jcs_cfg_if     pilot[desc.bank].spacing, .shift, .boost, restart,
                                cfg.csi_scale, cfg.generation
-ctl             jcs_ctl_if     state, branch_good, primary, profile_symbols,
-                               error_done, error_symbol, error_jump, r
+ctl             jcs_ctl_if     state, nco_corr, branch_good, primary,
+                               profile_symbols, error_done, error_symbol,
+                               error_jump, r
 rot             jcs_car_if     carriers, exponent, desc (desc.acc holds A + r + W),
                                sp, sp_sign (cp unused)
 grid            jcs_cplx_if    grid channel of the primary branch, 2048 beats
@@ -293,12 +294,21 @@ in LOCKED. The falling gain then leaves the first values within a few passes,
 so a receiver that reaches LOCKED a few windows earlier or later comes to
 nearly the same noise power.
 
+The landing window of an integer carrier correction is the first pass that
+starts in TRACK or LOCKED after a pass that started in FREQ, when ctl.nco_corr
+differs between the starts of the two. It was collected at the old NCO word,
+so its pilots sit whole carriers away from their grid carriers, and a
+comparison with its entries reads hundreds of times the noise power. The P-th
+pass after the landing window replaces exactly those entries, and it measures
+no branch.
+
 A pass measures branch b when all of the following hold: the pass starts in
 LOCKED, the store of b is valid for the pass (section "Equalizer and
 combining"), the pass does not restart the warm-up count of b, b brought beats
-in the pass, and the pass is not cut by a restart. Every pilot of b in the
-pass then enters the sums, so every S(g) is an entry written within the
-branch's current warm-up. The branch has a measured noise power from the end
+in the pass, the pass is not cut by a restart, and it is not the P-th pass
+after a landing window. Every pilot of b in the pass then enters the sums, so
+every S(g) is an entry written within the branch's current warm-up and after
+any landing window. The branch has a measured noise power from the end
 of its first measuring pass. It loses it at every pass that starts outside
 LOCKED and whenever its warm-up count is cleared or restarted, and n then
 starts again from 1. In TRACK the loops still move the window and the carrier,
@@ -310,7 +320,9 @@ pass, and the next pass must not start earlier (the bound checker asserts it).
 
 A step of the channel, such as a change of path delay, makes every pilot of
 the next P passes differ from the entry it replaces, and the residual reads
-hundreds of times the noise power. The loops need not report it, because a
+hundreds of times the noise power. A step inside a window gives that window
+pilots of both channels, so its own pass and the next P passes differ. The
+loops need not report it, because a
 step of a few samples stays below the jump threshold of jcs_loop. A
 measurement of a branch that already has a measured noise power is therefore
 compared with it first. It is an outlier when::
@@ -319,10 +331,10 @@ compared with it first. It is an outlier when::
 
 that is, when the residual per pilot exceeds eight times the smoothed one.
 An outlier does not enter the filter, and the branch keeps its noise power,
-weight and count n. Only the (P + 1)-th outlier in a row of measuring passes of
+weight and count n. Only the (P + 2)-th outlier in a row of measuring passes of
 the branch is taken, as a load (Rs = R, Ns = Np, n = 1), because a step of the
-channel has left the store after P passes and a residual that stays high is
-noise. A measurement that is not an outlier ends the row. Window moves,
+channel has left the store after at most P + 1 passes and a residual that
+stays high is noise. A measurement that is not an outlier ends the row. Window moves,
 whole-sample shifts and commits need no such rule, because the store rotation
 refers every entry to the current window and a common phase step is removed
 with |C|.
@@ -434,9 +446,10 @@ in this order:
    measured noise power), the symbol is dropped and ev_drop_unlocked pulses.
    Output is therefore gated apart from LOCKED: after LOCKED, symbols are
    dropped with this cause until a branch is usable, which takes P + 1
-   passes in TRACK or LOCKED from the start of the warm-up, and at least one
-   pass in LOCKED, whose symbol is dropped, for the first measurement. The first packet
-   after such a drop is flagged (stream.rst).
+   passes in TRACK or LOCKED from the start of the warm-up (P + 2 when the
+   warm-up starts at the landing window of an integer carrier correction),
+   and at least one pass in LOCKED, whose symbol is dropped, for the first
+   measurement. The first packet after such a drop is flagged (stream.rst).
 2. Otherwise, if the output buffer is not empty, the symbol is dropped whole
    and ev_drop_busy pulses.
 3. Otherwise the symbol is written into the buffer and sent as one packet.
@@ -689,7 +702,7 @@ eq_rotate         0.28  0.0009 mode 2, window 153.6 samples late for six symbols
                                in at one boundary with desc.disc.timing, then r moved by
                                20.5 samples with the window following, then a step of
                                0.3 samples
-eq_drift          0.44  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
+eq_drift          0.45  0.0014 mode 1, T starting 8191.7 samples and crossing its wrap,
                                phase steps that correct 0.02 samples RMS of error and
                                follow a drift of 1 ppm, then 20 ppm, one symbol late
 eq_csi            0.45  0.0003 CSI_SCALE of 64, 0x1234 (saturating), 1 and 0xFFFF by
@@ -736,8 +749,8 @@ eq_channel_step   0.11  0.0016 variant D, a delay step of 3.6 samples on both
                                branches at symbol 10 (MER -2.6 to 0.4 dB on
                                symbols 10 to 12 while the store spans it), then
                                20 dB more noise on branch B from symbol 18,
-                               13 outliers left out (at least 3 P required),
-                               B's noise taken at its fifth outlier in a row
+                               14 outliers left out (at least 3 P required),
+                               B's noise taken at its sixth outlier in a row
 eq_delay_spread   0.26  0.0008 variant S, r = +224 samples, a path at the
                                reference and one 6 dB weaker 448 samples before
                                it, MER within 3 dB of a receiver that knows the
@@ -745,6 +758,17 @@ eq_delay_spread   0.26  0.0008 variant S, r = +224 samples, a path at the
 eq_delay_spread_d 0.09  0.0009 variant D, the mirror of eq_delay_spread on both
                                branches, r = -224 samples, the weaker path 448
                                samples after the stronger one
+eq_landing        0.19  0.0021 variant S, two FREQ passes, then TRACK with
+                               ctl.nco_corr moved and a landing window one
+                               carrier off, LOCKED from its second pass after,
+                               the first packet at symbol 8 (sixth pass after
+                               the landing window)
+eq_landing_d      0.11  0.0017 variant D, the case of eq_landing on both branches
+eq_step_inside    0.21  0.0013 variant S, a delay step of 76 samples inside
+                               window 10 (carriers at 0.7 of the old channel
+                               and 0.3 of the new), five outliers left out
+eq_step_inside_d  0.12  0.0016 variant D, the case of eq_step_inside on both
+                               branches, ten outliers left out
 ================= ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
@@ -780,8 +804,13 @@ design and the reference both read 15.7 to 15.8 dB at symbols 14 and 15, and
 at symbol 16, where B is combined alone, the design read -8.0 dB and the
 reference -10.0 dB.
 
-The 22 tests took about 40 s of CPU time in one measured run, not
-counting the two Verilator builds.
+In eq_landing, eq_landing_d, eq_step_inside and eq_step_inside_d the median
+CSI of the data carriers of every packet must also lie within a factor of 4
+of the CSI of the true combined SNR, leaving out in the step tests the P + 1
+packets whose store spans the step. The measured ratios were 0.88 to 1.10.
+
+The 26 tests took about 76 s of CPU time in one measured run on a shared
+machine, not counting the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
 without that branch is driven), the residual floor of the noise measurement
