@@ -222,13 +222,6 @@ module jcs_eq
   // Landing window of an integer carrier correction, the first pass in TRACK
   // or LOCKED after a pass in FREQ with ctl.nco_corr moved in between. It was
   // collected at the old NCO word, so its pilots sit whole carriers off.
-  always_ff @(posedge clk) begin
-    nco_moved <= (ctl.nco_corr != freq_nco);
-    if (accept && (ctl.state == ST_FREQ)) begin
-      freq_nco <= ctl.nco_corr;
-    end
-  end
-
   assign landing         = tracking && freq_pass && nco_moved;
   assign landing_replace = (landing_left == COUNT_W'(1));
 
@@ -306,9 +299,15 @@ module jcs_eq
       timing_left  <= '0;
       pass_write   <= 1'b0;
       freq_pass    <= 1'b0;
+      freq_nco     <= '0;
+      nco_moved    <= 1'b0;
       landing_left <= '0;
     end else begin
-      seen <= seen_now;
+      seen      <= seen_now;
+      nco_moved <= (ctl.nco_corr != freq_nco);
+      if (accept && (ctl.state == ST_FREQ)) begin
+        freq_nco <= ctl.nco_corr;
+      end
       if (accept) begin
         pass_write <= write_pass;
         freq_pass  <= (ctl.state == ST_FREQ);
