@@ -482,6 +482,9 @@ module jcs_eq_noise
   logic        [   2*M_W-1:0]              outlier_product;
   rexp_t                                   outlier_exponent;
   logic        [ LIMIT_W-1:0]              outlier_limit;
+  logic        [BRANCHES-1:0][   RM_W-1:0] row_mantissa;
+  rexp_t                                   row_exponent      [BRANCHES];
+  logic                                    row_drop;
 
   // The gain steps sum K x / 2 in vec_y, through the shifter and adder of the
   // vectoring steps
@@ -685,13 +688,24 @@ module jcs_eq_noise
                             + rexp_t'(weight_exponent[branch]);
           step <= OUTLIER_LIMIT;
         end
+        // R below 1/16 of the last outlier of the row has another cause
         OUTLIER_LIMIT: begin
           outlier_limit <= outlier_bound(NS_W'(pilots[branch]) << 4, outlier_exponent);
-          step          <= OUTLIER_TEST;
+          row_drop <= (outlier_row[branch] != '0)
+                   && ((res_exponent + rexp_t'(4) < row_exponent[branch])
+                   || ((res_exponent + rexp_t'(4) == row_exponent[branch])
+                   && (res_mantissa < row_mantissa[branch])));
+          step <= OUTLIER_TEST;
         end
         OUTLIER_TEST: begin
           if (!outlier_limit[LIMIT_W-1] && (LIMIT_W'(outlier_product) > outlier_limit)) begin
-            if (outlier_row[branch] <= 3'(period)) begin
+            row_mantissa[branch] <= res_mantissa;
+            row_exponent[branch] <= res_exponent;
+            if (row_drop) begin
+              // The transient of the loops after a step starts a row of its own
+              outlier_row[branch] <= 3'd1;
+              step                <= PICK;
+            end else if (outlier_row[branch] <= 3'(period)) begin
               outlier_row[branch] <= outlier_row[branch] + 1'b1;
               step                <= PICK;
             end else begin

@@ -132,7 +132,8 @@ class NoiseMeter:
     filter is loaded again at measurement P + 1, the first whose stored
     entries were all written in LOCKED. A residual per pilot above eight
     times the smoothed one is an outlier and stays out, unless it is the
-    (P + 2)-th in a row, which loads the filter.
+    (P + 2)-th in a row, which loads the filter. An outlier with a residual
+    below 1/16 of the previous outlier's starts a new row.
     """
 
     OUTLIER = 16
@@ -146,6 +147,7 @@ class NoiseMeter:
         self.pilots = None
         self.count = 0
         self.outliers = 0
+        self.last_outlier = 0.0
 
     @property
     def measured(self):
@@ -157,7 +159,9 @@ class NoiseMeter:
         cross = np.abs(np.sum(new * np.conj(old)))
         residual = max(total - 2 * cross, 1e-30)
         if self.measured and residual * self.weight > self.OUTLIER * new.size:
-            self.outliers += 1
+            drop = self.outliers > 0 and 16 * residual < self.last_outlier
+            self.outliers = 1 if drop else self.outliers + 1
+            self.last_outlier = residual
             if self.outliers <= self.warm + 1:
                 return
             self.residual, self.pilots, self.count, self.outliers = \

@@ -209,7 +209,8 @@ class Noise:
     The filter gain is 2^-k with k = min(3, floor(log2 m)), m the index of the
     measurement since the last drop, counted again from 1 after the first
     period measurements. A measurement with R w > 16 Np is an outlier and is
-    left out, unless it is the (period + 2)-th in a row, which loads.
+    left out, unless it is the (period + 2)-th in a row, which loads. An
+    outlier with R below 1/16 of the previous outlier's starts a new row.
     """
 
     def __init__(self, period=4):
@@ -221,6 +222,7 @@ class Noise:
         self.measured = False
         self.taken = 0
         self.row = 0
+        self.row_residual = 0.0
         self.smooth_residual = 0.0
         self.smooth_count = 0.0
 
@@ -228,7 +230,9 @@ class Noise:
         if count == 0:
             return
         if self.measured and residual * self.weight() > 16 * count:
-            self.row += 1
+            drop = self.row > 0 and 16 * residual < self.row_residual
+            self.row = 1 if drop else self.row + 1
+            self.row_residual = residual
             self.outliers += 1
             if self.row <= self.period + 1:
                 return

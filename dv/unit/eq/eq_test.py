@@ -276,7 +276,7 @@ def scenario_noise_weight(seed):
 
 def scenario_channel_step(seed):
     """A delay step of 3.6 samples on both branches, which the residual takes
-    for P outliers, then 20 dB more noise on branch B, taken at its fifth
+    for P outliers, then 20 dB more noise on branch B, taken at its sixth
     outlier in a row."""
     s = Scenario(2, seed)
     s.state(ST_LOCKED)
@@ -317,16 +317,17 @@ def scenario_landing(seed, branches=1):
 
 def scenario_step_inside(seed, branches=1):
     """A delay step of 76 samples late in window 10, so that window's pilots
-    mix both channels and the residual stays high for P + 1 passes. The
-    weights and the CSI of every packet whose store does not span the step
-    must hold."""
+    mix both channels and the residual stays high for P + 1 passes, and a
+    timing error of 0.15 samples on the pass after them, as the loops leave
+    while they follow the step. The weights and the CSI of every packet whose
+    store does not span the step must hold."""
     s = Scenario(branches, seed)
     present = (1 << branches) - 1
     s.state(ST_LOCKED)
     s.tready(0, 200)
     period = eq_ref.pattern_period(s.spacing, s.shift)
     s.csi_truth = lambda symbol: not 10 <= symbol <= 10 + period
-    s.min_outliers = (period + 1) * branches
+    s.min_outliers = (period + 3) * branches
     for n in range(22):
         before = None
         if n == 10:
@@ -334,7 +335,8 @@ def scenario_step_inside(seed, branches=1):
             step = np.exp(-2j * np.pi * s.offsets * 76 / s.n_fft)
             s.channel = [h * step for h in s.channel]
             before = (0.7, old)
-        s.add_pass(n, present, before=before, shift_applied=(n % 3) - 1)
+        error = 0.15 if n == 11 + period else 0.0
+        s.add_pass(n, present, before=before, error=error, shift_applied=(n % 3) - 1)
         s.wait(8000 - s.count * branches)
     s.wait(6000)
     return s
