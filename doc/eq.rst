@@ -334,7 +334,13 @@ An outlier does not enter the filter, and the branch keeps its noise power,
 weight and count n. Only the (P + 2)-th outlier in a row of measuring passes of
 the branch is taken, as a load (Rs = R, Ns = Np, n = 1), because a step of the
 channel has left the store after at most P + 1 passes and a residual that
-stays high is noise. A measurement that is not an outlier ends the row. Window moves,
+stays high is noise. A real rise of the noise by more than the outlier limit
+is therefore loaded at the (P + 2)-th measuring pass after it, and its weight
+is used from the pass after that. An outlier whose R is below 1/16 of the R
+of the previous outlier in the row starts a new row, because the loops that
+follow a step leave a smaller disturbance of another cause in the passes
+after it. The design compares the normalized residuals exactly. A
+measurement that is not an outlier ends the row. Window moves,
 whole-sample shifts and commits need no such rule, because the store rotation
 refers every entry to the current window and a common phase step is removed
 with |C|.
@@ -766,9 +772,12 @@ eq_landing        0.19  0.0021 variant S, two FREQ passes, then TRACK with
 eq_landing_d      0.11  0.0017 variant D, the case of eq_landing on both branches
 eq_step_inside    0.21  0.0013 variant S, a delay step of 76 samples inside
                                window 10 (carriers at 0.7 of the old channel
-                               and 0.3 of the new), five outliers left out
+                               and 0.3 of the new), then a timing error of 0.15
+                               samples on the pass after the five step
+                               outliers, which starts a new row, seven
+                               outliers left out
 eq_step_inside_d  0.12  0.0016 variant D, the case of eq_step_inside on both
-                               branches, ten outliers left out
+                               branches, 14 outliers left out
 ================= ===== ====== ===================================================
 
 The largest error of a turned grid word was 0.85 of its bound (eq_turn_peak).
@@ -809,7 +818,7 @@ CSI of the data carriers of every packet must also lie within a factor of 4
 of the CSI of the true combined SNR, leaving out in the step tests the P + 1
 packets whose store spans the step. The measured ratios were 0.88 to 1.10.
 
-The 26 tests took about 76 s of CPU time in one measured run on a shared
+The 26 tests took about 66 s of CPU time in one measured run on a shared
 machine, not counting the two Verilator builds.
 Not covered by these tests: pilot shifts other than 3, 4 and 15, a branch
 lost upstream in the middle of a window (only the resulting pass
