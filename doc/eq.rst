@@ -815,7 +815,7 @@ reference -10.0 dB.
 
 In eq_landing, eq_landing_d, eq_step_inside and eq_step_inside_d the median
 CSI of the data carriers of every packet must also lie within a factor of 4
-of the CSI of the true combined SNR, leaving out in the step tests the P + 1
+of the CSI of the true combined SNR, leaving out in the step tests the P
 packets whose store spans the step. The measured ratios were 0.88 to 1.10.
 
 The 26 tests took about 66 s of CPU time in one measured run on a shared

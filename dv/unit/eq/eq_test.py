@@ -326,7 +326,7 @@ def scenario_step_inside(seed, branches=1):
     s.state(ST_LOCKED)
     s.tready(0, 200)
     period = eq_ref.pattern_period(s.spacing, s.shift)
-    s.csi_truth = lambda symbol: not 10 <= symbol <= 10 + period
+    s.csi_truth = lambda symbol: not 10 <= symbol < 10 + period
     s.min_outliers = (period + 3) * branches
     for n in range(22):
         before = None
