@@ -132,7 +132,8 @@ class NoiseMeter:
     filter is loaded again at measurement P + 1, the first whose stored
     entries were all written in LOCKED. A residual per pilot above eight
     times the smoothed one is an outlier and stays out, unless it is the
-    (P + 1)-th in a row, which loads the filter.
+    (P + 2)-th in a row, which loads the filter. An outlier with a residual
+    below 1/16 of the previous outlier's starts a new row.
     """
 
     OUTLIER = 16
@@ -146,6 +147,7 @@ class NoiseMeter:
         self.pilots = None
         self.count = 0
         self.outliers = 0
+        self.last_outlier = 0.0
 
     @property
     def measured(self):
@@ -157,8 +159,10 @@ class NoiseMeter:
         cross = np.abs(np.sum(new * np.conj(old)))
         residual = max(total - 2 * cross, 1e-30)
         if self.measured and residual * self.weight > self.OUTLIER * new.size:
-            self.outliers += 1
-            if self.outliers <= self.warm:
+            drop = self.outliers > 0 and 16 * residual < self.last_outlier
+            self.outliers = 1 if drop else self.outliers + 1
+            self.last_outlier = residual
+            if self.outliers <= self.warm + 1:
                 return
             self.residual, self.pilots, self.count, self.outliers = \
                 residual, float(new.size), 1, 0
@@ -208,8 +212,10 @@ class BranchEqualizer:
         self.weights = {}
         self.passes = []
 
-    def update(self, carriers, symbol, phase, locked=True):
-        """One pass, locked when it starts in LOCKED."""
+    def update(self, carriers, symbol, phase, locked=True, measure=True):
+        """One pass, locked when it starts in LOCKED. A pass with measure
+        False takes no noise measurement, as the pass that replaces the
+        pilots of the landing window of an integer carrier correction."""
         carriers = np.atleast_2d(carriers)
         present = self.present()
         good = self.good() if self.good is not None else present
@@ -237,7 +243,7 @@ class BranchEqualizer:
         self.last_slot = slot
         for b, store in enumerate(self.stores):
             if b in present:
-                if b in valid and locked:
+                if b in valid and locked and measure:
                     self.meters[b].update(carriers[b][sp] / store.values[sp], store.store[slot])
                 store.update(carriers[b], symbol, phase)
                 self.count[b] += 1
