@@ -246,7 +246,8 @@ DR-13 replaces that of DR-4.
      - high
      - jcs_eq puts a symbol out only in LOCKED and when every branch in use has
        a full store and a measured noise power (P + 1 passes in TRACK or
-       LOCKED), with the same gate when a branch rejoins. The first output
+       LOCKED, P + 2 from the landing window of an integer correction), with
+       the same gate when a branch rejoins. The first output
        symbol is flagged. loop.rst gives the timeline to LOCKED and to the
        first output symbol.
      - eq_unlocked and eq_rejoin_step (unit), top_uc1_pos and top_uc1_neg

@@ -221,16 +221,22 @@ Time           Event
                profile (window 2), guard centering settled
 10 T + lambda  record of window 4: e_p good again, second carrier error, every detector
                locked, LOCKED
-11 T + lambda  pass of window 5: jcs_eq has P + 1 = 5 passes since TRACK entry, so the
-               first symbol is put out (window 5, flagged)
+11 T + lambda  pass of window 5: replaces the pilots of the landing window, no noise
+               measured, symbol dropped
+12 T + lambda  pass of window 6: first noise measurement, symbol dropped
+13 T + lambda  pass of window 7: first symbol put out (flagged)
 ============== ==============================================================================
 
-Output follows its own rule in jcs_eq: a symbol is put out only in LOCKED and
-when every branch in use has a full pilot store and a measured noise power,
-which takes P + 1 passes from the first pass in TRACK (window 1). With P = 4
-the first output symbol is therefore window 5 whenever LOCKED comes on the
-record of window 4 or earlier, and the window after the LOCKED record
-otherwise. Its packet leaves during window 6, within 12 T of the first sample.
+Output follows its own rule in jcs_eq (eq.rst, section "Symbol handling"): a
+symbol is put out only in LOCKED and when every branch in use has a full pilot
+store and a measured noise power. The first measurement is made by the pass
+after P passes in TRACK or LOCKED, or after P + 1 when the first of them is the
+landing window of an integer correction, and it must start in LOCKED. Its own
+symbol is dropped. With P = 4 and the first pass in TRACK at window 1, the
+first output symbol is therefore window 6 with ioff 0 and window 7 with an
+integer correction, whenever LOCKED comes on the record of window 4 or
+earlier. In the second row its packet leaves during window 8, within 14 T of
+the first sample.
 
 The table gives the lock times measured on use case 3 (run-top_uc3_<pair>_<trial>)
 with one-symbol profiles, on a build that connects the scanner's span input and
