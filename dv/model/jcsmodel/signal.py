@@ -33,6 +33,7 @@ class Scenario:
     branches: int = 1
     branch_paths: list = None  # per-branch path lists, overrides paths
     delay_step: tuple = None   # (symbol, samples), all paths move later
+    step_offset: float = 0.0   # Fs samples from the guard start of the step symbol
     guard_change: tuple = None  # (symbol, new guard)
     start: float = None        # Fs samples into the first symbol, None for random
     first_symbol: int = 0      # transmitter symbol number of symbol 0
@@ -145,7 +146,7 @@ def generate(sc, cfg=None):
 
     step_time = None
     if sc.delay_step is not None:
-        step_time = symbols[sc.delay_step[0]].tx_start
+        step_time = symbols[sc.delay_step[0]].tx_start + sc.step_offset
 
     adc = []
     for paths in branch_paths:
