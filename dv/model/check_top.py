@@ -99,7 +99,8 @@ def map_symbols(packets, order, symbols):
 # -----------------------------------------------------------------------------
 def moved(paths, sym, sc):
     """Paths of a symbol, after the delay step of the scenario."""
-    if sc.delay_step is None or sym.index < sc.delay_step[0]:
+    if sc.delay_step is None or \
+            sym.index < sc.delay_step[0] + (getattr(sc, "step_offset", 0.0) > 0):
         return paths
     return [dataclasses.replace(p, delay=p.delay + sc.delay_step[1]) for p in paths]
 
@@ -583,6 +584,47 @@ def csi_claim(csi, scale):
     return float(-10 * np.log10(np.mean(1.0 / snr))), float(10 * np.log10(np.mean(snr)))
 
 
+def csi_packets(out, packets, order, mapping, symbols, scale, factor, failures):
+    """CSI of every packet against the MER of the same packet.
+
+    A data carrier of CSI c claims a data SNR of (c + 0.5) 256 / S (1024 /
+    boost)^2, and the packet claims the inverse of the mean of 1 / SNR over
+    its data carriers. The claim must not fall more than factor below the
+    measured MER, both taken at most at the claim of a CSI of 4095. A claim
+    above the MER is printed and not judged.
+    """
+    csi = read_csi(out / "stream.txt")
+    flags = read_flags(out / "stream.txt")
+    to_data_snr = 256.0 / scale * (1.0 / ofdm.default_pilot_config().boost) ** 2
+    ceiling = 10 * np.log10((4095 + 0.5) * to_data_snr)
+    allowed = 10 * np.log10(factor)
+    judged, low = 0, 0
+    for position, number in enumerate(order):
+        tx = mapping[position]
+        if tx >= len(symbols) or packets[position].size != symbols[tx].carriers.size or \
+                position not in csi or csi[position].size != packets[position].size:
+            failures.append(f"packet {position} (symbol {number}) cannot be judged for CSI")
+            continue
+        data = symbols[tx].kind == 0
+        values = csi[position][data]
+        claim = -10 * np.log10(np.mean(1.0 / ((values + 0.5) * to_data_snr)))
+        mer = symbol_mer(packets[position], symbols[tx])
+        short = min(mer, ceiling) - claim
+        judged += 1
+        print(f"csi: packet {position} symbol {number} transmitted {tx} MER {mer:.2f} dB, "
+              f"CSI {values.min():.0f} to {values.max():.0f} (median {np.median(values):.0f}) "
+              f"claims {claim:.2f} dB, flag {int(flags.get(position, False))}")
+        if short > allowed:
+            low += 1
+            failures.append(f"packet {position} (symbol {number}, transmitted {tx}): CSI claims "
+                            f"{claim:.2f} dB, {short:.2f} dB below its MER of {mer:.2f} dB "
+                            f"(ceiling {ceiling:.2f} dB), limit {allowed:.2f} dB")
+    print(f"csi: {judged} packets judged, {low} claim more than {allowed:.2f} dB below their "
+          f"MER")
+    if judged == 0:
+        failures.append("no packet to judge for CSI")
+
+
 def track_budget(log, sc, failures):
     """LOCKED within the TRACK budget of the loop specification.
 
@@ -673,6 +715,9 @@ def main():
                         help="largest excess of the MER that the CSI promises over the MER")
     parser.add_argument("--csi-scale", type=float, default=256.0,
                         help="CSI_SCALE of the run")
+    parser.add_argument("--csi-low", type=float, default=None,
+                        help="largest factor by which the SNR that the CSI of a packet "
+                        "claims may lie below the MER of the packet")
     parser.add_argument("--fade-floor", type=float, default=None,
                         help="also judge the MER without the data carriers whose channel "
                         "power lies more than this many dB below its mean")
@@ -906,6 +951,11 @@ def main():
                 failures.append("error not within one sample 10 symbols after the step")
             if overshoot >= 0.25:
                 failures.append(f"overshoot {100 * overshoot:.1f}% of the step")
+
+    # CSI of every packet against its own MER
+    if args.csi_low is not None:
+        csi_packets(out, packets, order, mapping, symbols, args.csi_scale, args.csi_low,
+                    failures)
 
     # Lock within the TRACK budget
     if args.track_budget:
