@@ -88,6 +88,36 @@ $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 	  -- --scale $(TOP_SCALE) --min-symbols 6 --model-margin 0.5 $(ECHO_CHECK_$*)
 
 # -----------------------------------------------------------------------------
+# CSI against the MER of every packet
+# -----------------------------------------------------------------------------
+# Clean mode 1 signals with the reset configuration (P = 4). The CSI of each
+# packet may claim a data SNR below its MER by at most a factor of 8. eq.rst
+# lets the first noise measurements read several times the noise power and
+# treats a residual over eight times the smoothed one as no noise at all, so
+# the factor 8 of that outlier rule stands for "several". A claim above the
+# MER is not judged, because the symbols whose store spans a channel step keep
+# their CSI by design. top_csi_ioff_* carry an integer carrier offset of +1
+# or -1 spacing, and every packet from the first is judged. In top_csi_step_*
+# the path delay steps by 76 samples (90% of N/24) at transmitted symbol 20,
+# late inside its window (in) or at its guard start, between two windows
+# (gap), and the whole file is played.
+CSI_IOFF  := top_csi_ioff_pos top_csi_ioff_neg
+CSI_STEP  := $(foreach w,in gap,$(foreach s,pos neg,top_csi_step_$(w)_$(s)))
+CSI_TESTS := $(CSI_IOFF) $(CSI_STEP)
+TESTS     += $(CSI_TESTS)
+CSI_CHECK := --scale $(TOP_SCALE) --no-mer --min-symbols 6 --csi-low 8
+
+$(addprefix run-,$(CSI_IOFF)): run-top_csi_ioff_%: $(TOP_SIM)
+	@scripts/run_test top_csi_ioff_$* $(TOP_RUN) top_csi_ioff_$* csi_ioff_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +end_after_lock=12 \
+	  +model_margin_db=100 +verilator+seed+440 -- $(CSI_CHECK)
+
+$(addprefix run-,$(CSI_STEP)): run-top_csi_step_%: $(TOP_SIM)
+	@scripts/run_test top_csi_step_$* $(TOP_RUN) top_csi_step_$* csi_step_$* $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=10 +model_margin_db=100 \
+	  +verilator+seed+450 -- $(CSI_CHECK)
+
+# -----------------------------------------------------------------------------
 # Acceptance runs of the use cases, one process per trial
 # -----------------------------------------------------------------------------
 UC3_TRIALS := $(foreach m,1 2 3,$(foreach g,0 1 2 3,$(foreach t,0 1 2 3 4 5,top_uc3_m$(m)g$(g)_$(t))))

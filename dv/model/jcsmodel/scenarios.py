@@ -106,6 +106,32 @@ def clean(mode):
     return sc, Settings()
 
 
+# -----------------------------------------------------------------------------
+# CSI after an integer carrier correction and across a channel step
+# -----------------------------------------------------------------------------
+def csi_ioff(sign):
+    """Mode 1, guard 1/32, no noise, a carrier offset of 1.2 spacings either way."""
+    sc = Scenario(mode=0, guard=3, symbols=30, ppm=sign * 1.5, cfo=sign * 1.2,
+                  seed=440 if sign > 0 else 441)
+    return sc, Settings()
+
+
+# The step comes at transmitted symbol 20, late in its window (a fifth of the
+# useful part before the window end of a window half a guard early) or at its
+# guard start, which lies between two windows.
+CSI_STEP_SYMBOL = 20
+CSI_STEP_INSIDE = 256.0 + 0.8 * 2048
+
+
+def csi_step(sign, inside):
+    """Mode 1, guard 1/4, no noise, the path delay steps by 76 samples while locked."""
+    sc = Scenario(mode=0, guard=0, symbols=CSI_STEP_SYMBOL + 12, ppm=2.0, cfo=0.3,
+                  delay_step=(CSI_STEP_SYMBOL, sign * 76.0),
+                  step_offset=CSI_STEP_INSIDE if inside else 0.0,
+                  seed=450 + 2 * inside + (sign < 0))
+    return sc, Settings()
+
+
 def lookup(name):
     if name.startswith("c_"):
         from . import scenarios_corner
@@ -142,6 +168,11 @@ def lookup(name):
         return echo_m1g32_weak()
     if name.startswith("clean_m"):
         return clean(int(name[7]) - 1)
+    if name in ("csi_ioff_pos", "csi_ioff_neg"):
+        return csi_ioff(1 if name.endswith("pos") else -1)
+    if name.startswith("csi_step_"):
+        # csi_step_<in|gap>_<pos|neg>
+        return csi_step(1 if name.endswith("pos") else -1, "_in_" in name)
     if name == "uc4":
         return use_case_4()
     raise KeyError(name)
