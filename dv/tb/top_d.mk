@@ -175,6 +175,18 @@ $(addprefix run-,$(STRESS_RUNS)): run-%: $(TOP_SIM_D)
 	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 1
 
 # -----------------------------------------------------------------------------
+# CSI after an integer carrier correction
+# -----------------------------------------------------------------------------
+# top_csi_ioff_pos of top.mk with two clean branches on flat channels 1 dB
+# apart, judged by the same CSI rule on the combined stream.
+TESTS += top_d_csi_ioff_pos
+
+run-top_d_csi_ioff_pos: $(TOP_SIM_D)
+	@scripts/run_test top_d_csi_ioff_pos $(TOP_RUN) top_d_csi_ioff_pos d_csi_ioff_pos $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +min_packets=6 +end_after_lock=12 \
+	  +model_margin_db=100 +verilator+seed+444 -- $(CSI_CHECK)
+
+# -----------------------------------------------------------------------------
 # Loss of both branches together
 # -----------------------------------------------------------------------------
 # The variant S runs of top.mk with a dual ADC whose strobes stop and return

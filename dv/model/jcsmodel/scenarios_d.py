@@ -172,7 +172,16 @@ def echo_other_branch():
     return sc, Settings()
 
 
+def csi_ioff():
+    """Mode 1, guard 1/32, no noise on flat channels, a carrier offset of 1.2 spacings."""
+    paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
+    sc = DualScenario(mode=0, guard=3, symbols=30, ppm=1.5, cfo=1.2, branch_paths=paths,
+                      seed=444)
+    return sc, Settings()
+
+
 NAMES = {
+    "d_csi_ioff_pos": csi_ioff,
     "d_quiet_b0": lambda: quiet(0),
     "d_quiet_b1": lambda: quiet(1),
     "d_dr18": echo_other_branch,
