@@ -303,6 +303,55 @@ TREADY held low for more than a symbol is covered by top_stream
 lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in
 every top-level test.
 
+CSI against the MER
+===================
+
+check_top.py --csi-low judges the CSI of every packet against the MER of the
+same packet, measured on its data carriers against the transmitted ones. A
+carrier of CSI c claims a data SNR of (c + 0.5) 256 / CSI_SCALE (1024 /
+boost)^2 (eq.rst, section "Equalizer and combining"), and the packet claims
+the inverse of the mean of 1 / SNR over its data carriers. The claim must not
+lie more than a factor of 8 (9.03 dB) below the MER, with both taken at most
+at the claim of CSI 4095, which is 33.63 dB at the reset CSI_SCALE and a boost
+of 4/3. The factor is that of the outlier rule of eq.rst, section "Noise
+power", because the first measurements there may read several times the noise
+power. A claim above the MER is printed and not judged, because the symbols
+whose store spans a channel step keep their CSI.
+
+The table lists the tests. All run without noise at the reset configuration
+(P = 4) and with make run-<test>.
+
+===================== =========================================================
+Test                  Stimulus
+===================== =========================================================
+top_csi_ioff_pos,     variant S, mode 1, guard 1/32, carrier offset +1.2 or
+_neg                  -1.2 spacings at +1.5 or -1.5 ppm, 12 windows after
+                      LOCKED
+top_d_csi_ioff_pos    variant D, the same at +1.2 spacings, two flat branches
+                      1 dB apart
+top_csi_step_in_pos,  variant S, mode 1, guard 1/4, 0.3 spacing, 2 ppm, path
+_neg                  delay step of +76 or -76 samples (90% of N/24) at
+                      transmitted symbol 20, 1894.4 samples after its guard
+                      start, late inside its window
+top_csi_step_gap_pos, the same step at the guard start of symbol 20, between
+_neg                  two windows
+===================== =========================================================
+
+The table gives the packets whose claim lies more than 9.03 dB below their
+MER, in the runs of the design of d711e26 with the checker of this tree.
+
+===================== ====== ====================== ======= ============ ======
+Test                  Judged Low packets            CSI     MER (dB)     Result
+===================== ====== ====================== ======= ============ ======
+top_csi_ioff_pos      10     first 4                1 to 6  41.5 to 52.4 fail
+top_csi_ioff_neg      10     first 4                1 to 7  44.7 to 51.8 fail
+top_d_csi_ioff_pos    10     first 4                2 to 15 42.7 to 53.1 fail
+top_csi_step_in_pos   20     transmitted 25 to 28   1 to 7  16.9 to 17.6 fail
+top_csi_step_in_neg   21     transmitted 25 to 28   1 to 7  35.9 to 48.0 fail
+top_csi_step_gap_pos  20     none                   4095    -            pass
+top_csi_step_gap_neg  21     none                   4095    -            pass
+===================== ====== ====================== ======= ============ ======
+
 Mutants
 =======
 
