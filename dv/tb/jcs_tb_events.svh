@@ -212,6 +212,43 @@ task automatic flush_restart_sequence();
 endtask
 
 // -----------------------------------------------------------------------------
+// Soft restart while a window is in jcs_fft or jcs_pilot
+// -----------------------------------------------------------------------------
+// +flight_restart=<n>: n times, the restart is written +flight_min to
+// +flight_max cycles (50 to 9,000 by default) after a window boundary, before
+// the pass of that window reaches jcs_eq. Restart i waits for the state given
+// by digit i of +flight_states (default 1234, FREQ to LOCKED) or a later one.
+// The window was counted in CNT_WINDOWS at its boundary and must be counted
+// as a flushed drop. +check_counters compares the counters at the end.
+int unsigned flight_restarts;
+
+task automatic flight_restart_sequence();
+  int count;
+  int low;
+  int high;
+  int    delay;
+  int    state;
+  string states;
+  if (!$value$plusargs("flight_restart=%d", count)) return;
+  if (!$value$plusargs("flight_min=%d", low)) low = 50;
+  if (!$value$plusargs("flight_max=%d", high)) high = 9000;
+  if (!$value$plusargs("flight_states=%s", states)) states = "1234";
+  for (int i = 0; i < count; i++) begin
+    state = int'(states[i%states.len()]) - int'("0");
+    wait (int'(dut.ctl_bus.state) >= state);
+    @(posedge clk iff dut.sync_bus.boundary);
+    delay = $urandom_range(high, low);
+    repeat (delay) @(posedge clk);
+    $display("tb: soft restart %0d cycles after a boundary in state %0d at cycle %0d", delay,
+             int'(dut.ctl_bus.state), cycles);
+    u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
+    u_score.new_run(1'b0);
+    flight_restarts++;
+    wait (dut.ctl_bus.state == ST_SEARCH);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Stress run (+stress)
 // -----------------------------------------------------------------------------
 // Random TREADY spells of 1 cycle to more than a symbol beside the random
@@ -666,6 +703,7 @@ initial begin
   events_errors      = 0;
   irq_running        = 1'b0;
   flush_restarts     = 0;
+  flight_restarts    = 0;
   stress_on          = 1'b0;
   stress_commits     = 0;
   stress_stalls      = 0;
@@ -691,6 +729,7 @@ task automatic events_sequences();
     irq_handler();
     state_commit_sequence();
     flush_restart_sequence();
+    flight_restart_sequence();
     cut_all_sequence();
   join_none
   if ($test$plusargs("stress")) begin
@@ -711,6 +750,13 @@ task automatic events_report();
     $display("tb: %0d soft restarts inside a pass, CNT_DROP_FLUSH %0d", flush_restarts, flushed);
     if (flushed == 0) begin
       $display("tb: ERROR no symbol dropped by a flush");
+      events_errors++;
+    end
+  end
+  if ($test$plusargs("flight_restart")) begin
+    $display("tb: %0d soft restarts with a window in flight", flight_restarts);
+    if (flight_restarts == 0) begin
+      $display("tb: ERROR no soft restart with a window in flight");
       events_errors++;
     end
   end

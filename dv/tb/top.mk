@@ -189,6 +189,21 @@ run-top_cov_flush: $(TOP_SIM)
 	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 4
 
 # -----------------------------------------------------------------------------
+# Soft restart with a window in flight
+# -----------------------------------------------------------------------------
+# Three soft restarts, in FREQ, in PHASE or later and in LOCKED, each 50 to
+# 9,000 cycles after a window boundary, while that window is in jcs_fft. Every
+# window counted in CNT_WINDOWS must leave as a packet or a counted drop. No
+# symbol is compared with the model, which knows no restart.
+TESTS += top_restart_flight
+
+run-top_restart_flight: $(TOP_SIM)
+	@scripts/run_test top_restart_flight $(TOP_RUN) top_restart_flight ctl_s_reset $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +flight_restart=3 +flight_states=124 \
+	  +check_counters +min_packets=2 +model_margin_db=100 +verilator+seed+73 \
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 2
+
+# -----------------------------------------------------------------------------
 # Loss of every branch in use
 # -----------------------------------------------------------------------------
 # Mode 1, guard 1/4 (N 2048, Ng 512), clean channel, reset configuration. Once

@@ -153,6 +153,18 @@ top-d:
 	@scripts/summary $(BUILD)/results "$(TOP_D_TESTS)" "$(KNOWN_FAIL)"
 
 # -----------------------------------------------------------------------------
+# Soft restart with a window in flight
+# -----------------------------------------------------------------------------
+# As top_restart_flight of variant S, with both branches in every window.
+TESTS += top_d_restart_flight
+
+run-top_d_restart_flight: $(TOP_SIM_D)
+	@scripts/run_test top_d_restart_flight $(TOP_RUN) top_d_restart_flight ctl_d $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +flight_restart=3 +flight_states=124 \
+	  +check_counters +min_packets=2 +model_margin_db=100 +verilator+seed+74 \
+	  -- --scale $(TOP_SCALE) --no-mer --allow-cut --min-symbols 2
+
+# -----------------------------------------------------------------------------
 # Stress run
 # -----------------------------------------------------------------------------
 # Random TREADY spells from one cycle to more than a symbol, commits of a
