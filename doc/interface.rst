@@ -149,8 +149,9 @@ adc_data,         accepted throughout; samples in flight are discarded, and a
 adc_valid         strobe in the cycle of the cfg.restart pulse is the first sample
                   of the new run (ddc.rst)
 m_axis_*          no packet is cut; a symbol already in the output buffer is sent
-                  to its last beat, and a symbol still being written is dropped
-                  and counted as flushed (stream.rst)
+                  to its last beat, and a symbol still being written or still in
+                  jcs_fft or jcs_pilot is dropped and counted as flushed
+                  (stream.rst)
 psel .. pslverr   unaffected, transfers continue with no wait state; SYNC_STATUS
                   reads the restarted values from the first access after the
                   write to CMD (registers.rst, section "Status")

@@ -44,6 +44,8 @@ car             jcs_car_if     carriers from jcs_fft (sp, sp_sign and cp are not
 rot             jcs_car_if     rotated carriers with sp, sp_sign and cp, to jcs_eq (desc.acc = A(n) + r + W(n))
 prof            jcs_cplx_if    2048-point delay profile, ready held high (exponent not used)
 err             jcs_err_if     one error record per symbol, to jcs_loop
+stat            jcs_stat_if    ev_pass (out), the cycle after a beat of rot with sos, unless
+                               cfg.restart was high in the cycle of that beat
 =============== ============== ===============================================================
 
 The only parameter is BRANCHES, 1 for variant S and 2 for variant D. The next

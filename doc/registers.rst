@@ -274,10 +274,11 @@ commit lands.
 Counters and interrupts
 -----------------------
 
-Each counter is 32 bits wide, counts one per cycle in which its event is high,
-wraps from 0xFFFF_FFFF to 0, and is cleared only by rst_n. The table gives the
-event of every counter and interrupt bit. An interrupt bit of IRQ_RAW is set in
-the cycle after its event and stays set until it is cleared by W1C.
+Each counter is 32 bits wide, counts one per cycle in which its event is high
+(CNT_DROP_FLUSH can count more, as given below), wraps from 0xFFFF_FFFF to 0,
+and is cleared only by rst_n. The table gives the event of every counter and
+interrupt bit. An interrupt bit of IRQ_RAW is set in the cycle after its event
+and stays set until it is cleared by W1C.
 
 ===== ================ ===================================== =================
 Bit   IRQ_RAW name     Event                                 Counter
@@ -288,18 +289,32 @@ Bit   IRQ_RAW name     Event                                 Counter
 3     COMMIT_LANDED    a commit lands                        CNT_COMMITS
 4     COMMIT_REFUSED   a commit is refused                   CNT_REFUSED
 5     DROP             stat.ev_drop_unlocked, ev_drop_busy,  CNT_DROP_UNLOCK,
-                       ev_drop_flush or ev_window_cut        CNT_DROP_BUSY,
-                                                             CNT_DROP_FLUSH
+                       ev_drop_flush, ev_window_cut or a     CNT_DROP_BUSY,
+                       window flushed in flight              CNT_DROP_FLUSH
 6     BRANCH_LOST      any bit of stat.ev_branch_lost
 7     OVERRUN          stat.ev_overrun
 \-    \-               stat.ev_window or ev_window_cut       CNT_WINDOWS
 \-    \-               stat.ev_symbol_out                    CNT_SYMBOLS
 ===== ================ ===================================== =================
 
-CNT_DROP_FLUSH counts ev_drop_flush and ev_window_cut separately, by two when
-both come in one cycle. ev_window and ev_window_cut never come together. A cut
-window (acq.rst, section "Window port and descriptor") is therefore counted
-once as a window and once as a flushed drop.
+ev_window and ev_window_cut never come together. A cut window (acq.rst,
+section "Window port and descriptor") is therefore counted once as a window
+and once as a flushed drop.
+
+A window counted by stat.ev_window is in flight until jcs_eq accepts the first
+beat of its pass, which jcs_pilot reports on stat.ev_pass in that cycle. A soft
+restart empties jcs_fft and jcs_pilot, so every window in flight at the
+restart is counted in CNT_DROP_FLUSH. These are the windows whose sync.boundary
+came in or before the cycle of the cfg.restart pulse, less the passes accepted
+before that cycle. stat.ev_window follows sync.boundary by one cycle, so the
+last of them can reach CNT_WINDOWS in the cycle after the pulse. A pass
+accepted before the restart is settled by jcs_eq (eq.rst, section "Symbol
+handling"), and a restart with no window in flight counts nothing.
+
+CNT_DROP_FLUSH adds, in one cycle, one for ev_drop_flush, one for
+ev_window_cut and the windows in flight, which are counted two cycles after
+the cfg.restart pulse. IRQ_RAW.DROP is set one cycle later when that sum is
+not zero.
 
 IRQ_STATUS is IRQ_RAW AND IRQ_ENABLE, and irq is the OR of IRQ_STATUS taken
 through one register.
@@ -463,8 +478,11 @@ csr_tables     clear after reset, write and readback of all 448 words, partial
                retiring and the new active bank during a refresh, a table
                write and read during a burst of 448 pilot reads
 csr_reset      soft restart alone (registers and counters kept, one pulse),
-               a soft restart with a commit pending, restart and commit in one
-               write, reset in mid-access with the transfer held and abandoned,
+               the windows in flight at a restart counted in CNT_DROP_FLUSH
+               with IRQ_RAW.DROP (none in flight, two, stat.ev_pass in the
+               restart cycle, stat.ev_window one and two cycles after the
+               pulse), a soft restart with a commit pending, restart and
+               commit in one write, reset in mid-access with the transfer held and abandoned,
                a commit and accesses in the first cycle after reset, a
                transfer completing in the cycle reset is asserted, SYNC_STATUS
                read right after a soft restart with the units' latencies

@@ -166,4 +166,8 @@ A soft restart (cfg.restart) never cuts a packet. A symbol that has been
 completely written into the buffer is sent to its last beat and counted as an
 output symbol. A symbol that is still being
 written into the buffer is discarded and counted as a flushed drop, and no
-beat of it appears on the stream.
+beat of it appears on the stream. A window whose boundary has passed but whose
+pass has not yet started in jcs_eq (in jcs_fft or jcs_pilot) is discarded and
+counted as a flushed drop as well (registers.rst, section "Counters and
+interrupts"). Every window counted by CNT_WINDOWS therefore leaves as one
+packet or one counted drop across a soft restart.

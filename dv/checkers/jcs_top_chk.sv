@@ -45,7 +45,10 @@ module jcs_top_chk
     input logic                           drop_unlocked,
     input logic                           drop_busy,
     input logic                           drop_flush,
-    input logic                           overrun
+    input logic        [             3:0] drop_flight,
+    input logic                           overrun,
+    input logic                           pass_event,
+    input logic                           pass_accept
 );
 
   localparam longint MAX_IN_FLIGHT = 6;
@@ -156,7 +159,7 @@ module jcs_top_chk
   // Every complete window leaves as one output symbol or one counted drop
   // ---------------------------------------------------------------------------
   // A window counts from its last beat, so a partial window that is aborted is
-  // not a symbol.
+  // not a symbol. jcs_fft ignores a beat in the cycle of a soft restart.
   longint entered;
   longint delivered;
   longint dropped;
@@ -177,10 +180,11 @@ module jcs_top_chk
       delivered <= 0;
       dropped   <= 0;
     end else begin
-      if (win_valid && win_last && win_branch == highest(win_desc.branches)) entered <= entered + 1;
+      if (win_valid && win_last && win_branch == highest(win_desc.branches) && !restart)
+        entered <= entered + 1;
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) delivered <= delivered + 1;
       dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush)
-          + longint'(overrun);
+          + longint'(drop_flight) + longint'(overrun);
     end
   end
 
@@ -190,6 +194,15 @@ module jcs_top_chk
   else begin
     errors++;
     $error("top: %0d windows in, %0d symbols out, %0d drops", entered, delivered, dropped);
+  end
+
+  // The window count of jcs_csr takes a window out of flight with stat.ev_pass,
+  // which must come exactly when jcs_eq accepts a pass
+  a_pass_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (pass_event && !restart) == pass_accept)
+  else begin
+    errors++;
+    $error("top: stat.ev_pass differs from the pass acceptance of jcs_eq");
   end
 
   // Call after the input has stopped and the pipeline has drained.
@@ -449,5 +462,8 @@ bind jcs_ofdm jcs_top_chk #(
     .drop_unlocked(stat_bus.ev_drop_unlocked),
     .drop_busy    (stat_bus.ev_drop_busy),
     .drop_flush   (stat_bus.ev_drop_flush),
-    .overrun      (stat_bus.ev_overrun)
+    .drop_flight  (u_csr.u_events.flushed_windows),
+    .overrun      (stat_bus.ev_overrun),
+    .pass_event   (stat_bus.ev_pass),
+    .pass_accept  (u_eq.accept)
 );

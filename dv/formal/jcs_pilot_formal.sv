@@ -17,6 +17,7 @@ module jcs_pilot_formal
   jcs_car_if  rot ();
   jcs_cplx_if prof ();
   jcs_err_if  err ();
+  jcs_stat_if stat ();
 
   jcs_pilot #(
       .BRANCHES(1)
@@ -28,7 +29,8 @@ module jcs_pilot_formal
       .car  (car),
       .rot  (rot),
       .prof (prof),
-      .err  (err)
+      .err  (err),
+      .stat (stat)
   );
 
   logic started = 1'b0;

@@ -500,6 +500,7 @@ module jcs_csr
       .clk         (clk),
       .rst_n       (rst_n),
       .stat        (stat),
+      .restart     (restart_q),
       .land        (land),
       .refuse      (refuse),
       .raw_clear   (raw_clear),

@@ -11,6 +11,7 @@ module jcs_csr_events
     input  logic                                       clk,
     input  logic                                       rst_n,
            jcs_stat_if.csr                             stat,
+    input  logic                                       restart,
     input  logic                                       land,
     input  logic                                       refuse,
     input  logic           [   IRQ_W-1:0]              raw_clear,
@@ -34,11 +35,62 @@ module jcs_csr_events
   localparam int C_COMMITS = 6;
   localparam int C_REFUSED = 7;
 
-  logic [COUNTERS-1:0] count_event;
-  logic                flush_both;
+  localparam int FLIGHT_W = 4;
+  localparam int AMOUNT_W = FLIGHT_W + 1;
 
-  // A cut window and a flushed symbol of jcs_eq can meet in one cycle
-  assign flush_both = stat.ev_window_cut && stat.ev_drop_flush;
+  // ---------------------------------------------------------------------------
+  // Windows in flight
+  // ---------------------------------------------------------------------------
+  // A window counted at its boundary stays in jcs_fft or jcs_pilot until
+  // jcs_eq accepts its pass (stat.ev_pass). A soft restart empties both units,
+  // so the windows still in flight then are flushed drops. stat.ev_window
+  // reports a boundary up to the cycle after the restart, so the windows are
+  // taken in that cycle. The count holds at both ends, because a pass whose
+  // window was never counted must not wrap it.
+  logic                restart_q;
+  logic                handed;
+  logic [FLIGHT_W-1:0] in_flight;
+  logic [FLIGHT_W-1:0] flight_next;
+  logic [FLIGHT_W-1:0] flushed_windows;
+
+  assign handed = stat.ev_pass && !restart;
+
+  always_comb begin
+    flight_next = in_flight;
+    if (stat.ev_window && !handed && (in_flight != '1)) begin
+      flight_next = in_flight + 1'b1;
+    end else if (!stat.ev_window && handed && (in_flight != '0)) begin
+      flight_next = in_flight - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_q       <= 1'b0;
+      in_flight       <= '0;
+      flushed_windows <= '0;
+    end else begin
+      restart_q <= restart;
+      if (restart_q) begin
+        in_flight       <= '0;
+        flushed_windows <= flight_next;
+      end else begin
+        in_flight       <= flight_next;
+        flushed_windows <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counting
+  // ---------------------------------------------------------------------------
+  logic [COUNTERS-1:0] count_event;
+  logic [AMOUNT_W-1:0] flush_amount;
+
+  // A cut window, a symbol flushed in jcs_eq and the windows flushed in
+  // flight can meet in one cycle
+  assign flush_amount = AMOUNT_W'(stat.ev_drop_flush) + AMOUNT_W'(stat.ev_window_cut)
+                      + AMOUNT_W'(flushed_windows);
 
   always_comb begin
     count_event                  = '0;
@@ -46,7 +98,7 @@ module jcs_csr_events
     count_event[C_SYMBOLS]       = stat.ev_symbol_out;
     count_event[C_DROP_UNLOCKED] = stat.ev_drop_unlocked;
     count_event[C_DROP_BUSY]     = stat.ev_drop_busy;
-    count_event[C_DROP_FLUSH]    = stat.ev_drop_flush || stat.ev_window_cut;
+    count_event[C_DROP_FLUSH]    = flush_amount != '0;
     count_event[C_LOCK_LOSSES]   = stat.ev_unlock;
     count_event[C_COMMITS]       = land;
     count_event[C_REFUSED]       = refuse;
@@ -58,7 +110,7 @@ module jcs_csr_events
     end else begin
       for (int c = 0; c < COUNTERS; c++) begin
         if (count_event[c]) begin
-          counters[c] <= counters[c] + COUNT_W'((c == C_DROP_FLUSH && flush_both) ? 2'd2 : 2'd1);
+          counters[c] <= counters[c] + ((c == C_DROP_FLUSH) ? COUNT_W'(flush_amount) : COUNT_W'(1));
         end
       end
     end
@@ -80,8 +132,7 @@ module jcs_csr_events
 
   logic drop_event;
 
-  assign drop_event = stat.ev_drop_unlocked || stat.ev_drop_busy || stat.ev_drop_flush
-                    || stat.ev_window_cut;
+  assign drop_event = stat.ev_drop_unlocked || stat.ev_drop_busy || (flush_amount != '0);
 
   always_comb begin
     irq_set                = '0;

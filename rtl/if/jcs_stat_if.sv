@@ -29,6 +29,9 @@ interface jcs_stat_if;
   // jcs_fft
   logic                        ev_overrun;
 
+  // jcs_pilot
+  logic                        ev_pass;  // first beat of a pass into jcs_eq
+
   // jcs_eq
   logic                        ev_symbol_out;
   logic                        ev_drop_unlocked;
@@ -63,6 +66,10 @@ interface jcs_stat_if;
     output ev_overrun
   );
 
+  modport pilot (
+    output ev_pass
+  );
+
   modport eq (
     output ev_symbol_out,
     output ev_drop_unlocked,
@@ -90,6 +97,7 @@ interface jcs_stat_if;
     input ev_window,
     input ev_window_cut,
     input ev_overrun,
+    input ev_pass,
     input ev_symbol_out,
     input ev_drop_unlocked,
     input ev_drop_busy,

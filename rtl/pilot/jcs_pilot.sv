@@ -7,14 +7,15 @@ module jcs_pilot
 #(
     parameter int BRANCHES = 1
 ) (
-    input  logic    clk,
-    input  logic    rst_n,
-    jcs_cfg_if.tbl  cfg,
-    jcs_ctl_if.unit ctl,
-    jcs_car_if.dst  car,
-    jcs_car_if.src  rot,
-    jcs_cplx_if.dst prof,
-    jcs_err_if.src  err
+    input logic             clk,
+    input logic             rst_n,
+          jcs_cfg_if.tbl    cfg,
+          jcs_ctl_if.unit   ctl,
+          jcs_car_if.dst    car,
+          jcs_car_if.src    rot,
+          jcs_cplx_if.dst   prof,
+          jcs_err_if.src    err,
+          jcs_stat_if.pilot stat
 );
 
   localparam int NUM_W = 50;
@@ -260,6 +261,16 @@ module jcs_pilot
   assign rot.sp      = rot_rec.sp;
   assign rot.sp_sign = rot_rec.sp_sign;
   assign rot.cp      = rot_rec.cp;
+
+  // Pass handed over, in the cycle jcs_eq accepts its first beat. jcs_csr
+  // counts a window as flushed when a restart comes before this event.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      stat.ev_pass <= 1'b0;
+    end else begin
+      stat.ev_pass <= rot_valid && rot_rec.sos;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Measurements

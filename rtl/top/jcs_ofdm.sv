@@ -114,7 +114,8 @@ module jcs_ofdm
       .car  (car_bus),
       .rot  (rot_bus),
       .prof (prof_bus),
-      .err  (err_bus)
+      .err  (err_bus),
+      .stat (stat_bus)
   );
 
   // ---------------------------------------------------------------------------

@@ -255,6 +255,7 @@ module tb_csr;
     stat.ev_window        = 1'b0;
     stat.ev_window_cut    = 1'b0;
     stat.ev_overrun       = 1'b0;
+    stat.ev_pass          = 1'b0;
     stat.ev_symbol_out    = 1'b0;
     stat.ev_drop_unlocked = 1'b0;
     stat.ev_drop_busy     = 1'b0;
@@ -1000,12 +1001,19 @@ module tb_csr;
   // Random event pulses, counted by the testbench as they are driven
   bit events_on = 1'b0;
 
+  // Windows counted at a boundary whose pass has not reached jcs_eq. A soft
+  // restart adds them to CNT_DROP_FLUSH in the cycle after its pulse, with a
+  // boundary reported in that cycle, and a pass in the restart cycle is lost.
+  int flight = 0;
+  bit restart_seen = 1'b0;
+
   always @(posedge clk) begin
     #2;
     if (events_on) begin
       // jcs_acq never gives a boundary and a cut window in one cycle
       stat.ev_window        = ($urandom % 3) == 0;
       stat.ev_window_cut    = !stat.ev_window && ($urandom % 9) == 0;
+      stat.ev_pass          = (flight > 0) && ($urandom % 3) != 0;
       stat.ev_symbol_out    = ($urandom % 4) == 0;
       stat.ev_drop_unlocked = ($urandom % 5) == 0;
       stat.ev_drop_busy     = ($urandom % 7) == 0;
@@ -1018,12 +1026,24 @@ module tb_csr;
       expected_count[4] += int'(stat.ev_drop_flush) + int'(stat.ev_window_cut);
       expected_count[5] += int'(stat.ev_unlock);
     end
+    if (!rst_n) begin
+      flight       = 0;
+      restart_seen = 1'b0;
+    end else begin
+      flight += int'(stat.ev_window) - int'(stat.ev_pass && !cfg.restart && flight > 0);
+      if (restart_seen) begin
+        expected_count[4] += flight;
+        flight = 0;
+      end
+      restart_seen = cfg.restart;
+    end
   end
 
   task automatic stop_events();
     events_on             = 1'b0;
     stat.ev_window        = 1'b0;
     stat.ev_window_cut    = 1'b0;
+    stat.ev_pass          = 1'b0;
     stat.ev_symbol_out    = 1'b0;
     stat.ev_drop_unlocked = 1'b0;
     stat.ev_drop_busy     = 1'b0;
@@ -1417,6 +1437,59 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   // Test: reset and soft restart
   // ---------------------------------------------------------------------------
+  // Windows in flight at a soft restart, counted by the rule of registers.rst
+  task automatic pulse_stat(bit window, bit pass);
+    stat.ev_window = window;
+    stat.ev_pass   = pass;
+    tick();
+    stat.ev_window = 1'b0;
+    stat.ev_pass   = 1'b0;
+  endtask
+
+  task automatic restart_flight(bit pass_in_restart, bit window_after, bit window_late,
+                                int exp_flushed, string what);
+    logic [31:0] flushed;
+    logic [31:0] raw;
+    rd(CNT_WINDOWS + 12'(4 * 4), flushed);
+    wr(IRQ_RAW, 32'hFF);
+    fork
+      wr(CMD, 32'h2);
+      begin
+        do begin
+          tick();
+        end while (!cfg.restart);
+        pulse_stat(1'b0, pass_in_restart);
+        pulse_stat(window_after, 1'b0);
+        pulse_stat(window_late, 1'b0);
+      end
+    join
+    tick(3);
+    rd_check(CNT_WINDOWS + 12'(4 * 4), flushed + 32'(exp_flushed), what);
+    rd(IRQ_RAW, raw);
+    if (raw[5] != (exp_flushed != 0)) begin
+      fail($sformatf("%s: IRQ_RAW.DROP %0b", what, raw[5]));
+    end
+  endtask
+
+  task automatic flight_restart_case();
+    // Empty the count left by the random events
+    while (flight > 0) begin
+      pulse_stat(1'b0, 1'b1);
+    end
+    restart_flight(1'b0, 1'b0, 1'b0, 0, "restart with no window in flight");
+    repeat (3) pulse_stat(1'b1, 1'b0);
+    pulse_stat(1'b1, 1'b1);
+    pulse_stat(1'b0, 1'b1);
+    restart_flight(1'b0, 1'b0, 1'b0, 2, "restart with two windows in flight");
+    pulse_stat(1'b1, 1'b0);
+    restart_flight(1'b1, 1'b0, 1'b0, 1, "pass in the restart cycle");
+    pulse_stat(1'b1, 1'b0);
+    restart_flight(1'b0, 1'b1, 1'b0, 2, "boundary in the cycle after the restart");
+    restart_flight(1'b0, 1'b0, 1'b1, 0, "boundary two cycles after the restart");
+    pulse_stat(1'b0, 1'b1);
+    restart_flight(1'b0, 1'b0, 1'b0, 0, "pass of the window left in flight");
+  endtask
+
   task automatic test_reset();
     logic [31:0] rdata;
     bit          err;
@@ -1455,6 +1528,7 @@ module tb_csr;
       check_counter(c, expected_count[c], "counter kept by restart");
     end
     check_counter(CNT_COMMITS, commits, "commits kept by restart");
+    flight_restart_case();
 
     // Soft restart while a commit is pending: the commit stays pending and
     // lands once the window generator stops collecting

@@ -19,6 +19,7 @@ module tb_pilot
   jcs_car_if rot_if ();
   jcs_cplx_if prof_if ();
   jcs_err_if err_if ();
+  jcs_stat_if stat_if ();
 
   jcs_pilot #(
       .BRANCHES(BRANCHES)
@@ -30,7 +31,8 @@ module tb_pilot
       .car  (car_if),
       .rot  (rot_if),
       .prof (prof_if),
-      .err  (err_if)
+      .err  (err_if),
+      .stat (stat_if)
   );
 
   initial begin
