@@ -41,12 +41,10 @@ module jcs_csr_events
   // ---------------------------------------------------------------------------
   // Windows in flight
   // ---------------------------------------------------------------------------
-  // A window counted at its boundary stays in jcs_fft or jcs_pilot until
-  // jcs_eq accepts its pass (stat.ev_pass). A soft restart empties both units,
-  // so the windows still in flight then are flushed drops. stat.ev_window
-  // reports a boundary up to the cycle after the restart, so the windows are
-  // taken in that cycle. The count holds at both ends, because a pass whose
-  // window was never counted must not wrap it.
+  // Windows counted and not yet accepted by jcs_eq are lost at a soft restart.
+  // They are taken in the cycle after the pulse, because stat.ev_window lags
+  // sync.boundary by one cycle. The count holds at both ends so that the pass
+  // of a window that was never counted cannot wrap it.
   logic                restart_q;
   logic                handed;
   logic [FLIGHT_W-1:0] in_flight;
@@ -87,8 +85,7 @@ module jcs_csr_events
   logic [COUNTERS-1:0] count_event;
   logic [AMOUNT_W-1:0] flush_amount;
 
-  // A cut window, a symbol flushed in jcs_eq and the windows flushed in
-  // flight can meet in one cycle
+  // Flushed drops of three sources can meet in one cycle
   assign flush_amount = AMOUNT_W'(stat.ev_drop_flush) + AMOUNT_W'(stat.ev_window_cut)
                       + AMOUNT_W'(flushed_windows);
 

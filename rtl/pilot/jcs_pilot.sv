@@ -262,8 +262,7 @@ module jcs_pilot
   assign rot.sp_sign = rot_rec.sp_sign;
   assign rot.cp      = rot_rec.cp;
 
-  // Pass handed over, in the cycle jcs_eq accepts its first beat. jcs_csr
-  // counts a window as flushed when a restart comes before this event.
+  // Pass handed to jcs_eq, in the cycle of its acceptance
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       stat.ev_pass <= 1'b0;
