@@ -49,6 +49,7 @@ set observed {
   err_bus.energy err_bus.ioff err_bus.ioff_ok err_bus.phase err_bus.phase_ok
   err_bus.prof_ok err_bus.prof_first err_bus.prof_last err_bus.coherent
   stat_bus.ev_drop_unlocked stat_bus.ev_drop_busy stat_bus.ev_drop_flush stat_bus.ev_overrun
+  stat_bus.ev_pass
   g_branch[0].u_ddc.u_farrow.in_valid g_branch[0].u_ddc.u_farrow.out_valid
   g_branch[0].u_ddc.u_farrow.mu g_branch[0].u_ddc.u_farrow.out_i
   g_branch[0].u_ddc.u_farrow.out_q

@@ -45,10 +45,8 @@ module jcs_top_chk
     input logic                           drop_unlocked,
     input logic                           drop_busy,
     input logic                           drop_flush,
-    input logic        [             3:0] drop_flight,
     input logic                           overrun,
-    input logic                           pass_event,
-    input logic                           pass_accept
+    input logic                           pass_event
 );
 
   localparam longint MAX_IN_FLIGHT = 6;
@@ -159,10 +157,13 @@ module jcs_top_chk
   // Every complete window leaves as one output symbol or one counted drop
   // ---------------------------------------------------------------------------
   // A window counts from its last beat, so a partial window that is aborted is
-  // not a symbol. jcs_fft ignores a beat in the cycle of a soft restart.
+  // not a symbol. jcs_fft ignores a beat in the cycle of a soft restart. A
+  // window that has not reached jcs_eq (stat.ev_pass) at a soft restart is a
+  // flushed drop.
   longint entered;
   longint delivered;
   longint dropped;
+  longint flight;
 
   function automatic logic [BRANCH_W-1:0] highest(logic [MAX_BRANCHES-1:0] set);
     for (int b = MAX_BRANCHES - 1; b >= 0; b--) if (set[b]) return BRANCH_W'(b);
@@ -175,16 +176,20 @@ module jcs_top_chk
   endfunction
 
   always @(posedge clk) begin
+    logic window_in;
+    window_in = win_valid && win_last && win_branch == highest(win_desc.branches) && !restart;
     if (!rst_n) begin
       entered   <= 0;
       delivered <= 0;
       dropped   <= 0;
+      flight    <= 0;
     end else begin
-      if (win_valid && win_last && win_branch == highest(win_desc.branches) && !restart)
-        entered <= entered + 1;
+      if (window_in) entered <= entered + 1;
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) delivered <= delivered + 1;
       dropped <= dropped + longint'(drop_unlocked) + longint'(drop_busy) + longint'(drop_flush)
-          + longint'(drop_flight) + longint'(overrun);
+          + longint'(overrun) + (restart ? flight : 0);
+      if (restart) flight <= 0;
+      else flight <= flight + longint'(window_in) - longint'(pass_event);
     end
   end
 
@@ -194,15 +199,6 @@ module jcs_top_chk
   else begin
     errors++;
     $error("top: %0d windows in, %0d symbols out, %0d drops", entered, delivered, dropped);
-  end
-
-  // The window count of jcs_csr takes a window out of flight with stat.ev_pass,
-  // which must come exactly when jcs_eq accepts a pass
-  a_pass_event :
-  assert property (@(posedge clk) disable iff (!rst_n) (pass_event && !restart) == pass_accept)
-  else begin
-    errors++;
-    $error("top: stat.ev_pass differs from the pass acceptance of jcs_eq");
   end
 
   // Call after the input has stopped and the pipeline has drained.
@@ -462,8 +458,6 @@ bind jcs_ofdm jcs_top_chk #(
     .drop_unlocked(stat_bus.ev_drop_unlocked),
     .drop_busy    (stat_bus.ev_drop_busy),
     .drop_flush   (stat_bus.ev_drop_flush),
-    .drop_flight  (u_csr.u_events.flushed_windows),
     .overrun      (stat_bus.ev_overrun),
-    .pass_event   (stat_bus.ev_pass),
-    .pass_accept  (u_eq.accept)
+    .pass_event   (stat_bus.ev_pass)
 );

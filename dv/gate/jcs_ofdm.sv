@@ -104,6 +104,7 @@ module jcs_ofdm
   logic                           obs_stat_bus_ev_drop_busy;
   logic                           obs_stat_bus_ev_drop_flush;
   logic                           obs_stat_bus_ev_overrun;
+  logic                           obs_stat_bus_ev_pass;
   logic                           obs_farrow_in_valid;
   logic                           obs_farrow_out_valid;
   logic [                   15:0] obs_farrow_mu;
@@ -188,6 +189,7 @@ module jcs_ofdm
       .obs_stat_bus_ev_drop_busy    (obs_stat_bus_ev_drop_busy),
       .obs_stat_bus_ev_drop_flush   (obs_stat_bus_ev_drop_flush),
       .obs_stat_bus_ev_overrun      (obs_stat_bus_ev_overrun),
+      .obs_stat_bus_ev_pass         (obs_stat_bus_ev_pass),
       .obs_farrow_in_valid          (obs_farrow_in_valid),
       .obs_farrow_out_valid         (obs_farrow_out_valid),
       .obs_farrow_mu                (obs_farrow_mu),
@@ -260,6 +262,7 @@ module jcs_ofdm
   assign stat_bus.ev_drop_busy     = obs_stat_bus_ev_drop_busy;
   assign stat_bus.ev_drop_flush    = obs_stat_bus_ev_drop_flush;
   assign stat_bus.ev_overrun       = obs_stat_bus_ev_overrun;
+  assign stat_bus.ev_pass          = obs_stat_bus_ev_pass;
 
   // Farrow of the one branch of variant S
   for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
