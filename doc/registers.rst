@@ -309,7 +309,11 @@ came in or before the cycle of the cfg.restart pulse, less the passes accepted
 before that cycle. stat.ev_window follows sync.boundary by one cycle, so the
 last of them can reach CNT_WINDOWS in the cycle after the pulse. A pass
 accepted before the restart is settled by jcs_eq (eq.rst, section "Symbol
-handling"), and a restart with no window in flight counts nothing.
+handling"), and a restart with no window in flight counts nothing. A window
+that jcs_fft refuses at an overrun and reads out from no branch (fft.rst,
+section "Collection, aborts and overrun") makes no pass, so it stays in
+flight until the next soft restart and is counted as flushed there. The
+count of windows in flight holds at 15.
 
 CNT_DROP_FLUSH adds, in one cycle, one for ev_drop_flush, one for
 ev_window_cut and the windows in flight, which are counted two cycles after

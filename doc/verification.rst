@@ -233,9 +233,11 @@ top_d_loss_mid,     as above in variant D, both branches stopping and
 _gap                returning in the same slot
 top_restart_flight, three soft restarts, in FREQ, in PHASE or later and in
 top_d_restart_      LOCKED, each 50 to 9,000 cycles after a window boundary
-flight              while that window is in jcs_fft, CNT_WINDOWS equal to
-                    CNT_SYMBOLS and the three drop counters at the end, and
-                    CNT_SYMBOLS equal to the packets
+flight              while that window is in jcs_fft (no stat.ev_pass between
+                    the boundary and the restart), CNT_DROP_FLUSH one up over
+                    each restart, CNT_WINDOWS equal to CNT_SYMBOLS and the
+                    three drop counters at the end, and CNT_SYMBOLS equal to
+                    the packets
 =================== ===========================================================
 
 The loss tests are run by dv/tb/jcs_tb_events.svh and check_top.py. The

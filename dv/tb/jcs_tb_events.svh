@@ -218,17 +218,27 @@ endtask
 // +flight_max cycles (50 to 9,000 by default) after a window boundary, before
 // the pass of that window reaches jcs_eq. Restart i waits for the state given
 // by digit i of +flight_states (default 1234, FREQ to LOCKED) or a later one.
-// The window was counted in CNT_WINDOWS at its boundary and must be counted
-// as a flushed drop. +check_counters compares the counters at the end.
+// The window was counted in CNT_WINDOWS at its boundary, so CNT_DROP_FLUSH
+// must count exactly one. A pass handed to jcs_eq (stat.ev_pass) between the
+// boundary and the restart means the window was not in flight, which fails.
+// +check_counters compares the counters at the end.
 int unsigned flight_restarts;
+int unsigned flight_errors;
+bit          flight_pass_seen;
+
+always @(posedge clk) begin
+  if (dut.stat_bus.ev_pass) flight_pass_seen <= 1'b1;
+end
 
 task automatic flight_restart_sequence();
-  int count;
-  int low;
-  int high;
-  int    delay;
-  int    state;
-  string states;
+  int                 count;
+  int                 low;
+  int                 high;
+  int                 delay;
+  int                 state;
+  string              states;
+  logic [PDATA_W-1:0] flushed_before;
+  logic [PDATA_W-1:0] flushed_after;
   if (!$value$plusargs("flight_restart=%d", count)) return;
   if (!$value$plusargs("flight_min=%d", low)) low = 50;
   if (!$value$plusargs("flight_max=%d", high)) high = 9000;
@@ -237,13 +247,26 @@ task automatic flight_restart_sequence();
     state = int'(states[i%states.len()]) - int'("0");
     wait (int'(dut.ctl_bus.state) >= state);
     @(posedge clk iff dut.sync_bus.boundary);
+    flight_pass_seen = 1'b0;
     delay = $urandom_range(high, low);
     repeat (delay) @(posedge clk);
+    u_apb.read(REG_CNT_DROP_FLUSH, flushed_before);
     $display("tb: soft restart %0d cycles after a boundary in state %0d at cycle %0d", delay,
              int'(dut.ctl_bus.state), cycles);
     u_apb.write(REG_CMD, 32'(1 << CMD_RESTART));
     u_score.new_run(1'b0);
     flight_restarts++;
+    if (flight_pass_seen) begin
+      $display("tb: ERROR the window of the boundary reached jcs_eq before the restart");
+      flight_errors++;
+    end
+    repeat (8) @(posedge clk);
+    u_apb.read(REG_CNT_DROP_FLUSH, flushed_after);
+    if (flushed_after != flushed_before + 1) begin
+      $display("tb: ERROR CNT_DROP_FLUSH %0d to %0d over a restart with one window in flight",
+               flushed_before, flushed_after);
+      flight_errors++;
+    end
     wait (dut.ctl_bus.state == ST_SEARCH);
   end
 endtask
@@ -704,6 +727,8 @@ initial begin
   irq_running        = 1'b0;
   flush_restarts     = 0;
   flight_restarts    = 0;
+  flight_errors      = 0;
+  flight_pass_seen   = 1'b0;
   stress_on          = 1'b0;
   stress_commits     = 0;
   stress_stalls      = 0;
@@ -754,7 +779,9 @@ task automatic events_report();
     end
   end
   if ($test$plusargs("flight_restart")) begin
-    $display("tb: %0d soft restarts with a window in flight", flight_restarts);
+    $display("tb: %0d soft restarts timed for a window in flight, %0d errors", flight_restarts,
+             flight_errors);
+    events_errors += flight_errors;
     if (flight_restarts == 0) begin
       $display("tb: ERROR no soft restart with a window in flight");
       events_errors++;

@@ -45,7 +45,7 @@ module jcs_csr_events
   // They are taken in the cycle after the pulse, because stat.ev_window lags
   // sync.boundary by one cycle. The count holds at both ends so that the pass
   // of a window that was never counted cannot wrap it.
-  logic                restart_q;
+  logic                restart_late;
   logic                handed;
   logic [FLIGHT_W-1:0] in_flight;
   logic [FLIGHT_W-1:0] flight_next;
@@ -64,12 +64,12 @@ module jcs_csr_events
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      restart_q       <= 1'b0;
+      restart_late    <= 1'b0;
       in_flight       <= '0;
       flushed_windows <= '0;
     end else begin
-      restart_q <= restart;
-      if (restart_q) begin
+      restart_late <= restart;
+      if (restart_late) begin
         in_flight       <= '0;
         flushed_windows <= flight_next;
       end else begin
