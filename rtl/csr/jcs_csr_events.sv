@@ -11,6 +11,7 @@ module jcs_csr_events
     input  logic                                       clk,
     input  logic                                       rst_n,
            jcs_stat_if.csr                             stat,
+    input  logic                                       restart,
     input  logic                                       land,
     input  logic                                       refuse,
     input  logic           [   IRQ_W-1:0]              raw_clear,
@@ -34,11 +35,59 @@ module jcs_csr_events
   localparam int C_COMMITS = 6;
   localparam int C_REFUSED = 7;
 
-  logic [COUNTERS-1:0] count_event;
-  logic                flush_both;
+  localparam int FLIGHT_W = 4;
+  localparam int AMOUNT_W = FLIGHT_W + 1;
 
-  // A cut window and a flushed symbol of jcs_eq can meet in one cycle
-  assign flush_both = stat.ev_window_cut && stat.ev_drop_flush;
+  // ---------------------------------------------------------------------------
+  // Windows in flight
+  // ---------------------------------------------------------------------------
+  // Windows counted and not yet accepted by jcs_eq are lost at a soft restart.
+  // They are taken in the cycle after the pulse, because stat.ev_window lags
+  // sync.boundary by one cycle. The count holds at both ends so that the pass
+  // of a window that was never counted cannot wrap it.
+  logic                restart_late;
+  logic                handed;
+  logic [FLIGHT_W-1:0] in_flight;
+  logic [FLIGHT_W-1:0] flight_next;
+  logic [FLIGHT_W-1:0] flushed_windows;
+
+  assign handed = stat.ev_pass && !restart;
+
+  always_comb begin
+    flight_next = in_flight;
+    if (stat.ev_window && !handed && (in_flight != '1)) begin
+      flight_next = in_flight + 1'b1;
+    end else if (!stat.ev_window && handed && (in_flight != '0)) begin
+      flight_next = in_flight - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_late    <= 1'b0;
+      in_flight       <= '0;
+      flushed_windows <= '0;
+    end else begin
+      restart_late <= restart;
+      if (restart_late) begin
+        in_flight       <= '0;
+        flushed_windows <= flight_next;
+      end else begin
+        in_flight       <= flight_next;
+        flushed_windows <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counting
+  // ---------------------------------------------------------------------------
+  logic [COUNTERS-1:0] count_event;
+  logic [AMOUNT_W-1:0] flush_amount;
+
+  // Flushed drops of three sources can meet in one cycle
+  assign flush_amount = AMOUNT_W'(stat.ev_drop_flush) + AMOUNT_W'(stat.ev_window_cut)
+                      + AMOUNT_W'(flushed_windows);
 
   always_comb begin
     count_event                  = '0;
@@ -46,7 +95,7 @@ module jcs_csr_events
     count_event[C_SYMBOLS]       = stat.ev_symbol_out;
     count_event[C_DROP_UNLOCKED] = stat.ev_drop_unlocked;
     count_event[C_DROP_BUSY]     = stat.ev_drop_busy;
-    count_event[C_DROP_FLUSH]    = stat.ev_drop_flush || stat.ev_window_cut;
+    count_event[C_DROP_FLUSH]    = flush_amount != '0;
     count_event[C_LOCK_LOSSES]   = stat.ev_unlock;
     count_event[C_COMMITS]       = land;
     count_event[C_REFUSED]       = refuse;
@@ -58,7 +107,7 @@ module jcs_csr_events
     end else begin
       for (int c = 0; c < COUNTERS; c++) begin
         if (count_event[c]) begin
-          counters[c] <= counters[c] + COUNT_W'((c == C_DROP_FLUSH && flush_both) ? 2'd2 : 2'd1);
+          counters[c] <= counters[c] + ((c == C_DROP_FLUSH) ? COUNT_W'(flush_amount) : COUNT_W'(1));
         end
       end
     end
@@ -80,8 +129,7 @@ module jcs_csr_events
 
   logic drop_event;
 
-  assign drop_event = stat.ev_drop_unlocked || stat.ev_drop_busy || stat.ev_drop_flush
-                    || stat.ev_window_cut;
+  assign drop_event = stat.ev_drop_unlocked || stat.ev_drop_busy || (flush_amount != '0);
 
   always_comb begin
     irq_set                = '0;
