@@ -507,6 +507,7 @@ module tb_top
 
 `include "dv/tb/jcs_tb_extra.svh"
 `include "dv/tb/jcs_tb_events.svh"
+`include "dv/tb/jcs_tb_restart.svh"
 
   initial begin
     cycles         = 0;
@@ -582,6 +583,9 @@ module tb_top
     join_none
     extra_sequences();
     events_sequences();
+    fork
+      window_restart_sequence();
+    join_none
     run_stimulus();
 
     // Checks
@@ -589,8 +593,9 @@ module tb_top
     dut.u_top_chk.final_check();
     extra_report();
     events_report();
+    restart_report();
     failures = u_apb.errors + u_score.errors + dut.u_top_chk.errors + branch_errors
-        + u_timing.errors + extra_errors + events_errors;
+        + u_timing.errors + extra_errors + events_errors + restart_errors;
     if (test_name == "top_d_branch_drop" && !drop_checked) begin
       $error("tb: the symbol in progress at the branch loss never left the stream");
       failures++;

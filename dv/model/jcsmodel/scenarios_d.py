@@ -118,6 +118,18 @@ def loss_all(branches):
     return sc, Settings()
 
 
+def restart(branches):
+    """Clean mode 1, guard 1/32 signal on every branch, for soft restarts.
+
+    The file holds a lock and five reacquisitions after soft restarts, each
+    within the 12 symbol periods of the acquisition timeline.
+    """
+    paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
+    sc = DualScenario(mode=0, guard=3, symbols=80, snr_db=25.0, ppm=4.0, cfo=1.2,
+                      branches=branches, branch_paths=paths[:branches], seed=36 + branches)
+    return sc, Settings()
+
+
 def shift_commit():
     """Window steps of a few samples, each met by a pending commit."""
     sc = DualScenario(mode=0, guard=1, symbols=40, snr_db=30.0, ppm=6.0, cfo=-0.8,
@@ -181,6 +193,8 @@ NAMES = {
     "ctl_d": lambda: control(2),
     "ctl_s_reset": lambda: control(1, 64),
     "ctl_loss_s": lambda: loss_all(1),
+    "ctl_restart_s": lambda: restart(1),
+    "ctl_restart_d": lambda: restart(2),
     "ctl_loss_d": lambda: loss_all(2),
     "d_hold_m3": hold_mode3,
     "uc2_cross_s_skip": lambda: cross(1, 3.3),
