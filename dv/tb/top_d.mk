@@ -146,6 +146,27 @@ run-top_dr2: $(TOP_SIM)
 run-top_refuse: $(TOP_SIM)
 	$(call top_d_run,top_refuse,ctl_s,+refuse +min_packets=8 +ready_percent=70 +verilator+seed+55,--min-symbols 8 --model-margin 0.5,,$(TOP_SIM))
 
+# Soft restarts timed from a boundary seen in CNT_WINDOWS, in mode 1 guard
+# 1/32: 50 cycles into FREQ, 2,000 cycles into TRACK, and 9,000 and 50 cycles
+# into LOCKED, each while the window of that boundary is in jcs_fft or
+# jcs_pilot, then one in LOCKED 60,000 cycles after a boundary with nothing in
+# flight. Every counted window must leave as a symbol or a counted drop,
+# checked after each restart and at the end, and the block must lock again.
+# The model never restarts, so no symbol is compared with it.
+RESTART_TESTS := top_restart_s top_restart_d
+RESTART_PLAN  := 1:50:1,3:2000:1,4:9000:1,4:50:1,4:60000:0
+RESTART_RUN    = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) ctl_$(subst top_,,$(1)) $(2) \
+                 +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +window_restart=$(RESTART_PLAN) \
+                 +check_counters +min_packets=3 +model_margin_db=100 +verilator+seed+59 \
+                 -- --scale $(TOP_SCALE) --no-mer --min-symbols 3
+TESTS         += $(RESTART_TESTS)
+
+run-top_restart_s: $(TOP_SIM)
+	@$(call RESTART_RUN,top_restart_s,$(TOP_SIM))
+
+run-top_restart_d: $(TOP_SIM_D)
+	@$(call RESTART_RUN,top_restart_d,$(TOP_SIM_D))
+
 .PHONY: top-d
 top-d:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
