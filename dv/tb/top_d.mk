@@ -160,6 +160,7 @@ RESTART_RUN    = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) ctl_$(subst to
                  +check_counters +min_packets=3 +model_margin_db=100 +verilator+seed+59 \
                  -- --scale $(TOP_SCALE) --no-mer --min-symbols 3
 TESTS         += $(RESTART_TESTS)
+TOP_D_TESTS   += $(RESTART_TESTS)
 
 run-top_restart_s: $(TOP_SIM)
 	@$(call RESTART_RUN,top_restart_s,$(TOP_SIM))
