@@ -231,17 +231,18 @@ top_loss_mid, _gap  the strobes of the only branch stop while locked, in the
                     acquired afresh
 top_d_loss_mid,     as above in variant D, both branches stopping and
 _gap                returning in the same slot
-top_restart_s, _d   mode 1, guard 1/32, five soft restarts written 50 cycles
+top_restart_s, _d   mode 1, guard 1/32, six soft restarts written 50 cycles
                     after a boundary in FREQ, 2,000 in TRACK, 9,000 and 50 in
-                    LOCKED, each with the window of that boundary in jcs_fft
-                    or jcs_pilot, and 60,000 cycles after one in LOCKED with
-                    no window in flight. Once the flush after each restart
-                    has settled, CNT_WINDOWS equals CNT_SYMBOLS plus the three
-                    drop counters (less any shortfall left by an earlier
-                    restart, so each one is judged alone), and LOCKED follows
-                    within 12 symbol periods (after the FREQ restart the next
-                    restart waits for TRACK instead). The counters balance at
-                    the end
+                    LOCKED, each with the window of that boundary in jcs_fft,
+                    12,000 (S) or 24,000 (D) cycles after the fourth boundary
+                    in LOCKED, while jcs_fft reads that window out to jcs_pilot
+                    and jcs_eq, and 60,000 cycles after one in LOCKED with no
+                    window in flight. Once the flush after each restart has
+                    settled, CNT_WINDOWS equals CNT_SYMBOLS plus the three drop
+                    counters (less any shortfall left by an earlier restart, so
+                    each one is judged alone), and LOCKED follows within 12
+                    symbol periods (after the FREQ restart the next restart
+                    waits for TRACK instead). The counters balance at the end
 =================== ===========================================================
 
 The restart tests are run by dv/tb/jcs_tb_restart.svh, which sees a boundary

@@ -9,11 +9,11 @@ int unsigned restart_errors;
 // -----------------------------------------------------------------------------
 // Soft restarts after a boundary (+window_restart)
 // -----------------------------------------------------------------------------
-// +window_restart=<state>:<offset>:<in flight>[,...] lists the restarts in
-// order. For each one the sequence waits for SYNC_STATUS to show the state,
-// then polls CNT_WINDOWS back to back. The restart is written <offset> cycles
-// after the poll that sees the count step, which is at most a few cycles after
-// the boundary. The counters are read just before the write, and the windows
+// +window_restart=<state>:<offset>:<in flight>[:<skip>][,...] lists the
+// restarts in order. For each one the sequence waits for SYNC_STATUS to show
+// the state, then polls CNT_WINDOWS back to back and lets <skip> steps pass
+// (none if omitted). The restart is written <offset> cycles after the poll
+// that sees the next step, which is at most a few cycles after the boundary. The counters are read just before the write, and the windows
 // counted but neither put out nor dropped must equal <in flight>, so a restart
 // meant for a window inside jcs_fft or jcs_pilot (1) and one with nothing in
 // flight (0) are told apart. The state at that read must be the one asked
@@ -33,13 +33,14 @@ int          restart_state     [$];
 int          restart_shortfall;
 longint      restart_offset    [$];
 int          restart_in_flight [$];
+int          restart_skip      [$];
 int unsigned restarts_done;
 int unsigned restarts_relocked;
 int unsigned relock_due;
 
-// One state:offset:in-flight item of the list
+// One state:offset:in-flight[:skip] item of the list
 function automatic bit parse_restart(input string item);
-  int     fields[3];
+  int     fields[4];
   int     field;
   longint value;
   bit     digits;
@@ -48,7 +49,7 @@ function automatic bit parse_restart(input string item);
   digits = 1'b0;
   for (int i = 0; i <= item.len(); i++) begin
     if (i == item.len() || item.getc(i) == ":") begin
-      if (!digits || field > 2) return 1'b0;
+      if (!digits || field > 3) return 1'b0;
       fields[field] = int'(value);
       field++;
       value  = 0;
@@ -60,10 +61,11 @@ function automatic bit parse_restart(input string item);
       return 1'b0;
     end
   end
-  if (field != 3) return 1'b0;
+  if (field < 3) return 1'b0;
   restart_state.push_back(fields[0]);
   restart_offset.push_back(longint'(fields[1]));
   restart_in_flight.push_back(fields[2]);
+  restart_skip.push_back(field > 3 ? fields[3] : 0);
   return 1'b1;
 endfunction
 
@@ -73,7 +75,7 @@ function automatic void parse_restarts(input string list);
   for (int i = 0; i <= list.len(); i++) begin
     if (i == list.len() || list.getc(i) == ",") begin
       if (!parse_restart(list.substr(start, i - 1)))
-        $fatal(1, "tb: +window_restart item '%s' is not state:offset:in-flight",
+        $fatal(1, "tb: +window_restart item '%s' is not state:offset:in-flight[:skip]",
                list.substr(start, i - 1));
       start = i + 1;
     end
@@ -135,10 +137,13 @@ task automatic window_restart_one(input int index);
     restart_errors++;
     return;
   end
-  u_apb.read(REG_CNT_WINDOWS, count_was);
-  do begin
-    u_apb.read(REG_CNT_WINDOWS, count_now);
-  end while (count_now == count_was && !g_adc[0].u_adc.done);
+  u_apb.read(REG_CNT_WINDOWS, count_now);
+  for (int step = 0; step <= restart_skip[index]; step++) begin
+    count_was = count_now;
+    do begin
+      u_apb.read(REG_CNT_WINDOWS, count_now);
+    end while (count_now == count_was && !g_adc[0].u_adc.done);
+  end
   stepped = cycles;
 
   // Counters and state just before the write

@@ -148,25 +148,29 @@ run-top_refuse: $(TOP_SIM)
 
 # Soft restarts timed from a boundary seen in CNT_WINDOWS, in mode 1 guard
 # 1/32: 50 cycles into FREQ, 2,000 cycles into TRACK, and 9,000 and 50 cycles
-# into LOCKED, each while the window of that boundary is in jcs_fft or
-# jcs_pilot, then one in LOCKED 60,000 cycles after a boundary with nothing in
-# flight. Every counted window must leave as a symbol or a counted drop,
-# checked after each restart and at the end, and the block must lock again.
-# The model never restarts, so no symbol is compared with it.
-RESTART_TESTS := top_restart_s top_restart_d
-RESTART_PLAN  := 1:50:1,3:2000:1,4:9000:1,4:50:1,4:60000:0
-RESTART_RUN    = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) ctl_$(subst top_,,$(1)) $(2) \
-                 +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +window_restart=$(RESTART_PLAN) \
-                 +check_counters +min_packets=3 +model_margin_db=100 +verilator+seed+59 \
-                 -- --scale $(TOP_SCALE) --no-mer --min-symbols 3
-TESTS         += $(RESTART_TESTS)
-TOP_D_TESTS   += $(RESTART_TESTS)
+# into LOCKED, each while the window of that boundary is in jcs_fft, then one
+# in LOCKED while jcs_fft reads that window out to jcs_pilot and jcs_eq (its
+# first carrier comes 11,418 cycles after the boundary in S, 22,827 in D) at
+# the fourth boundary in LOCKED, when the stream has started, and
+# one in LOCKED 60,000 cycles after a boundary with nothing in flight. Every
+# counted window must leave as one symbol or one counted drop, checked after
+# each restart and at the end, and the block must lock again. The model never
+# restarts, so no symbol is compared with it.
+RESTART_TESTS  := top_restart_s top_restart_d
+RESTART_PLAN    = 1:50:1,3:2000:1,4:9000:1,4:50:1,4:$(1):1:3,4:60000:0
+RESTART_RUN     = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) ctl_$(subst top_,,$(1)) $(2) \
+                  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) \
+                  +window_restart=$(call RESTART_PLAN,$(3)) +check_counters +min_packets=3 \
+                  +model_margin_db=100 +verilator+seed+59 \
+                  -- --scale $(TOP_SCALE) --no-mer --min-symbols 3
+TESTS          += $(RESTART_TESTS)
+TOP_D_TESTS    += $(RESTART_TESTS)
 
 run-top_restart_s: $(TOP_SIM)
-	@$(call RESTART_RUN,top_restart_s,$(TOP_SIM))
+	@$(call RESTART_RUN,top_restart_s,$(TOP_SIM),12000)
 
 run-top_restart_d: $(TOP_SIM_D)
-	@$(call RESTART_RUN,top_restart_d,$(TOP_SIM_D))
+	@$(call RESTART_RUN,top_restart_d,$(TOP_SIM_D),24000)
 
 .PHONY: top-d
 top-d:

@@ -121,11 +121,11 @@ def loss_all(branches):
 def restart(branches):
     """Clean mode 1, guard 1/32 signal on every branch, for soft restarts.
 
-    The file holds a lock and five reacquisitions after soft restarts, each
+    The file holds a lock and six reacquisitions after soft restarts, each
     within the 12 symbol periods of the acquisition timeline.
     """
     paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
-    sc = DualScenario(mode=0, guard=3, symbols=80, snr_db=25.0, ppm=4.0, cfo=1.2,
+    sc = DualScenario(mode=0, guard=3, symbols=96, snr_db=25.0, ppm=4.0, cfo=1.2,
                       branches=branches, branch_paths=paths[:branches], seed=36 + branches)
     return sc, Settings()
 
