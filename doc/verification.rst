@@ -243,6 +243,12 @@ top_restart_s, _d   mode 1, guard 1/32, six soft restarts written 50 cycles
                     each one is judged alone), and LOCKED follows within 12
                     symbol periods (after the FREQ restart the next restart
                     waits for TRACK instead). The counters balance at the end
+top_restart_race_s, thirteen soft restarts in LOCKED, written 101,366 to
+_d                  101,378 cycles after the poll that sees CNT_WINDOWS step,
+                    one cycle apart, so that they fall a few cycles either side
+                    of the next boundary (a symbol period is 101,376 cycles).
+                    The same balance after each restart, with the windows in
+                    flight before it unchecked (acceptance)
 =================== ===========================================================
 
 The restart tests are run by dv/tb/jcs_tb_restart.svh, which sees a boundary

@@ -16,7 +16,8 @@ int unsigned restart_errors;
 // that sees the next step, which is at most a few cycles after the boundary. The counters are read just before the write, and the windows
 // counted but neither put out nor dropped must equal <in flight>, so a restart
 // meant for a window inside jcs_fft or jcs_pilot (1) and one with nothing in
-// flight (0) are told apart. The state at that read must be the one asked
+// flight (0) are told apart. An x leaves that count unchecked, for a restart
+// aimed at the boundary itself. The state at that read must be the one asked
 // for.
 //
 // Once the flush has settled, the counters must show the same shortfall as
@@ -54,7 +55,10 @@ function automatic bit parse_restart(input string item);
       field++;
       value  = 0;
       digits = 1'b0;
-    end else if (item.getc(i) >= "0" && item.getc(i) <= "9") begin
+    end else if (field == 2 && item.getc(i) == "x" && !digits) begin
+      value  = -1;
+      digits = 1'b1;
+    end else if (item.getc(i) >= "0" && item.getc(i) <= "9" && value >= 0) begin
       value  = 10 * value + longint'(item.getc(i) - "0");
       digits = 1'b1;
     end else begin
@@ -158,7 +162,8 @@ task automatic window_restart_one(input int index);
   in_flight = int'(shortfall) - restart_shortfall;
   $display("tb: restart %0d written %0d cycles after CNT_WINDOWS stepped to %0d, state %0d, %0d windows in flight, cycle %0d",
            index, written - stepped, count_now, state, in_flight, written);
-  if (state != restart_state[index] || in_flight != restart_in_flight[index]) begin
+  if (state != restart_state[index]
+      || (restart_in_flight[index] >= 0 && in_flight != restart_in_flight[index])) begin
     $display("tb: ERROR restart %0d was to come in state %0d with %0d windows in flight",
              index, restart_state[index], restart_in_flight[index]);
     restart_errors++;

@@ -158,9 +158,10 @@ run-top_refuse: $(TOP_SIM)
 # restarts, so no symbol is compared with it.
 RESTART_TESTS  := top_restart_s top_restart_d
 RESTART_PLAN    = 1:50:1,3:2000:1,4:9000:1,4:50:1,4:$(1):1:3,4:60000:0
-RESTART_RUN     = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) ctl_$(subst top_,,$(1)) $(2) \
-                  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) \
-                  +window_restart=$(call RESTART_PLAN,$(3)) +check_counters +min_packets=3 \
+RESTART_RUN     = scripts/run_test $(1) $(TOP_RUN) --no-model $(1) \
+                  ctl_$(or $(5),$(subst top_,,$(1))) $(2) +out_scale=$(TOP_SCALE) \
+                  +ddc_delay=$(TOP_DELAY) +window_restart=$(or $(4),$(call RESTART_PLAN,$(3))) \
+                  +check_counters +min_packets=3 \
                   +model_margin_db=100 +verilator+seed+59 \
                   -- --scale $(TOP_SCALE) --no-mer --min-symbols 3
 TESTS          += $(RESTART_TESTS)
@@ -171,6 +172,24 @@ run-top_restart_s: $(TOP_SIM)
 
 run-top_restart_d: $(TOP_SIM_D)
 	@$(call RESTART_RUN,top_restart_d,$(TOP_SIM_D),24000)
+
+# Thirteen soft restarts in LOCKED, 101,366 to 101,378 cycles after the poll
+# that sees CNT_WINDOWS step, one cycle apart. A symbol period is 101,376
+# cycles, so the restarts fall a few cycles either side of the next boundary,
+# and each window must be cut uncounted or counted and then dropped. The
+# windows in flight before the write are not checked.
+RACE_TESTS    := top_restart_race_s top_restart_race_d
+RACE_OFFSETS  := $(shell seq 101366 101378)
+RACE_COMMA    := ,
+RACE_PLAN     := $(subst $() ,$(RACE_COMMA),$(patsubst %,4:%:x,$(RACE_OFFSETS)))
+ACCEPTANCE    += $(RACE_TESTS)
+TOP_D_TESTS   += $(RACE_TESTS)
+
+run-top_restart_race_s: $(TOP_SIM)
+	@$(call RESTART_RUN,top_restart_race_s,$(TOP_SIM),,$(RACE_PLAN),race_s)
+
+run-top_restart_race_d: $(TOP_SIM_D)
+	@$(call RESTART_RUN,top_restart_race_d,$(TOP_SIM_D),,$(RACE_PLAN),race_d)
 
 .PHONY: top-d
 top-d:

@@ -118,14 +118,15 @@ def loss_all(branches):
     return sc, Settings()
 
 
-def restart(branches):
+def restart(branches, symbols=96):
     """Clean mode 1, guard 1/32 signal on every branch, for soft restarts.
 
-    The file holds a lock and six reacquisitions after soft restarts, each
-    within the 12 symbol periods of the acquisition timeline.
+    The file holds a lock and a reacquisition after every soft restart (six,
+    or fifteen in the longer file), each within the 12 symbol periods of the
+    acquisition timeline.
     """
     paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
-    sc = DualScenario(mode=0, guard=3, symbols=96, snr_db=25.0, ppm=4.0, cfo=1.2,
+    sc = DualScenario(mode=0, guard=3, symbols=symbols, snr_db=25.0, ppm=4.0, cfo=1.2,
                       branches=branches, branch_paths=paths[:branches], seed=36 + branches)
     return sc, Settings()
 
@@ -195,6 +196,8 @@ NAMES = {
     "ctl_loss_s": lambda: loss_all(1),
     "ctl_restart_s": lambda: restart(1),
     "ctl_restart_d": lambda: restart(2),
+    "ctl_race_s": lambda: restart(1, 200),
+    "ctl_race_d": lambda: restart(2, 200),
     "ctl_loss_d": lambda: loss_all(2),
     "d_hold_m3": hold_mode3,
     "uc2_cross_s_skip": lambda: cross(1, 3.3),
