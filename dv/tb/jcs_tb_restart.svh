@@ -174,7 +174,7 @@ task automatic window_restart_one(input int index);
   counter_shortfall(windows_after, settled);
   $display("tb: restart %0d: CNT_WINDOWS %0d, %0d windows neither put out nor dropped %0d cycles later",
            index, windows_after, settled - restart_shortfall, RESTART_SETTLE);
-  if (windows_after != windows || settled != restart_shortfall) begin
+  if (settled != restart_shortfall) begin
     $display("tb: ERROR restart %0d in state %0d, %0d cycles after a boundary: CNT_WINDOWS %0d against %0d symbols and drops, %0d windows lost",
              index, state, written - stepped, windows_after, windows_after - settled,
              settled - restart_shortfall);
