@@ -238,7 +238,30 @@ flight              while that window is in jcs_fft (no stat.ev_pass between
                     each restart, CNT_WINDOWS equal to CNT_SYMBOLS and the
                     three drop counters at the end, and CNT_SYMBOLS equal to
                     the packets
+top_restart_s, _d   mode 1, guard 1/32, six soft restarts written 50 cycles
+                    after a boundary in FREQ, 2,000 in TRACK, 9,000 and 50 in
+                    LOCKED, each with the window of that boundary in jcs_fft,
+                    12,000 (S) or 24,000 (D) cycles after the fourth boundary
+                    in LOCKED, while jcs_fft reads that window out to jcs_pilot
+                    and jcs_eq, and 60,000 cycles after one in LOCKED with no
+                    window in flight. Once the flush after each restart has
+                    settled, CNT_WINDOWS equals CNT_SYMBOLS plus the three drop
+                    counters (less any shortfall left by an earlier restart, so
+                    each one is judged alone), and LOCKED follows within 12
+                    symbol periods (after the FREQ restart the next restart
+                    waits for TRACK instead). The counters balance at the end
+top_restart_race_s, thirteen soft restarts in LOCKED, written 101,366 to
+_d                  101,378 cycles after the poll that sees CNT_WINDOWS step,
+                    one cycle apart, so that they fall a few cycles either side
+                    of the next boundary (a symbol period is 101,376 cycles).
+                    The same balance after each restart, with the windows in
+                    flight before it unchecked (acceptance)
 =================== ===========================================================
+
+The restart tests are run by dv/tb/jcs_tb_restart.svh, which sees a boundary
+only as the step of CNT_WINDOWS in a poll of back-to-back reads, a few cycles
+after sync.boundary. The model never restarts, so no symbol of these tests is
+compared with it.
 
 The loss tests are run by dv/tb/jcs_tb_events.svh and check_top.py. The
 model never loses the signal, so check_top.py runs it again on the file from
@@ -360,7 +383,6 @@ top_csi_step_gap_neg  21     none                   4095    -            pass
 ===================== ====== ====================== ======= ============ ======
 
 Mutants
-=======
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 one-line faults drawn with
 shuf by scripts/draw_mutants across the units, half in control logic and half
@@ -763,7 +785,6 @@ and link-time optimization. The whole target took 38 CPU-minutes on
 875586c, too long for CI on two cores (see Known issues).
 
 Not run
-=======
 
 Layout was run for jcs_loop alone, and the synthesized netlist has run only
 the reset test of make gate-reset (implementation.rst). make coverage runs in
