@@ -452,12 +452,31 @@ Weaknesses
   symbols between two observations, after one common phase is removed. A
   channel that changes slowly within P symbols (Doppler) or a phase ramp
   across the band while the loops still settle counts as noise. A step of
-  the channel is left out as an outlier for P passes (eq.rst, section "Noise
-  power"), so the weights and CSI hold across it, but a real rise of the
-  noise by more than about 9 dB is taken only at the fifth pass, with the
-  branch at its old weight until then (eq_channel_step, 20 dB more noise on
-  one branch: 13.7 to 14.7 dB MER for five symbols, 26.1 dB after). A rise
-  below that is followed by the filter gain. The P - 1 symbols whose store
+  the channel is left out as an outlier for up to P + 1 passes (eq.rst,
+  section "Noise power"), so the weights and CSI hold across it wherever it
+  falls, but a real rise of the noise by more than about 9 dB is taken only
+  at the sixth pass, with the branch at its old weight until then
+  (eq_channel_step, 20 dB more noise on one branch: 13.3 to 14.5 dB MER for
+  six symbols, 25.8 dB after, make run-eq_channel_step on 9132152). A rise
+  below that is followed by the filter gain.
+- Two channel steps within P + 1 windows of each other can make P + 2
+  outliers of like size in a row, and the last is loaded as a rise of the
+  noise, which lowers the weight and CSI for several packets (found by
+  reasoning, not tested).
+- Only a transient of one pass after a step starts a new row of outliers. A
+  residual timing error that decays over several symbols after a step lowers
+  the CSI by up to about 9 dB for a few packets (eq unit probe with 0.15 to
+  0.035 samples over five symbols, not a make target). In
+  top_c_step_m1_pos the packets of symbols 26 to 35 carry CSI 890 to 1247
+  against 1550 to 1600 before the step (make run-top_c_step_m1_pos on
+  9132152), in design and model alike.
+- CSI is not lowered after a channel step, because the outliers leave the
+  noise power as it was. After a 76-sample step in mode 1, guard 1/4, no
+  noise, the symbols whose pilot store spans the step leave at -3.7 to -0.1
+  dB MER and the next seven at 17 to 29 dB, all with CSI 4095 (a claim of
+  33.6 dB), in design and model alike (top_csi_step_in_pos,
+  top_csi_step_gap_pos and _neg on 344cafa). The CSI checks of those tests
+  judge only a claim below the MER. The P - 1 symbols whose store
   spans a channel step are equalized with pilots of both channels, in design
   and model alike, and they carry no flag when jcs_loop reports no jump
   (-3.1 to 0.4 dB MER in eq_channel_step, top_shift_commit, top_cross_s_skip
@@ -470,8 +489,11 @@ Weaknesses
   phase slope as well as the common phase would also keep timing wander out
   of the residual.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
-  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts and
-  one of them in LOCKED, one more than the store alone. A branch that
+  which needs P + 1 passes in TRACK or LOCKED after the warm-up starts (P +
+  2 from the landing window of an integer carrier correction) and one of
+  them in LOCKED, one more than the store alone (two more after an integer
+  correction, so the first packet is window 7 in the usual timeline of
+  loop.rst). A branch that
   rejoins is combined one symbol later than before for the same reason
   (eq_mrc, eq_loss).
 - At the reset value of CSI_SCALE the CSI saturates at a pilot SNR of 36.1
@@ -602,7 +624,17 @@ Weaknesses
 - In variant D, a reacquisition between the last samples of the two branches
   reads out the finished half of the window without counting a window, and a
   window that takes the repeated samples of a pause shorter than BRANCH_LOSS
-  is not flagged. Neither is tested.
+  is not flagged. Neither is tested. The count of windows in flight in
+  jcs_csr holds at zero for the pass of such a window, so it falls one short
+  when a counted window is in flight at that moment, and a soft restart
+  before that window's pass then counts one flushed drop too few (found by
+  reasoning).
+- A window that jcs_fft refuses at an overrun makes no pass, so it stays in
+  the count of windows in flight until the next soft restart and is counted
+  there as a flushed drop (registers.rst). Until then CNT_WINDOWS is one
+  above the symbols and drops, and the top-level checker would count the
+  window twice. No test reaches an overrun, which the schedule of fft.rst
+  excludes in operation.
 - The kept profiles of the scanner survive the end of a run and a
   reacquisition, so the first union after a new TRACK entry in variant D can
   pair a profile of the previous run (found by reasoning, not tested).
@@ -617,9 +649,38 @@ Weaknesses
   zero and the design saturates. The equal-path tests therefore also judge
   the MER without the data carriers more than 10 dB below the mean channel
   power.
-- The stress runs do not judge MER (--no-mer), and they print a design MER
-  of -2.45 dB on cf8d1d0 and -2.14 dB on 4158cb4 against the model's 25 dB
-  (run-top_stress_auto). The figure was not traced.
+- The stress runs do not judge MER (--no-mer). Their design MER of -2.14
+  dB comes from the packets of transmitted symbols 35 to 40, whose windows
+  (35 to 37) or pilot stores (38 to 40) hold the noise of the signal cut.
+  They leave in LOCKED at -3.8 to -11.9 dB, and symbol 35 leaves without
+  the discontinuity flag. From symbol 41 on the packets measure 18.0 to 20.0
+  dB against the model's 24.5 to 25.0 dB, but the model does not follow the
+  stress commits (a commit at cycle 343,557 leaves only branch 1 enabled).
+  Figures of run-top_stress on 694d75d.
+- The signal cut of the stress runs (3.12 symbols with seed 57) is shorter
+  than the 8 bad symbols after which the lock detectors declare a loss, so
+  the block stays LOCKED through it. Their bound of 16 symbol periods for
+  LOCKED after the signal's return is therefore met without a relock, and a
+  reacquisition is exercised only after the soft restart (LOCKED 15.24 symbol
+  periods after it, limit 16, run-top_stress on 694d75d).
+- The stress runs require 9 packets of symbols sent after the signal's
+  return, not 10, because the file holds 26.03 symbol periods after the
+  return, less 16 for a relock at the limit and one symbol dropped for the
+  first noise measurement in LOCKED.
+- top_stress forces the tracking set only from cycle 899,500 to 1,785,004,
+  before the soft restart and before any packet, so its judged figures and
+  stream equal those of top_stress_auto.
+- After a change of mode or guard by the broadcaster, the packets of the old
+  pair that leave before acq.change or the loss of lock hold no valid
+  carriers and keep the CSI of before, and the first can leave without the
+  discontinuity flag (three packets at -3.0 to -6.7 dB MER in
+  run-top_uc2_guard on d711e26, stream.rst).
+- After a channel step the packets between the first P and the return of
+  the MER to its static value carry no flag (symbols 8 to 11 after a
+  76.8-sample step at 2.4 to 0.9 dB below the static 27.7 dB, make
+  run-top_c_step_m1_pos on d711e26, stream.rst).
+- Variant D with skewed adc_valid strobes is not tested. The port rule of
+  interface.rst requires them in the same cycles.
 - top_clean_m2 passes on this tree (55.37 dB against the model's 56.27 dB,
   .ci/run on a08d840), because the least-squares interpolator lowers the
   model's figure on a clean channel (65.38 dB before). The difference between
