@@ -276,10 +276,11 @@ filler and decap cells, and utilization is the area of cells and macros over
 the core area. Wall time is summed and peak memory taken over the steps of the
 flow.
 
-jcs_loop and jcs_csr have routed results. The table gives the state of each
-layout. The jcs_fft and jcs_ddc runs were made on the RTL of commit a151b17,
-with FLOW_CORES = 2 on six of the eight cores, side by side, and the jcs_csr
-run on cf8d1d0 with FLOW_CORES = 2 beside eight simulation jobs.
+jcs_loop, jcs_csr and jcs_ddc have routed results. The table gives the state
+of each layout. The jcs_fft run was made on the RTL of commit a151b17, with
+FLOW_CORES = 2 on six of the eight cores, the jcs_csr run on cf8d1d0 with
+FLOW_CORES = 2 beside eight simulation jobs, and the jcs_ddc run on d711e26
+with FLOW_CORES = 3 beside up to ten simulation jobs.
 
 =========== ========== ==================================================================
 Unit        Commit     State
@@ -287,8 +288,7 @@ Unit        Commit     State
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
 jcs_csr     cf8d1d0    routed, make pnr passed (scripts/pnr_check)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
-jcs_ddc     a151b17    globally routed, detailed routing running at the close, 40% of
-                       its first pass with 6,378 violations after 36 minutes, 10.8 GiB
+jcs_ddc     d711e26    routed, make pnr failed on 6.6 ps of setup slack at WC
 jcs_acq     ce8a44f    globally routed (54,296 cells after synthesis), detailed routing
                        not started, for lack of memory
 =========== ========== ==================================================================
@@ -364,6 +364,35 @@ Peak memory                             6.8 GiB, in detailed routing
 The hold paths from input ports that showed -3.9 and -6.7 ps after global
 routing on 7f810a1 are repaired in the routed design, so no hold margin is
 set in config.mk.
+
+The table gives the jcs_ddc figures of ``make pnr UNIT=jcs_ddc VARIANT=s`` on
+d711e26, as scripts/pnr_check prints them. The sources of jcs_ddc are the
+same in this tree.
+
+======================================= =====================================================
+Figure                                  jcs_ddc, variant S, d711e26, routed
+======================================= =====================================================
+Standard cells (without tap cells)      38,500
+Macros                                  0
+Cell area                               5,035 um\ :sup:`2`
+Utilization                             41.0%
+Routed nets                             38,417 of 38,417
+Router DRC violations                   0
+Setup WNS / TNS, WC                     -6.6 ps / -6.6 ps, cfg.cfg[307] to u_nco.word[31]
+Setup WNS / TNS, BC                     +953.9 ps / 0 ps, cfg.cfg[307] to u_nco.word[31]
+Hold WNS / TNS, WC                      +65.4 ps / 0 ps, inside u_mixer (sample_1 to sample_2)
+Hold WNS / TNS, BC                      +20.8 ps / 0 ps, adc_valid to adc_strobe
+Wall time                               1.76 h over 19 steps
+Peak memory                             11.6 GiB, in detailed routing
+======================================= =====================================================
+
+The one failing endpoint is bit 31 of the NCO frequency word, the sum of the
+IF word from the configuration port and the carrier correction. The path
+starts with the 854 ps of outside delay of an input port, and 19 hold
+buffers (about 540 ps) share it with a 32-bit ripple-carry adder. The buffers are there
+because the same port has only 20 ps of outside delay for hold against 212
+ps of clock insertion delay in the unit. Every other path meets timing at
+both corners. The unit was not laid out again.
 
 The first jcs_csr run stopped at the floorplan, because a core sized from the
 cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With

@@ -353,47 +353,35 @@ def stress_events(log, out, sc, rows, packets, order, symbols, within, least, fa
     if not restart or not back:
         return
 
-    # LOCKED after the soft restart
-    origin = int(restart.group(1))
-    after = [c for c in changes if c[0] > origin and c[1] == "LOCKED"]
-    if not after:
-        failures.append("never LOCKED after the soft restart")
-    else:
+    def locked_after(origin, event):
+        """First LOCKED after an event, judged on its delay and pair; its ADC sample or None."""
+        after = [c for c in changes if c[0] > origin and c[1] == "LOCKED"]
+        if not after:
+            failures.append(f"never LOCKED after the {event}")
+            return None
         sample, _, pair = after[0]
         time = (sample - origin) / period
-        print(f"soft restart at ADC sample {origin}: LOCKED {time:.2f} symbol periods later, "
+        print(f"{event} at ADC sample {origin}: LOCKED {time:.2f} symbol periods later, "
               f"mode {pair[0]} guard {pair[1]}, limit {within}")
         if pair != (sc.mode, sc.guard):
-            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} after the soft restart")
+            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} after the {event}")
         if time > within:
-            failures.append(f"LOCKED {time:.2f} symbol periods after the soft restart, "
-                            f"limit {within}")
+            failures.append(f"LOCKED {time:.2f} symbol periods after the {event}, limit {within}")
+        return sample
+
+    locked_after(int(restart.group(1)), "soft restart")
 
     # LOCKED at or after the signal's return
     origin, first = int(back.group(1)), int(back.group(2))
     before = [c for c in changes if c[0] <= origin and c[1] in ("LOCKED", "lock lost")]
-    held = bool(before) and before[-1][1] == "LOCKED"
-    after = [c for c in changes if c[0] > origin and c[1] == "LOCKED"]
-    if held:
+    if before and before[-1][1] == "LOCKED":
         relocked, pair = origin, before[-1][2]
-        print(f"signal back at ADC sample {origin}: LOCKED through the cut, mode {pair[0]} "
+        print(f"signal's return at ADC sample {origin}: LOCKED through the cut, mode {pair[0]} "
               f"guard {pair[1]}")
         if pair != (sc.mode, sc.guard):
             failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} at the signal's return")
-    elif not after:
-        relocked = None
-        failures.append("never LOCKED after the signal's return")
     else:
-        relocked, _, pair = after[0]
-        time = (relocked - origin) / period
-        print(f"signal back at ADC sample {origin}: LOCKED {time:.2f} symbol periods later, "
-              f"mode {pair[0]} guard {pair[1]}, limit {within}")
-        if pair != (sc.mode, sc.guard):
-            failures.append(f"LOCKED on mode {pair[0]} guard {pair[1]} after the signal's "
-                            f"return")
-        if time > within:
-            failures.append(f"LOCKED {time:.2f} symbol periods after the signal's return, "
-                            f"limit {within}")
+        relocked = locked_after(origin, "signal's return")
     losses = [c[0] for c in changes if c[0] > origin and c[1] == "lock lost"]
     if relocked is not None and losses:
         print(f"lock lost after the return at ADC sample {losses[0]}, "
