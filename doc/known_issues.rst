@@ -469,8 +469,9 @@ Weaknesses
   below that is followed by the filter gain.
 - Two channel steps within P + 1 windows of each other can make P + 2
   outliers of like size in a row, and the last is loaded as a rise of the
-  noise, which lowers the weight and CSI for several packets (found by
-  reasoning, not tested).
+  noise, which lowers the weight and CSI for several packets. With steps
+  inside windows 10 and 11 the packets of symbols 16 to 19 carried 0.001 to
+  0.006 of the true CSI (eq unit probe on 0b0d3fd, not a make target).
 - Only a transient of one pass after a step starts a new row of outliers. A
   residual timing error that decays over several symbols after a step lowers
   the CSI by up to about 9 dB for a few packets (eq unit probe with 0.15 to
