@@ -126,7 +126,7 @@ RANGE_TESTS := top_range_pos top_range_neg
 TESTS      += $(UC_TESTS)
 
 # Known failures, each with its figure in doc/known_issues.rst
-KNOWN_FAIL += top_pair_m2g1 top_pair_m2g3
+KNOWN_FAIL += top_pair_m2g3
 
 .PHONY: top-acceptance top-pairs-m3 top-range top-uc1 top-uc3 top-uc4
 top-acceptance: top-uc1 top-uc3 top-uc4
@@ -248,14 +248,16 @@ run-top_restart_flight: $(TOP_SIM)
 # commit. Every packet from the cut to the new LOCKED that falls more than the
 # model margin below the model must be flagged, and the packets before the cut
 # and after the new LOCKED are held to the model, the latter to the model
-# acquired afresh from the landing of the enable. The files stop six packets
-# after the new LOCKED, and the large end_after_lock only lets the run end as
-# soon as the pipeline has drained.
+# acquired afresh from the landing of the enable. The files stop seven packets
+# after the new LOCKED, because the model acquired afresh corrects an integer
+# carrier offset that the design kept across the loss, so its first packet
+# comes one window after the design's. The large end_after_lock only lets the
+# run end as soon as the pipeline has drained.
 LOSS_TESTS   := top_loss_mid top_loss_gap
 LOSS_CUT_mid := +cut_offset=1536 +cut_length=40960 +cut_in_window=1
 LOSS_CUT_gap := +cut_offset=128 +cut_length=51200 +cut_in_window=0
 LOSS_ARGS     = $(LOSS_CUT_$(1)) +search_within=5 +confirm_within=4.5 +relock_within=12 \
-                +relock_packets=6 +check_counters +min_packets=3 +model_margin_db=100 \
+                +relock_packets=7 +check_counters +min_packets=3 +model_margin_db=100 \
                 +end_after_lock=1000 +verilator+seed+58
 LOSS_CHECK   := --scale $(TOP_SCALE) --no-mer --min-symbols 8 --after-cut 5 --model-margin 1.0
 TESTS        += $(LOSS_TESTS)
