@@ -49,10 +49,12 @@ The table lists the tests and figures that miss the requirements.
        symbol it gives 20.89 dB over 40 symbols. Against that model agc gives
        20.93 dB, RMS timing error 0.0098 samples and a CSI spread of 3.67 dB
        (run-top_d_uc1_agc on bed74ab). low was not run against it.
-   * - top_pair_m2g1, top_pair_m2g3
+   * - top_pair_m2g3
      - Mode 2 pairs with a 5 ppm sampling offset and an integer carrier
        offset, variant S (make test). The first locked symbols fall below the
-       model by more than the 1 dB margin: 38.21 dB against 39.68 dB
+       model by more than the 1 dB margin: 40.59 dB against 41.83 dB for
+       top_pair_m2g3 in .ci/run on 9b0d10a, where top_pair_m2g1 passed
+       (40.37 dB against 39.29 dB) and left this list. Before, 38.21 dB against 39.68 dB
        (run-top_pair_m2g1) and 40.18 dB against 41.70 dB (run-top_pair_m2g3)
        in .ci/run on a08d840, 39.49 dB against 40.70 dB and 41.33 dB against
        43.03 dB in .ci/run on f88f7f4, with the first carrier update of TRACK taking
@@ -85,7 +87,7 @@ The table lists the tests and figures that miss the requirements.
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
    * - top_d_reset_ports
      - Variant D port resets and a soft restart on one file (make
-       acceptance, run-top_d_reset_ports on 4158cb4). The run leaves 5
+       acceptance, run-top_d_reset_ports on 4158cb4 and f61b4ab). The run leaves 5
        packets against its minimum of 6. The ADC file ends 1.8 symbols after
        the last LOCKED, and the block now ends its run when every branch in
        use stops (lock lost at the last ADC sample of the file). On cf8d1d0,

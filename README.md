@@ -177,8 +177,8 @@ figure taken on another commit names it.
 | Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0098 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.42 / 20.42 dB against the model's 20.44 / 20.42 dB and the perfect receiver's 20.52 / 20.49 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 24.70 dB against the model's 24.67 and the ideal maximal-ratio receiver's 24.89 dB, RMS 0.0093 samples, CSI spread 0.12 dB (CI run) | run-top_d_uc1_pos |
-| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0095 / 0.0100 samples, 20.49 dB against the ideal receiver's 20.61 dB; CSI against the model 1.24 / 1.85 dB RMS, missed (make acceptance on 4158cb4) | run-top_d_uc1_low, run-top_d_uc1_agc |
-| Use case 1, variant D, one branch at noise only | as above | branch 1: 21.36 dB, model 21.35, ideal 21.40 (CI run); branch 0: pass (make acceptance on 4158cb4) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
+| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0095 / 0.0100 samples, 20.49 dB against the ideal receiver's 20.61 dB; CSI against the model 1.24 / 1.85 dB RMS, missed (make acceptance on f61b4ab) | run-top_d_uc1_low, run-top_d_uc1_agc |
+| Use case 1, variant D, one branch at noise only | as above | branch 1: 21.36 dB, model 21.35, ideal 21.40 (CI run); branch 0: pass (make acceptance on f61b4ab) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
 | Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 14 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
 | Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.26 dB against the perfect receiver's 21.31 dB (CI run) | run-top_uc2_guard |
 | Use case 3, LOCKED with the right mode and guard within 12 symbols at 5 dB | 95% of 72 trials | 71 of 72 (98.6%), m1g1_1 after 14.37 symbols (CI run) | run-top_uc3 |
@@ -187,8 +187,8 @@ figure taken on another commit names it.
 | Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
 | Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 53.89 / 55.37 / 51.19 dB against the model's 50.45 / 56.27 / 42.89 dB (CI run) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
-| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on 4158cb4) | run-top_c_drift_steps |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on 4158cb4), missed | run-top_d_acq, run-top_d_acq_quiet |
+| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on f61b4ab) | run-top_c_drift_steps |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 11 of 12 / 11 of 12, right pair in all; the misses, mode 1 guard 1/8 and guard 1/4, lock after 14.59 and 15.25 symbols (make acceptance on f61b4ab), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 127 s | formal |
 | Line / branch coverage, lowest unit | 90% | 92.9% lines and 93.2% branches (jcs_loop), every unit at 90% or more; 70 of 73 test-plan cover points, the 3 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
@@ -200,7 +200,7 @@ figure taken on another commit names it.
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Cells of the units made smaller, variant S, each synthesized alone | under about 60,000 cells for a layout in 24 GiB | jcs_acq 54,296 (b33d788); jcs_pilot 70,629 and jcs_eq 79,643 with their register-file macros (f88f7f4), missed; before, 70,543, 88,272 and 105,447 | synth UNIT=jcs_acq, jcs_pilot, jcs_eq VARIANT=s |
-| Stress run, variant D: random TREADY spells, a commit of a random kind every two to six symbols (top_stress may force either gain set, top_stress_auto at most the acquisition set), soft restart at symbol 16, signal cut of one to six symbols at symbol 34 | every commit lands within four symbol periods, windows = symbols + drops, LOCKED on the sent pair within 16 symbol periods of the soft restart and of the signal's return, 10 packets of symbols sent after the return (fewer where the file after the return holds fewer after a relock at the limit, 9 in this run); MER not judged | pass in both: LOCKED 15.24 symbol periods after the soft restart, LOCKED held through the 3.12-symbol cut (the lock detectors need 8 bad symbols, so no relock after a cut is exercised), 21 packets after the return, 54 windows = 27 symbols + 27 drops (run-top_stress and run-top_stress_auto on 694d75d) | run-top_stress, run-top_stress_auto |
+| Stress run, variant D: random TREADY spells, a commit of a random kind every two to six symbols (top_stress may force either gain set, top_stress_auto at most the acquisition set), soft restart at symbol 16, signal cut of one to six symbols at symbol 34 | every commit lands within four symbol periods, windows = symbols + drops, LOCKED on the sent pair within 16 symbol periods of the soft restart and of the signal's return, 10 packets of symbols sent after the return (fewer where the file after the return holds fewer after a relock at the limit, 9 in this run); MER not judged | pass in both: LOCKED 15.24 symbol periods after the soft restart, LOCKED held through the 3.12-symbol cut (the lock detectors need 8 bad symbols, so no relock after a cut is exercised), 21 packets after the return, 54 windows = 27 symbols + 27 drops (run-top_stress and run-top_stress_auto on 694d75d, the same in make acceptance on f61b4ab) | run-top_stress, run-top_stress_auto |
 | Layout, one unit at a time from one config.mk and one SDC | every net routed, no DRC violation, no negative slack at WC and BC | jcs_loop (8b42f6d): 23,931 of 23,931 nets routed, 0 DRC violations, setup +368.1 / +1,104.0 ps and hold +76.2 / +33.3 ps at WC / BC; jcs_csr (cf8d1d0): 19,261 of 19,261 nets routed, 0 DRC violations, setup +525.4 / +1,132.1 ps and hold +65.4 / +3.3 ps at WC / BC; jcs_ddc (d711e26): 38,417 of 38,417 nets routed, 0 DRC violations, setup -6.6 / +953.9 ps and hold +65.4 / +20.8 ps at WC / BC, missed on one endpoint; jcs_fft and jcs_acq globally routed, detailed routing not finished (jcs_acq at global routing: setup +4.4 / +925.8 ps, hold +41.7 / -3.5 ps at WC / BC, ce8a44f); jcs_pilot and jcs_eq too large for the machine | pnr UNIT=jcs_loop VARIANT=s, pnr UNIT=jcs_csr VARIANT=s, pnr UNIT=jcs_ddc VARIANT=s, pnr-sta UNIT=jcs_acq VARIANT=s STAGE=5_1_grt |
 | Netlist from X in Icarus, control outputs after reset | all known | all six known in every one of 2,104 cycles, netlist of a1113e8 | gate-reset |
 | Netlist in the top-level testbench | passes | no verdict (failed): the simulator of the a1113e8 netlist builds at -O0 and runs 251 cycles per CPU second, and the run of about 2.2 million cycles did not finish; the FFT carriers of window 0 and the Farrow samples it reached match the RTL | gate-top |
@@ -225,11 +225,11 @@ none of these is done. In short:
   without ready.
 - The netlist has no verdict in the top-level test (make gate-top).
 - CI does not fit 75 minutes on two cores (table above).
-- The mode 2 pair runs (top_pair_m2g1, top_pair_m2g3) fall
-  more than 1 dB below the model on their first locked symbols.
+- The mode 2 pair run top_pair_m2g3 falls more than 1 dB below the model on
+  its first locked symbols.
 - In variant D one mode 1 trial of each acquisition set locks after 12
   symbols. The weak-branch use case 1 runs of variant D miss their CSI check
-  (1.24 and 1.85 dB against 1 dB in make acceptance on 4158cb4).
+  (1.24 and 1.85 dB against 1 dB in make acceptance on f61b4ab).
 - Two paths of equal power leave the phase-slope timing error noisy at the
   channel nulls. top_equal_paths_47 locks inside the ISI-free region but
   22.5 samples off its centre and 4.3 dB below the perfect receiver away from
