@@ -114,15 +114,21 @@ top_stream, top_d_hold_m1, top_d_branch_drop), as do the loss of every branch
 in use in the middle of a window and between windows (top_loss_mid,
 top_loss_gap, top_d_loss_mid, top_d_loss_gap), a tracking gain set forced
 before LOCKED on an echo (top_force_echo), two paths of equal power
-(top_equal_paths_13, top_equal_paths_47) and an echo 452 samples early at
-guard 1/4 (top_early_echo).
+(top_equal_paths_13, top_equal_paths_47), an echo 452 samples early at
+guard 1/4 (top_early_echo), the CSI of every packet after an integer carrier
+correction and across a channel step (top_csi_ioff_pos, top_csi_ioff_neg,
+top_d_csi_ioff_pos, top_csi_step_in_pos, _neg, top_csi_step_gap_pos, _neg) and
+soft restarts with a window in flight (top_restart_s, top_restart_d,
+top_restart_flight, top_d_restart_flight).
 
 make acceptance runs what CI leaves out: the synchronization corner set and
 the echo-delay sweep (dv/tb/top_corner.mk), the variant D acquisition sets,
 the variant D use case 1 runs at -20 ppm and with a weak or noise-only second
 branch, the branch events and reset test on the other branch or variant, the stress
 runs (random TREADY stalls, commits of every kind, a soft restart and a
-signal cut in one run), top_range_neg, top_cross_d_skip, top_cross_d_repeat and top_d_hold_m3. Both
+signal cut in one run), soft restarts a few cycles either side of a window
+boundary (top_restart_race_s, top_restart_race_d), top_range_neg,
+top_cross_d_skip, top_cross_d_repeat and top_d_hold_m3. Both
 targets write their results to the same folder, and a test of the
 known-issues list fails without failing the target. CI runs neither make
 acceptance nor make synth, make pnr or make model.
