@@ -204,6 +204,11 @@ by less than the variation of the mapping between runs. That variation also
 hides a change that carried the sample time of the metric pipeline in two
 registers instead of in every stage, which gave 54,837 cells and was not kept.
 
+In variant D the unit is built with BRANCHES = 2 and the second fs port set.
+``make synth UNIT=jcs_acq VARIANT=d`` on f61b4ab gives 66,294 cells and five
+fakeram7_2048x39 macros, which is above the size the flow lays out on this
+machine. It was not timed.
+
 jcs_pilot was made smaller with its outputs kept bit-exact (pilot.rst). The
 offset search adds each magnitude to the candidates it serves from a history
 of 17 indices instead of 33, the pattern energies are read from the residue
