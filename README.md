@@ -203,6 +203,8 @@ figure taken on another commit names it.
 | Tracking gain set forced before LOCKED, -6 dB echo at 221 samples, guard 1/4 | LOCKED within the TRACK budget (record of window 19) | record of window 17, 25.36 dB against the model's 25.39 dB (CI run) | run-top_force_echo |
 | Two paths of equal power, 13 / 47 samples apart, guard 1/16 | LOCKED within the TRACK budget, window in the ISI-free region, MER away from the nulls within 1.5 dB of the perfect receiver | both lock on the record of window 4 inside the region; 13 apart passes, 47 apart gives 21.29 dB against 25.66 dB, missed (CI run) | run-top_equal_paths_13, run-top_equal_paths_47 |
 | -6 dB path 452 samples early, guard 1/4 | within 1.5 dB of a receiver that knows the channel, CSI promise within 3 dB of the MER | 25.50 dB (model 25.50, perfect receiver 25.54) against the known channel's 27.36 dB, CSI promises 30.24 dB, both missed; 4.77 dB before the least-squares interpolator (CI run) | run-top_early_echo |
+| CSI after an integer carrier correction (S at +1.2 and -1.2 spacings, D at +1.2) and across a 76-sample path step inside a window or between windows, mode 1, no noise | the CSI claim of every packet from the first at most a factor 8 below its own MER | pass, 0 packets low out of 9 / 9 / 9 and 20 / 21 / 20 / 21, where four packets read CSI 1 to 15 at 17 to 53 dB MER on d711e26 (CI run) | run-top_csi_ioff_pos, _neg, run-top_d_csi_ioff_pos, run-top_csi_step_in_pos, _neg, run-top_csi_step_gap_pos, _neg |
+| Soft restart with a window in jcs_fft or jcs_pilot (S / D), six restarts from FREQ to LOCKED and 13 around a boundary | CNT_WINDOWS = CNT_SYMBOLS + the three drop counters after every restart | pass, 0 windows unaccounted after every restart, 41 windows = 4 symbols + 31 unlocked + 6 flushed in each variant (CI run); race runs pass (make acceptance on f61b4ab) | run-top_restart_s, _d, run-top_restart_flight, run-top_d_restart_flight, run-top_restart_race_s, _d |
 | Variant S synthesis: cells, area, macros, setup slack | 0 ps or more at 2563 ps | 378,587 cells, 144,167 um2, 28 macros, +621.5 ps on e705e99 | synth VARIANT=s |
 | Variant D synthesis | as variant S | 421,567 cells, 37 macros, +826 ps, on older sources | synth |
 | Cells of the units made smaller, variant S, each synthesized alone | under about 60,000 cells for a layout in 24 GiB | jcs_acq 54,296 (b33d788); jcs_pilot 70,629 and jcs_eq 79,643 with their register-file macros (f88f7f4), missed; before, 70,543, 88,272 and 105,447 | synth UNIT=jcs_acq, jcs_pilot, jcs_eq VARIANT=s |
