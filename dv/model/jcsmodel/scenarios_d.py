@@ -122,7 +122,7 @@ def restart(branches, symbols=96):
     """Clean mode 1, guard 1/32 signal on every branch, for soft restarts.
 
     The file holds a lock and a reacquisition after every soft restart (six,
-    or fifteen in the longer file), each within the 12 symbol periods of the
+    or thirteen in the longer file), each within the 12 symbol periods of the
     acquisition timeline.
     """
     paths = [[Path(0.0, 0.0)], [Path(0.0, -1.0, 2.0)]]
