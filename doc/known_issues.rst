@@ -150,7 +150,8 @@ Features not yet built or not tested
   make test and 8.9 minutes for make formal and make mutants, about 87 in all
   without make coverage (README, section "Build and test"). The use-case
   figures at full size take most of make test, the 72 use case 3 trials
-  about 50 CPU-minutes of its 142.
+  about 50 CPU-minutes of its 142. make test of this tree has 19 more
+  top-level runs of about one CPU-minute each, and no two-core run was made.
 
 - The use-case timing check takes r from ctl.r at each window's first
   sample, not from the model, because the profile quantizes r to 4/3 sample

@@ -166,17 +166,18 @@ whose RTL and tests are those of this tree, .ci/run on six cores shared with
 four layouts was still in make test after 85 minutes when this README was
 written, with every test outside the known-issues list passed up to then.
 On a08d840 .ci/run on eight cores passed from start to end in 34.5 minutes
-and 219 CPU-minutes, make coverage included. No two-core run was made on
-this tree, whose make test has eight more top-level runs of about one
-CPU-minute each.
+and 219 CPU-minutes, make coverage included, and on d8738f4 in 37.7 minutes
+(CPU time not recorded), with 187 tests in make test. No two-core run was
+made on this tree, whose make test has 19 more top-level runs of about one
+CPU-minute each than that of 875586c.
 
 ## Measured results
 
 The table gives the figures measured on this tree, each with the make target
-that measured it. "CI run" is .ci/run on a08d840 from a clean clone with an
+that measured it. "CI run" is .ci/run on d8738f4 from a clean clone with an
 empty HOME on eight cores. Its RTL, tests and model are those of this tree,
-whose later commits change documents and the lists of known failures only. A
-figure taken on another commit names it.
+whose later commits change documents and one model docstring only. A figure
+taken on another commit names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
