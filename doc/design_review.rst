@@ -426,3 +426,72 @@ known-issues list.
      - low
      - None.
      - Not covered.
+
+Review of the noise and restart mends
+=====================================
+
+The mends of the noise measurement after an integer carrier correction and
+across a channel step inside a window, and the count of windows in flight at
+a soft restart, were reviewed in the same way before they were merged. The
+reviewer read the RTL, the model and the documents, worked the cases by hand
+and ran probes on the unit and top-level testbenches. The table lists the
+findings other than wording. Those without a fix are in the known-issues
+list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-36
+     - The new flags of the landing window (freq_nco, nco_moved) had no
+       reset.
+     - low
+     - Reset with the other pass flags, and by cfg.restart.
+     - eq_landing and eq_landing_d (make test).
+   * - DR-37
+     - Two channel steps within P + 1 windows of each other make P + 2
+       outliers of like size in a row, and the last is loaded as a rise of
+       the noise.
+     - medium
+     - None.
+     - Not covered (unit probe only).
+   * - DR-38
+     - A real rise of the noise is loaded one pass later than before, at the
+       (P + 2)-th measuring pass.
+     - low
+     - Stated in eq.rst, section "Noise power".
+     - eq_channel_step (make test).
+   * - DR-39
+     - Only a timing transient of one pass after a step starts a new row of
+       outliers. A transient over several symbols lowers the CSI by up to
+       about 9 dB for a few packets.
+     - medium
+     - None.
+     - Not covered (unit probe only).
+   * - DR-40
+     - The restart tests did not check that a window was in flight at the
+       write, so a change of latency would leave them passing without the
+       case.
+     - medium
+     - The tests fail when stat.ev_pass comes between the boundary and the
+       write, and require CNT_DROP_FLUSH to rise by one.
+     - top_restart_flight and top_d_restart_flight (make test).
+   * - DR-41
+     - A window that jcs_fft refuses at an overrun makes no pass and stays in
+       the count of windows in flight until the next soft restart.
+     - low
+     - Stated in registers.rst. Overruns do not occur under the schedule of
+       fft.rst.
+     - Not covered.
+   * - DR-42
+     - Variant D: the pass of the uncounted window of DR-35 meets the count
+       of windows in flight, which holds at zero for it but falls one short
+       when a counted window is in flight.
+     - low
+     - None.
+     - Not covered.
