@@ -343,11 +343,11 @@ after it. The design compares the normalized residuals exactly. A
 measurement that is not an outlier ends the row. Window moves,
 whole-sample shifts and commits need no such rule, because the store rotation
 refers every entry to the current window and a common phase step is removed
-with |C|.
+with ``|C|``.
 
 The design forms the sums exactly on the store mantissas: S(g) is aligned to
 the exponent e of the pass (an arithmetic right shift, or a left shift
-saturated to 18 bits), the sums are kept in 48-bit accumulators, and |C|
+saturated to 18 bits), the sums are kept in 48-bit accumulators, and ``|C|``
 comes from a 26-iteration vectoring CORDIC on C, after T and C are shifted
 right together until T is below 2^29, with two guard bits and its gain
 removed by a constant. Rs is kept as a 24-bit mantissa with an
@@ -370,7 +370,7 @@ only after its own pass, that is the record of the previous window in steady
 operation. When no usable branch is coherent, U holds every usable branch. A
 branch with random pilot phases, such as an antenna that is disconnected
 while its ADC still strobes, is thus left out. Its measured noise power is of
-the order of its |H_b|^2, so its weight is small, but its channel estimate is
+the order of its ``|H_b|^2``, so its weight is small, but its channel estimate is
 noise as well and would still add a term of the order of the good branch's.
 A weak but coherent branch is combined with the weight that its own SNR gives
 it. A change of U is a change of the branch set for the discontinuity flag.

@@ -42,7 +42,7 @@ Discontinuity  [41]     TUSER, set on every beat of a packet that follows a
 ============== ======== =========================================================
 
 P is the combined signal-to-noise ratio of the carrier, the sum over the
-branches combined of w_b * |H_b|^2, where w_b is the inverse of the noise power
+branches combined of ``w_b * |H_b|^2``, where w_b is the inverse of the noise power
 that each branch measures on its own pilots (eq.rst). S is the register
 CSI_SCALE (csi_scale) of the symbol's configuration generation. The reset value
 S = 256 gives floor(P), one CSI unit per unit of SNR, and the field saturates at

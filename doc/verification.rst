@@ -231,13 +231,13 @@ top_loss_mid, _gap  the strobes of the only branch stop while locked, in the
                     acquired afresh
 top_d_loss_mid,     as above in variant D, both branches stopping and
 _gap                returning in the same slot
-top_restart_flight, three soft restarts, in FREQ, in PHASE or later and in
-top_d_restart_      LOCKED, each 50 to 9,000 cycles after a window boundary
-flight              while that window is in jcs_fft (no stat.ev_pass between
+top_restart_flight  three soft restarts, in FREQ, in PHASE or later and in
+                    LOCKED, each 50 to 9,000 cycles after a window boundary
+                    while that window is in jcs_fft (no stat.ev_pass between
                     the boundary and the restart), CNT_DROP_FLUSH one up over
                     each restart, CNT_WINDOWS equal to CNT_SYMBOLS and the
                     three drop counters at the end, and CNT_SYMBOLS equal to
-                    the packets
+                    the packets (top_d_restart_flight in variant D)
 top_restart_s, _d   mode 1, guard 1/32, six soft restarts written 50 cycles
                     after a boundary in FREQ, 2,000 in TRACK, 9,000 and 50 in
                     LOCKED, each with the window of that boundary in jcs_fft,
