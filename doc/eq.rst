@@ -287,8 +287,13 @@ the mean residual per pilot over the recent passes, weighted by their pilot
 counts, and it needs one reciprocal per branch and pass and no division by Np.
 
 The first P measurements compare pilots with entries written before LOCKED,
-while the loops were still settling, and they read up to several times the
-noise power. They give the branch a provisional weight, and the filter is
+while the loops were still settling, and what they read is not bounded. On a
+clean mode 1 channel at guard 1/32 with a sampling offset of -5.3 ppm and a
+carrier offset of -1.86 spacings, the first packets after LOCKED claimed 7.0
+dB of SNR at 26.3 dB MER, about 80 times below the quality of the output (a
+run outside the test suite). Without the sampling offset or without the
+integer part of the carrier offset, the same packets claim full scale. The
+measurements give the branch a provisional weight, and the filter is
 loaded again from measurement P + 1, the first whose entries were all written
 in LOCKED. The falling gain then leaves the first values within a few passes,
 so a receiver that reaches LOCKED a few windows earlier or later comes to

@@ -501,6 +501,12 @@ Weaknesses
   run-top_cross_s_repeat, this tree). Removing a
   phase slope as well as the common phase would also keep timing wander out
   of the residual.
+- The provisional noise measurements of jcs_eq before the filter is loaded
+  again at measurement P + 1 are not bounded. With a sampling offset of -5.3
+  ppm and an integer carrier offset, clean mode 1 packets after LOCKED
+  claimed a data SNR up to about 80 times below their MER (7.0 dB at 26.3
+  dB, a run outside the test suite). The CSI tests keep sampling offsets of 2
+  ppm at most and do not show it.
 - jcs_eq puts a symbol out only when a branch has a measured noise power,
   which needs P + 1 passes in TRACK or LOCKED after the warm-up starts (P +
   2 from the landing window of an integer carrier correction) and one of

@@ -67,9 +67,19 @@ stays full and the following symbols are dropped whole and counted (section
 with TREADY held high a packet leaves at one beat per cycle.
 
 A packet starts when the last carrier of its symbol has been written into the
-output buffer. In the test eq_busy (make run-eq_busy) its first beat was
-accepted 33 cycles after the last carrier of the symbol arrived from jcs_pilot
-with TREADY held high.
+output buffer. The next table gives the latency of the first beat with TREADY
+held high in mode 1 at guard 1/32, from the window boundary and from the last
+carrier of the symbol leaving jcs_pilot. It was read by a probe bound into
+the top level during make run-top_pair_m1g3 and make run-top_d_csi_ioff_pos on
+40339e2, outside the test suite, and was the same for every packet of the
+runs.
+
+======= ====================== ==================================
+Variant From window boundary   From last carrier out of jcs_pilot
+======= ====================== ==================================
+S       12,947 cycles          104 cycles
+D       25,795 cycles          137 cycles
+======= ====================== ==================================
 
 Discontinuity flag
 ------------------

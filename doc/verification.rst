@@ -344,9 +344,10 @@ the inverse of the mean of 1 / SNR over its data carriers. The claim must not
 lie more than a factor of 8 (9.03 dB) below the MER, with both taken at most
 at the claim of CSI 4095, which is 33.63 dB at the reset CSI_SCALE and a boost
 of 4/3. The factor is that of the outlier rule of eq.rst, section "Noise
-power", because the first measurements there may read several times the noise
-power. A claim above the MER is printed and not judged, because the symbols
-whose store spans a channel step keep their CSI.
+power". The first measurements of that section are not bounded, and the
+tests carry sampling offsets of 2 ppm at most. A claim above the MER is
+printed and not judged, because the symbols whose store spans a channel step
+keep their CSI.
 
 The table lists the tests. All run without noise at the reset configuration
 (P = 4) and with make run-<test>.

@@ -91,12 +91,11 @@ $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 # CSI against the MER of every packet
 # -----------------------------------------------------------------------------
 # Clean mode 1 signals with the reset configuration (P = 4). The CSI of each
-# packet may claim a data SNR below its MER by at most a factor of 8. eq.rst
-# lets the first noise measurements read several times the noise power and
-# treats a residual over eight times the smoothed one as no noise at all, so
-# the factor 8 of that outlier rule stands for "several". A claim above the
-# MER is not judged, because the symbols whose store spans a channel step keep
-# their CSI by design. top_csi_ioff_* carry an integer carrier offset of +1
+# packet may claim a data SNR below its MER by at most a factor of 8, the
+# factor of the outlier rule of eq.rst. The first noise measurements there are
+# not bounded, and the files keep sampling offsets of 2 ppm at most. A claim
+# above the MER is not judged, because the symbols whose store spans a
+# channel step keep their CSI by design. top_csi_ioff_* carry an integer carrier offset of +1
 # or -1 spacing, and every packet from the first is judged. In top_csi_step_*
 # the path delay steps by 76 samples (90% of N/24) at transmitted symbol 20,
 # late inside its window (in) or at its guard start, between two windows
