@@ -26,3 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_cptab.sv" -match "*'fifo
 
 // Prefetch state observed only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot.sv" -match "*'table_pending'*"
+
+// The level quotient saturates on overflow by itself
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pilot/jcs_pilot_search.sv" -match "*'level_overflow'*"

@@ -23,11 +23,22 @@ module jcs_pilot_search
     output logic        [ COUNT_W-1:0] count_other [MAX_BRANCHES]
 );
 
-  localparam int CAND_W = $clog2(CANDIDATES + 1);
+  localparam int REACH = SPAN + 1;  // M(+-17) feed the flattened scores only
+  localparam int SCORES = CANDIDATES + 2;
+  localparam int CAND_W = $clog2(SCORES + 1);
   localparam int RESIDUES = 1 << SPACING_W;
   localparam int POW_IN = POW_W / 2;
   localparam int INDEX_W = AMAG_W;  // one searched carrier per index
   localparam int TOTAL_W = INDEX_W + ORD_W + 3;  // 256 entries, eight symbols
+  localparam int BAND_W = INDEX_W + 16;  // 5617 carriers, eight symbols
+  localparam int ENTRY_W = CP_LEN_W;
+  localparam int PRODUCT_W = BAND_W + ENTRY_W;
+  localparam int HALF_W = (BAND_W + 1) / 2;
+  localparam int FLAT_W = TOTAL_W + 3;
+  localparam int NINE_W = FLAT_W + 4;
+  localparam logic [CAND_W-1:0] FIRST = CAND_W'(1);  // d = -16
+  localparam logic [CAND_W-1:0] LAST = CAND_W'(SCORES - 2);  // d = +16
+  localparam logic [CAND_W-1:0] TOP = CAND_W'(SCORES - 1);  // d = +17
 
   // ---------------------------------------------------------------------------
   // Magnitude aligned to the block exponent of the lead branch
@@ -126,17 +137,17 @@ module jcs_pilot_search
   end
 
   // ---------------------------------------------------------------------------
-  // Magnitudes of SPAN + 1 indices and table flags of 2 * SPAN + 1
+  // Magnitudes of REACH + 1 indices and table flags of 2 * REACH + 1
   // ---------------------------------------------------------------------------
-  // When index k + SPAN enters, the magnitude of index k is added to the
-  // score of every candidate d whose entry k - d is in the table, so each
-  // score sums the magnitudes of its entries shifted by d. Sixteen zero
-  // entries flush the band edge. The magnitudes are not cleared, because an
-  // entry pushed before the symbol is marked unused and adds nothing.
-  logic [   INDEX_W-1:0] history      [SPAN+1];
-  logic [        SPAN:0] history_used;
-  logic [CANDIDATES-1:0] cp_history;
-  logic                  pushed;
+  // When index k + 17 enters, the magnitude of index k is added to the score
+  // of every candidate d whose entry k - d is in the table, so each score sums
+  // the magnitudes of its entries shifted by d. Seventeen zero entries flush
+  // the band edge. The magnitudes are not cleared, because an entry pushed
+  // before the symbol is marked unused and adds nothing.
+  logic [INDEX_W-1:0] history      [REACH+1];
+  logic [    REACH:0] history_used;
+  logic [ SCORES-1:0] cp_history;
+  logic               pushed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,7 +163,7 @@ module jcs_pilot_search
       if (final_push) begin
         push        <= 1'b1;
         flushing    <= 1'b1;
-        flush_count <= 5'(SPAN - 1);
+        flush_count <= 5'(REACH - 1);
       end else if (flushing) begin
         push        <= 1'b1;
         flush_count <= flush_count - 1'b1;
@@ -167,7 +178,7 @@ module jcs_pilot_search
     end else if (a_valid && a_rec.sos) begin
       history_used <= '0;
     end else if (push) begin
-      history_used <= {history_used[SPAN-1:0], 1'b1};
+      history_used <= {history_used[REACH-1:0], 1'b1};
     end
   end
 
@@ -176,10 +187,10 @@ module jcs_pilot_search
       cp_history <= '0;
     end else if (push) begin
       history[0] <= push_value;
-      for (int age = 1; age <= SPAN; age++) begin
+      for (int age = 1; age <= REACH; age++) begin
         history[age] <= history[age-1];
       end
-      cp_history <= {cp_history[CANDIDATES-2:0], push_cp};
+      cp_history <= {cp_history[SCORES-2:0], push_cp};
     end
   end
 
@@ -221,21 +232,81 @@ module jcs_pilot_search
   end
 
   // ---------------------------------------------------------------------------
-  // Scores
+  // Scores, band sum and table entries
   // ---------------------------------------------------------------------------
-  logic [TOTAL_W-1:0] score[CANDIDATES];
+  // score[c] belongs to d = c - 17. The band sum takes every index as it
+  // enters, and the entry count is per symbol because the summed symbols share
+  // mode and table.
+  logic [TOTAL_W-1:0] score      [SCORES];
+  logic [ BAND_W-1:0] band_total;
+  logic [ENTRY_W-1:0] entries;
 
   always_ff @(posedge clk) begin
     if (a_valid && a_rec.sos && !carry_on) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
+      for (int c = 0; c < SCORES; c++) begin
         score[c] <= '0;
       end
+      band_total <= '0;
     end else if (pushed && run_freq) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        if (cp_history[c] && history_used[SPAN]) begin
-          score[c] <= score[c] + TOTAL_W'(history[SPAN]);
+      for (int c = 0; c < SCORES; c++) begin
+        if (cp_history[c] && history_used[REACH]) begin
+          score[c] <= score[c] + TOTAL_W'(history[REACH]);
         end
       end
+      band_total <= band_total + BAND_W'(history[0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid && a_rec.sos) begin
+      entries <= '0;
+    end else if (pushed && cp_history[0]) begin
+      entries <= entries + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level of the flattened scores, floor(A n / K)
+  // ---------------------------------------------------------------------------
+  // The band sum is split in halves so that each product stays within one
+  // multiplier stage.
+  logic [HALF_W+ENTRY_W-1:0] product_low;
+  logic [HALF_W+ENTRY_W-1:0] product_high;
+  logic [     PRODUCT_W-1:0] product;
+  logic                      level_done;
+  logic [       TOTAL_W-1:0] level;
+  logic                      level_ready;
+  logic                      level_overflow;
+  logic [               2:0] settle;
+
+  always_ff @(posedge clk) begin
+    product_low  <= band_total[HALF_W-1:0] * entries;
+    product_high <= HALF_W'(band_total >> HALF_W) * entries;
+    product      <= (PRODUCT_W'(product_high) << HALF_W) + PRODUCT_W'(product_low);
+  end
+
+  jcs_pilot_div #(
+      .DW(PRODUCT_W),
+      .VW(CAR_W),
+      .QW(TOTAL_W)
+  ) u_level (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (settle[2]),
+      .dividend(product),
+      .divisor (num_carriers(sym.desc.mode)),
+      .done    (level_done),
+      .quotient(level),
+      .overflow(level_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_ready <= 1'b0;
+    end else if (settle[0]) begin
+      level_ready <= 1'b0;
+    end else if (level_done) begin
+      level_ready <= 1'b1;
     end
   end
 
@@ -374,6 +445,8 @@ module jcs_pilot_search
     PICK_IDLE,
     PICK_WAIT,
     PICK_SCAN,
+    PICK_DRAIN,
+    PICK_MARGIN,
     PICK_LOAD,
     PICK_MOD,
     PICK_PATTERN
@@ -381,20 +454,18 @@ module jcs_pilot_search
 
   pick_e                       pick_state;
   logic        [   CAND_W-1:0] pick_index;
-  logic        [   CAND_W-1:0] best_index;
-  logic        [  TOTAL_W-1:0] best_score;
-  logic        [  TOTAL_W-1:0] second_score;
+  logic        [          1:0] margin_step;
   logic        [          1:0] best_pattern;
   logic        [ ENERGY_W-1:0] best_energy;
   logic        [ ENERGY_W-1:0] second_energy;
   logic        [          2:0] phase_diff;
-  logic        [          2:0] settle;
   logic signed [SPACING_W+1:0] offset_mod;
   logic        [SPACING_W-1:0] pattern_residue;
   logic        [          1:0] pattern_index;
   logic        [  SPACING_W:0] residue_step;
-
   logic        [SPACING_W-1:0] pattern_next;
+  logic        [   CAND_W-1:0] chosen_index;
+  logic                        streaming;
 
   assign residue_step = (SPACING_W + 1)'(pattern_residue) + (SPACING_W + 1)'(sym.shift);
   assign pattern_next = (residue_step >= (SPACING_W + 1)'(sym.spacing)) ?
@@ -432,11 +503,17 @@ module jcs_pilot_search
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  // The scores stream out one per cycle. Outside FREQ the offset is not used,
+  // so the scan ends the search there.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_state <= PICK_IDLE;
-      done       <= 1'b0;
-      settle     <= '0;
+      pick_state  <= PICK_IDLE;
+      done        <= 1'b0;
+      settle      <= '0;
+      margin_step <= '0;
     end else begin
       done   <= 1'b0;
       settle <= {settle[1:0], flushing && (flush_count == '0)};
@@ -451,13 +528,25 @@ module jcs_pilot_search
           pick_state <= PICK_SCAN;
         end
         PICK_SCAN: begin
-          if (pick_index == CAND_W'(CANDIDATES - 1)) begin
+          if (pick_index == TOP) begin
             if (run_freq) begin
-              pick_state <= PICK_LOAD;
+              pick_state <= PICK_DRAIN;
             end else begin
               pick_state <= PICK_IDLE;
               done       <= 1'b1;
             end
+          end
+        end
+        PICK_DRAIN: begin
+          margin_step <= '0;
+          if (!streaming && level_ready) begin
+            pick_state <= PICK_MARGIN;
+          end
+        end
+        PICK_MARGIN: begin
+          margin_step <= margin_step + 1'b1;
+          if (margin_step == 2'd3) begin
+            pick_state <= PICK_LOAD;
           end
         end
         PICK_LOAD: begin
@@ -483,22 +572,12 @@ module jcs_pilot_search
     case (pick_state)
       PICK_WAIT: begin
         pick_index    <= CAND_W'(1);
-        best_index    <= '0;
-        best_score    <= score[0];
-        second_score  <= '0;
         best_pattern  <= '0;
         best_energy   <= scan_energy;
         second_energy <= '0;
       end
       PICK_SCAN: begin
         pick_index <= pick_index + 1'b1;
-        if (score[pick_index] > best_score) begin
-          best_score   <= score[pick_index];
-          best_index   <= pick_index;
-          second_score <= best_score;
-        end else if (score[pick_index] > second_score) begin
-          second_score <= score[pick_index];
-        end
         if ((pick_index < CAND_W'(sym.period)) && (pick_index < CAND_W'(4))) begin
           if (scan_energy > best_energy) begin
             best_energy   <= scan_energy;
@@ -540,19 +619,156 @@ module jcs_pilot_search
     endcase
   end
 
-  assign phase_diff = {1'b0, best_pattern} - {1'b0, sym.pattern};
-  assign ioff       = IOFF_W'(best_index) - IOFF_W'(SPAN);
-  assign phase      = phase_diff[2] ? 2'(phase_diff + sym.period) : phase_diff[1:0];
+  // ---------------------------------------------------------------------------
+  // Score stream
+  // ---------------------------------------------------------------------------
+  // score[0] is read in PICK_WAIT and score[pick_index] in PICK_SCAN. A
+  // window of three neighbours gives G(d) = M(d) - floor((M(d-1) + M(d+1)) /
+  // 2) three cycles after M(d+1) is read.
+  logic                      tap_valid;
+  logic        [TOTAL_W-1:0] tap;
+  logic        [ CAND_W-1:0] tap_index;
+  logic                      window_valid;
+  logic        [TOTAL_W-1:0] window_low;
+  logic        [TOTAL_W-1:0] window_mid;
+  logic        [TOTAL_W-1:0] window_high;
+  logic        [ CAND_W-1:0] window_index;
+  logic                      pair_valid;
+  logic        [TOTAL_W-1:0] pair_half;
+  logic        [TOTAL_W-1:0] centre;
+  logic        [ CAND_W-1:0] centre_index;
+  logic                      flat_valid;
+  logic signed [ FLAT_W-1:0] flat;
+  logic        [ CAND_W-1:0] flat_index;
+  logic        [ CAND_W-1:0] tap_next;
+
+  assign tap_next  = (pick_state == PICK_SCAN) ? pick_index : '0;
+  assign streaming = tap_valid || window_valid || pair_valid || flat_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_valid    <= 1'b0;
+      window_valid <= 1'b0;
+      pair_valid   <= 1'b0;
+      flat_valid   <= 1'b0;
+    end else begin
+      tap_valid    <= (pick_state == PICK_WAIT) || (pick_state == PICK_SCAN);
+      window_valid <= tap_valid && (tap_index > FIRST);
+      pair_valid   <= window_valid;
+      flat_valid   <= pair_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tap       <= score[tap_next];
+    tap_index <= tap_next;
+    if (tap_valid) begin
+      window_low   <= window_mid;
+      window_mid   <= window_high;
+      window_high  <= tap;
+      window_index <= tap_index - 1'b1;
+    end
+    pair_half    <= TOTAL_W'(((TOTAL_W + 1)'(window_low) + (TOTAL_W + 1)'(window_high)) >> 1);
+    centre       <= window_mid;
+    centre_index <= window_index;
+    flat         <= $signed(FLAT_W'(centre)) - $signed(FLAT_W'(pair_half));
+    flat_index   <= centre_index;
+  end
 
   // ---------------------------------------------------------------------------
-  // Margins against the runner-up
+  // Best and second of M and of the flattened scores, d = -16 .. +16
   // ---------------------------------------------------------------------------
-  // The offset needs best >= 9/8 of the second score and the pattern best >=
-  // 5/4 of the second energy. A single candidate has no runner-up.
+  // The flattened score F = G + B differs from G by a constant, so its best
+  // and second are taken on G and the level is added for the margin only.
+  localparam logic signed [FLAT_W-1:0] FLAT_MIN = {1'b1, {(FLAT_W - 1) {1'b0}}};
+
+  logic        [TOTAL_W-1:0] best_score;
+  logic        [TOTAL_W-1:0] second_score;
+  logic        [ CAND_W-1:0] best_index;
+  logic signed [ FLAT_W-1:0] best_flat;
+  logic signed [ FLAT_W-1:0] second_flat;
+  logic        [ CAND_W-1:0] best_flat_index;
+
   always_ff @(posedge clk) begin
-    ioff_sure  <= (best_score > second_score) &&
-                  ((TOTAL_W + 4)'(best_score) << 3 >=
-                   ((TOTAL_W + 4)'(second_score) << 3) + (TOTAL_W + 4)'(second_score));
+    if (tap_valid && (tap_index >= FIRST) && (tap_index <= LAST)) begin
+      if (tap_index == FIRST) begin
+        best_score   <= tap;
+        best_index   <= tap_index;
+        second_score <= '0;
+      end else if (tap > best_score) begin
+        best_score   <= tap;
+        best_index   <= tap_index;
+        second_score <= best_score;
+      end else if (tap > second_score) begin
+        second_score <= tap;
+      end
+    end
+    if (flat_valid) begin
+      if (flat_index == FIRST) begin
+        best_flat       <= flat;
+        best_flat_index <= flat_index;
+        second_flat     <= FLAT_MIN;
+      end else if (flat > best_flat) begin
+        best_flat       <= flat;
+        best_flat_index <= flat_index;
+        second_flat     <= best_flat;
+      end else if (flat > second_flat) begin
+        second_flat <= flat;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Margins and the offset
+  // ---------------------------------------------------------------------------
+  // Each score needs best > second and 8 best >= 9 second. M alone decides
+  // when it passes, F when M fails, and two passing scores that name
+  // different offsets decide nothing.
+  logic signed [ FLAT_W-1:0] full_best;
+  logic signed [ FLAT_W-1:0] full_second;
+  logic        [TOTAL_W+3:0] score_nine;
+  logic signed [ NINE_W-1:0] flat_nine;
+  logic                      pass_score;
+  logic                      pass_flat;
+
+  always_ff @(posedge clk) begin
+    case (margin_step)
+      2'd0: begin
+        full_best   <= best_flat + $signed(FLAT_W'(level));
+        full_second <= second_flat + $signed(FLAT_W'(level));
+        score_nine  <= ((TOTAL_W + 4)'(second_score) << 3) + (TOTAL_W + 4)'(second_score);
+      end
+      2'd1: begin
+        flat_nine <= (NINE_W'(full_second) <<< 3) + NINE_W'(full_second);
+        pass_score <= (best_score > second_score) &&
+                      (((TOTAL_W + 4)'(best_score) << 3) >= score_nine);
+      end
+      2'd2: begin
+        pass_flat <= (best_flat > second_flat) && ((NINE_W'(full_best) <<< 3) >= flat_nine);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_state == PICK_WAIT) begin
+      chosen_index <= FIRST;
+      ioff_sure    <= 1'b0;
+    end else if ((pick_state == PICK_MARGIN) && (margin_step == 2'd3)) begin
+      chosen_index <= (!pass_score && pass_flat) ? best_flat_index : best_index;
+      ioff_sure    <= (pass_score || pass_flat) &&
+                      !(pass_score && pass_flat && (best_index != best_flat_index));
+    end
+  end
+
+  assign ioff = IOFF_W'(chosen_index) - IOFF_W'(REACH);
+  assign phase_diff = {1'b0, best_pattern} - {1'b0, sym.pattern};
+  assign phase = phase_diff[2] ? 2'(phase_diff + sym.period) : phase_diff[1:0];
+
+  // The pattern needs best >= 5/4 of the second energy. A single candidate has
+  // no runner-up.
+  always_ff @(posedge clk) begin
     phase_sure <= (best_energy > second_energy) &&
                   ((ENERGY_W + 3)'(best_energy) << 2 >=
                    ((ENERGY_W + 3)'(second_energy) << 2) + (ENERGY_W + 3)'(second_energy));
