@@ -347,10 +347,12 @@ Weaknesses
   by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
   a false mode 1 confirmation that the offset search correctly rejects.
 - The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
-  256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
-  wider than the 32-bit add per stage of the timing budget. jcs_pilot
-  synthesized alone on 94e7b61 has 891 ps of setup slack between flip-flops
-  at the slow corner (implementation.rst).
+  256 entries of 22-bit magnitudes), so each of the 35 score adders is one bit
+  wider than the 32-bit add per stage of the timing budget. The band sum A
+  (38 bits) and the margin adds of the flattened scores (36 to 40 bits) are
+  wider still. jcs_pilot synthesized alone on 94e7b61, before the flattened
+  scores, had 891 ps of setup slack between flip-flops at the slow corner
+  (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.

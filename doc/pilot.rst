@@ -94,7 +94,7 @@ the first carrier has index 0     the position counters and the ramp start there
 indices rise by one, or repeat    the pilot, sign and ramp counters advance once per index
 for a higher branch
 at least 512 cycles from car.eos  the symbol parameters and the per-symbol results are shared
-to the next car.sos               by consecutive symbols, and the record takes 235 cycles
+to the next car.sos               by consecutive symbols, and the record takes 247 cycles
 every branch is in desc.branches  checked only
 ================================= ============================================================
 
@@ -402,42 +402,112 @@ without rounding otherwise. The offset search and the energies of the next
 section use this aligned magnitude.
 
 While the state latched at the first carrier is ST_FREQ, the unit scores every
-candidate offset d from -16 to +16 carrier spacings against the continual-pilot
-table:
+candidate offset d from -17 to +17 carrier spacings against the
+continual-pilot table, and it sums the magnitudes of the whole band:
 
 .. math::
 
-   M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} |Y_{b_s}(c + d)|
+   M(d) = \sum_{c \in \mathrm{table},\ 0 \le c + d < K} |Y_{b_s}(c + d)|, \qquad
+   A = \sum_{k=0}^{K-1} |Y_{b_s}(k)|
 
-The largest score wins, and a tie keeps the lower d. err.ioff = d means the
-carriers appear d indices above their nominal positions, which jcs_loop
-removes by adding d * 2^(18-m) to ctl.nco_corr. err.ioff_ok is set for a
-symbol that started in ST_FREQ when the best score is at least 9/8 of the
-second best and above it. Otherwise jcs_loop tries again on the next symbol.
-Noise alone gives ratios of 1.003 to 1.04 in the unit tests, and a signal at 5
-dB gives 1.08 to 1.12 in mode 1 (60 table entries) and more in modes 2 and 3.
+The table entries c are the carriers marked rot.cp. err.ioff = d means that
+the carriers appear d indices above their nominal positions, which jcs_loop
+removes by adding d * 2^(18-m) to ctl.nco_corr.
+
+On a frequency-selective channel \|H\| ripples across the band, and every
+candidate samples the ripple at its own shifted table positions. On a static
+two-path channel this can move the scores of wrong candidates by as much as
+the pilot boost raises the right one, and summing symbols does not help. The
+flattened score removes a ripple that is smooth over three carriers by the
+second difference of M across d, and the level B restores the scale of a flat
+channel, so that the same margin applies to it. For d = -16 .. +16
+
+.. math::
+
+   F(d) = M(d) - \left\lfloor \frac{M(d-1) + M(d+1)}{2} \right\rfloor + B, \qquad
+   B = \left\lfloor \frac{A \cdot n}{K} \right\rfloor
+
+where n is the number of carriers of the symbol that are table entries
+(cp_len[mode] when every entry lies below K) and K is the carrier count of
+the mode, 1405, 2809 or 5617. B is the score of n carriers of mean magnitude.
+F is signed, and M(-17) and M(+17) enter F(-16) and F(+16) only.
+
+Let d_M and d_F be the candidates with the largest M and the largest F over d
+= -16 .. +16, the lower d on a tie, and M_2 and F_2 the largest of the other
+32 values of each. The decision follows these rules:
+
+* M passes when M(d_M) > M_2 and 8 M(d_M) >= 9 M_2. F passes by the same rule
+  on F, compared as signed integers.
+* err.ioff_ok is set for a symbol that started in ST_FREQ when M or F passes,
+  unless both pass and d_M differs from d_F.
+* err.ioff is d_M when M passes, d_F when F passes alone, and d_M when neither
+  passes.
+
+Without ioff_ok, jcs_loop tries again on the next symbol. M keeps the
+sensitivity of the plain sum on a flat channel at low SNR, where F carries
+more noise because it combines three scores, and F holds the margin where the
+channel ripples. The table gives the best-to-second ratios M(d_M) / M_2 and
+F(d_F) / F_2 that the reference computes for the stimuli of the unit tests
+(section "Verification"), whose records the design matches.
+
+=============================================== =============== =============== ===============================
+Records                                         M               F               Make target
+=============================================== =============== =============== ===============================
+noise only, one symbol, S and D                 1.004 to 1.053  1.007 to 1.086  run-pilot_s_ioff, run-pilot_d_ioff
+noise only, sums of one to three symbols        1.004 to 1.060  1.000 to 1.074  run-pilot_s_ioff_sum, run-pilot_d_ioff_sum
+5 dB, one symbol, mode 1, 60 entries            1.080 to 1.207  1.034 to 1.214  run-pilot_s_ioff, run-pilot_d_ioff
+5 dB, one symbol, modes 2 and 3                 1.134 to 1.262  1.109 to 1.243  run-pilot_s_ioff, run-pilot_d_ioff
+30 dB, -0.9 dB path 27 samples later, mode 1,   1.157 to 1.311  1.141 to 1.314  run-pilot_s_ioff_ripple, run-pilot_d_ioff_ripple
+56 to 64 entries, sums of three symbols
+30 dB, two paths 0.12 to 0.22 dB and 181 to     1.079 to 1.341  1.141 to 1.335  run-pilot_s_ioff_ripple, run-pilot_d_ioff_ripple
+230 samples apart, same tables and sums
+=============================================== =============== =============== ===============================
+
 A smaller table gives a smaller margin. The acquisition times of loop.rst are
 given for tables of 48, 96 and 192 entries in modes 1, 2 and 3, the test
 configuration with which use case 3 was measured (make run-top_uc3). They are
 not bounded for smaller tables, because an attempt whose records all miss the
 margin ends at the time-out of FREQ.
 
-The scores are summed over the FREQ symbols of one acquisition attempt,
+The second difference passes a ripple with a period of p carriers at a gain
+of 1 - cos(2 pi / p). Two paths t samples apart ripple with p = N / t, so in
+mode 1 F removes nearly all of the ripple of a path 27 samples late (p = 76,
+gain 0.003) but only damps that of two paths 200 samples apart (p = 10, gain
+0.19). With two such paths of
+nearly equal power the search can therefore still miss the margin for some
+tables and phases. The unit tests accept every such attempt within three
+symbols, while a float study of 60 attempts with paths 0.15 dB and 200
+samples apart and tables of 56 to 64 entries (not a test) left 2 attempts
+without an offset after three symbols, against 14 for M alone. F also raises
+the chance that noise alone passes. In a float study of 400 noise-only
+symbols in mode 1 with 48 entries (not a test), 8 passed, against 3 for M
+alone.
+
+The scores and A are summed over the FREQ symbols of one acquisition attempt,
 because the offset cannot change before jcs_loop accepts it. A FREQ symbol
-adds to the scores of the previous symbol when that symbol was also in
+adds to the sums of the previous symbol when that symbol was also in
 ST_FREQ, its desc.symbol is one more, the mode is the same, desc.disc shows
 no restart, drop, commit, branch-set change or timing jump, and fewer than
-eight symbols have been summed. Otherwise the
-scores start from zero, so the first window after a confirmation (which
-carries disc.restart) opens a new sum. The margin is taken on the sums. The
-pattern energies are not summed, and the pattern of a FREQ record comes from
-that symbol alone.
-The search needs no look-ahead. When index k + 16 has passed, the magnitude
+eight symbols have been summed. Otherwise the sums start from zero, so the
+first window after a confirmation (which carries disc.restart) opens a new
+sum. The margins are taken on the sums, with n and K of the current symbol.
+The pattern energies are not summed, and the pattern of a FREQ record comes
+from that symbol alone.
+
+The search needs no look-ahead. When index k + 17 has passed, the magnitude
 of index k is added to the score of every candidate d whose entry k - d is in
-the table, so the unit keeps the magnitudes of b_s for 17 indices and the
-table flags for 33. Sixteen empty indices are shifted in after the last
+the table, so the unit keeps the magnitudes of b_s for 18 indices and the
+table flags for 35. Seventeen empty indices are shifted in after the last
 carrier. A summed score of eight symbols of 256 entries of 22-bit magnitudes
-fits 33 bits.
+fits 33 bits, and A of eight symbols of up to 5617 carriers fits 38 bits. B
+is formed from A n as two 19 x 9-bit products and one serial division of 33
+cycles, and it saturates at 2^33 - 1, which a table of at most 256 entries
+never reaches. After the last carrier the 35 scores are read one per cycle
+through a window of three neighbours, which gives the second difference three
+cycles after each read, and the best and second of M and of F are kept as
+the values pass. The margins then take four cycles, and the division runs
+while the scores are read, so err.ioff is decided 45 cycles after the last
+score is complete.
 
 Pattern phase and energy ratio
 ==============================
@@ -630,8 +700,8 @@ comes one record after the first clean whole store.
 Error record
 ============
 
-The error record is one err.valid pulse per symbol, 227 cycles after car.eos
-(up to 235 in ST_FREQ). The table lists the fields.
+The error record is one err.valid pulse per symbol, 230 cycles after car.eos
+(up to 247 in ST_FREQ). The table lists the fields.
 
 =========== ========= ============================================================
 Field       Format    Meaning
@@ -643,7 +713,7 @@ cerr        18 signed continual-pilot phase change, 2^18 LSB per turn
 cerr_ok     1         rules of section "Carrier error"
 energy      Q4.12     pattern energy ratio, unsigned
 ioff        6 signed  integer carrier offset, carrier spacings
-ioff_ok     1         ST_FREQ and the 9/8 margin
+ioff_ok     1         ST_FREQ and the rule of section "Integer carrier offset"
 phase       2         scattered-pilot pattern phase, relative to desc.pattern
 phase_ok    1         ST_PHASE, or ST_FREQ with ioff_ok, and the 5/4 margin
 coherent    2         per branch, coherence at or above coh_threshold / 256
@@ -659,7 +729,7 @@ latencies, measured by the unit tests.
 Path                               Cycles         Measured in
 ================================== ============== ================================
 car to rot, every carrier          21             make run-pilot_s_rotator
-car.eos to err.valid               227 to 235     every pilot unit test
+car.eos to err.valid               230 to 247     every pilot unit test
 prof.last to scan result           2,120          make run-pilot_s_profile
 ================================== ============== ================================
 
