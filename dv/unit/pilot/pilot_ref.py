@@ -277,20 +277,63 @@ def branch_weights(term_sets, threshold=0x40, variance_sets=None):
     return coherent, weights
 
 
+def pilot_phase(yc, pilots, mode, guard, symbol, phase, r_samples):
+    """Angle of the magnitude-weighted mean phase step between adjacent
+    scattered pilots, with the reference added, in radians."""
+    sp = np.nonzero(pilots.sp_mask(mode, symbol, phase))[0]
+    signs = 1 - 2 * pilots.lfsr_bits(mode)[sp]
+    p = yc[sp] * signs
+    z = np.sum(p[1:] * np.conj(p[:-1]))
+    angle = float(np.angle(z)) if z != 0 else 0.0
+    return wrap(angle + theta_r(mode, guard, pilots.spacing, r_samples))
+
+
+def combine_phases(phases, weights):
+    """Phase of the best branch (weight 1, the lower one on a tie) moved
+    towards the other branch's by its share of the weight."""
+    used = [b for b in range(len(phases)) if weights[b] > 0]
+    best = min(b for b in used if weights[b] == 1.0)
+    other = [b for b in used if b != best]
+    if not other:
+        return phases[best]
+    w = weights[other[0]]
+    return phases[best] + wrap(phases[other[0]] - phases[best]) * w / (1 + w)
+
+
 def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False,
              cp_sets=None):
-    """Timing error in samples, coherence-weighted mean of the branch estimates.
+    """Timing error in samples from the pilot phase steps of the branches,
+    combined with the coherence weights.
 
     cp_sets are the continual-pilot changes since the previous symbol when the
     unit sees the two symbols as continuous (cp_terms)."""
     terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
     coherent, weights = branch_weights(terms, threshold, cp_sets)
+    phases = [pilot_phase(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
+    scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
+    value = combine_phases(phases, weights) * scale
+    if detail:
+        return value, coherent, weights, [p * scale for p in phases]
+    return value
+
+
+def terr_fit_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40):
+    """Least-squares slope of the wrapped differences, each weighted alike
+    whatever its magnitude, with the weighted mean over the branches. Kept to
+    show what the fit reads on the same symbols."""
+    terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
+    _, weights = branch_weights(terms, threshold)
     slopes = [ls_mean(d) for d in terms]
     scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
-    value = sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
-    if detail:
-        return value, coherent, weights, [s * scale for s in slopes]
-    return value
+    return sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
+
+
+def centroid_delay(paths, mode, spacing):
+    """Power-weighted circular mean of the path delays at the pilot period
+    N / S_p, in samples within half a period of zero."""
+    n = fft_size(mode)
+    z = sum(abs(gain) ** 2 * np.exp(-2j * math.pi * spacing * delay / n) for delay, gain in paths)
+    return -float(np.angle(z)) * n / (2 * math.pi * spacing)
 
 
 def ramp(mode, guard, offset):
@@ -380,24 +423,80 @@ IOFF_MARGIN = 9 / 8
 PHASE_MARGIN = 5 / 4
 
 
-def ioff_ref(branches, pilots, mode, span=16, detail=False):
-    """Integer offset; with detail also the best-to-second score ratio."""
-    mag = sum(np.abs(y) for y in branches)
+def offset_scores(mag, pilots, mode, span=17):
+    """Scores M(d) of the table shifted by d = -span .. span."""
     k_total = num_carriers(mode)
     scores = []
     for d in range(-span, span + 1):
         idx = pilots.tables[mode] + d
         idx = idx[(idx >= 0) & (idx < k_total)]
-        scores.append(mag[idx].sum())
-    best = int(np.argmax(scores)) - span
-    return (best, runner_up_ratio(scores)) if detail else best
+        scores.append(float(mag[idx].sum()))
+    return np.array(scores)
 
 
-def ioff_sum_ref(symbols, pilots, mode, span=16):
-    """Integer offset and ratio from the scores summed over several symbols,
-    each a list of branches."""
-    mag = sum(np.abs(y) for branches in symbols for y in branches)
-    return ioff_ref([mag], pilots, mode, span, detail=True)
+def flattened_scores(mag, pilots, mode):
+    """M(d) and F(d) = M(d) - (M(d - 1) + M(d + 1)) / 2 + B for d = -16 .. 16,
+    with B = A n / K the mean magnitude times the table length."""
+    m17 = offset_scores(mag, pilots, mode)
+    level = float(mag.sum()) * pilots.cp_len[mode] / num_carriers(mode)
+    m = m17[1:-1]
+    f = m - (m17[:-2] + m17[2:]) / 2 + level
+    return m, f
+
+
+def margin_state(ratio, margin, tolerance=0.01):
+    """True or False against the margin, None within the tolerance of it."""
+    if abs(ratio - margin) <= tolerance * margin:
+        return None
+    return ratio >= margin
+
+
+def ioff_decision(branches, pilots, mode, tolerance=0.01):
+    """Integer offset search on the magnitudes of the given branches (summed).
+
+    Returns a dict: d_m, ratio_m, d_f, ratio_f, and ok and ioff as the rule
+    decides them, each None where a margin within the tolerance of 9/8 could
+    turn the decision."""
+    mag = sum(np.abs(y) for y in branches)
+    m, f = flattened_scores(mag, pilots, mode)
+    d_m = int(np.argmax(m)) - 16
+    d_f = int(np.argmax(f)) - 16
+    ratio_m = runner_up_ratio(list(m))
+    ratio_f = runner_up_ratio(list(f))
+    state_m = margin_state(ratio_m, IOFF_MARGIN, tolerance)
+    state_f = margin_state(ratio_f, IOFF_MARGIN, tolerance)
+    outcomes = set()
+    for pass_m in ([state_m] if state_m is not None else [False, True]):
+        for pass_f in ([state_f] if state_f is not None else [False, True]):
+            ok = (pass_m or pass_f) and not (pass_m and pass_f and d_m != d_f)
+            outcomes.add((ok, d_m if pass_m or not pass_f else d_f))
+    oks = {o for o, _ in outcomes}
+    picks = {d for o, d in outcomes if o}
+    return dict(d_m=d_m, ratio_m=ratio_m, d_f=d_f, ratio_f=ratio_f,
+                ok=oks.pop() if len(oks) == 1 else None,
+                ioff=picks.pop() if len(picks) == 1 else None,
+                exact=(ratio_m >= IOFF_MARGIN or ratio_f >= IOFF_MARGIN)
+                and not (ratio_m >= IOFF_MARGIN and ratio_f >= IOFF_MARGIN and d_m != d_f))
+
+
+def ioff_ref(branches, pilots, mode, detail=False):
+    """Integer offset of one symbol; with detail the whole decision."""
+    decision = ioff_decision(branches, pilots, mode)
+    return decision if detail else decision["ioff"]
+
+
+def ioff_sum_ref(symbols, pilots, mode):
+    """Decision on the scores summed over several symbols, each a list of
+    branches."""
+    return ioff_decision([np.abs(y) for branches in symbols for y in branches], pilots, mode)
+
+
+def ioff_fit_ref(branches, pilots, mode):
+    """Offset and best-to-second ratio of M(d) alone, kept to show what the
+    score without flattening decides on the same symbols."""
+    mag = sum(np.abs(y) for y in branches)
+    m = offset_scores(mag, pilots, mode, span=16)
+    return int(np.argmax(m)) - 16, runner_up_ratio(list(m))
 
 
 def fractional(y, mode, eps):
@@ -430,10 +529,33 @@ def profile_power(pi, pq):
     return (a * a + b * b) >> 15
 
 
-def reference_offset(power, peak_index, half=1024):
-    """Reference point in points from the strongest one: the centroid of the
-    sweep with the weights max(0, 16 q - 15 q_ref) of the three-point powers
-    q, rounded half away from zero."""
+def round_away(value):
+    size = math.floor(abs(value) + 0.5)
+    return -size if value < 0 else size
+
+
+def reference_centroid(power, period):
+    """Circular power centroid of the profile at harmonic P, in points, the
+    representative nearest point 0."""
+    t = np.arange(2048)
+    p = np.asarray(power, dtype=float)
+    c = float(np.sum(p * np.cos(2 * math.pi * period * t / 2048)))
+    s = float(np.sum(p * np.sin(2 * math.pi * period * t / 2048)))
+    if c == 0 and s == 0:
+        return 0.0
+    return math.atan2(s, c) * 2048 / (2 * math.pi * period)
+
+
+def reference_offset(power, peak_index, period=4):
+    """Reference point in points from the strongest one, -1024 .. 1023."""
+    point = round_away(reference_centroid(power, period))
+    return (point - peak_index + 1024) % 2048 - 1024
+
+
+def reference_offset_lobe(power, peak_index, half=1024):
+    """Centroid of the sweep with the weights max(0, 16 q - 15 q_ref) of the
+    three-point powers q, the rule the centroid at the pilot period replaced.
+    Kept to show how far that point moves on the same profiles."""
     p = [int(v) for v in power]
     lobe = [p[(t - 1) % 2048] + p[t] + p[(t + 1) % 2048] for t in range(2048)]
     lobe_ref = lobe[peak_index]
@@ -450,14 +572,14 @@ def reference_offset(power, peak_index, half=1024):
     return -size if centre < 0 else size
 
 
-def scan_bins(pi, pq, threshold, half=1024):
+def scan_bins(pi, pq, threshold, half=1024, period=4):
     """Reference point and the first and last significant points from it."""
     power = profile_power(pi, pq)
     peak_index = int(np.argmax(power))
     peak = int(power[peak_index])
     offsets = [j for j in range(-half, half)
                if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
-    centre = reference_offset(power, peak_index, half)
+    centre = reference_offset(power, peak_index, period)
     return (peak_index + centre) % 2048, offsets[0] - centre, offsets[-1] - centre
 
 
@@ -466,10 +588,10 @@ def bins_to_samples(bins, mode, shift):
     return -value if bins < 0 else value
 
 
-def scan_ref(pi, pq, threshold, mode, shift):
+def scan_ref(pi, pq, threshold, mode, shift, period=4):
     """Reference point and the first and last significant paths in samples
     from it, over the whole profile."""
-    point, first, last = scan_bins(pi, pq, threshold)
+    point, first, last = scan_bins(pi, pq, threshold, period=period)
     return point, bins_to_samples(first, mode, shift), bins_to_samples(last, mode, shift)
 
 
@@ -487,7 +609,7 @@ class UnionRef:
 
     def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span):
         """Returns (reported, first, last) in samples."""
-        point, first, last = scan_bins(pi, pq, threshold, self.half(span))
+        point, first, last = scan_bins(pi, pq, threshold, self.half(span), self.period)
         length = self.period if span == 0 or span >= self.period else span
         clean = self.landing is None or (symbol - self.landing) % 65536 >= length
         other = self.kept.get(1 - branch)

@@ -178,28 +178,102 @@ def test_echo(args):
         symbol = 40 + number
         phase = int(rng.integers(0, pilots.period))
         parts = []
+        clean = []
         for _ in range(args.branches):
             x = ref.transmit(pilots, mode, symbol, phase, rng)
-            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2,
-                            paths=((0.0, 1.0), (delay, 0.5 * np.exp(1j * rng.uniform(0, 6.3)))),
+            paths = ((0.0, 1.0), (delay, 0.5 * np.exp(1j * rng.uniform(0, 6.3))))
+            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, paths=paths,
                             snr_db=40, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
+            clean.append(ref.channel(mode, paths) * (1 - 2 * pilots.lfsr_bits(mode)))
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
-        equal = np.mean([np.mean(ref.slope_terms(y, pilots, mode, guard, symbol, phase, 0.0))
-                         for y in complex_of(parts)]) * ref.fft_size(mode) / (2 * math.pi * 12)
-        expected.append((delay, ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                             phase, 0.0), equal))
+        comp = complex_of(parts)
+        true = -ref.centroid_delay(((0.0, 1.0), (delay, 0.5)), mode, pilots.spacing)
+        fit = ref.terr_fit_ref(comp, pilots, mode, guard, symbol, phase, 0.0)
+        # the estimator on the channel alone, without data noise: its distance
+        # from the centroid comes from the cross terms of the two paths
+        alone = np.mean([ref.pilot_phase(h * np.exp(2j * math.pi * ref.centre(mode)
+                                                    * (-ref.guard_len(mode, guard) / 2)
+                                                    / ref.fft_size(mode)),
+                                         pilots, mode, guard, symbol, phase, 0.0)
+                         for h in clean]) * ref.fft_size(mode) / (2 * math.pi * pilots.spacing)
+        expected.append((delay, ref.terr_ref(comp, pilots, mode, guard, symbol, phase, 0.0),
+                         true, fit, alone))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "echo", args.seed)
     check = Check("timing error with a -6 dB echo in mode 3")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    for row, (delay, want, equal) in zip(err, expected):
+    for row, (delay, want, true, fit, alone) in zip(err, expected):
         got = ref.err_dict(row)["terr"] / Q12
         print(f"echo at {delay:5d} samples: terr {got:+.4f} reference {want:+.4f}, "
-              f"estimate error {got:+.4f} samples from the first path "
-              f"(equal weights would read {equal:+.4f})")
+              f"power centroid {true:+.4f}, error {got - true:+.4f} samples (reference "
+              f"{want - true:+.4f}, channel alone {alone - true:+.4f}, least-squares fit "
+              f"{fit:+.4f})")
         check.expect(abs(got - want) <= 0.005, f"delay {delay}: {got} vs {want}")
-        check.expect(abs(got) < 1 / 16, f"delay {delay}: error {got} over 1/16 sample")
+        check.expect(abs(want - true) < 1 / 16, f"delay {delay}: reference {want} is "
+                     f"{want - true:+.4f} from the centroid")
+        check.expect(abs(got - true) < 1 / 16, f"delay {delay}: error {got - true} over 1/16 "
+                     f"sample")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Two paths of equal power in mode 1
+# -----------------------------------------------------------------------------
+# At 30 dB the estimator's own standard deviation on these channels is 0.008
+# samples with the paths 8 samples apart and 0.025 with them 23 apart, where
+# more products lie near the nulls of the channel. The bound against the power
+# centroid is four times the larger figure. The least-squares fit of the
+# wrapped differences misses the centroid by 1 to 11 samples on the same
+# symbols.
+EQUAL_BOUND = 0.1
+
+
+def test_equal(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "equal.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(36)
+    mode, guard = 0, 2
+    expected = []
+    symbol = 3000
+    for delay in (8.0, 23.0):
+        for _ in range(6):
+            phase = int(rng.integers(0, pilots.period))
+            moved = rng.uniform(-3, 3)
+            parts = []
+            for _ in range(args.branches):
+                x = ref.transmit(pilots, mode, symbol, phase, rng)
+                paths = ((0.0, 1.0), (delay, np.exp(1j * rng.uniform(0, 2 * math.pi))))
+                y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + moved, paths=paths,
+                                snr_db=30, common=rng.uniform(0, 6.3), rng=rng)
+                parts.append(ref.quantize(y))
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
+            comp = complex_of(parts)
+            true = moved - ref.centroid_delay(((0.0, 1.0), (delay, 1.0)), mode, pilots.spacing)
+            expected.append((symbol, delay, true,
+                             ref.terr_ref(comp, pilots, mode, guard, symbol, phase, 0.0),
+                             ref.terr_fit_ref(comp, pilots, mode, guard, symbol, phase, 0.0)))
+            symbol += 1
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "equal", args.seed)
+    check = Check("timing error on two paths of equal power, mode 1")
+    check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
+    worst = missed = 0.0
+    for row, (symbol, delay, true, want, fit) in zip(err, expected):
+        e = ref.err_dict(row)
+        got = e["terr"] / Q12
+        worst = max(worst, abs(got - true))
+        missed = max(missed, abs(fit - true))
+        print(f"paths {delay:4.1f} samples apart: terr {got:+.4f} reference {want:+.4f} "
+              f"centroid {true:+.4f}, error {got - true:+.4f} samples "
+              f"(least-squares fit {fit - true:+.4f})")
+        check.expect(e["symbol"] == symbol and e["terr_ok"] == 1, f"symbol {symbol} flags {e}")
+        check.expect(abs(got - want) <= 0.002, f"symbol {symbol}: {got} vs reference {want}")
+        check.expect(abs(want - true) <= EQUAL_BOUND,
+                     f"symbol {symbol}: reference {want} vs centroid {true}")
+        check.expect(abs(got - true) <= EQUAL_BOUND, f"symbol {symbol}: {got} vs centroid {true}")
+    print(f"largest error against the centroid {worst:.4f} samples (least-squares fit "
+          f"{missed:.2f})")
     return check.finish()
 
 
@@ -211,6 +285,30 @@ def margin_expect(ratio, margin):
     if abs(ratio - margin) <= 0.01 * margin:
         return None
     return int(ratio >= margin)
+
+
+def offset_text(decision):
+    ok = "?" if decision["ok"] is None else int(decision["ok"])
+    return (f"reference ok {ok} M {decision['d_m']:+3d} margin {decision['ratio_m']:.3f} "
+            f"F {decision['d_f']:+3d} margin {decision['ratio_f']:.3f}")
+
+
+def offset_pick(decision):
+    """The offset that the pattern decision of the reference takes."""
+    return decision["ioff"] if decision["ioff"] is not None else decision["d_m"]
+
+
+def check_offset(check, e, decision, d, label):
+    """ioff_ok against the reference's decision (unchecked where a margin lies
+    within 1% of 9/8), and ioff right whenever the unit accepts it."""
+    want = decision["ok"]
+    check.expect(want is None or e["ioff_ok"] == int(want), f"offset {label}: ok against {want}")
+    if d is not None:
+        check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {label}: {e}")
+        check.expect(not decision["exact"] or decision["ioff"] in (None, d),
+                     f"offset {label}: reference accepts {decision['ioff']}")
+    if e["ioff_ok"] and decision["ioff"] is not None:
+        check.expect(e["ioff"] == decision["ioff"], f"offset {label}: ioff against the reference")
 
 
 def test_ioff(args):
@@ -239,29 +337,28 @@ def test_ioff(args):
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
                         phase_ok=0, state=ref.ST_FREQ, disc=DISC_RESTART, primary=primary)
             used = searched(complex_of(parts), primary)
-            want, ratio = ref.ioff_ref(used, pilots, mode, detail=True)
+            decision = ref.ioff_ref(used, pilots, mode, detail=True)
             pattern = ref.phase_ref(used, pilots, mode, symbol % pilots.period,
-                                    detail=True, offset=want)
-            expected.append((mode, d, want, ratio, phase, pattern))
+                                    detail=True, offset=offset_pick(decision))
+            expected.append((mode, d, decision, phase, pattern))
             symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff", args.seed)
     check = Check("integer carrier-offset search at 5 dB SNR, margin 9/8")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
     held = both = 0
-    for row, (mode, d, want, ratio, phase, pattern) in zip(err, expected):
+    for row, (mode, d, decision, phase, pattern) in zip(err, expected):
         e = ref.err_dict(row)
-        sure = margin_expect(ratio, ref.IOFF_MARGIN)
         label = "noise" if d is None else f"{d:+3d}"
         print(f"mode {mode + 1} offset {label}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} "
-              f"reference {want:+3d} margin {ratio:.3f}, phase {e['phase']} ok {e['phase_ok']} "
+              f"{offset_text(decision)}, phase {e['phase']} ok {e['phase_ok']} "
               f"true {phase} reference {pattern[0]} margin {pattern[1]:.3f}")
+        check_offset(check, e, decision, d, label)
         if d is None:
             check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
         else:
-            check.expect(want == d, f"reference search missed {d} (found {want})")
-            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {d}: {e}")
+            check.expect(decision["d_m"] == d, f"reference search missed {d} "
+                         f"(found {decision['d_m']})")
             held += e["ioff_ok"]
         # the pattern phase comes with a confident offset only
         if e["ioff_ok"] == 1:
@@ -322,38 +419,54 @@ def test_ioff_sum(args):
                             primary=primary)
                 used = searched(complex_of(parts), primary)
                 history.append(used)
-                alone = ref.ioff_ref(used, pilots, mode, detail=True)
-                summed = ref.ioff_sum_ref(history, pilots, mode)
-                pattern = ref.phase_ref(used, pilots, mode,
-                                        symbol % pilots.period, detail=True, offset=summed[0])
-                rows.append((summed, alone, pattern))
+                rows.append(attempt_row(history, pilots, mode, symbol))
                 symbol += 1
-            attempts.append((mode, None if noise else d, eps, phase, rows))
+            attempts.append((mode, None if noise else d, f"{d:+3d}{eps:+.2f}", phase, rows))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff_sum", args.seed)
     check = Check("integer offset from the scores of consecutive FREQ symbols at 5 dB SNR")
+    check_attempts(check, attempts, err)
+    return check.finish()
+
+
+def attempt_row(history, pilots, mode, symbol):
+    """Decisions on the summed scores and on the newest symbol alone, and the
+    pattern of the newest symbol at the summed offset."""
+    summed = ref.ioff_sum_ref(history, pilots, mode)
+    alone = ref.ioff_ref(history[-1], pilots, mode, detail=True)
+    fit = ref.ioff_fit_ref([np.abs(y) for used in history for y in used], pilots, mode)
+    pattern = ref.phase_ref(history[-1], pilots, mode, symbol % pilots.period, detail=True,
+                            offset=offset_pick(summed))
+    return summed, alone, fit, pattern
+
+
+def check_attempts(check, attempts, err, need=None):
+    """Checks the records of FREQ attempts against the reference's decisions on
+    the summed scores and counts the attempts accepted within 1, 2 and 3
+    symbols. With need, the reference must accept the true offset of every
+    attempt with a signal within that many symbols."""
     total = sum(len(a[4]) for a in attempts)
     check.expect(len(err) == total, f"{len(err)} records for {total} symbols")
     records = iter(ref.err_dict(row) for row in err)
     within = [0, 0, 0]
     alone_within = [0, 0, 0]
+    want_within = [0, 0, 0]
+    fit_within = [0, 0, 0]
     signal = phased = accepted = 0
-    for mode, d, eps, phase, rows in attempts:
-        first = first_alone = None
-        for step, ((want, ratio), (alone, alone_ratio), pattern) in enumerate(rows):
+    for mode, d, label, phase, rows in attempts:
+        first = first_alone = first_want = first_fit = None
+        label = "noise" if d is None else label
+        for step, (summed, alone, fit, pattern) in enumerate(rows):
             e = next(records, None)
             if e is None:
                 break
-            label = "noise" if d is None else f"{d:+3d}{eps:+.2f}"
             print(f"mode {mode + 1} offset {label} symbol {step}: ioff {e['ioff']:+3d} "
-                  f"ok {e['ioff_ok']} summed reference {want:+3d} margin {ratio:.3f}, "
-                  f"alone {alone:+3d} margin {alone_ratio:.3f}")
+                  f"ok {e['ioff_ok']} summed {offset_text(summed)}, M alone decides "
+                  f"{fit[0]:+3d} at {fit[1]:.3f}, this symbol alone ok {alone['exact']:d}")
+            check_offset(check, e, summed, d, label)
             if d is None:
                 check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
                 continue
-            sure = margin_expect(ratio, ref.IOFF_MARGIN)
-            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"wrong offset accepted: {e}")
             # the pattern comes from the deciding symbol alone
             if e["ioff_ok"]:
                 phase_sure = margin_expect(pattern[1], ref.PHASE_MARGIN)
@@ -366,19 +479,30 @@ def test_ioff_sum(args):
             accepted += e["ioff_ok"]
             if e["ioff_ok"] and first is None:
                 first = step
-            if alone_ratio >= ref.IOFF_MARGIN and alone == d and first_alone is None:
+            if alone["exact"] and alone["ioff"] == d and first_alone is None:
                 first_alone = step
+            if summed["exact"] and summed["ioff"] == d and first_want is None:
+                first_want = step
+            if fit[1] >= ref.IOFF_MARGIN and fit[0] == d and first_fit is None:
+                first_fit = step
         if d is None:
             continue
         signal += 1
         for n in range(3):
             within[n] += first is not None and first <= n
             alone_within[n] += first_alone is not None and first_alone <= n
+            want_within[n] += first_want is not None and first_want <= n
+            fit_within[n] += first_fit is not None and first_fit <= n
+        if need is not None:
+            check.expect(first_want is not None and first_want < need,
+                         f"offset {label}: the reference does not accept it within {need} "
+                         f"symbols")
     print(f"offset accepted within 1, 2 and 3 symbols: {within[0]}, {within[1]}, {within[2]} "
-          f"of {signal} attempts (each symbol alone: {alone_within[0]}, {alone_within[1]}, "
-          f"{alone_within[2]})")
+          f"of {signal} attempts (reference {want_within[0]}, {want_within[1]}, "
+          f"{want_within[2]}, each symbol alone {alone_within[0]}, {alone_within[1]}, "
+          f"{alone_within[2]}, M alone {fit_within[0]}, {fit_within[1]}, {fit_within[2]})")
     print(f"pattern phase with the offset in {phased} of {accepted} accepted records")
-    return check.finish()
+    return within, fit_within
 
 
 # -----------------------------------------------------------------------------
@@ -1373,10 +1497,9 @@ def test_exponent(args):
               f"true {true_phase}")
         check.expect(abs(got - energy) <= 0.02 * energy + 2 / Q12, f"energy {got} vs {energy}")
         if state == ref.ST_FREQ:
-            sure = margin_expect(io[1], ref.IOFF_MARGIN)
-            check.expect(io[0] == d, f"reference offset {io[0]} for {d}")
-            check.expect(sure is None or e["ioff_ok"] == sure, f"ioff_ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"ioff {e}")
+            print(f"  {offset_text(io)}")
+            check.expect(io["d_m"] == d, f"reference offset {io['d_m']} for {d}")
+            check_offset(check, e, io, d, f"{d:+d}")
         if state == ref.ST_PHASE:
             sure = margin_expect(ph[1], ref.PHASE_MARGIN)
             check.expect(ph[0] == true_phase, f"reference phase {ph[0]} for {true_phase}")
@@ -1389,6 +1512,7 @@ TESTS = {
     "setpoint": test_setpoint,
     "pullin": test_pullin,
     "echo": test_echo,
+    "equal": test_equal,
     "ioff": test_ioff,
     "ioff_sum": test_ioff_sum,
     "phase": test_phase,
