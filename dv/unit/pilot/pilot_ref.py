@@ -95,6 +95,14 @@ class PilotSet:
             picks = rng.choice(np.arange(1, k - 1), cp_lengths[mode] - 2, replace=False)
             self.tables.append(np.array(sorted(set([0, k - 1]) | set(int(p) for p in picks))))
 
+    def spread_table(self, mode, count, rng, avoid=3):
+        """Replaces the table of a mode by count positions drawn at random
+        over the band, none a multiple of avoid."""
+        k = np.arange(num_carriers(mode))
+        picks = rng.choice(k[k % avoid != 0], count, replace=False)
+        self.tables[mode] = np.array(sorted(int(p) for p in picks))
+        self.cp_len[mode] = count
+
     def lfsr_bits(self, mode, seed_mode=None):
         seed_mode = mode if seed_mode is None else seed_mode
         if (mode, seed_mode) not in self.bits:

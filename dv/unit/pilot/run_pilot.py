@@ -506,6 +506,74 @@ def check_attempts(check, attempts, err, need=None):
 
 
 # -----------------------------------------------------------------------------
+# Offset search on static two-path channels in mode 1
+# -----------------------------------------------------------------------------
+def test_ioff_ripple(args):
+    """Attempts of three FREQ symbols at 30 dB on channels whose |H| ripples
+    across the band, with tables of 56 to 64 entries drawn at random (none a
+    multiple of 3), one per bank: a -0.9 dB path 27 samples later at guard
+    1/16, and two paths 0.12 to 0.22 dB apart and 181 to 230 samples apart at
+    guard 1/8."""
+    rng = np.random.default_rng(37)
+    banks = []
+    for seed in (51, 52, 53):
+        pilots = ref.PilotSet(seed=seed)
+        pilots.spread_table(0, int(rng.integers(56, 65)), rng)
+        banks.append(pilots)
+    stim = ref.Stimulus(os.path.join(args.work, "ioff_ripple.stim"), banks, gap_prob=0.02)
+    mode = 0
+    attempts = []
+    symbol = 5000
+    for number in range(24):
+        bank = number % 3
+        pilots = banks[bank]
+        echo = number < 12
+        if echo:
+            guard = 2
+            paths = ((0.0, 1.0), (27.0, 10 ** (-0.9 / 20) * np.exp(1j * rng.uniform(0, 6.3))))
+            label = "-0.9 dB at 27"
+        else:
+            guard = 1
+            delay = float(rng.uniform(181, 230))
+            db = float(rng.uniform(0.12, 0.22))
+            paths = ((0.0, 1.0), (delay, 10 ** (-db / 20) * np.exp(1j * rng.uniform(0, 6.3))))
+            label = f"{db:.2f} dB at {delay:.0f}"
+        d = int(rng.integers(-12, 13))
+        eps = float(rng.uniform(-0.1, 0.1))
+        phase = int(rng.integers(0, pilots.period))
+        start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
+        common = rng.uniform(0, 6.3)
+        primary, quiet = quiet_other(args, number)
+        history = []
+        rows = []
+        for step in range(3):
+            parts = []
+            for b in range(args.branches):
+                x = ref.transmit(pilots, mode, symbol, phase, rng)
+                if b == quiet:
+                    x = np.zeros_like(x)
+                y = ref.fractional(ref.receive(x, mode, start, paths=paths, offset=d,
+                                               common=common), mode, eps)
+                sigma = 10 ** (-30 / 20)
+                y = y + sigma * (rng.standard_normal(len(y))
+                                 + 1j * rng.standard_normal(len(y))) / math.sqrt(2)
+                parts.append(ref.quantize(y))
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, bank=bank,
+                        phase=phase, phase_ok=0, state=ref.ST_FREQ,
+                        disc=DISC_RESTART if step == 0 else 0, primary=primary)
+            history.append(searched(complex_of(parts), primary))
+            rows.append(attempt_row(history, pilots, mode, symbol))
+            symbol += 1
+        attempts.append((mode, d, f"{d:+3d}{eps:+.2f} table {pilots.cp_len[0]} {label}", phase,
+                         rows))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "ioff_ripple", args.seed)
+    check = Check("integer offset on static two-path channels, mode 1")
+    check_attempts(check, attempts, err, need=3)
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
 # Pattern phase and energy ratio
 # -----------------------------------------------------------------------------
 def test_phase(args):
@@ -906,7 +974,8 @@ def profile_sequence(args, pilots, rng, check):
     stronger one (by 0.01 dB) alternating between them. The reference stays
     between the paths, so the centre of the extents (the target of guard
     centering) moves by less than a sample, where the path distance would be
-    a jump."""
+    a jump. The paths lie on either side of point 0, the set-point, where the
+    loop holds their centroid."""
     mode, threshold, first_symbol, count = 0, 16, 900, 8
     stim = ref.Stimulus(os.path.join(args.work, "profile_sequence.stim"), pilots,
                         threshold=threshold)
@@ -917,7 +986,7 @@ def profile_sequence(args, pilots, rng, check):
         stim.symbol([(0, *ref.quantize(y))], first_symbol + s, mode, 2)
         if s < count:
             early, late = (1.0, 0.999) if s % 2 == 0 else (0.999, 1.0)
-            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)], same_phase=True)
+            pi, pq = lobe_points(rng, [(2028.0, early), (19.0, late)], same_phase=True)
             stim.profile(pi, pq)
             power = ref.profile_power(pi, pq)
             expected.append((int(np.argmax(power)), *ref.scan_ref(pi, pq, threshold, mode,
@@ -943,6 +1012,85 @@ def profile_sequence(args, pilots, rng, check):
     check.expect(len(strongest) == 2, f"sequence case: strongest points {sorted(strongest)}")
     check.expect(all(abs(c) <= 1 for c in centres),
                  f"sequence case: first + last {centres}, more than one sample off centre")
+
+
+# Two paths 160 to 198 samples apart (about one pilot period of 512 points),
+# 0.04 to 0.22 dB apart, in groups of six profiles: three noise draws with
+# the earlier path stronger and three with the later one. The centroid of the
+# group lies near point 0, the set-point. Between the two orders the
+# centroid moves by up to 2.3 points (0.22 dB, 82 points apart on the circle),
+# and the noise of the profile adds a fraction of a point, so the reference
+# must stay within 4 points across the group.
+NEAR_GROUPS = [(160.0, 0.04), (172.0, 0.15), (181.0, 0.22), (198.0, 0.12)]
+NEAR_SPREAD = 4
+NEAR_NOISE = 300
+
+
+def test_profile_near(args):
+    pilots = ref.PilotSet()
+    rng = np.random.default_rng(37)
+    mode, guard, threshold, first_symbol = 0, 1, 16, 1200
+    points = pilots.shift / 2 ** mode
+    stim = ref.Stimulus(os.path.join(args.work, "profile_near.stim"), pilots,
+                        threshold=threshold)
+    plan = []
+    for apart, db in NEAR_GROUPS:
+        gap = apart * points
+        early = -(gap - 512) / 2 + rng.uniform(-10, 10)
+        for order in (0, 1):
+            for _ in range(3):
+                weak = 10 ** (-db / 20)
+                levels = (1.0, weak) if order == 0 else (weak, 1.0)
+                plan.append((apart, db, order, [(early % 2048, levels[0]),
+                                                ((early + gap) % 2048, levels[1])]))
+    expected = []
+    for s in range(len(plan) + 1):
+        symbol = first_symbol + s
+        x = ref.transmit(pilots, mode, symbol, 0, rng)
+        y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, snr_db=30, rng=rng)
+        stim.symbol([(0, *ref.quantize(y))], symbol, mode, guard)
+        if s < len(plan):
+            pi, pq = lobe_points(rng, plan[s][3], noise=NEAR_NOISE)
+            stim.profile(pi, pq)
+            power = ref.profile_power(pi, pq)
+            peak = int(np.argmax(power))
+            lobe = (peak + ref.reference_offset_lobe(power, peak) + 1024) % 2048 - 1024
+            point, first, last = ref.scan_ref(pi, pq, threshold, mode, pilots.shift,
+                                              pilots.period)
+            expected.append((peak, (point + 1024) % 2048 - 1024, lobe, first, last))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "profile_near", args.seed)
+    check = Check("reference point of two nearly equal paths about one pilot period apart")
+    e = [ref.err_dict(row) for row in err]
+    check.expect(len(e) == len(plan) + 1, f"{len(e)} records for {len(plan) + 1} symbols")
+    if len(e) != len(plan) + 1:
+        return check.finish()
+    for group, (apart, db) in enumerate(NEAR_GROUPS):
+        rows = range(6 * group, 6 * group + 6)
+        refs, lobes, firsts, lasts = [], [], [], []
+        for n in rows:
+            got = e[n + 1]
+            peak, point, lobe, first, last = expected[n]
+            refs.append(point)
+            lobes.append(lobe)
+            firsts.append(got["prof_first"])
+            lasts.append(got["prof_last"])
+            print(f"paths {apart:.0f} samples and {db:.2f} dB apart, "
+                  f"{'earlier' if plan[n][2] == 0 else 'later'} stronger: strongest point "
+                  f"{peak:4d} reference point {point:+4d} (0.28 dB rule {lobe:+5d}): first "
+                  f"{got['prof_first']:+4d} last {got['prof_last']:+4d} "
+                  f"(reference {first:+4d} {last:+4d})")
+            check.expect(got["prof_ok"] == 1 and got["prof_first"] == first
+                         and got["prof_last"] == last, f"record {n + 1}: extents")
+        spread = max(refs) - min(refs)
+        print(f"  reference point spread {spread} points, extents spread "
+              f"{max(firsts) - min(firsts)} and {max(lasts) - min(lasts)} samples "
+              f"(0.28 dB rule {max(lobes) - min(lobes)} points)")
+        check.expect(spread <= NEAR_SPREAD, f"paths {apart} samples apart: reference points "
+                     f"{refs}")
+        check.expect(max(firsts) - min(firsts) <= 2 and max(lasts) - min(lasts) <= 2,
+                     f"paths {apart} samples apart: extents {firsts} {lasts}")
+    return check.finish()
 
 
 def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
@@ -1515,9 +1663,11 @@ TESTS = {
     "equal": test_equal,
     "ioff": test_ioff,
     "ioff_sum": test_ioff_sum,
+    "ioff_ripple": test_ioff_ripple,
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,
+    "profile_near": test_profile_near,
     "profile_pair": test_profile_pair,
     "cordic": test_cordic,
     "patterns": test_patterns,
