@@ -32,6 +32,47 @@ def atan_table(count=20, bits=23):
     return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
 
 
+def atan_turn_table(count=30, bits=32):
+    """Serial CORDIC step angles atan(2^-i), 2^bits per turn (jcs_pilot_pkg, atan_turn)."""
+    return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
+
+
+def centroid_table(amplitude=32768):
+    """Quarter-wave centroid table, amplitude * cos(2 pi j / 2048), j = 0 .. 512."""
+    return [round(amplitude * math.cos(2 * math.pi * j / 2048)) for j in range(513)]
+
+
+def atan_serial(x, y, in_w=48, a=24):
+    """Angle of x + j y from the serial vectoring CORDIC, 2^a LSB per turn,
+    two's complement; 0 for a zero vector."""
+    if x == 0 and y == 0:
+        return 0
+    lead = 0
+    while lead < in_w - 1:
+        limit = 1 << (in_w - 2 - lead)
+        if -limit <= x < limit and -limit <= y < limit:
+            lead += 1
+        else:
+            break
+    xs, ys = x << lead, y << lead
+    w = a + 8
+    if in_w >= w:
+        xn, yn = xs >> (in_w - w), ys >> (in_w - w)
+    else:
+        xn, yn = xs << (w - in_w), ys << (w - in_w)
+    if xn < 0:
+        cx, cy, z = -xn, -yn, 1 << 31
+    else:
+        cx, cy, z = xn, yn, 0
+    for i, step in enumerate(atan_turn_table(a + 2)):
+        if cy >= 0:
+            cx, cy, z = cx + (cy >> i), cy - (cx >> i), z + step
+        else:
+            cx, cy, z = cx - (cy >> i), cy + (cx >> i), z - step
+    angle = ((z + (1 << (31 - a))) >> (32 - a)) & ((1 << a) - 1)
+    return angle - (1 << a) if angle >> (a - 1) else angle
+
+
 def phasor_table(amplitude=64):
     """Quarter-wave coherence phasor table, amplitude * cos(j pi / 64), j = 0 .. 32."""
     return [round(amplitude * math.cos(j * math.pi / 64)) for j in range(33)]
@@ -305,7 +346,7 @@ def combine_phases(phases, weights):
     if not other:
         return phases[best]
     w = weights[other[0]]
-    return phases[best] + wrap(phases[other[0]] - phases[best]) * w / (1 + w)
+    return wrap(phases[best] + wrap(phases[other[0]] - phases[best]) * w / (1 + w))
 
 
 def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False,
@@ -543,8 +584,29 @@ def round_away(value):
 
 
 def reference_centroid(power, period):
-    """Circular power centroid of the profile at harmonic P, in points, the
-    representative nearest point 0."""
+    """Circular power centroid of the profile at harmonic P in points, the
+    representative nearest point 0, rounded half away from zero. The sums are
+    exact over the quarter-wave table, and the angle comes from the serial
+    CORDIC with 2^24 LSB per turn."""
+    table = centroid_table()
+    c = s = 0
+    for t, value in enumerate(power):
+        a = (period * t) % 2048
+        quarter, rest = a >> 9, a & 511
+        near, far = table[rest], table[512 - rest]
+        c += int(value) * (near, -far, -near, far)[quarter]
+        s += int(value) * (far, near, -far, -near)[quarter]
+    if c == 0 and s == 0:
+        return 0
+    psi = atan_serial(c, s)
+    if psi == -(1 << 23):
+        psi = 1 << 23
+    size = (((abs(psi) >> 12) // period) + 1) >> 1
+    return -size if psi < 0 else size
+
+
+def reference_centroid_float(power, period):
+    """The same centroid in floating point, unrounded."""
     t = np.arange(2048)
     p = np.asarray(power, dtype=float)
     c = float(np.sum(p * np.cos(2 * math.pi * period * t / 2048)))
@@ -556,8 +618,7 @@ def reference_centroid(power, period):
 
 def reference_offset(power, peak_index, period=4):
     """Reference point in points from the strongest one, -1024 .. 1023."""
-    point = round_away(reference_centroid(power, period))
-    return (point - peak_index + 1024) % 2048 - 1024
+    return (reference_centroid(power, period) - peak_index + 1024) % 2048 - 1024
 
 
 def reference_offset_lobe(power, peak_index, half=1024):
