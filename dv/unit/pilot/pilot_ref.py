@@ -37,6 +37,22 @@ def atan_turn_table(count=30, bits=32):
     return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
 
 
+def phasor_table(amplitude=64):
+    """Quarter-wave coherence phasor table, amplitude * cos(j pi / 64), j = 0 .. 32."""
+    return [round(amplitude * math.cos(j * math.pi / 64)) for j in range(33)]
+
+
+def phasor(angle18):
+    """Quantized unit phasor of an 18-bit angle, as the slope stage forms it."""
+    step = ((angle18 + (1 << 10)) >> 11) & 127
+    table = phasor_table()
+
+    def cos(a):
+        fold = (-a) & 127 if a & 64 else a
+        return table[fold] if fold <= 32 else -table[64 - fold]
+    return cos(step), cos((step - 32) & 127)
+
+
 def centroid_table(amplitude=32768):
     """Quarter-wave centroid table, amplitude * cos(2 pi j / 2048), j = 0 .. 512."""
     return [round(amplitude * math.cos(2 * math.pi * j / 2048)) for j in range(513)]
@@ -71,22 +87,6 @@ def atan_serial(x, y, in_w=48, a=24):
             cx, cy, z = cx - (cy >> i), cy + (cx >> i), z - step
     angle = ((z + (1 << (31 - a))) >> (32 - a)) & ((1 << a) - 1)
     return angle - (1 << a) if angle >> (a - 1) else angle
-
-
-def phasor_table(amplitude=64):
-    """Quarter-wave coherence phasor table, amplitude * cos(j pi / 64), j = 0 .. 32."""
-    return [round(amplitude * math.cos(j * math.pi / 64)) for j in range(33)]
-
-
-def phasor(angle18):
-    """Quantized unit phasor of an 18-bit angle, as the slope stage forms it."""
-    step = ((angle18 + (1 << 10)) >> 11) & 127
-    table = phasor_table()
-
-    def cos(a):
-        fold = (-a) & 127 if a & 64 else a
-        return table[fold] if fold <= 32 else -table[64 - fold]
-    return cos(step), cos((step - 32) & 127)
 
 
 # -----------------------------------------------------------------------------
@@ -653,7 +653,7 @@ def scan_bins(pi, pq, threshold, half=1024, period=4):
 
 
 def bins_to_samples(bins, mode, shift):
-    value = (((abs(bins) << (mode + 1)) // shift) + 1) >> 1
+    value = min((((abs(bins) << (mode + 1)) // shift) + 1) >> 1, 2047)
     return -value if bins < 0 else value
 
 
