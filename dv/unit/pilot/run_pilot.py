@@ -1020,35 +1020,38 @@ def profile_sequence(args, pilots, rng, check):
 # group lies near point 0, the set-point. Between the two orders the
 # centroid moves by up to 2.3 points (0.22 dB, 82 points apart on the circle),
 # and the noise of the profile adds a fraction of a point, so the reference
-# must stay within 4 points across the group.
-NEAR_GROUPS = [(160.0, 0.04), (172.0, 0.15), (181.0, 0.22), (198.0, 0.12)]
+# must stay within 4 points across the group. The last group uses spacing 9
+# (P = 3, a period of 682.7 points or 227.6 samples).
+NEAR_GROUPS = [(160.0, 0.04, 0), (172.0, 0.15, 0), (181.0, 0.22, 0), (198.0, 0.12, 0),
+               (220.0, 0.10, 1)]
 NEAR_SPREAD = 4
 NEAR_NOISE = 300
 
 
 def test_profile_near(args):
-    pilots = ref.PilotSet()
+    banks = [ref.PilotSet(), ref.PilotSet(spacing=9, shift=3, seed=24), ref.PilotSet()]
     rng = np.random.default_rng(37)
     mode, guard, threshold, first_symbol = 0, 1, 16, 1200
-    points = pilots.shift / 2 ** mode
-    stim = ref.Stimulus(os.path.join(args.work, "profile_near.stim"), pilots,
+    stim = ref.Stimulus(os.path.join(args.work, "profile_near.stim"), banks,
                         threshold=threshold)
     plan = []
-    for apart, db in NEAR_GROUPS:
-        gap = apart * points
-        early = -(gap - 512) / 2 + rng.uniform(-10, 10)
+    for apart, db, bank in NEAR_GROUPS:
+        gap = apart * banks[bank].shift / 2 ** mode
+        early = -(gap - 2048 / banks[bank].period) / 2 + rng.uniform(-10, 10)
         for order in (0, 1):
             for _ in range(3):
                 weak = 10 ** (-db / 20)
                 levels = (1.0, weak) if order == 0 else (weak, 1.0)
                 plan.append((apart, db, order, [(early % 2048, levels[0]),
-                                                ((early + gap) % 2048, levels[1])]))
+                                                ((early + gap) % 2048, levels[1])], bank))
     expected = []
     for s in range(len(plan) + 1):
         symbol = first_symbol + s
+        bank = plan[min(s, len(plan) - 1)][4]
+        pilots = banks[bank]
         x = ref.transmit(pilots, mode, symbol, 0, rng)
         y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, snr_db=30, rng=rng)
-        stim.symbol([(0, *ref.quantize(y))], symbol, mode, guard)
+        stim.symbol([(0, *ref.quantize(y))], symbol, mode, guard, bank=bank)
         if s < len(plan):
             pi, pq = lobe_points(rng, plan[s][3], noise=NEAR_NOISE)
             stim.profile(pi, pq)
@@ -1065,7 +1068,7 @@ def test_profile_near(args):
     check.expect(len(e) == len(plan) + 1, f"{len(e)} records for {len(plan) + 1} symbols")
     if len(e) != len(plan) + 1:
         return check.finish()
-    for group, (apart, db) in enumerate(NEAR_GROUPS):
+    for group, (apart, db, bank) in enumerate(NEAR_GROUPS):
         rows = range(6 * group, 6 * group + 6)
         refs, lobes, firsts, lasts = [], [], [], []
         for n in rows:
@@ -1075,7 +1078,7 @@ def test_profile_near(args):
             lobes.append(lobe)
             firsts.append(got["prof_first"])
             lasts.append(got["prof_last"])
-            print(f"paths {apart:.0f} samples and {db:.2f} dB apart, "
+            print(f"P = {banks[bank].period}, paths {apart:.0f} samples and {db:.2f} dB apart, "
                   f"{'earlier' if plan[n][2] == 0 else 'later'} stronger: strongest point "
                   f"{peak:4d} reference point {point:+4d} (0.28 dB rule {lobe:+5d}): first "
                   f"{got['prof_first']:+4d} last {got['prof_last']:+4d} "
