@@ -735,17 +735,29 @@ setpoint         yes  all twelve mode and guard pairs at the set-point, 30 dB,  
                       r of 0, 3.25 and -7.5 samples                               within 0.05 of zero
 pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven   within 0.005 of the reference and 0.1 of the
                       steps, and +-90% in modes 1 and 3, 30 dB                    true error
-echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
-                                                                                  1/16 sample
-ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's margin (either way
-                      noise-only symbol per mode, timing +-6, every symbol        within 1% of 9/8), ioff right when ioff_ok,
-                      marked disc.restart                                         phase_ok as the 5/4 margin and phase right
-                                                                                  when set, no flag on noise, terr_ok clear
-ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an  ioff_ok as the margin of the reference's summed
-                      offset of -12 .. +12 plus a residue of up to +-0.45         scores, ioff right when ioff_ok, phase_ok as
-                      spacing, 12, 6 and 2 attempts in modes 1, 2 and 3, one      the 5/4 margin of the deciding symbol and phase
-                      attempt after a gap in the window count, one noise-only     right when set, no flag on noise
+echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, reference and
+                                                                                  unit within 1/16 sample of the power centroid of
+                                                                                  the two paths at the period N / S_p
+equal            yes  mode 1 guard 1/16 at 30 dB, two paths of equal power 8 and  within 0.002 of the reference, reference and
+                      23 samples apart with a random phase between them, six      unit within 0.1 sample of the power centroid
+                      noise draws each, window within +-3 samples of the
+                      set-point
+ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's decision on M and F
+                      noise-only symbol per mode, timing +-6, every symbol marked (unchecked where a margin that can turn it lies
+                      disc.restart                                                within 1% of 9/8), ioff right when ioff_ok,
+                                                                                  phase_ok as the 5/4 margin and phase right when
+                                                                                  set, no flag on noise, terr_ok clear
+ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an  ioff_ok as the reference's decision on the
+                      offset of -12 .. +12 plus a residue of up to +-0.45         summed scores, ioff right when ioff_ok, phase_ok
+                      spacing, 12, 6 and 2 attempts in modes 1, 2 and 3, one      as the 5/4 margin of the deciding symbol and
+                      attempt after a gap in the window count, one noise-only     phase right when set, no flag on noise
                       attempt per mode
+ioff_ripple      yes  mode 1 at 30 dB, 24 attempts of three FREQ symbols with an  as ioff_sum, and the reference accepts the right
+                      offset of -12 .. +12 plus a residue of up to +-0.1 spacing, offset within three symbols in every attempt
+                      three tables of 56 to 64 entries drawn at random over the
+                      band (none a multiple of 3), a -0.9 dB path 27 samples
+                      later (guard 1/16, 12 attempts), two paths 0.12 to 0.22 dB
+                      and 181 to 230 samples apart (guard 1/8, 12 attempts)
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
                       and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc within 24 LSB of A(n) + r +
                       disc, bank, mode, branch set, a soft restart and a reset    W(n) of the reference, flags exact, cerr within
@@ -753,14 +765,19 @@ rotator          yes  rotated carriers and flags in all modes with random A(n)  
                       window drifts 0.037 samples per symbol against A(n)
 phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
                       energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
-profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence,
-                      a mode 3 symbol of another shift during the sweep of a      first + last within one sample in the eight
-                      mode 1 profile, a profile 600 cycles into a sweep, paths    profiles of two equal paths
-                      as lobes of 469 carriers (a single path between two
-                      points, two equal paths 13 samples apart, paths 60
-                      samples apart at 0.1, 0.2 and 0.5 dB), a profile of
-                      zeros, eight profiles of two paths 13 samples apart
-                      whose stronger one (by 0.01 dB) alternates
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths, a  first and last exact, prof_ok sequence, first +
+                      mode 3 symbol of another shift during the sweep of a mode 1 last within one sample in the eight profiles of
+                      profile, a profile 600 cycles into a sweep, paths as lobes  two equal paths
+                      of 469 carriers (a single path between two points, two
+                      equal paths 13 samples apart, paths 60 samples apart at
+                      0.1, 0.2 and 0.5 dB), a profile of zeros, eight profiles of
+                      two paths 13 samples apart on either side of point 0 whose
+                      stronger one (by 0.01 dB) alternates
+profile_near     yes  mode 1, groups of six profiles of two paths with their      first and last exact, the reference's point
+                      centroid near point 0, three noise draws with each path the within 4 points and the extents within 2 samples
+                      stronger: 160, 172, 181 and 198 samples and 0.04 to 0.22 dB across a group
+                      apart at spacing 12, and 220 samples and 0.1 dB apart at
+                      spacing 9 (P = 3)
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
@@ -786,10 +803,11 @@ profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and 
                       apart, the first 0.01 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
-In D, ioff, ioff_sum and phase set ctl.primary to each branch in turn, and
-the other branch carries noise only in half of the symbols (ioff) or attempts
-(ioff_sum, phase). Their reference searches the primary branch alone.
-exponent keeps ctl.primary on A.
+In D, ioff, ioff_sum, ioff_ripple and phase set ctl.primary to each branch
+in turn, and the other branch carries noise only in half of the symbols
+(ioff) or attempts (ioff_sum, ioff_ripple, phase). Their reference searches
+the primary branch alone. exponent keeps ctl.primary on A. profile_near
+sends branch A alone in D, so every profile is reported alone.
 
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
@@ -812,16 +830,23 @@ vectoring magnitude error                               1.00 LSB max            
 rotation error                                          0.86 LSB max, 0.38 rms     make run-pilot_cordic
 set-point reading, twelve pairs, against the reference  0.00012 samples max        make run-pilot_s_setpoint
 pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
-largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
-same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
-integer offset at 5 dB SNR, accepted with the margin    19 of 21, all correct      make run-pilot_s_ioff
+echo error against the power centroid                   not yet run                make run-pilot_s_echo
+same, reference alone                                   0.255 samples (at 400)     make run-pilot_s_echo
+same, least-squares fit (reference only)                3.2 to 27.4 samples        make run-pilot_s_echo
+two equal paths, error against the centroid             not yet run                make run-pilot_s_equal
+same, reference alone                                   0.036 samples              make run-pilot_s_equal
+same, least-squares fit (reference only)                0.64 to 11.5 samples       make run-pilot_s_equal
+integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct      make run-pilot_s_ioff
 same in D, primary branch alone                         18 of 21, all correct      make run-pilot_d_ioff
-pattern phase with the offset in the same symbol        19 of 19 accepted offsets  make run-pilot_s_ioff
+pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
 summed offset accepted within 1, 2 and 3 symbols        14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
-same with every symbol alone (reference only)           14, 18, 18 of 20 attempts  make run-pilot_s_ioff_sum
-summed offset in D within 1, 2 and 3 symbols            9, 14, 16 of 20 attempts   make run-pilot_d_ioff_sum
+same with every symbol alone (reference only)           14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
+summed offset in D within 1, 2 and 3 symbols            10, 15, 16 of 20 attempts  make run-pilot_d_ioff_sum
 wrong offset accepted (summed)                          0 of 60 records (S and D)  make run-pilot_s_ioff_sum
 pattern phase with the summed offset                    50 of 52 accepted records  make run-pilot_s_ioff_sum
+two-path channels, accepted within 1, 2 and 3 symbols   22, 24, 24 of 24 attempts  make run-pilot_s_ioff_ripple
+same with M alone (reference only)                      20, 22, 22 of 24 attempts  make run-pilot_s_ioff_ripple
+same in D                                               24, 24, 24 of 24 attempts  make run-pilot_d_ioff_ripple
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
 B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB    make run-pilot_d_coherence
 B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence
@@ -831,6 +856,9 @@ echo on B alone, union of A and B, reported records     last path +58 samples   
 two equal paths 13 samples apart, stronger one          -7 to +8 and -8 to +7      make run-pilot_s_profile
 alternating, extents                                    samples
 same, order differing between A and B, union            -7 to +8 samples           make run-pilot_d_profile_pair
+two paths 160 to 220 samples apart, spread of the       2 points                   make run-pilot_s_profile_near
+reference point over a group
+same with the 0.28 dB rule (reference only)             72 to 451 points           make run-pilot_s_profile_near
 ======================================================= ========================== ==============================
 
 The tests do not cover a table longer than 240 entries or the integer offset
