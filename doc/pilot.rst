@@ -810,11 +810,12 @@ the primary branch alone. exponent keeps ctl.primary on A. profile_near
 sends branch A alone in D, so every profile is reported alone.
 
 The bounds of the coherence test against branch A alone come from branch B's
-own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
-estimate has a standard deviation of about 0.011 samples over 468 differences
-and its carrier error about 1140 LSB over 240 continual pilots. With four
-standard deviations and a weight of at most 1/16 the bounds are 0.0028 samples
-and 285 LSB. With an echo B's reading can fall anywhere in the range of
+own noise. At 5 dB B's timing estimate, the mean phase step of 468 pilot
+pairs, has a standard deviation of about 0.67 samples, and its carrier error
+about 1140 LSB over 240 continual pilots. With four standard deviations the
+bound of 0.0028 samples holds for a weight of B of at most 2^-10, and the
+bound of 285 LSB for a weight of at most 1/16. B's weight at 20 dB below A
+is 2^-13 (next table). With an echo B's reading can fall anywhere in the range of
 +-341 samples, and a variance ratio of 100 gives B the weight 2^-13, so the
 bounds are 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The first
 symbol of each case follows a break and is compared with the weighted

@@ -1357,17 +1357,17 @@ def test_patterns(args, first=1000):
 # Branch coherence and weights in D
 # -----------------------------------------------------------------------------
 # Bounds against branch A alone when B is 20 dB below A (A at 25 dB, B at 5 dB,
-# mode 3). B's own timing estimate has a standard deviation of about 0.011
-# samples (least-squares slope over 468 differences, pilot phase noise 0.3 rad)
-# and its carrier error about 1140 LSB (240 continual pilots). A variance ratio
-# near 100 gives B the weight 2^-6; with the weight 1/16 allowed and four
-# standard deviations the bounds are 0.0028 samples and 285 LSB. With an echo
-# on each branch B's reading can be anywhere in the range of +-341 samples;
-# the weight is the square of the variance ratio, 2^-13 for a ratio of 100,
-# so the bound is 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The
-# first symbol of a case follows a break and takes its weights from the
-# scattered pilots, which do not separate noise from the channel's frequency
-# selectivity, so it is compared with the weighted reference only.
+# mode 3). B's own timing estimate, the mean phase step of 468 pilot pairs,
+# has a standard deviation of about 0.67 samples, and its carrier error about
+# 1140 LSB (240 continual pilots). With four standard deviations the bound of
+# 0.0028 samples holds for a weight of B of at most 2^-10, and 285 LSB for a
+# weight of at most 1/16. The weight is the square of the variance ratio,
+# 2^-13 for a ratio near 100. With an echo on each branch B's reading can be
+# anywhere in the range of +-341 samples, so the bound is 341 * 2^-13 = 0.042
+# samples and 2^17 * 2^-13 = 16 LSB. The first symbol of a case follows a
+# break and takes its weights from the scattered pilots, which do not separate
+# noise from the channel's frequency selectivity, so it is compared with the
+# weighted reference only.
 COH_TERR_BOUND = 0.0028
 COH_CERR_BOUND = 285
 ECHO_TERR_BOUND = 0.042
