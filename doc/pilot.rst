@@ -778,6 +778,10 @@ profile_near     yes  mode 1, groups of six profiles of two paths with their    
                       stronger: 160, 172, 181 and 198 samples and 0.04 to 0.22 dB across a group
                       apart at spacing 12, and 220 samples and 0.1 dB apart at
                       spacing 9 (P = 3)
+profile_terr     yes  mode 1 guard 1/8 at 30 dB, five symbols with the window 12  terr within 0.002 of the reference, extents
+                      to 35 samples early or late against one path or two paths   exact, prof_first - terr and prof_last - terr
+                      20 to 40 samples apart, each followed by the profile of its within 1.5 samples of the delays of the first
+                      own rotated grid channel                                    and last paths from the set-point
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
@@ -807,7 +811,8 @@ In D, ioff, ioff_sum, ioff_ripple and phase set ctl.primary to each branch
 in turn, and the other branch carries noise only in half of the symbols
 (ioff) or attempts (ioff_sum, ioff_ripple, phase). Their reference searches
 the primary branch alone. exponent keeps ctl.primary on A. profile_near
-sends branch A alone in D, so every profile is reported alone.
+and profile_terr send branch A alone in D, so every profile is reported
+alone.
 
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB B's timing estimate, the mean phase step of 468 pilot

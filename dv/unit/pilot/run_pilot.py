@@ -1096,6 +1096,86 @@ def test_profile_near(args):
     return check.finish()
 
 
+# Symbols whose window sits tau samples late against the first path, each
+# followed by the profile of its own grid channel, formed as jcs_fft forms
+# it from the rotated pilots: P(t) = sum_g G(g) exp(+j 2 pi g t / 2048) with
+# G(g) the channel at carrier g s after the rotator. A path d samples later
+# than the set-point lies at point +d s / 2^m and the timing error reads -d,
+# so prof_first - terr and prof_last - terr give the delays of the first and
+# last paths from the set-point. The bound covers the half width of a lobe at
+# the threshold (about 0.5 samples), the cross terms of two paths in terr
+# (up to 0.3 samples) and the rounding of both. A reference point of the
+# other sign would be off by twice the timing error.
+SIGN_CASES = [((0.0, 1.0),), ((0.0, 1.0),), ((0.0, 1.0), (20.0, 1.0)),
+              ((0.0, 1.0), (40.0, 0.7)), ((0.0, 0.7), (31.0, 1.0))]
+SIGN_TAUS = [25.0, -30.0, 12.0, -20.0, 35.0]
+SIGN_BOUND = 1.5
+
+
+def grid_profile(rng, paths, mode, shift, tau, noise=30):
+    k = np.arange(0, ref.num_carriers(mode), shift)
+    f = k - (ref.num_carriers(mode) - 1) // 2
+    n = ref.fft_size(mode)
+    grid = np.zeros(2048, dtype=complex)
+    grid[:len(k)] = ref.channel(mode, paths)[k] * np.exp(2j * math.pi * f * tau / n)
+    points = np.fft.ifft(grid) * 2048
+    points *= 100000 / np.max(np.abs(points)) * np.exp(1j * rng.uniform(0, 2 * math.pi))
+    pi = points.real + rng.normal(0, noise, 2048)
+    pq = points.imag + rng.normal(0, noise, 2048)
+    return np.round(pi).astype(int), np.round(pq).astype(int)
+
+
+def test_profile_terr(args):
+    pilots = ref.PilotSet()
+    rng = np.random.default_rng(38)
+    mode, guard, threshold, first_symbol = 0, 1, 16, 1500
+    ng = ref.guard_len(mode, guard)
+    stim = ref.Stimulus(os.path.join(args.work, "profile_terr.stim"), pilots,
+                        threshold=threshold)
+    plan = []
+    for s in range(len(SIGN_CASES) + 1):
+        symbol = first_symbol + s
+        paths, tau = (SIGN_CASES[s], SIGN_TAUS[s]) if s < len(SIGN_CASES) else (((0.0, 1.0),), 0.0)
+        paths = tuple((d, g * np.exp(1j * rng.uniform(0, 2 * math.pi))) for d, g in paths)
+        x = ref.transmit(pilots, mode, symbol, 0, rng)
+        y = ref.receive(x, mode, -ng / 2 + tau, paths=paths, snr_db=30, rng=rng)
+        part = ref.quantize(y)
+        stim.symbol([(0, *part)], symbol, mode, guard)
+        terr = ref.terr_ref(complex_of([part]), pilots, mode, guard, symbol, 0, 0.0)
+        if s < len(SIGN_CASES):
+            pi, pq = grid_profile(rng, paths, mode, pilots.shift, tau)
+            stim.profile(pi, pq)
+            point, first, last = ref.scan_ref(pi, pq, threshold, mode, pilots.shift,
+                                              pilots.period)
+            delays = [d for d, _ in paths]
+            plan.append((symbol, tau, min(delays) - tau, max(delays) - tau, terr, point, first,
+                         last))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "profile_terr", args.seed)
+    check = Check("reference point of the profile against the timing error of its symbol")
+    e = [ref.err_dict(row) for row in err]
+    check.expect(len(e) == len(plan) + 1, f"{len(e)} records for {len(plan) + 1} symbols")
+    if len(e) != len(plan) + 1:
+        return check.finish()
+    for n, (symbol, tau, early, late, terr, point, first, last) in enumerate(plan):
+        got_terr = e[n]["terr"] / Q12
+        report = e[n + 1]
+        print(f"symbol {symbol}: window {tau:+.1f} samples late, paths at {early:+.1f} .. "
+              f"{late:+.1f} from the set-point, terr {got_terr:+.3f} (reference {terr:+.3f}), "
+              f"reference point {point:4d}, first {report['prof_first']:+4d} last "
+              f"{report['prof_last']:+4d} (reference {first:+4d} {last:+4d}), first - terr "
+              f"{report['prof_first'] - got_terr:+.2f} last - terr "
+              f"{report['prof_last'] - got_terr:+.2f}")
+        check.expect(abs(got_terr - terr) <= 0.002, f"symbol {symbol}: terr {got_terr} vs {terr}")
+        check.expect(report["prof_ok"] == 1 and report["prof_first"] == first
+                     and report["prof_last"] == last, f"symbol {symbol}: extents")
+        check.expect(abs(report["prof_first"] - got_terr - early) <= SIGN_BOUND
+                     and abs(report["prof_last"] - got_terr - late) <= SIGN_BOUND,
+                     f"symbol {symbol}: extents minus terr against the path delays "
+                     f"{early:+.1f} {late:+.1f}")
+    return check.finish()
+
+
 def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
     """Symbols of two branches in mode 1 guard 1/32 with the grid branch as
     planned, the window moving 2 samples per symbol against the signal.
@@ -1671,6 +1751,7 @@ TESTS = {
     "rotator": test_rotator,
     "profile": test_profile,
     "profile_near": test_profile_near,
+    "profile_terr": test_profile_terr,
     "profile_pair": test_profile_pair,
     "cordic": test_cordic,
     "patterns": test_patterns,
