@@ -27,3 +27,7 @@ run-pilot_s_%: $(BUILD)/pilot/s/Vtb_pilot
 	@scripts/run_test pilot_s_$* $(PILOT_RUN) $* --binary $< --work $(BUILD)/pilot/s/work_$* --branches 1
 run-pilot_d_%: $(BUILD)/pilot/d/Vtb_pilot
 	@scripts/run_test pilot_d_$* $(PILOT_RUN) $* --binary $< --work $(BUILD)/pilot/d/work_$* --branches 2
+
+# The reference itself misses the power centroid of the echo by more than
+# 1/16 sample (doc/known_issues.rst)
+KNOWN_FAIL += pilot_s_echo pilot_d_echo
