@@ -616,11 +616,6 @@ def reference_centroid_float(power, period):
     return math.atan2(s, c) * 2048 / (2 * math.pi * period)
 
 
-def reference_offset(power, peak_index, period=4):
-    """Reference point in points from the strongest one, -1024 .. 1023."""
-    return (reference_centroid(power, period) - peak_index + 1024) % 2048 - 1024
-
-
 def reference_offset_lobe(power, peak_index, half=1024):
     """Centroid of the sweep with the weights max(0, 16 q - 15 q_ref) of the
     three-point powers q, the rule the centroid at the pilot period replaced.
@@ -642,14 +637,17 @@ def reference_offset_lobe(power, peak_index, half=1024):
 
 
 def scan_bins(pi, pq, threshold, half=1024, period=4):
-    """Reference point and the first and last significant points from it."""
+    """Reference point and the first and last significant points of the sweep
+    around it, in points from it. A sweep without a significant point gives
+    None for both."""
     power = profile_power(pi, pq)
-    peak_index = int(np.argmax(power))
-    peak = int(power[peak_index])
+    peak = int(np.max(power))
+    point = reference_centroid(power, period) % 2048
     offsets = [j for j in range(-half, half)
-               if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
-    centre = reference_offset(power, peak_index, period)
-    return (peak_index + centre) % 2048, offsets[0] - centre, offsets[-1] - centre
+               if 256 * int(power[(point + j) % 2048]) >= peak * threshold]
+    if not offsets:
+        return point, None, None
+    return point, offsets[0], offsets[-1]
 
 
 def bins_to_samples(bins, mode, shift):
@@ -661,6 +659,8 @@ def scan_ref(pi, pq, threshold, mode, shift, period=4):
     """Reference point and the first and last significant paths in samples
     from it, over the whole profile."""
     point, first, last = scan_bins(pi, pq, threshold, period=period)
+    if first is None:
+        return point, None, None
     return point, bins_to_samples(first, mode, shift), bins_to_samples(last, mode, shift)
 
 
