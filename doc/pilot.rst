@@ -758,6 +758,9 @@ ioff_ripple      yes  mode 1 at 30 dB, 24 attempts of three FREQ symbols with an
                       band (none a multiple of 3), a -0.9 dB path 27 samples
                       later (guard 1/16, 12 attempts), two paths 0.12 to 0.22 dB
                       and 181 to 230 samples apart (guard 1/8, 12 attempts)
+ioff_rule        yes  mode 1 FREQ symbols of designed magnitudes without noise: M the reference decides as the case is meant,
+                      and F passing on different offsets, F alone, M alone, both  ioff_ok as the reference, ioff right when
+                      on one offset, and zeros                                    ioff_ok
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
                       and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc within 24 LSB of A(n) + r +
                       disc, bank, mode, branch set, a soft restart and a reset    W(n) of the reference, flags exact, cerr within
@@ -807,8 +810,8 @@ profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and 
                       apart, the first 0.01 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
-In D, ioff, ioff_sum, ioff_ripple and phase set ctl.primary to each branch
-in turn, and the other branch carries noise only in half of the symbols
+In D, ioff, ioff_sum, ioff_ripple, ioff_rule and phase set ctl.primary to
+each branch in turn, and the other branch carries noise only in half of the symbols
 (ioff) or attempts (ioff_sum, ioff_ripple, phase). Their reference searches
 the primary branch alone. exponent keeps ctl.primary on A. profile_near
 and profile_terr send branch A alone in D, so every profile is reported

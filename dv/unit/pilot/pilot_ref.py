@@ -462,9 +462,13 @@ def energy_ref(branches, pilots, mode, symbol, phase, weights=None):
 
 
 def runner_up_ratio(values):
+    """Best over second; infinite where the second is not positive and the
+    best is above it, as the signed comparison 8 best >= 9 second decides."""
     ordered = sorted(values, reverse=True)
-    if len(ordered) < 2 or ordered[1] <= 0:
+    if len(ordered) < 2:
         return math.inf if ordered[0] > 0 else 0.0
+    if ordered[1] <= 0:
+        return math.inf if ordered[0] > ordered[1] else 0.0
     return ordered[0] / ordered[1]
 
 
@@ -487,7 +491,8 @@ def flattened_scores(mag, pilots, mode):
     """M(d) and F(d) = M(d) - (M(d - 1) + M(d + 1)) / 2 + B for d = -16 .. 16,
     with B = A n / K the mean magnitude times the table length."""
     m17 = offset_scores(mag, pilots, mode)
-    level = float(mag.sum()) * pilots.cp_len[mode] / num_carriers(mode)
+    entries = int(np.sum(pilots.tables[mode] < num_carriers(mode)))
+    level = float(mag.sum()) * entries / num_carriers(mode)
     m = m17[1:-1]
     f = m - (m17[:-2] + m17[2:]) / 2 + level
     return m, f

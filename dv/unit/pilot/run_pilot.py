@@ -574,6 +574,68 @@ def test_ioff_ripple(args):
 
 
 # -----------------------------------------------------------------------------
+# Decision rule of the offset search on designed magnitudes
+# -----------------------------------------------------------------------------
+# Magnitude 1 on every carrier, raised at the table shifted by d to the value
+# given for d. A tall peak at +5 with high neighbours passes M there while a
+# narrow peak at -7 passes F, so both pass on different offsets; a flat top
+# fails M while a narrow peak passes F; a peak with high neighbours passes M
+# alone; a narrow peak passes both; a symbol of zeros passes neither.
+RULE_CASES = [
+    ("both pass, different offsets", [(5, 4.0), (4, 3.4), (6, 3.4), (-7, 3.0)], (False, None)),
+    ("F alone", [(-1, 1.5), (0, 2.0), (1, 2.5), (2, 3.0), (3, 3.0), (4, 3.0), (5, 3.0), (6, 2.5),
+                 (7, 2.0), (8, 1.5), (-9, 2.6)], (True, -9)),
+    ("M alone", [(5, 3.8), (4, 3.2), (6, 3.2)], (True, 5)),
+    ("both pass, same offset", [(-12, 2.0)], (True, -12)),
+    ("zeros", None, (False, None)),
+]
+
+
+def designed_symbol(pilots, mode, shape, rng):
+    k_total = ref.num_carriers(mode)
+    if shape is None:
+        return np.zeros(k_total, dtype=int), np.zeros(k_total, dtype=int)
+    mag = np.ones(k_total)
+    for d, value in sorted(shape, key=lambda step: step[1]):
+        idx = pilots.tables[mode] + d
+        idx = idx[(idx >= 0) & (idx < k_total)]
+        mag[idx] = np.maximum(mag[idx], value)
+    return ref.quantize(mag * np.exp(1j * rng.uniform(0, 2 * math.pi, k_total)))
+
+
+def test_ioff_rule(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "ioff_rule.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(39)
+    mode, guard = 0, 2
+    plan = []
+    symbol = 6000
+    for repeat in range(args.branches):
+        for name, shape, intended in RULE_CASES:
+            primary = (symbol + repeat) % args.branches
+            parts = [designed_symbol(pilots, mode, shape, rng) for _ in range(args.branches)]
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase_ok=0,
+                        state=ref.ST_FREQ, disc=DISC_RESTART, primary=primary)
+            decision = ref.ioff_ref(searched(complex_of(parts), primary), pilots, mode,
+                                    detail=True)
+            plan.append((symbol, name, intended, decision))
+            symbol += 1
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "ioff_rule", args.seed)
+    check = Check("decision rule of the integer offset search")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    for row, (symbol, name, intended, decision) in zip(err, plan):
+        e = ref.err_dict(row)
+        print(f"{name}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} {offset_text(decision)}")
+        check.expect((decision["ok"], decision["ioff"]) == intended,
+                     f"{name}: the reference decides {decision['ok']} {decision['ioff']}, the "
+                     f"case is meant for {intended}")
+        check_offset(check, e, decision, intended[1], name)
+        check.expect(e["ioff_ok"] == 1 or e["phase_ok"] == 0, f"{name}: phase_ok without ioff_ok")
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
 # Pattern phase and energy ratio
 # -----------------------------------------------------------------------------
 def test_phase(args):
@@ -1747,6 +1809,7 @@ TESTS = {
     "ioff": test_ioff,
     "ioff_sum": test_ioff_sum,
     "ioff_ripple": test_ioff_ripple,
+    "ioff_rule": test_ioff_rule,
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,

@@ -15,10 +15,10 @@ $(BUILD)/pilot/d/Vtb_pilot: $(PILOT_SRC)
 $(BUILD)/pilot/cordic/Vtb_pilot_cordic: $(PILOT_CORE)
 	$(call vbuild,$(BUILD)/pilot/cordic,tb_pilot_cordic,$(PILOT_CORE))
 
-PILOT_S_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple phase rotator profile profile_near profile_terr \
+PILOT_S_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple ioff_rule phase rotator profile profile_near profile_terr \
                  patterns patterns_high seeds wrap coherence
-PILOT_D_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple phase rotator profile_near profile_terr patterns seeds \
-                 wrap coherence exponent profile_pair
+PILOT_D_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple ioff_rule phase rotator profile_near profile_terr \
+                 patterns seeds wrap coherence exponent profile_pair
 TESTS += pilot_cordic $(addprefix pilot_s_,$(PILOT_S_TESTS)) $(addprefix pilot_d_,$(PILOT_D_TESTS))
 
 run-pilot_cordic: $(BUILD)/pilot/cordic/Vtb_pilot_cordic
