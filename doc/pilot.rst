@@ -810,12 +810,12 @@ profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and 
                       apart, the first 0.01 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
-In D, ioff, ioff_sum, ioff_ripple, ioff_rule and phase set ctl.primary to
-each branch in turn, and the other branch carries noise only in half of the symbols
-(ioff) or attempts (ioff_sum, ioff_ripple, phase). Their reference searches
-the primary branch alone. exponent keeps ctl.primary on A. profile_near
-and profile_terr send branch A alone in D, so every profile is reported
-alone.
+In D, ioff, ioff_sum, ioff_ripple, ioff_rule and phase set ctl.primary to each
+branch in turn. The other branch carries noise only in half of the symbols
+(ioff) or attempts (ioff_sum, ioff_ripple, phase), and the designed symbol in
+ioff_rule. Their reference searches the primary branch alone. exponent keeps
+ctl.primary on A. profile_near and profile_terr send branch A alone in D, so
+every profile is reported alone.
 
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB B's timing estimate, the mean phase step of 468 pilot
