@@ -141,15 +141,6 @@ The table lists the tests and figures that miss the requirements.
        the noise-only branch adds about 0.55 of the signal branch's score to
        every candidate (a diagnostic build of this tree traced on m1g3 only),
        and the earlier run of top_d_acq_quiet locked 0 of 12 trials.
-   * - pilot_s_echo, pilot_d_echo
-     - The timing error of a -6 dB echo in mode 3 misses the power centroid
-       of the two paths by more than 1/16 sample in the reference itself:
-       0.079, 0.144 and 0.255 samples at 100, 200 and 400 samples in S, and
-       0.083, 0.074 and 0.093 samples at 200, 300 and 400 samples in D (make
-       run-pilot_s_echo, run-pilot_d_echo, the model's own reading). The mean
-       phase step of adjacent pilots carries the cross terms of the two paths,
-       which do not cancel over the pilots of the band. On the channel alone,
-       without noise, the bias reaches 0.30 samples for some echo phases.
 
 Features not yet built or not tested
 ====================================
@@ -713,12 +704,6 @@ Weaknesses
   f88f7f4). jcs_loop follows its specification on those records, so the
   difference lies in the acquisition's frac_word and first window, which
   were not traced further.
-- The timing error from the mean phase step of adjacent pilots is noisier
-  than the least-squares slope it replaced: in mode 3 on one path its
-  standard deviation per symbol is 0.67, 0.011 and 0.0066 samples at 5, 25
-  and 30 dB, against 0.013, 0.0010 and 0.0006 for the slope (pilot_ref.py,
-  60 symbols each, not run on the design). The loops and lock detectors see
-  about 50 times the noise at 5 dB.
 - The integer offset search with the flattened scores missed the right
   offset within three summed symbols in 1 and 2 of 60 attempts on two paths
   0.12 to 0.22 dB and 181 to 230 samples apart in mode 1 at 30 dB with

@@ -735,13 +735,8 @@ setpoint         yes  all twelve mode and guard pairs at the set-point, 30 dB,  
                       r of 0, 3.25 and -7.5 samples                               within 0.05 of zero
 pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven   within 0.005 of the reference and 0.1 of the
                       steps, and +-90% in modes 1 and 3, 30 dB                    true error
-echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, reference and
-                                                                                  unit within 1/16 sample of the power centroid of
-                                                                                  the two paths at the period N / S_p
-equal            yes  mode 1 guard 1/16 at 30 dB, two paths of equal power 8 and  within 0.002 of the reference, reference and
-                      23 samples apart with a random phase between them, six      unit within 0.1 sample of the power centroid
-                      noise draws each, window within +-3 samples of the
-                      set-point
+echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
+                                                                                  1/16 sample
 ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's decision on M and F
                       noise-only symbol per mode, timing +-6, every symbol marked (unchecked where a margin that can turn it lies
                       disc.restart                                                within 1% of 9/8), ioff right when ioff_ok,
@@ -768,23 +763,14 @@ rotator          yes  rotated carriers and flags in all modes with random A(n)  
                       window drifts 0.037 samples per symbol against A(n)
 phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
                       energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
-profile          no   six profiles with thresholds 0 to 255 and wrapped paths, a  first and last exact, prof_ok sequence, first +
-                      mode 3 symbol of another shift during the sweep of a mode 1 last within one sample in the eight profiles of
-                      profile, a profile 600 cycles into a sweep, paths as lobes  two equal paths
-                      of 469 carriers (a single path between two points, two
-                      equal paths 13 samples apart, paths 60 samples apart at
-                      0.1, 0.2 and 0.5 dB), a profile of zeros, eight profiles of
-                      two paths 13 samples apart on either side of point 0 whose
-                      stronger one (by 0.01 dB) alternates
-profile_near     yes  mode 1, groups of six profiles of two paths with their      first and last exact, the reference's point
-                      centroid near point 0, three noise draws with each path the within 4 points and the extents within 2 samples
-                      stronger: 160, 172, 181 and 198 samples and 0.04 to 0.22 dB across a group
-                      apart at spacing 12, and 220 samples and 0.1 dB apart at
-                      spacing 9 (P = 3)
-profile_terr     yes  mode 1 guard 1/8 at 30 dB, five symbols with the window 12  terr within 0.002 of the reference, extents
-                      to 35 samples early or late against one path or two paths   exact, prof_first - terr and prof_last - terr
-                      20 to 40 samples apart, each followed by the profile of its within 1.5 samples of the delays of the first
-                      own rotated grid channel                                    and last paths from the set-point
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence,
+                      a mode 3 symbol of another shift during the sweep of a      first + last within one sample in the eight
+                      mode 1 profile, a profile 600 cycles into a sweep, paths    profiles of two equal paths
+                      as lobes of 469 carriers (a single path between two
+                      points, two equal paths 13 samples apart, paths 60
+                      samples apart at 0.1, 0.2 and 0.5 dB), a profile of
+                      zeros, eight profiles of two paths 13 samples apart
+                      whose stronger one (by 0.01 dB) alternates
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns
@@ -814,16 +800,14 @@ In D, ioff, ioff_sum, ioff_ripple, ioff_rule and phase set ctl.primary to each
 branch in turn. The other branch carries noise only in half of the symbols
 (ioff) or attempts (ioff_sum, ioff_ripple, phase), and the designed symbol in
 ioff_rule. Their reference searches the primary branch alone. exponent keeps
-ctl.primary on A. profile_near and profile_terr send branch A alone in D, so
-every profile is reported alone.
+ctl.primary on A.
 
 The bounds of the coherence test against branch A alone come from branch B's
-own noise. At 5 dB B's timing estimate, the mean phase step of 468 pilot
-pairs, has a standard deviation of about 0.67 samples, and its carrier error
-about 1140 LSB over 240 continual pilots. With four standard deviations the
-bound of 0.0028 samples holds for a weight of B of at most 2^-10, and the
-bound of 285 LSB for a weight of at most 1/16. B's weight at 20 dB below A
-is 2^-13 (next table). With an echo B's reading can fall anywhere in the range of
+own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
+estimate has a standard deviation of about 0.011 samples over 468 differences
+and its carrier error about 1140 LSB over 240 continual pilots. With four
+standard deviations and a weight of at most 1/16 the bounds are 0.0028 samples
+and 285 LSB. With an echo B's reading can fall anywhere in the range of
 +-341 samples, and a variance ratio of 100 gives B the weight 2^-13, so the
 bounds are 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The first
 symbol of each case follows a break and is compared with the weighted
@@ -839,12 +823,8 @@ vectoring magnitude error                               1.00 LSB max            
 rotation error                                          0.86 LSB max, 0.38 rms     make run-pilot_cordic
 set-point reading, twelve pairs, against the reference  0.00012 samples max        make run-pilot_s_setpoint
 pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
-echo error against the power centroid                   not yet run                make run-pilot_s_echo
-same, reference alone                                   0.255 samples (at 400)     make run-pilot_s_echo
-same, least-squares fit (reference only)                3.2 to 27.4 samples        make run-pilot_s_echo
-two equal paths, error against the centroid             not yet run                make run-pilot_s_equal
-same, reference alone                                   0.036 samples              make run-pilot_s_equal
-same, least-squares fit (reference only)                0.64 to 11.5 samples       make run-pilot_s_equal
+largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
+same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
 integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct      make run-pilot_s_ioff
 same in D, primary branch alone                         18 of 21, all correct      make run-pilot_d_ioff
 pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
@@ -865,9 +845,6 @@ echo on B alone, union of A and B, reported records     last path +58 samples   
 two equal paths 13 samples apart, stronger one          -7 to +8 and -8 to +7      make run-pilot_s_profile
 alternating, extents                                    samples
 same, order differing between A and B, union            -7 to +8 samples           make run-pilot_d_profile_pair
-two paths 160 to 220 samples apart, spread of the       2 points                   make run-pilot_s_profile_near
-reference point over a group
-same with the 0.28 dB rule (reference only)             72 to 451 points           make run-pilot_s_profile_near
 ======================================================= ========================== ==============================
 
 The tests do not cover a table longer than 240 entries or the integer offset

@@ -32,11 +32,6 @@ def atan_table(count=20, bits=23):
     return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
 
 
-def atan_turn_table(count=30, bits=32):
-    """Serial CORDIC step angles atan(2^-i), 2^bits per turn (jcs_pilot_pkg, atan_turn)."""
-    return [round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << bits)) for i in range(count)]
-
-
 def phasor_table(amplitude=64):
     """Quarter-wave coherence phasor table, amplitude * cos(j pi / 64), j = 0 .. 32."""
     return [round(amplitude * math.cos(j * math.pi / 64)) for j in range(33)]
@@ -51,42 +46,6 @@ def phasor(angle18):
         fold = (-a) & 127 if a & 64 else a
         return table[fold] if fold <= 32 else -table[64 - fold]
     return cos(step), cos((step - 32) & 127)
-
-
-def centroid_table(amplitude=32768):
-    """Quarter-wave centroid table, amplitude * cos(2 pi j / 2048), j = 0 .. 512."""
-    return [round(amplitude * math.cos(2 * math.pi * j / 2048)) for j in range(513)]
-
-
-def atan_serial(x, y, in_w=48, a=24):
-    """Angle of x + j y from the serial vectoring CORDIC, 2^a LSB per turn,
-    two's complement; 0 for a zero vector."""
-    if x == 0 and y == 0:
-        return 0
-    lead = 0
-    while lead < in_w - 1:
-        limit = 1 << (in_w - 2 - lead)
-        if -limit <= x < limit and -limit <= y < limit:
-            lead += 1
-        else:
-            break
-    xs, ys = x << lead, y << lead
-    w = a + 8
-    if in_w >= w:
-        xn, yn = xs >> (in_w - w), ys >> (in_w - w)
-    else:
-        xn, yn = xs << (w - in_w), ys << (w - in_w)
-    if xn < 0:
-        cx, cy, z = -xn, -yn, 1 << 31
-    else:
-        cx, cy, z = xn, yn, 0
-    for i, step in enumerate(atan_turn_table(a + 2)):
-        if cy >= 0:
-            cx, cy, z = cx + (cy >> i), cy - (cx >> i), z + step
-        else:
-            cx, cy, z = cx - (cy >> i), cy + (cx >> i), z - step
-    angle = ((z + (1 << (31 - a))) >> (32 - a)) & ((1 << a) - 1)
-    return angle - (1 << a) if angle >> (a - 1) else angle
 
 
 # -----------------------------------------------------------------------------
@@ -326,63 +285,20 @@ def branch_weights(term_sets, threshold=0x40, variance_sets=None):
     return coherent, weights
 
 
-def pilot_phase(yc, pilots, mode, guard, symbol, phase, r_samples):
-    """Angle of the magnitude-weighted mean phase step between adjacent
-    scattered pilots, with the reference added, in radians."""
-    sp = np.nonzero(pilots.sp_mask(mode, symbol, phase))[0]
-    signs = 1 - 2 * pilots.lfsr_bits(mode)[sp]
-    p = yc[sp] * signs
-    z = np.sum(p[1:] * np.conj(p[:-1]))
-    angle = float(np.angle(z)) if z != 0 else 0.0
-    return wrap(angle + theta_r(mode, guard, pilots.spacing, r_samples))
-
-
-def combine_phases(phases, weights):
-    """Phase of the best branch (weight 1, the lower one on a tie) moved
-    towards the other branch's by its share of the weight."""
-    used = [b for b in range(len(phases)) if weights[b] > 0]
-    best = min(b for b in used if weights[b] == 1.0)
-    other = [b for b in used if b != best]
-    if not other:
-        return phases[best]
-    w = weights[other[0]]
-    return wrap(phases[best] + wrap(phases[other[0]] - phases[best]) * w / (1 + w))
-
-
 def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False,
              cp_sets=None):
-    """Timing error in samples from the pilot phase steps of the branches,
-    combined with the coherence weights.
+    """Timing error in samples, coherence-weighted mean of the branch estimates.
 
     cp_sets are the continual-pilot changes since the previous symbol when the
     unit sees the two symbols as continuous (cp_terms)."""
     terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
     coherent, weights = branch_weights(terms, threshold, cp_sets)
-    phases = [pilot_phase(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
-    scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
-    value = combine_phases(phases, weights) * scale
-    if detail:
-        return value, coherent, weights, [p * scale for p in phases]
-    return value
-
-
-def terr_fit_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40):
-    """Least-squares slope of the wrapped differences, each weighted alike
-    whatever its magnitude, with the weighted mean over the branches. Kept to
-    show what the fit reads on the same symbols."""
-    terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
-    _, weights = branch_weights(terms, threshold)
     slopes = [ls_mean(d) for d in terms]
     scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
-    return sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
-
-
-def centroid_delay(paths, mode, spacing):
-    """Power-weighted circular mean of the path delays at the pilot period
-    N / S_p, in samples within half a period of zero."""
-    n = fft_size(mode)
-    z = sum(abs(gain) ** 2 * np.exp(-2j * math.pi * spacing * delay / n) for delay, gain in paths)
-    return -float(np.angle(z)) * n / (2 * math.pi * spacing)
+    value = sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
+    if detail:
+        return value, coherent, weights, [s * scale for s in slopes]
+    return value
 
 
 def ramp(mode, guard, offset):
@@ -583,48 +499,10 @@ def profile_power(pi, pq):
     return (a * a + b * b) >> 15
 
 
-def round_away(value):
-    size = math.floor(abs(value) + 0.5)
-    return -size if value < 0 else size
-
-
-def reference_centroid(power, period):
-    """Circular power centroid of the profile at harmonic P in points, the
-    representative nearest point 0, rounded half away from zero. The sums are
-    exact over the quarter-wave table, and the angle comes from the serial
-    CORDIC with 2^24 LSB per turn."""
-    table = centroid_table()
-    c = s = 0
-    for t, value in enumerate(power):
-        a = (period * t) % 2048
-        quarter, rest = a >> 9, a & 511
-        near, far = table[rest], table[512 - rest]
-        c += int(value) * (near, -far, -near, far)[quarter]
-        s += int(value) * (far, near, -far, -near)[quarter]
-    if c == 0 and s == 0:
-        return 0
-    psi = atan_serial(c, s)
-    if psi == -(1 << 23):
-        psi = 1 << 23
-    size = (((abs(psi) >> 12) // period) + 1) >> 1
-    return -size if psi < 0 else size
-
-
-def reference_centroid_float(power, period):
-    """The same centroid in floating point, unrounded."""
-    t = np.arange(2048)
-    p = np.asarray(power, dtype=float)
-    c = float(np.sum(p * np.cos(2 * math.pi * period * t / 2048)))
-    s = float(np.sum(p * np.sin(2 * math.pi * period * t / 2048)))
-    if c == 0 and s == 0:
-        return 0.0
-    return math.atan2(s, c) * 2048 / (2 * math.pi * period)
-
-
-def reference_offset_lobe(power, peak_index, half=1024):
-    """Centroid of the sweep with the weights max(0, 16 q - 15 q_ref) of the
-    three-point powers q, the rule the centroid at the pilot period replaced.
-    Kept to show how far that point moves on the same profiles."""
+def reference_offset(power, peak_index, half=1024):
+    """Reference point in points from the strongest one: the centroid of the
+    sweep with the weights max(0, 16 q - 15 q_ref) of the three-point powers
+    q, rounded half away from zero."""
     p = [int(v) for v in power]
     lobe = [p[(t - 1) % 2048] + p[t] + p[(t + 1) % 2048] for t in range(2048)]
     lobe_ref = lobe[peak_index]
@@ -641,31 +519,26 @@ def reference_offset_lobe(power, peak_index, half=1024):
     return -size if centre < 0 else size
 
 
-def scan_bins(pi, pq, threshold, half=1024, period=4):
-    """Reference point and the first and last significant points of the sweep
-    around it, in points from it. A sweep without a significant point gives
-    None for both."""
+def scan_bins(pi, pq, threshold, half=1024):
+    """Reference point and the first and last significant points from it."""
     power = profile_power(pi, pq)
-    peak = int(np.max(power))
-    point = reference_centroid(power, period) % 2048
+    peak_index = int(np.argmax(power))
+    peak = int(power[peak_index])
     offsets = [j for j in range(-half, half)
-               if 256 * int(power[(point + j) % 2048]) >= peak * threshold]
-    if not offsets:
-        return point, None, None
-    return point, offsets[0], offsets[-1]
+               if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
+    centre = reference_offset(power, peak_index, half)
+    return (peak_index + centre) % 2048, offsets[0] - centre, offsets[-1] - centre
 
 
 def bins_to_samples(bins, mode, shift):
-    value = min((((abs(bins) << (mode + 1)) // shift) + 1) >> 1, 2047)
+    value = (((abs(bins) << (mode + 1)) // shift) + 1) >> 1
     return -value if bins < 0 else value
 
 
-def scan_ref(pi, pq, threshold, mode, shift, period=4):
+def scan_ref(pi, pq, threshold, mode, shift):
     """Reference point and the first and last significant paths in samples
     from it, over the whole profile."""
-    point, first, last = scan_bins(pi, pq, threshold, period=period)
-    if first is None:
-        return point, None, None
+    point, first, last = scan_bins(pi, pq, threshold)
     return point, bins_to_samples(first, mode, shift), bins_to_samples(last, mode, shift)
 
 
@@ -683,7 +556,7 @@ class UnionRef:
 
     def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span):
         """Returns (reported, first, last) in samples."""
-        point, first, last = scan_bins(pi, pq, threshold, self.half(span), self.period)
+        point, first, last = scan_bins(pi, pq, threshold, self.half(span))
         length = self.period if span == 0 or span >= self.period else span
         clean = self.landing is None or (symbol - self.landing) % 65536 >= length
         other = self.kept.get(1 - branch)

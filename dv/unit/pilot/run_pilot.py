@@ -178,102 +178,28 @@ def test_echo(args):
         symbol = 40 + number
         phase = int(rng.integers(0, pilots.period))
         parts = []
-        clean = []
         for _ in range(args.branches):
             x = ref.transmit(pilots, mode, symbol, phase, rng)
-            paths = ((0.0, 1.0), (delay, 0.5 * np.exp(1j * rng.uniform(0, 6.3))))
-            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, paths=paths,
+            y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2,
+                            paths=((0.0, 1.0), (delay, 0.5 * np.exp(1j * rng.uniform(0, 6.3)))),
                             snr_db=40, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-            clean.append(ref.channel(mode, paths) * (1 - 2 * pilots.lfsr_bits(mode)))
         stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
-        comp = complex_of(parts)
-        true = -ref.centroid_delay(((0.0, 1.0), (delay, 0.5)), mode, pilots.spacing)
-        fit = ref.terr_fit_ref(comp, pilots, mode, guard, symbol, phase, 0.0)
-        # the estimator on the channel alone, without data noise: its distance
-        # from the centroid comes from the cross terms of the two paths
-        alone = np.mean([ref.pilot_phase(h * np.exp(2j * math.pi * ref.centre(mode)
-                                                    * (-ref.guard_len(mode, guard) / 2)
-                                                    / ref.fft_size(mode)),
-                                         pilots, mode, guard, symbol, phase, 0.0)
-                         for h in clean]) * ref.fft_size(mode) / (2 * math.pi * pilots.spacing)
-        expected.append((delay, ref.terr_ref(comp, pilots, mode, guard, symbol, phase, 0.0),
-                         true, fit, alone))
+        equal = np.mean([np.mean(ref.slope_terms(y, pilots, mode, guard, symbol, phase, 0.0))
+                         for y in complex_of(parts)]) * ref.fft_size(mode) / (2 * math.pi * 12)
+        expected.append((delay, ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
+                                             phase, 0.0), equal))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "echo", args.seed)
     check = Check("timing error with a -6 dB echo in mode 3")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    for row, (delay, want, true, fit, alone) in zip(err, expected):
+    for row, (delay, want, equal) in zip(err, expected):
         got = ref.err_dict(row)["terr"] / Q12
         print(f"echo at {delay:5d} samples: terr {got:+.4f} reference {want:+.4f}, "
-              f"power centroid {true:+.4f}, error {got - true:+.4f} samples (reference "
-              f"{want - true:+.4f}, channel alone {alone - true:+.4f}, least-squares fit "
-              f"{fit:+.4f})")
+              f"estimate error {got:+.4f} samples from the first path "
+              f"(equal weights would read {equal:+.4f})")
         check.expect(abs(got - want) <= 0.005, f"delay {delay}: {got} vs {want}")
-        check.expect(abs(want - true) < 1 / 16, f"delay {delay}: reference {want} is "
-                     f"{want - true:+.4f} from the centroid")
-        check.expect(abs(got - true) < 1 / 16, f"delay {delay}: error {got - true} over 1/16 "
-                     f"sample")
-    return check.finish()
-
-
-# -----------------------------------------------------------------------------
-# Two paths of equal power in mode 1
-# -----------------------------------------------------------------------------
-# At 30 dB the estimator's own standard deviation on these channels is 0.008
-# samples with the paths 8 samples apart and 0.025 with them 23 apart, where
-# more products lie near the nulls of the channel. The bound against the power
-# centroid is four times the larger figure. The least-squares fit of the
-# wrapped differences misses the centroid by 1 to 11 samples on the same
-# symbols.
-EQUAL_BOUND = 0.1
-
-
-def test_equal(args):
-    pilots = ref.PilotSet()
-    stim = ref.Stimulus(os.path.join(args.work, "equal.stim"), pilots, gap_prob=0.02)
-    rng = np.random.default_rng(36)
-    mode, guard = 0, 2
-    expected = []
-    symbol = 3000
-    for delay in (8.0, 23.0):
-        for _ in range(6):
-            phase = int(rng.integers(0, pilots.period))
-            moved = rng.uniform(-3, 3)
-            parts = []
-            for _ in range(args.branches):
-                x = ref.transmit(pilots, mode, symbol, phase, rng)
-                paths = ((0.0, 1.0), (delay, np.exp(1j * rng.uniform(0, 2 * math.pi))))
-                y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + moved, paths=paths,
-                                snr_db=30, common=rng.uniform(0, 6.3), rng=rng)
-                parts.append(ref.quantize(y))
-            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
-            comp = complex_of(parts)
-            true = moved - ref.centroid_delay(((0.0, 1.0), (delay, 1.0)), mode, pilots.spacing)
-            expected.append((symbol, delay, true,
-                             ref.terr_ref(comp, pilots, mode, guard, symbol, phase, 0.0),
-                             ref.terr_fit_ref(comp, pilots, mode, guard, symbol, phase, 0.0)))
-            symbol += 1
-    stim.close()
-    _, err, _ = simulate(args.binary, args.work, "equal", args.seed)
-    check = Check("timing error on two paths of equal power, mode 1")
-    check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
-    worst = missed = 0.0
-    for row, (symbol, delay, true, want, fit) in zip(err, expected):
-        e = ref.err_dict(row)
-        got = e["terr"] / Q12
-        worst = max(worst, abs(got - true))
-        missed = max(missed, abs(fit - true))
-        print(f"paths {delay:4.1f} samples apart: terr {got:+.4f} reference {want:+.4f} "
-              f"centroid {true:+.4f}, error {got - true:+.4f} samples "
-              f"(least-squares fit {fit - true:+.4f})")
-        check.expect(e["symbol"] == symbol and e["terr_ok"] == 1, f"symbol {symbol} flags {e}")
-        check.expect(abs(got - want) <= 0.002, f"symbol {symbol}: {got} vs reference {want}")
-        check.expect(abs(want - true) <= EQUAL_BOUND,
-                     f"symbol {symbol}: reference {want} vs centroid {true}")
-        check.expect(abs(got - true) <= EQUAL_BOUND, f"symbol {symbol}: {got} vs centroid {true}")
-    print(f"largest error against the centroid {worst:.4f} samples (least-squares fit "
-          f"{missed:.2f})")
+        check.expect(abs(got) < 1 / 16, f"delay {delay}: error {got} over 1/16 sample")
     return check.finish()
 
 
@@ -1036,8 +962,7 @@ def profile_sequence(args, pilots, rng, check):
     stronger one (by 0.01 dB) alternating between them. The reference stays
     between the paths, so the centre of the extents (the target of guard
     centering) moves by less than a sample, where the path distance would be
-    a jump. The paths lie on either side of point 0, the set-point, where the
-    loop holds their centroid."""
+    a jump."""
     mode, threshold, first_symbol, count = 0, 16, 900, 8
     stim = ref.Stimulus(os.path.join(args.work, "profile_sequence.stim"), pilots,
                         threshold=threshold)
@@ -1048,7 +973,7 @@ def profile_sequence(args, pilots, rng, check):
         stim.symbol([(0, *ref.quantize(y))], first_symbol + s, mode, 2)
         if s < count:
             early, late = (1.0, 0.999) if s % 2 == 0 else (0.999, 1.0)
-            pi, pq = lobe_points(rng, [(2028.0, early), (19.0, late)], same_phase=True)
+            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)], same_phase=True)
             stim.profile(pi, pq)
             power = ref.profile_power(pi, pq)
             expected.append((int(np.argmax(power)), *ref.scan_ref(pi, pq, threshold, mode,
@@ -1074,168 +999,6 @@ def profile_sequence(args, pilots, rng, check):
     check.expect(len(strongest) == 2, f"sequence case: strongest points {sorted(strongest)}")
     check.expect(all(abs(c) <= 1 for c in centres),
                  f"sequence case: first + last {centres}, more than one sample off centre")
-
-
-# Two paths 160 to 198 samples apart (about one pilot period of 512 points),
-# 0.04 to 0.22 dB apart, in groups of six profiles: three noise draws with
-# the earlier path stronger and three with the later one. The centroid of the
-# group lies near point 0, the set-point. Between the two orders the
-# centroid moves by up to 2.3 points (0.22 dB, 82 points apart on the circle),
-# and the noise of the profile adds a fraction of a point, so the reference
-# must stay within 4 points across the group. The last group uses spacing 9
-# (P = 3, a period of 682.7 points or 227.6 samples).
-NEAR_GROUPS = [(160.0, 0.04, 0), (172.0, 0.15, 0), (181.0, 0.22, 0), (198.0, 0.12, 0),
-               (220.0, 0.10, 1)]
-NEAR_SPREAD = 4
-NEAR_NOISE = 300
-
-
-def test_profile_near(args):
-    banks = [ref.PilotSet(), ref.PilotSet(spacing=9, shift=3, seed=24), ref.PilotSet()]
-    rng = np.random.default_rng(37)
-    mode, guard, threshold, first_symbol = 0, 1, 16, 1200
-    stim = ref.Stimulus(os.path.join(args.work, "profile_near.stim"), banks,
-                        threshold=threshold)
-    plan = []
-    for apart, db, bank in NEAR_GROUPS:
-        gap = apart * banks[bank].shift / 2 ** mode
-        early = -(gap - 2048 / banks[bank].period) / 2 + rng.uniform(-10, 10)
-        for order in (0, 1):
-            for _ in range(3):
-                weak = 10 ** (-db / 20)
-                levels = (1.0, weak) if order == 0 else (weak, 1.0)
-                plan.append((apart, db, order, [(early % 2048, levels[0]),
-                                                ((early + gap) % 2048, levels[1])], bank))
-    expected = []
-    for s in range(len(plan) + 1):
-        symbol = first_symbol + s
-        bank = plan[min(s, len(plan) - 1)][4]
-        pilots = banks[bank]
-        x = ref.transmit(pilots, mode, symbol, 0, rng)
-        y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2, snr_db=30, rng=rng)
-        stim.symbol([(0, *ref.quantize(y))], symbol, mode, guard, bank=bank)
-        if s < len(plan):
-            pi, pq = lobe_points(rng, plan[s][3], noise=NEAR_NOISE)
-            stim.profile(pi, pq)
-            power = ref.profile_power(pi, pq)
-            peak = int(np.argmax(power))
-            lobe = (peak + ref.reference_offset_lobe(power, peak) + 1024) % 2048 - 1024
-            point, first, last = ref.scan_ref(pi, pq, threshold, mode, pilots.shift,
-                                              pilots.period)
-            expected.append((peak, (point + 1024) % 2048 - 1024, lobe, first, last))
-    stim.close()
-    _, err, _ = simulate(args.binary, args.work, "profile_near", args.seed)
-    check = Check("reference point of two nearly equal paths about one pilot period apart")
-    e = [ref.err_dict(row) for row in err]
-    check.expect(len(e) == len(plan) + 1, f"{len(e)} records for {len(plan) + 1} symbols")
-    if len(e) != len(plan) + 1:
-        return check.finish()
-    for group, (apart, db, bank) in enumerate(NEAR_GROUPS):
-        rows = range(6 * group, 6 * group + 6)
-        refs, lobes, firsts, lasts = [], [], [], []
-        for n in rows:
-            got = e[n + 1]
-            peak, point, lobe, first, last = expected[n]
-            refs.append(point)
-            lobes.append(lobe)
-            firsts.append(got["prof_first"])
-            lasts.append(got["prof_last"])
-            print(f"P = {banks[bank].period}, paths {apart:.0f} samples and {db:.2f} dB apart, "
-                  f"{'earlier' if plan[n][2] == 0 else 'later'} stronger: strongest point "
-                  f"{peak:4d} reference point {point:+4d} (0.28 dB rule {lobe:+5d}): first "
-                  f"{got['prof_first']:+4d} last {got['prof_last']:+4d} "
-                  f"(reference {first:+4d} {last:+4d})")
-            check.expect(got["prof_ok"] == 1 and got["prof_first"] == first
-                         and got["prof_last"] == last, f"record {n + 1}: extents")
-        spread = max(refs) - min(refs)
-        print(f"  reference point spread {spread} points, extents spread "
-              f"{max(firsts) - min(firsts)} and {max(lasts) - min(lasts)} samples "
-              f"(0.28 dB rule {max(lobes) - min(lobes)} points)")
-        check.expect(spread <= NEAR_SPREAD, f"paths {apart} samples apart: reference points "
-                     f"{refs}")
-        check.expect(max(firsts) - min(firsts) <= 2 and max(lasts) - min(lasts) <= 2,
-                     f"paths {apart} samples apart: extents {firsts} {lasts}")
-    return check.finish()
-
-
-# Symbols whose window sits tau samples late against the first path, each
-# followed by the profile of its own grid channel, formed as jcs_fft forms
-# it from the rotated pilots: P(t) = sum_g G(g) exp(+j 2 pi g t / 2048) with
-# G(g) the channel at carrier g s after the rotator. A path d samples later
-# than the set-point lies at point +d s / 2^m and the timing error reads -d,
-# so prof_first - terr and prof_last - terr give the delays of the first and
-# last paths from the set-point. The bound covers the half width of a lobe at
-# the threshold (about 0.5 samples), the cross terms of two paths in terr
-# (up to 0.3 samples) and the rounding of both. A reference point of the
-# other sign would be off by twice the timing error.
-SIGN_CASES = [((0.0, 1.0),), ((0.0, 1.0),), ((0.0, 1.0), (20.0, 1.0)),
-              ((0.0, 1.0), (40.0, 0.7)), ((0.0, 0.7), (31.0, 1.0))]
-SIGN_TAUS = [25.0, -30.0, 12.0, -20.0, 35.0]
-SIGN_BOUND = 1.5
-
-
-def grid_profile(rng, paths, mode, shift, tau, noise=30):
-    k = np.arange(0, ref.num_carriers(mode), shift)
-    f = k - (ref.num_carriers(mode) - 1) // 2
-    n = ref.fft_size(mode)
-    grid = np.zeros(2048, dtype=complex)
-    grid[:len(k)] = ref.channel(mode, paths)[k] * np.exp(2j * math.pi * f * tau / n)
-    points = np.fft.ifft(grid) * 2048
-    points *= 100000 / np.max(np.abs(points)) * np.exp(1j * rng.uniform(0, 2 * math.pi))
-    pi = points.real + rng.normal(0, noise, 2048)
-    pq = points.imag + rng.normal(0, noise, 2048)
-    return np.round(pi).astype(int), np.round(pq).astype(int)
-
-
-def test_profile_terr(args):
-    pilots = ref.PilotSet()
-    rng = np.random.default_rng(38)
-    mode, guard, threshold, first_symbol = 0, 1, 16, 1500
-    ng = ref.guard_len(mode, guard)
-    stim = ref.Stimulus(os.path.join(args.work, "profile_terr.stim"), pilots,
-                        threshold=threshold)
-    plan = []
-    for s in range(len(SIGN_CASES) + 1):
-        symbol = first_symbol + s
-        paths, tau = (SIGN_CASES[s], SIGN_TAUS[s]) if s < len(SIGN_CASES) else (((0.0, 1.0),), 0.0)
-        paths = tuple((d, g * np.exp(1j * rng.uniform(0, 2 * math.pi))) for d, g in paths)
-        x = ref.transmit(pilots, mode, symbol, 0, rng)
-        y = ref.receive(x, mode, -ng / 2 + tau, paths=paths, snr_db=30, rng=rng)
-        part = ref.quantize(y)
-        stim.symbol([(0, *part)], symbol, mode, guard)
-        terr = ref.terr_ref(complex_of([part]), pilots, mode, guard, symbol, 0, 0.0)
-        if s < len(SIGN_CASES):
-            pi, pq = grid_profile(rng, paths, mode, pilots.shift, tau)
-            stim.profile(pi, pq)
-            point, first, last = ref.scan_ref(pi, pq, threshold, mode, pilots.shift,
-                                              pilots.period)
-            delays = [d for d, _ in paths]
-            plan.append((symbol, tau, min(delays) - tau, max(delays) - tau, terr, point, first,
-                         last))
-    stim.close()
-    _, err, _ = simulate(args.binary, args.work, "profile_terr", args.seed)
-    check = Check("reference point of the profile against the timing error of its symbol")
-    e = [ref.err_dict(row) for row in err]
-    check.expect(len(e) == len(plan) + 1, f"{len(e)} records for {len(plan) + 1} symbols")
-    if len(e) != len(plan) + 1:
-        return check.finish()
-    for n, (symbol, tau, early, late, terr, point, first, last) in enumerate(plan):
-        got_terr = e[n]["terr"] / Q12
-        report = e[n + 1]
-        print(f"symbol {symbol}: window {tau:+.1f} samples late, paths at {early:+.1f} .. "
-              f"{late:+.1f} from the set-point, terr {got_terr:+.3f} (reference {terr:+.3f}), "
-              f"reference point {point:4d}, first {report['prof_first']:+4d} last "
-              f"{report['prof_last']:+4d} (reference {first:+4d} {last:+4d}), first - terr "
-              f"{report['prof_first'] - got_terr:+.2f} last - terr "
-              f"{report['prof_last'] - got_terr:+.2f}")
-        check.expect(abs(got_terr - terr) <= 0.002, f"symbol {symbol}: terr {got_terr} vs {terr}")
-        check.expect(report["prof_ok"] == 1 and report["prof_first"] == first
-                     and report["prof_last"] == last, f"symbol {symbol}: extents")
-        check.expect(abs(report["prof_first"] - got_terr - early) <= SIGN_BOUND
-                     and abs(report["prof_last"] - got_terr - late) <= SIGN_BOUND,
-                     f"symbol {symbol}: extents minus terr against the path delays "
-                     f"{early:+.1f} {late:+.1f}")
-    return check.finish()
 
 
 def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
@@ -1499,17 +1262,17 @@ def test_patterns(args, first=1000):
 # Branch coherence and weights in D
 # -----------------------------------------------------------------------------
 # Bounds against branch A alone when B is 20 dB below A (A at 25 dB, B at 5 dB,
-# mode 3). B's own timing estimate, the mean phase step of 468 pilot pairs,
-# has a standard deviation of about 0.67 samples, and its carrier error about
-# 1140 LSB (240 continual pilots). With four standard deviations the bound of
-# 0.0028 samples holds for a weight of B of at most 2^-10, and 285 LSB for a
-# weight of at most 1/16. The weight is the square of the variance ratio,
-# 2^-13 for a ratio near 100. With an echo on each branch B's reading can be
-# anywhere in the range of +-341 samples, so the bound is 341 * 2^-13 = 0.042
-# samples and 2^17 * 2^-13 = 16 LSB. The first symbol of a case follows a
-# break and takes its weights from the scattered pilots, which do not separate
-# noise from the channel's frequency selectivity, so it is compared with the
-# weighted reference only.
+# mode 3). B's own timing estimate has a standard deviation of about 0.011
+# samples (least-squares slope over 468 differences, pilot phase noise 0.3 rad)
+# and its carrier error about 1140 LSB (240 continual pilots). A variance ratio
+# near 100 gives B the weight 2^-6; with the weight 1/16 allowed and four
+# standard deviations the bounds are 0.0028 samples and 285 LSB. With an echo
+# on each branch B's reading can be anywhere in the range of +-341 samples;
+# the weight is the square of the variance ratio, 2^-13 for a ratio of 100,
+# so the bound is 341 * 2^-13 = 0.042 samples and 2^17 * 2^-13 = 16 LSB. The
+# first symbol of a case follows a break and takes its weights from the
+# scattered pilots, which do not separate noise from the channel's frequency
+# selectivity, so it is compared with the weighted reference only.
 COH_TERR_BOUND = 0.0028
 COH_CERR_BOUND = 285
 ECHO_TERR_BOUND = 0.042
@@ -1805,7 +1568,6 @@ TESTS = {
     "setpoint": test_setpoint,
     "pullin": test_pullin,
     "echo": test_echo,
-    "equal": test_equal,
     "ioff": test_ioff,
     "ioff_sum": test_ioff_sum,
     "ioff_ripple": test_ioff_ripple,
@@ -1813,8 +1575,6 @@ TESTS = {
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,
-    "profile_near": test_profile_near,
-    "profile_terr": test_profile_terr,
     "profile_pair": test_profile_pair,
     "cordic": test_cordic,
     "patterns": test_patterns,

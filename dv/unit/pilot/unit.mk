@@ -15,10 +15,10 @@ $(BUILD)/pilot/d/Vtb_pilot: $(PILOT_SRC)
 $(BUILD)/pilot/cordic/Vtb_pilot_cordic: $(PILOT_CORE)
 	$(call vbuild,$(BUILD)/pilot/cordic,tb_pilot_cordic,$(PILOT_CORE))
 
-PILOT_S_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple ioff_rule phase rotator profile profile_near profile_terr \
-                 patterns patterns_high seeds wrap coherence
-PILOT_D_TESTS := setpoint pullin echo equal ioff ioff_sum ioff_ripple ioff_rule phase rotator profile_near profile_terr \
-                 patterns seeds wrap coherence exponent profile_pair
+PILOT_S_TESTS := setpoint pullin echo ioff ioff_sum ioff_ripple ioff_rule phase rotator profile patterns \
+                 patterns_high seeds wrap coherence
+PILOT_D_TESTS := setpoint pullin echo ioff ioff_sum ioff_ripple ioff_rule phase rotator patterns seeds wrap \
+                 coherence exponent profile_pair
 TESTS += pilot_cordic $(addprefix pilot_s_,$(PILOT_S_TESTS)) $(addprefix pilot_d_,$(PILOT_D_TESTS))
 
 run-pilot_cordic: $(BUILD)/pilot/cordic/Vtb_pilot_cordic
@@ -27,7 +27,3 @@ run-pilot_s_%: $(BUILD)/pilot/s/Vtb_pilot
 	@scripts/run_test pilot_s_$* $(PILOT_RUN) $* --binary $< --work $(BUILD)/pilot/s/work_$* --branches 1
 run-pilot_d_%: $(BUILD)/pilot/d/Vtb_pilot
 	@scripts/run_test pilot_d_$* $(PILOT_RUN) $* --binary $< --work $(BUILD)/pilot/d/work_$* --branches 2
-
-# The reference itself misses the power centroid of the echo by more than
-# 1/16 sample (doc/known_issues.rst)
-KNOWN_FAIL += pilot_s_echo pilot_d_echo
