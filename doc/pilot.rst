@@ -836,7 +836,7 @@ pattern phase with the summed offset                    50 of 52 accepted record
 two-path channels, accepted within 1, 2 and 3 symbols   22, 24, 24 of 24 attempts  make run-pilot_s_ioff_ripple
 same with M alone (reference only)                      20, 22, 22 of 24 attempts  make run-pilot_s_ioff_ripple
 two-path channels in D                                  24, 24, 24 of 24 attempts  make run-pilot_d_ioff_ripple
-margins passing on different offsets, ioff_ok set       0 of 1 (S), 0 of 2 (D)     make run-pilot_s_ioff_rule
+margins passing on different offsets, ioff_ok set       0 of 1 (S), 0 of 2 (D)     make run-pilot_{s,d}_ioff_rule
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
 B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB    make run-pilot_d_coherence
 B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence
