@@ -706,3 +706,10 @@ Weaknesses
   f88f7f4). jcs_loop follows its specification on those records, so the
   difference lies in the acquisition's frac_word and first window, which
   were not traced further.
+- The integer offset search with the flattened scores missed the right
+  offset within three summed symbols in 1 and 2 of 60 attempts on two paths
+  0.12 to 0.22 dB and 181 to 230 samples apart in mode 1 at 30 dB with
+  random tables of 56 to 64 entries (pilot_ref.py, two seeds, not run on the
+  design), where M alone missed 11 and 10. The ripple of such a channel has
+  a period of about 10 carriers, which the second difference over three
+  carriers does not flatten.

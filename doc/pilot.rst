@@ -807,15 +807,25 @@ pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven 
                       steps, and +-90% in modes 1 and 3, 30 dB                    true error
 echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
                                                                                   1/16 sample
-ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's margin (either way
-                      noise-only symbol per mode, timing +-6, every symbol        within 1% of 9/8), ioff right when ioff_ok,
-                      marked disc.restart                                         phase_ok as the 5/4 margin and phase right
-                                                                                  when set, no flag on noise, terr_ok clear
-ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an  ioff_ok as the margin of the reference's summed
-                      offset of -12 .. +12 plus a residue of up to +-0.45         scores, ioff right when ioff_ok, phase_ok as
-                      spacing, 12, 6 and 2 attempts in modes 1, 2 and 3, one      the 5/4 margin of the deciding symbol and phase
-                      attempt after a gap in the window count, one noise-only     right when set, no flag on noise
+ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's decision on M and F
+                      noise-only symbol per mode, timing +-6, every symbol marked (unchecked where a margin that can turn it lies
+                      disc.restart                                                within 1% of 9/8), ioff right when ioff_ok,
+                                                                                  phase_ok as the 5/4 margin and phase right when
+                                                                                  set, no flag on noise, terr_ok clear
+ioff_sum         yes  attempts of three consecutive FREQ symbols at 5 dB with an  ioff_ok as the reference's decision on the
+                      offset of -12 .. +12 plus a residue of up to +-0.45         summed scores, ioff right when ioff_ok, phase_ok
+                      spacing, 12, 6 and 2 attempts in modes 1, 2 and 3, one      as the 5/4 margin of the deciding symbol and
+                      attempt after a gap in the window count, one noise-only     phase right when set, no flag on noise
                       attempt per mode
+ioff_ripple      yes  mode 1 at 30 dB, 24 attempts of three FREQ symbols with an  as ioff_sum, and the reference accepts the right
+                      offset of -12 .. +12 plus a residue of up to +-0.1 spacing, offset within three symbols in every attempt
+                      three tables of 56 to 64 entries drawn at random over the
+                      band (none a multiple of 3), a -0.9 dB path 27 samples
+                      later (guard 1/16, 12 attempts), two paths 0.12 to 0.22 dB
+                      and 181 to 230 samples apart (guard 1/8, 12 attempts)
+ioff_rule        yes  mode 1 FREQ symbols of designed magnitudes without noise: M the reference decides as the case is meant,
+                      and F passing on different offsets, F alone, M alone, both  ioff_ok as the reference, ioff right when
+                      on one offset, and zeros                                    ioff_ok
 rotator          yes  rotated carriers and flags in all modes with random A(n)    every carrier within 2.5 LSB of the Ng/2 + r
                       and r, carrier error over consecutive symbols, breaks by    ramp, rot.desc.acc within 24 LSB of A(n) + r +
                       disc, bank, mode, branch set, a soft restart and a reset    W(n) of the reference, flags exact, cerr within
@@ -856,10 +866,11 @@ profile_pair     only mode 1 guard 1/32, a -25 dB echo at 57.6 samples on A and 
                       apart, the first 0.01 dB stronger on A and the second on B
 ================ ==== =========================================================== ================================================
 
-In D, ioff, ioff_sum and phase set ctl.primary to each branch in turn, and
-the other branch carries noise only in half of the symbols (ioff) or attempts
-(ioff_sum, phase). Their reference searches the primary branch alone.
-exponent keeps ctl.primary on A.
+In D, ioff, ioff_sum, ioff_ripple, ioff_rule and phase set ctl.primary to each
+branch in turn. The other branch carries noise only in half of the symbols
+(ioff) or attempts (ioff_sum, ioff_ripple, phase), and the designed symbol in
+ioff_rule. Their reference searches the primary branch alone. exponent keeps
+ctl.primary on A.
 
 The bounds of the coherence test against branch A alone come from branch B's
 own noise. At 5 dB the pilot phase noise is about 0.3 rad, so B's timing
@@ -884,14 +895,18 @@ set-point reading, twelve pairs, against the reference  0.00012 samples max     
 pull-in reading at +-153.6 samples, mode 2, four guards within 0.002 of the truth  make run-pilot_s_pullin
 largest echo error, -6 dB echo, least-squares weights   0.018 samples (at 16)      make run-pilot_s_echo
 same symbols with equal weights (reference only)        up to 0.17 samples         make run-pilot_s_echo
-integer offset at 5 dB SNR, accepted with the margin    19 of 21, all correct      make run-pilot_s_ioff
+integer offset at 5 dB SNR, accepted with the margin    20 of 21, all correct      make run-pilot_s_ioff
 same in D, primary branch alone                         18 of 21, all correct      make run-pilot_d_ioff
-pattern phase with the offset in the same symbol        19 of 19 accepted offsets  make run-pilot_s_ioff
+pattern phase with the offset in the same symbol        20 of 20 accepted offsets  make run-pilot_s_ioff
 summed offset accepted within 1, 2 and 3 symbols        14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
-same with every symbol alone (reference only)           14, 18, 18 of 20 attempts  make run-pilot_s_ioff_sum
-summed offset in D within 1, 2 and 3 symbols            9, 14, 16 of 20 attempts   make run-pilot_d_ioff_sum
+same with every symbol alone (reference only)           14, 19, 19 of 20 attempts  make run-pilot_s_ioff_sum
+summed offset in D within 1, 2 and 3 symbols            10, 15, 16 of 20 attempts  make run-pilot_d_ioff_sum
 wrong offset accepted (summed)                          0 of 60 records (S and D)  make run-pilot_s_ioff_sum
 pattern phase with the summed offset                    50 of 52 accepted records  make run-pilot_s_ioff_sum
+two-path channels, accepted within 1, 2 and 3 symbols   22, 24, 24 of 24 attempts  make run-pilot_s_ioff_ripple
+same with M alone (reference only)                      20, 22, 22 of 24 attempts  make run-pilot_s_ioff_ripple
+two-path channels in D                                  24, 24, 24 of 24 attempts  make run-pilot_d_ioff_ripple
+margins passing on different offsets, ioff_ok set       0 of 1 (S), 0 of 2 (D)     make run-pilot_{s,d}_ioff_rule
 B noise only: terr and cerr against A alone             0.0001 samples, 0.4 LSB    make run-pilot_d_coherence
 B 20 dB below A: terr and cerr against A alone          0.0001 samples, 0.3 LSB    make run-pilot_d_coherence
 B's weight at 20 dB below A                             2^-13                      make run-pilot_d_coherence

@@ -95,6 +95,14 @@ class PilotSet:
             picks = rng.choice(np.arange(1, k - 1), cp_lengths[mode] - 2, replace=False)
             self.tables.append(np.array(sorted(set([0, k - 1]) | set(int(p) for p in picks))))
 
+    def spread_table(self, mode, count, rng, avoid=3):
+        """Replaces the table of a mode by count positions drawn at random
+        over the band, none a multiple of avoid."""
+        k = np.arange(num_carriers(mode))
+        picks = rng.choice(k[k % avoid != 0], count, replace=False)
+        self.tables[mode] = np.array(sorted(int(p) for p in picks))
+        self.cp_len[mode] = count
+
     def lfsr_bits(self, mode, seed_mode=None):
         seed_mode = mode if seed_mode is None else seed_mode
         if (mode, seed_mode) not in self.bits:
@@ -370,9 +378,13 @@ def energy_ref(branches, pilots, mode, symbol, phase, weights=None):
 
 
 def runner_up_ratio(values):
+    """Best over second; infinite where the second is not positive and the
+    best is above it, as the signed comparison 8 best >= 9 second decides."""
     ordered = sorted(values, reverse=True)
-    if len(ordered) < 2 or ordered[1] <= 0:
+    if len(ordered) < 2:
         return math.inf if ordered[0] > 0 else 0.0
+    if ordered[1] <= 0:
+        return math.inf if ordered[0] > ordered[1] else 0.0
     return ordered[0] / ordered[1]
 
 
@@ -380,24 +392,81 @@ IOFF_MARGIN = 9 / 8
 PHASE_MARGIN = 5 / 4
 
 
-def ioff_ref(branches, pilots, mode, span=16, detail=False):
-    """Integer offset; with detail also the best-to-second score ratio."""
-    mag = sum(np.abs(y) for y in branches)
+def offset_scores(mag, pilots, mode, span=17):
+    """Scores M(d) of the table shifted by d = -span .. span."""
     k_total = num_carriers(mode)
     scores = []
     for d in range(-span, span + 1):
         idx = pilots.tables[mode] + d
         idx = idx[(idx >= 0) & (idx < k_total)]
-        scores.append(mag[idx].sum())
-    best = int(np.argmax(scores)) - span
-    return (best, runner_up_ratio(scores)) if detail else best
+        scores.append(float(mag[idx].sum()))
+    return np.array(scores)
 
 
-def ioff_sum_ref(symbols, pilots, mode, span=16):
-    """Integer offset and ratio from the scores summed over several symbols,
-    each a list of branches."""
-    mag = sum(np.abs(y) for branches in symbols for y in branches)
-    return ioff_ref([mag], pilots, mode, span, detail=True)
+def flattened_scores(mag, pilots, mode):
+    """M(d) and F(d) = M(d) - (M(d - 1) + M(d + 1)) / 2 + B for d = -16 .. 16,
+    with B = A n / K the mean magnitude times the table length."""
+    m17 = offset_scores(mag, pilots, mode)
+    entries = int(np.sum(pilots.tables[mode] < num_carriers(mode)))
+    level = float(mag.sum()) * entries / num_carriers(mode)
+    m = m17[1:-1]
+    f = m - (m17[:-2] + m17[2:]) / 2 + level
+    return m, f
+
+
+def margin_state(ratio, margin, tolerance=0.01):
+    """True or False against the margin, None within the tolerance of it."""
+    if abs(ratio - margin) <= tolerance * margin:
+        return None
+    return ratio >= margin
+
+
+def ioff_decision(branches, pilots, mode, tolerance=0.01):
+    """Integer offset search on the magnitudes of the given branches (summed).
+
+    Returns a dict: d_m, ratio_m, d_f, ratio_f, and ok and ioff as the rule
+    decides them, each None where a margin within the tolerance of 9/8 could
+    turn the decision."""
+    mag = sum(np.abs(y) for y in branches)
+    m, f = flattened_scores(mag, pilots, mode)
+    d_m = int(np.argmax(m)) - 16
+    d_f = int(np.argmax(f)) - 16
+    ratio_m = runner_up_ratio(list(m))
+    ratio_f = runner_up_ratio(list(f))
+    state_m = margin_state(ratio_m, IOFF_MARGIN, tolerance)
+    state_f = margin_state(ratio_f, IOFF_MARGIN, tolerance)
+    outcomes = set()
+    for pass_m in ([state_m] if state_m is not None else [False, True]):
+        for pass_f in ([state_f] if state_f is not None else [False, True]):
+            ok = (pass_m or pass_f) and not (pass_m and pass_f and d_m != d_f)
+            outcomes.add((ok, d_m if pass_m or not pass_f else d_f))
+    oks = {o for o, _ in outcomes}
+    picks = {d for o, d in outcomes if o}
+    return dict(d_m=d_m, ratio_m=ratio_m, d_f=d_f, ratio_f=ratio_f,
+                ok=oks.pop() if len(oks) == 1 else None,
+                ioff=picks.pop() if len(picks) == 1 else None,
+                exact=(ratio_m >= IOFF_MARGIN or ratio_f >= IOFF_MARGIN)
+                and not (ratio_m >= IOFF_MARGIN and ratio_f >= IOFF_MARGIN and d_m != d_f))
+
+
+def ioff_ref(branches, pilots, mode, detail=False):
+    """Integer offset of one symbol; with detail the whole decision."""
+    decision = ioff_decision(branches, pilots, mode)
+    return decision if detail else decision["ioff"]
+
+
+def ioff_sum_ref(symbols, pilots, mode):
+    """Decision on the scores summed over several symbols, each a list of
+    branches."""
+    return ioff_decision([np.abs(y) for branches in symbols for y in branches], pilots, mode)
+
+
+def ioff_fit_ref(branches, pilots, mode):
+    """Offset and best-to-second ratio of M(d) alone, kept to show what the
+    score without flattening decides on the same symbols."""
+    mag = sum(np.abs(y) for y in branches)
+    m = offset_scores(mag, pilots, mode, span=16)
+    return int(np.argmax(m)) - 16, runner_up_ratio(list(m))
 
 
 def fractional(y, mode, eps):

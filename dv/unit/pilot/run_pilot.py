@@ -213,6 +213,30 @@ def margin_expect(ratio, margin):
     return int(ratio >= margin)
 
 
+def offset_text(decision):
+    ok = "?" if decision["ok"] is None else int(decision["ok"])
+    return (f"reference ok {ok} M {decision['d_m']:+3d} margin {decision['ratio_m']:.3f} "
+            f"F {decision['d_f']:+3d} margin {decision['ratio_f']:.3f}")
+
+
+def offset_pick(decision):
+    """The offset that the pattern decision of the reference takes."""
+    return decision["ioff"] if decision["ioff"] is not None else decision["d_m"]
+
+
+def check_offset(check, e, decision, d, label):
+    """ioff_ok against the reference's decision (unchecked where a margin lies
+    within 1% of 9/8), and ioff right whenever the unit accepts it."""
+    want = decision["ok"]
+    check.expect(want is None or e["ioff_ok"] == int(want), f"offset {label}: ok against {want}")
+    if d is not None:
+        check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {label}: {e}")
+        check.expect(not decision["exact"] or decision["ioff"] in (None, d),
+                     f"offset {label}: reference accepts {decision['ioff']}")
+    if e["ioff_ok"] and decision["ioff"] is not None:
+        check.expect(e["ioff"] == decision["ioff"], f"offset {label}: ioff against the reference")
+
+
 def test_ioff(args):
     pilots = ref.PilotSet()
     stim = ref.Stimulus(os.path.join(args.work, "ioff.stim"), pilots, gap_prob=0.02)
@@ -239,29 +263,28 @@ def test_ioff(args):
             stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
                         phase_ok=0, state=ref.ST_FREQ, disc=DISC_RESTART, primary=primary)
             used = searched(complex_of(parts), primary)
-            want, ratio = ref.ioff_ref(used, pilots, mode, detail=True)
+            decision = ref.ioff_ref(used, pilots, mode, detail=True)
             pattern = ref.phase_ref(used, pilots, mode, symbol % pilots.period,
-                                    detail=True, offset=want)
-            expected.append((mode, d, want, ratio, phase, pattern))
+                                    detail=True, offset=offset_pick(decision))
+            expected.append((mode, d, decision, phase, pattern))
             symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff", args.seed)
     check = Check("integer carrier-offset search at 5 dB SNR, margin 9/8")
     check.expect(len(err) == len(expected), f"{len(err)} records for {len(expected)} symbols")
     held = both = 0
-    for row, (mode, d, want, ratio, phase, pattern) in zip(err, expected):
+    for row, (mode, d, decision, phase, pattern) in zip(err, expected):
         e = ref.err_dict(row)
-        sure = margin_expect(ratio, ref.IOFF_MARGIN)
         label = "noise" if d is None else f"{d:+3d}"
         print(f"mode {mode + 1} offset {label}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} "
-              f"reference {want:+3d} margin {ratio:.3f}, phase {e['phase']} ok {e['phase_ok']} "
+              f"{offset_text(decision)}, phase {e['phase']} ok {e['phase_ok']} "
               f"true {phase} reference {pattern[0]} margin {pattern[1]:.3f}")
+        check_offset(check, e, decision, d, label)
         if d is None:
             check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
         else:
-            check.expect(want == d, f"reference search missed {d} (found {want})")
-            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"offset {d}: {e}")
+            check.expect(decision["d_m"] == d, f"reference search missed {d} "
+                         f"(found {decision['d_m']})")
             held += e["ioff_ok"]
         # the pattern phase comes with a confident offset only
         if e["ioff_ok"] == 1:
@@ -322,38 +345,54 @@ def test_ioff_sum(args):
                             primary=primary)
                 used = searched(complex_of(parts), primary)
                 history.append(used)
-                alone = ref.ioff_ref(used, pilots, mode, detail=True)
-                summed = ref.ioff_sum_ref(history, pilots, mode)
-                pattern = ref.phase_ref(used, pilots, mode,
-                                        symbol % pilots.period, detail=True, offset=summed[0])
-                rows.append((summed, alone, pattern))
+                rows.append(attempt_row(history, pilots, mode, symbol))
                 symbol += 1
-            attempts.append((mode, None if noise else d, eps, phase, rows))
+            attempts.append((mode, None if noise else d, f"{d:+3d}{eps:+.2f}", phase, rows))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "ioff_sum", args.seed)
     check = Check("integer offset from the scores of consecutive FREQ symbols at 5 dB SNR")
+    check_attempts(check, attempts, err)
+    return check.finish()
+
+
+def attempt_row(history, pilots, mode, symbol):
+    """Decisions on the summed scores and on the newest symbol alone, and the
+    pattern of the newest symbol at the summed offset."""
+    summed = ref.ioff_sum_ref(history, pilots, mode)
+    alone = ref.ioff_ref(history[-1], pilots, mode, detail=True)
+    fit = ref.ioff_fit_ref([np.abs(y) for used in history for y in used], pilots, mode)
+    pattern = ref.phase_ref(history[-1], pilots, mode, symbol % pilots.period, detail=True,
+                            offset=offset_pick(summed))
+    return summed, alone, fit, pattern
+
+
+def check_attempts(check, attempts, err, need=None):
+    """Checks the records of FREQ attempts against the reference's decisions on
+    the summed scores and counts the attempts accepted within 1, 2 and 3
+    symbols. With need, the reference must accept the true offset of every
+    attempt with a signal within that many symbols."""
     total = sum(len(a[4]) for a in attempts)
     check.expect(len(err) == total, f"{len(err)} records for {total} symbols")
     records = iter(ref.err_dict(row) for row in err)
     within = [0, 0, 0]
     alone_within = [0, 0, 0]
+    want_within = [0, 0, 0]
+    fit_within = [0, 0, 0]
     signal = phased = accepted = 0
-    for mode, d, eps, phase, rows in attempts:
-        first = first_alone = None
-        for step, ((want, ratio), (alone, alone_ratio), pattern) in enumerate(rows):
+    for mode, d, label, phase, rows in attempts:
+        first = first_alone = first_want = first_fit = None
+        label = "noise" if d is None else label
+        for step, (summed, alone, fit, pattern) in enumerate(rows):
             e = next(records, None)
             if e is None:
                 break
-            label = "noise" if d is None else f"{d:+3d}{eps:+.2f}"
             print(f"mode {mode + 1} offset {label} symbol {step}: ioff {e['ioff']:+3d} "
-                  f"ok {e['ioff_ok']} summed reference {want:+3d} margin {ratio:.3f}, "
-                  f"alone {alone:+3d} margin {alone_ratio:.3f}")
+                  f"ok {e['ioff_ok']} summed {offset_text(summed)}, M alone decides "
+                  f"{fit[0]:+3d} at {fit[1]:.3f}, this symbol alone ok {alone['exact']:d}")
+            check_offset(check, e, summed, d, label)
             if d is None:
                 check.expect(e["ioff_ok"] == 0, f"ioff_ok on a noise-only symbol: {e}")
                 continue
-            sure = margin_expect(ratio, ref.IOFF_MARGIN)
-            check.expect(sure is None or e["ioff_ok"] == sure, f"offset {d}: ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"wrong offset accepted: {e}")
             # the pattern comes from the deciding symbol alone
             if e["ioff_ok"]:
                 phase_sure = margin_expect(pattern[1], ref.PHASE_MARGIN)
@@ -366,18 +405,159 @@ def test_ioff_sum(args):
             accepted += e["ioff_ok"]
             if e["ioff_ok"] and first is None:
                 first = step
-            if alone_ratio >= ref.IOFF_MARGIN and alone == d and first_alone is None:
+            if alone["exact"] and alone["ioff"] == d and first_alone is None:
                 first_alone = step
+            if summed["exact"] and summed["ioff"] == d and first_want is None:
+                first_want = step
+            if fit[1] >= ref.IOFF_MARGIN and fit[0] == d and first_fit is None:
+                first_fit = step
         if d is None:
             continue
         signal += 1
         for n in range(3):
             within[n] += first is not None and first <= n
             alone_within[n] += first_alone is not None and first_alone <= n
+            want_within[n] += first_want is not None and first_want <= n
+            fit_within[n] += first_fit is not None and first_fit <= n
+        if need is not None:
+            check.expect(first_want is not None and first_want < need,
+                         f"offset {label}: the reference does not accept it within {need} "
+                         f"symbols")
     print(f"offset accepted within 1, 2 and 3 symbols: {within[0]}, {within[1]}, {within[2]} "
-          f"of {signal} attempts (each symbol alone: {alone_within[0]}, {alone_within[1]}, "
-          f"{alone_within[2]})")
+          f"of {signal} attempts (reference {want_within[0]}, {want_within[1]}, "
+          f"{want_within[2]}, each symbol alone {alone_within[0]}, {alone_within[1]}, "
+          f"{alone_within[2]}, M alone {fit_within[0]}, {fit_within[1]}, {fit_within[2]})")
     print(f"pattern phase with the offset in {phased} of {accepted} accepted records")
+    return within, fit_within
+
+
+# -----------------------------------------------------------------------------
+# Offset search on static two-path channels in mode 1
+# -----------------------------------------------------------------------------
+def test_ioff_ripple(args):
+    """Attempts of three FREQ symbols at 30 dB on channels whose |H| ripples
+    across the band, with tables of 56 to 64 entries drawn at random (none a
+    multiple of 3), one per bank: a -0.9 dB path 27 samples later at guard
+    1/16, and two paths 0.12 to 0.22 dB apart and 181 to 230 samples apart at
+    guard 1/8."""
+    rng = np.random.default_rng(37)
+    banks = []
+    for seed in (51, 52, 53):
+        pilots = ref.PilotSet(seed=seed)
+        pilots.spread_table(0, int(rng.integers(56, 65)), rng)
+        banks.append(pilots)
+    stim = ref.Stimulus(os.path.join(args.work, "ioff_ripple.stim"), banks, gap_prob=0.02)
+    mode = 0
+    attempts = []
+    symbol = 5000
+    for number in range(24):
+        bank = number % 3
+        pilots = banks[bank]
+        echo = number < 12
+        if echo:
+            guard = 2
+            paths = ((0.0, 1.0), (27.0, 10 ** (-0.9 / 20) * np.exp(1j * rng.uniform(0, 6.3))))
+            label = "-0.9 dB at 27"
+        else:
+            guard = 1
+            delay = float(rng.uniform(181, 230))
+            db = float(rng.uniform(0.12, 0.22))
+            paths = ((0.0, 1.0), (delay, 10 ** (-db / 20) * np.exp(1j * rng.uniform(0, 6.3))))
+            label = f"{db:.2f} dB at {delay:.0f}"
+        d = int(rng.integers(-12, 13))
+        eps = float(rng.uniform(-0.1, 0.1))
+        phase = int(rng.integers(0, pilots.period))
+        start = -ref.guard_len(mode, guard) / 2 + rng.uniform(-6, 6)
+        common = rng.uniform(0, 6.3)
+        primary, quiet = quiet_other(args, number)
+        history = []
+        rows = []
+        for step in range(3):
+            parts = []
+            for b in range(args.branches):
+                x = ref.transmit(pilots, mode, symbol, phase, rng)
+                if b == quiet:
+                    x = np.zeros_like(x)
+                y = ref.fractional(ref.receive(x, mode, start, paths=paths, offset=d,
+                                               common=common), mode, eps)
+                sigma = 10 ** (-30 / 20)
+                y = y + sigma * (rng.standard_normal(len(y))
+                                 + 1j * rng.standard_normal(len(y))) / math.sqrt(2)
+                parts.append(ref.quantize(y))
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, bank=bank,
+                        phase=phase, phase_ok=0, state=ref.ST_FREQ,
+                        disc=DISC_RESTART if step == 0 else 0, primary=primary)
+            history.append(searched(complex_of(parts), primary))
+            rows.append(attempt_row(history, pilots, mode, symbol))
+            symbol += 1
+        attempts.append((mode, d, f"{d:+3d}{eps:+.2f} table {pilots.cp_len[0]} {label}", phase,
+                         rows))
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "ioff_ripple", args.seed)
+    check = Check("integer offset on static two-path channels, mode 1")
+    check_attempts(check, attempts, err, need=3)
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
+# Decision rule of the offset search on designed magnitudes
+# -----------------------------------------------------------------------------
+# Magnitude 1 on every carrier, raised at the table shifted by d to the value
+# given for d. A tall peak at +5 with high neighbours passes M there while a
+# narrow peak at -7 passes F, so both pass on different offsets; a flat top
+# fails M while a narrow peak passes F; a peak with high neighbours passes M
+# alone; a narrow peak passes both; a symbol of zeros passes neither.
+RULE_CASES = [
+    ("both pass, different offsets", [(5, 4.0), (4, 3.4), (6, 3.4), (-7, 3.0)], (False, None)),
+    ("F alone", [(-1, 1.5), (0, 2.0), (1, 2.5), (2, 3.0), (3, 3.0), (4, 3.0), (5, 3.0), (6, 2.5),
+                 (7, 2.0), (8, 1.5), (-9, 2.6)], (True, -9)),
+    ("M alone", [(5, 3.8), (4, 3.2), (6, 3.2)], (True, 5)),
+    ("both pass, same offset", [(-12, 2.0)], (True, -12)),
+    ("zeros", None, (False, None)),
+]
+
+
+def designed_symbol(pilots, mode, shape, rng):
+    k_total = ref.num_carriers(mode)
+    if shape is None:
+        return np.zeros(k_total, dtype=int), np.zeros(k_total, dtype=int)
+    mag = np.ones(k_total)
+    for d, value in sorted(shape, key=lambda step: step[1]):
+        idx = pilots.tables[mode] + d
+        idx = idx[(idx >= 0) & (idx < k_total)]
+        mag[idx] = np.maximum(mag[idx], value)
+    return ref.quantize(mag * np.exp(1j * rng.uniform(0, 2 * math.pi, k_total)))
+
+
+def test_ioff_rule(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "ioff_rule.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(39)
+    mode, guard = 0, 2
+    plan = []
+    symbol = 6000
+    for repeat in range(args.branches):
+        for name, shape, intended in RULE_CASES:
+            primary = (symbol + repeat) % args.branches
+            parts = [designed_symbol(pilots, mode, shape, rng) for _ in range(args.branches)]
+            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase_ok=0,
+                        state=ref.ST_FREQ, disc=DISC_RESTART, primary=primary)
+            decision = ref.ioff_ref(searched(complex_of(parts), primary), pilots, mode,
+                                    detail=True)
+            plan.append((symbol, name, intended, decision))
+            symbol += 1
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "ioff_rule", args.seed)
+    check = Check("decision rule of the integer offset search")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    for row, (symbol, name, intended, decision) in zip(err, plan):
+        e = ref.err_dict(row)
+        print(f"{name}: ioff {e['ioff']:+3d} ok {e['ioff_ok']} {offset_text(decision)}")
+        check.expect((decision["ok"], decision["ioff"]) == intended,
+                     f"{name}: the reference decides {decision['ok']} {decision['ioff']}, the "
+                     f"case is meant for {intended}")
+        check_offset(check, e, decision, intended[1], name)
+        check.expect(e["ioff_ok"] == 1 or e["phase_ok"] == 0, f"{name}: phase_ok without ioff_ok")
     return check.finish()
 
 
@@ -1373,10 +1553,9 @@ def test_exponent(args):
               f"true {true_phase}")
         check.expect(abs(got - energy) <= 0.02 * energy + 2 / Q12, f"energy {got} vs {energy}")
         if state == ref.ST_FREQ:
-            sure = margin_expect(io[1], ref.IOFF_MARGIN)
-            check.expect(io[0] == d, f"reference offset {io[0]} for {d}")
-            check.expect(sure is None or e["ioff_ok"] == sure, f"ioff_ok against {sure}")
-            check.expect(e["ioff_ok"] == 0 or e["ioff"] == d, f"ioff {e}")
+            print(f"  {offset_text(io)}")
+            check.expect(io["d_m"] == d, f"reference offset {io['d_m']} for {d}")
+            check_offset(check, e, io, d, f"{d:+d}")
         if state == ref.ST_PHASE:
             sure = margin_expect(ph[1], ref.PHASE_MARGIN)
             check.expect(ph[0] == true_phase, f"reference phase {ph[0]} for {true_phase}")
@@ -1391,6 +1570,8 @@ TESTS = {
     "echo": test_echo,
     "ioff": test_ioff,
     "ioff_sum": test_ioff_sum,
+    "ioff_ripple": test_ioff_ripple,
+    "ioff_rule": test_ioff_rule,
     "phase": test_phase,
     "rotator": test_rotator,
     "profile": test_profile,
