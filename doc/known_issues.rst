@@ -713,3 +713,9 @@ Weaknesses
   design), where M alone missed 11 and 10. The ripple of such a channel has
   a period of about 10 carriers, which the second difference over three
   carriers does not flatten.
+- The flattened score of the integer offset search lets noise alone pass
+  the 9/8 margin more often than M alone. In a float study of 400 noise-only
+  mode 1 symbols with tables of 48 entries (outside the repository, not run
+  on the design), 8 passed against 3 for M alone. None of the 24 noise-only
+  records of pilot_s_ioff, pilot_d_ioff, pilot_s_ioff_sum and
+  pilot_d_ioff_sum carries ioff_ok.

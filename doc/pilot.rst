@@ -473,15 +473,9 @@ The second difference passes a ripple with a period of p carriers at a gain
 of 1 - cos(2 pi / p). Two paths t samples apart ripple with p = N / t, so in
 mode 1 F removes nearly all of the ripple of a path 27 samples late (p = 76,
 gain 0.003) but only damps that of two paths 200 samples apart (p = 10, gain
-0.19). With two such paths of
-nearly equal power the search can therefore still miss the margin for some
-tables and phases. The unit tests accept every such attempt within three
-symbols, while a float study of 60 attempts with paths 0.15 dB and 200
-samples apart and tables of 56 to 64 entries (not a test) left 2 attempts
-without an offset after three symbols, against 14 for M alone. F also raises
-the chance that noise alone passes. In a float study of 400 noise-only
-symbols in mode 1 with 48 entries (not a test), 8 passed, against 3 for M
-alone.
+0.19). With two such paths of nearly equal power the search can therefore
+still miss the margin for some tables and phases, and F also lets noise alone
+pass more often than M (known_issues.rst, section "Weaknesses").
 
 The scores and A are summed over the FREQ symbols of one acquisition attempt,
 because the offset cannot change before jcs_loop accepts it. A FREQ symbol
