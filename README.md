@@ -36,8 +36,9 @@ whole block, including the APB4 register port and the stream.
 - Scattered- and continual-pilot extraction from firmware tables with a seed
   set per mode, 18-bit CORDIC, timing error from the pilot phase slope with
   least-squares weights, integer carrier-offset search summed over symbols
-  with a margin, pattern-phase detection, rotation by the window's intended
-  offset, the window drift left to phase steps, branch weights from pilot
+  with a margin on plain and ripple-flattened scores, pattern-phase
+  detection, rotation by the window's intended offset, the window drift left
+  to phase steps, branch weights from pilot
   coherence and the delay-profile scanner over one period of a profile of
   one symbol or of the whole store, whose paths are measured from a
   reference point weighted over the lobes within 0.28 dB of the strongest
