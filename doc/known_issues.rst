@@ -347,10 +347,12 @@ Weaknesses
   by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
   a false mode 1 confirmation that the offset search correctly rejects.
 - The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
-  256 entries of 22-bit magnitudes), so each of the 33 score adders is one bit
-  wider than the 32-bit add per stage of the timing budget. jcs_pilot
-  synthesized alone on 94e7b61 has 891 ps of setup slack between flip-flops
-  at the slow corner (implementation.rst).
+  256 entries of 22-bit magnitudes), so each of the 35 score adders is one bit
+  wider than the 32-bit add per stage of the timing budget. The band sum A
+  (38 bits) and the margin adds of the flattened scores (36 to 40 bits) are
+  wider still. jcs_pilot synthesized alone on 94e7b61, before the flattened
+  scores, had 891 ps of setup slack between flip-flops at the slow corner
+  (implementation.rst).
 - jcs_acq does not acquire a signal below about 256 LSB RMS per component at
   the Fs port, and places the first window from the positions of at most 8
   peaks.
@@ -710,3 +712,16 @@ Weaknesses
   f88f7f4). jcs_loop follows its specification on those records, so the
   difference lies in the acquisition's frac_word and first window, which
   were not traced further.
+- The integer offset search with the flattened scores missed the right
+  offset within three summed symbols in 1 and 2 of 60 attempts on two paths
+  0.12 to 0.22 dB and 181 to 230 samples apart in mode 1 at 30 dB with
+  random tables of 56 to 64 entries (pilot_ref.py, two seeds, not run on the
+  design), where M alone missed 11 and 10. The ripple of such a channel has
+  a period of about 10 carriers, which the second difference over three
+  carriers does not flatten.
+- The flattened score of the integer offset search lets noise alone pass
+  the 9/8 margin more often than M alone. In a float study of 400 noise-only
+  mode 1 symbols with tables of 48 entries (outside the repository, not run
+  on the design), 8 passed against 3 for M alone. None of the 24 noise-only
+  records of pilot_s_ioff, pilot_d_ioff, pilot_s_ioff_sum and
+  pilot_d_ioff_sum carries ioff_ok.
