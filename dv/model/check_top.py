@@ -505,6 +505,11 @@ def symbol_mer(got, sym):
         else float("inf")
 
 
+def scenario_pilots(sc):
+    """Pilot configuration of the scenario, the default file when it has none."""
+    return getattr(sc, "pilots", None) or ofdm.default_pilot_config()
+
+
 def fresh_model(out, model, start):
     """Model outputs by transmitted symbol, acquired afresh from ADC sample start.
 
@@ -520,10 +525,11 @@ def fresh_model(out, model, start):
         text = (out / f"adc_b{b}.hex").read_text().split()
         adc = np.array([int(x, 16) for x in text], dtype=np.int64)
         adcs.append(np.where(adc >= 2048, adc - 4096, adc)[start:])
+    cfg = scenario_pilots(sc)
     if isinstance(sc, combine.DualScenario):
-        receiver = combine.DualModel(adcs, sc, None, settings=model["settings"])
+        receiver = combine.DualModel(adcs, sc, None, cfg=cfg, settings=model["settings"])
     else:
-        receiver = sync.SyncModel(adcs[0], settings=model["settings"])
+        receiver = sync.SyncModel(adcs[0], cfg=cfg, settings=model["settings"])
     windows = receiver.run()
     useful = np.array([r["useful_start"] for r in model["rows"]])
     result = {}
@@ -672,7 +678,7 @@ def csi_claim(csi, scale):
     return float(-10 * np.log10(np.mean(1.0 / snr))), float(10 * np.log10(np.mean(snr)))
 
 
-def csi_packets(out, packets, order, mapping, symbols, scale, factor, failures):
+def csi_packets(out, packets, order, mapping, symbols, scale, factor, failures, cfg=None):
     """CSI of every packet against the MER of the same packet.
 
     A data carrier of CSI c claims a data SNR of (c + 0.5) 256 / S (1024 /
@@ -683,7 +689,8 @@ def csi_packets(out, packets, order, mapping, symbols, scale, factor, failures):
     """
     csi = read_csi(out / "stream.txt")
     flags = read_flags(out / "stream.txt")
-    to_data_snr = 256.0 / scale * (1.0 / ofdm.default_pilot_config().boost) ** 2
+    cfg = cfg or ofdm.default_pilot_config()
+    to_data_snr = 256.0 / scale * (1.0 / cfg.boost) ** 2
     ceiling = 10 * np.log10((4095 + 0.5) * to_data_snr)
     allowed = 10 * np.log10(factor)
     judged, low = 0, 0
@@ -1048,7 +1055,7 @@ def main():
     # CSI of every packet against its own MER
     if args.csi_low is not None:
         csi_packets(out, packets, order, mapping, symbols, args.csi_scale, args.csi_low,
-                    failures)
+                    failures, scenario_pilots(sc))
 
     # Lock within the TRACK budget
     if args.track_budget:

@@ -309,12 +309,17 @@ class DualModel(sync.SyncModel):
         power = np.sum(np.abs(carriers[self.present]) ** 2, axis=0)
         return np.sqrt(power)
 
+    def searched(self):
+        """The primary branch when the symbol carries it, else the lead branch."""
+        if self.primary_branch in self.present or not self.present:
+            return self.primary_branch
+        return self.present[0]
+
     def measure_offset(self, carriers, cfg, mode, search):
-        magnitude = np.sum(np.abs(carriers[self.present]), axis=0)
-        return sync.offset_scores(magnitude, cfg, mode, search)
+        return sync.offset_scores(carriers[self.searched()], cfg, mode, search)
 
     def measure_pattern(self, carriers, cfg, mode, symbol):
-        return sync.pattern_energy(self.summed_magnitude(carriers), cfg, mode, symbol)
+        return sync.pattern_energy(np.abs(carriers[self.searched()]), cfg, mode, symbol)
 
     def measure_energy(self, carriers, cfg, mode, symbol, phase):
         return sync.energy_ratio(self.summed_magnitude(carriers), cfg, mode, symbol, phase)

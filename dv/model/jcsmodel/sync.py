@@ -304,20 +304,48 @@ def resolve_sides(offsets, samples, guard_start, n, ng, span):
 
 
 def offset_scores(carriers, cfg, mode, search):
-    """Continual-pilot magnitude sum of every candidate offset, -search to +search."""
-    num = carriers.size
+    """Continual-pilot sums M(d) for d = -search - 1 .. search + 1, then the sum A.
+
+    A is the magnitude sum of every carrier. M and A add over the symbols of an
+    attempt, so they are kept in one vector.
+    """
+    magnitude = np.abs(carriers)
+    num = magnitude.size
     table = cfg.cp[mode]
     metric = []
-    for offset in range(-search, search + 1):
+    for offset in range(-search - 1, search + 2):
         index = table + offset
         index = index[(index >= 0) & (index < num)]
-        metric.append(np.sum(np.abs(carriers[index])))
-    return np.array(metric)
+        metric.append(np.sum(magnitude[index]))
+    return np.array(metric + [np.sum(magnitude)])
 
 
-def integer_offset(carriers, cfg, mode, search):
-    """Offset whose continual-pilot positions hold the largest magnitude sum."""
-    return int(np.argmax(offset_scores(carriers, cfg, mode, search))) - search
+def best_candidate(scores, margin):
+    """Index of the best score, the first on a tie, and whether it has the margin."""
+    order = np.argsort(-scores, kind="stable")
+    best, second = scores[order[0]], scores[order[1]]
+    return int(order[0]), bool(best > second and best >= margin * second)
+
+
+def offset_decision(scores, cfg, mode, search, margin):
+    """Integer offset from the summed scores, and whether it is accepted.
+
+    The flattened score F(d) = M(d) - (M(d - 1) + M(d + 1)) / 2 + A n / K
+    removes a ripple of the channel magnitude that is smooth over three
+    carriers, where M alone can miss the margin. M keeps the better noise
+    figure on a flat channel, so either may decide, unless both pass on
+    different offsets.
+    """
+    metric, total = scores[:-1], scores[-1]
+    count = ofdm.num_carriers(mode)
+    level = total * np.count_nonzero(cfg.cp[mode] < count) / count
+    inner = metric[1:-1]
+    flat = inner - (metric[:-2] + metric[2:]) / 2 + level
+    best_m, pass_m = best_candidate(inner, margin)
+    best_f, pass_f = best_candidate(flat, margin)
+    accepted = (pass_m or pass_f) and not (pass_m and pass_f and best_m != best_f)
+    best = best_f if pass_f and not pass_m else best_m
+    return accepted, best - search
 
 
 def margin_ok(scores, margin):
@@ -610,8 +638,9 @@ class SyncModel:
                 else:
                     scores = (new, 1)
                 scores_symbol = number
-                if margin_ok(scores[0], s.ioff_margin):
-                    offset = int(np.argmax(scores[0])) - s.search_range
+                accepted, offset = offset_decision(scores[0], self.cfg, mode, s.search_range,
+                                                   s.ioff_margin)
+                if accepted:
                     energy = self.measure_pattern(shift_carriers(carriers, offset), self.cfg,
                                                   mode, number)
                     pending = (0, 0, self.rate, nco + offset * lsb, r)
