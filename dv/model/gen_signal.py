@@ -52,16 +52,21 @@ def main():
         signal.write_adc(out / f"adc_b{b}.hex", samples)
     signal.write_truth(out / "truth.txt", truth)
 
+    # Pilot configuration of the scenario, loaded by the testbench and the model
+    cfg = signal.pilot_config(sc)
+    if sc.pilots is not None:
+        ofdm.write_pilot_file(out / "pilots.hex", cfg, "dv/model/gen_signal.py")
+
     windows, ideal, acquired = [], [], None
     if not args.no_model:
         dual = isinstance(sc, combine.DualScenario)
         if dual:
-            model = combine.DualModel(adc, sc, truth, settings=settings)
+            model = combine.DualModel(adc, sc, truth, cfg=cfg, settings=settings)
         else:
-            model = sync.SyncModel(adc[0], settings=settings)
+            model = sync.SyncModel(adc[0], cfg=cfg, settings=settings)
         windows = model.run()
         acquired = model.acquired
-        ideal = perfect.ideal_mrc(adc[:sc.branches], truth)
+        ideal = perfect.ideal_mrc(adc[:sc.branches], truth, cfg)
     by_symbol = model_by_symbol(windows, truth)
     write_expected(out / "expected.txt", truth, by_symbol, ideal)
 
@@ -79,6 +84,8 @@ def main():
         f.write(f"+truth={out}/truth.txt\n+expected={out}/expected.txt\n")
         f.write(f"+stream={out}/stream.txt\n+fftdump={out}/fft.txt\n")
         f.write(f"+timingdump={out}/timing.txt\n+sampledump={out}/samples.txt\n")
+        if sc.pilots is not None:
+            f.write(f"+pilots={out}/pilots.hex\n")
         f.write(f"+hold={int(settings.hold_window)}\n")
         f.write(f"+mode={sc.mode}\n+guard={sc.guard}\n")
         if sc.guard_change is not None:

@@ -136,12 +136,12 @@ def lookup(name):
     if name.startswith("c_"):
         from . import scenarios_corner
         return scenarios_corner.lookup(name)
+    if name.startswith(("force_", "equal_", "early_", "near_", "ioff_", "d_equal_")):
+        from . import scenarios_multipath
+        return scenarios_multipath.lookup(name)
     if name.startswith(("d_", "uc2_", "ctl_")):
         from . import scenarios_d
         return scenarios_d.lookup(name)
-    if name.startswith(("force_", "equal_", "early_")):
-        from . import scenarios_multipath
-        return scenarios_multipath.lookup(name)
     if name == "static_m3g8":
         return static_m3g8()
     if name.startswith("pair_m"):

@@ -3,6 +3,7 @@
 # =============================================================================
 import numpy as np
 
+from . import ofdm
 from .combine import DualScenario
 from .signal import Path, Scenario
 from .sync import Settings
@@ -51,11 +52,85 @@ def early_echo():
     return sc, Settings()
 
 
+# -----------------------------------------------------------------------------
+# Paths of equal or nearly equal power with a random continual-pilot table
+# -----------------------------------------------------------------------------
+# Mode 1 with the reset spacing, shift and boost. The table holds 56 to 64
+# positions drawn over the whole band off the multiples of 3, and the carrier
+# offset (below 0.45 spacing) and the sampling offset (within 5 ppm) are drawn
+# from the same seed.
+def random_table(seed):
+    rng = np.random.default_rng(seed)
+    count = int(rng.integers(56, 65))
+    table = ofdm.random_cp_table(0, count, seed + 1)
+    return ofdm.with_cp_table(ofdm.default_pilot_config(), 0, table)
+
+
+def offsets(seed):
+    rng = np.random.default_rng(seed + 2)
+    return dict(cfo=float(rng.uniform(-0.45, 0.45)), ppm=float(rng.uniform(-5.0, 5.0)))
+
+
+def paired(seed, distance, later_db, earlier_db=0.0):
+    return [Path(0.0, earlier_db), Path(float(distance), later_db, phase(seed))]
+
+
+def equal_table(distance):
+    """Guard 1/16, 30 dB, two static paths of equal power."""
+    seed = 460 + distance
+    sc = Scenario(mode=0, guard=2, symbols=46, snr_db=30.0, paths=paired(seed, distance, 0.0),
+                  pilots=random_table(seed), seed=seed, **offsets(seed))
+    return sc, Settings()
+
+
+def near_table(distance, later_db):
+    """Guard 1/8, 30 dB, two static paths a fraction of a dB apart."""
+    seed = 470 + distance
+    sc = Scenario(mode=0, guard=1, symbols=48, snr_db=30.0, paths=paired(seed, distance, later_db),
+                  pilots=random_table(seed), seed=seed, **offsets(seed))
+    return sc, Settings()
+
+
+def ioff_echo():
+    """Guard 1/16, 30 dB, a path 0.9 dB weaker 27 samples after the first."""
+    seed = 480
+    sc = Scenario(mode=0, guard=2, symbols=46, snr_db=30.0, ppm=4.5, cfo=-0.094,
+                  paths=paired(seed, 27, -0.9), pilots=random_table(seed), seed=seed)
+    return sc, Settings()
+
+
+def ioff_near():
+    """Guard 1/8, 30 dB, two paths 0.15 dB apart and 200 samples apart."""
+    seed = 481
+    sc = Scenario(mode=0, guard=1, symbols=48, snr_db=30.0, paths=paired(seed, 200, -0.15),
+                  pilots=random_table(seed), seed=seed, **offsets(seed))
+    return sc, Settings()
+
+
+def dual_equal_table(distance):
+    """Variant D, guard 1/16, 30 dB, two paths of equal power on each branch."""
+    seed = 490 + distance
+    branch_paths = [paired(seed, distance, 0.0),
+                    [Path(0.0, 0.0, phase(seed + 3)), Path(float(distance), 0.0, phase(seed + 4))]]
+    sc = DualScenario(mode=0, guard=2, symbols=46, snr_db=30.0, paths=branch_paths[0],
+                      branch_paths=branch_paths, pilots=random_table(seed), seed=seed,
+                      **offsets(seed))
+    return sc, Settings()
+
+
 NAMES = {
     "force_echo": force_echo,
     "equal_paths_13": lambda: equal_paths(13),
     "equal_paths_47": lambda: equal_paths(47),
     "early_echo": early_echo,
+    "equal_table_8": lambda: equal_table(8),
+    "equal_table_23": lambda: equal_table(23),
+    "equal_table_39": lambda: equal_table(39),
+    "near_table_160": lambda: near_table(160, 0.22),
+    "near_table_190": lambda: near_table(190, -0.1),
+    "ioff_echo": ioff_echo,
+    "ioff_near": ioff_near,
+    "d_equal_table_23": lambda: dual_equal_table(23),
 }
 
 

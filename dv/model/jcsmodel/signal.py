@@ -40,6 +40,7 @@ class Scenario:
     backoff_db: float = 12.0   # IF rms below full scale
     gc_threshold: float = 0.0625  # significant path power relative to the strongest
     isi_all_branches: bool = False  # ISI-free region of the paths of every branch
+    pilots: ofdm.PilotConfig = None  # loaded by firmware, None for the default file
     seed: int = 1
 
 
@@ -51,6 +52,10 @@ class SymbolTruth:
     tx_start: float           # guard start, transmitter Fs samples
     carriers: np.ndarray      # transmitted X_k
     kind: np.ndarray          # 0 data, 1 scattered pilot, 2 continual pilot
+
+
+def pilot_config(sc):
+    return sc.pilots if sc.pilots is not None else ofdm.default_pilot_config()
 
 
 # -----------------------------------------------------------------------------
@@ -127,7 +132,7 @@ def path_gain(path, t, rng):
 # -----------------------------------------------------------------------------
 def generate(sc, cfg=None):
     """Return (adc samples per branch, truth dictionary)."""
-    cfg = cfg or ofdm.default_pilot_config()
+    cfg = cfg or pilot_config(sc)
     rng = np.random.default_rng(sc.seed)
     symbols, length = build_symbols(sc, cfg, rng)
     x8 = baseband(symbols)
