@@ -713,6 +713,47 @@ def csi_packets(out, packets, order, mapping, symbols, scale, factor, failures):
         failures.append("no packet to judge for CSI")
 
 
+def csi_away_from_nulls(out, model, packets, order, mapping, measured, faded, scale, margin,
+                        failures):
+    """CSI claim of every packet on the data carriers away from the nulls.
+
+    The claim is the data SNR (c + 0.5) 256 / S / boost^2 of pilot.rst's
+    boost, taken as the inverse of the mean of 1 / SNR over the data carriers
+    whose channel power is within the fade floor. It must not lie more than
+    margin dB above the MER of the same carriers of the same packet.
+    """
+    symbols = model["symbols"]
+    boost = (model["scenario"].pilots or ofdm.default_pilot_config()).boost
+    csi = read_csi(out / "stream.txt")
+    judged, high = 0, 0
+    for position in measured:
+        tx = mapping[position]
+        if tx >= len(symbols) or position not in csi or \
+                csi[position].size != symbols[tx].carriers.size or \
+                packets[position].size != symbols[tx].carriers.size:
+            failures.append(f"packet {position} cannot be judged for CSI away from the nulls")
+            continue
+        sym = symbols[tx]
+        kept = (sym.kind == 0) & ~faded
+        snr = (csi[position][kept] + 0.5) * 256.0 / scale / boost ** 2
+        claim = -10 * np.log10(np.mean(1.0 / snr))
+        error = np.sum(np.abs(packets[position][kept] - sym.carriers[kept]) ** 2)
+        mer = 10 * np.log10(np.sum(np.abs(sym.carriers[kept]) ** 2) / error) if error > 0 \
+            else float("inf")
+        judged += 1
+        print(f"csi away from the nulls: packet {position} symbol {order[position]} transmitted "
+              f"{tx} MER {mer:.2f} dB, CSI claims {claim:.2f} dB")
+        if not claim <= mer + margin:
+            high += 1
+            failures.append(f"packet {position} (transmitted {tx}): CSI claims {claim:.2f} dB "
+                            f"away from the nulls, more than {margin} dB above its MER of "
+                            f"{mer:.2f} dB")
+    print(f"csi away from the nulls: {judged} packets judged, {high} claim more than {margin} dB "
+          f"above their MER")
+    if judged == 0:
+        failures.append("no packet to judge for CSI away from the nulls")
+
+
 def track_budget(log, sc, failures):
     """LOCKED within the TRACK budget of the loop specification.
 
@@ -814,6 +855,10 @@ def main():
     parser.add_argument("--fade-floor", type=float, default=None,
                         help="also judge the MER without the data carriers whose channel "
                         "power lies more than this many dB below its mean")
+    parser.add_argument("--csi-away-margin", type=float, default=None,
+                        help="largest excess in dB of the data SNR that the CSI of a packet "
+                        "claims away from the nulls over the MER of the same carriers, "
+                        "needs --fade-floor")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -910,6 +955,12 @@ def main():
                 not level["design"] >= level["perfect"] - args.perfect_margin:
             failures.append(f"MER {level['design']:.2f} dB away from the nulls, more than "
                             f"{args.perfect_margin} dB below the perfect receiver")
+    if args.csi_away_margin is not None:
+        if faded is None:
+            failures.append("--csi-away-margin needs --fade-floor")
+        else:
+            csi_away_from_nulls(out, model, packets, order, mapping, measured, faded,
+                                args.csi_scale, args.csi_away_margin, failures)
     if args.known_margin is not None:
         print(f"MER of the receiver that knows the channel {mer['known']:.2f} dB")
         if compared == 0 or not sums["known"][1] > 0:

@@ -260,3 +260,17 @@ TESTS        += $(LOSS_D_TESTS)
 run-top_d_loss_mid run-top_d_loss_gap: run-top_d_loss_%: $(TOP_SIM_D)
 	@scripts/run_test top_d_loss_$* $(TOP_RUN) top_d_loss_$* ctl_loss_d $< \
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)
+
+# -----------------------------------------------------------------------------
+# Paths of equal power on both branches, random continual-pilot table
+# -----------------------------------------------------------------------------
+# top_equal_table_23 of top.mk with a second branch whose two paths have
+# phases of their own, judged by the same checks on the combined stream. The
+# nulls left out of the MER are those of branch 0.
+TESTS      += top_d_equal_table_23
+KNOWN_FAIL += top_d_equal_table_23
+
+run-top_d_equal_table_23: $(TOP_SIM_D)
+	@scripts/run_test top_d_equal_table_23 $(TOP_RUN) top_d_equal_table_23 d_equal_table_23 $< \
+	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=12 \
+	  +end_after_lock=17 +model_margin_db=100 +verilator+seed+491 -- $(TABLE_CHECK)

@@ -91,17 +91,15 @@ def near_table(distance, later_db):
     return sc, Settings()
 
 
-def ioff_echo():
+def ioff_echo(seed):
     """Guard 1/16, 30 dB, a path 0.9 dB weaker 27 samples after the first."""
-    seed = 480
     sc = Scenario(mode=0, guard=2, symbols=46, snr_db=30.0, ppm=4.5, cfo=-0.094,
                   paths=paired(seed, 27, -0.9), pilots=random_table(seed), seed=seed)
     return sc, Settings()
 
 
-def ioff_near():
+def ioff_near(seed):
     """Guard 1/8, 30 dB, two paths 0.15 dB apart and 200 samples apart."""
-    seed = 481
     sc = Scenario(mode=0, guard=1, symbols=48, snr_db=30.0, paths=paired(seed, 200, -0.15),
                   pilots=random_table(seed), seed=seed, **offsets(seed))
     return sc, Settings()
@@ -128,8 +126,9 @@ NAMES = {
     "equal_table_39": lambda: equal_table(39),
     "near_table_160": lambda: near_table(160, 0.22),
     "near_table_190": lambda: near_table(190, -0.1),
-    "ioff_echo": ioff_echo,
-    "ioff_near": ioff_near,
+    "ioff_echo_480": lambda: ioff_echo(480),
+    "ioff_echo_695": lambda: ioff_echo(695),
+    "ioff_near_494": lambda: ioff_near(494),
     "d_equal_table_23": lambda: dual_equal_table(23),
 }
 
