@@ -121,6 +121,35 @@ The table lists the tests and figures that miss the requirements.
        the timing error on equal paths). Cause of the placement not known.
        top_equal_paths_13 passes (24.55 dB against 25.59 dB away from the
        nulls).
+   * - top_equal_table_8, top_equal_table_23, top_equal_table_39,
+       top_d_equal_table_23
+     - Two paths of equal power 8, 23 or 39 samples apart, mode 1 guard 1/16,
+       30 dB, a random table of 56 to 64 entries, variant S and, for 23
+       samples, variant D (make test, run-<test> on 40339e2). Every run locks
+       within the TRACK budget and inside the ISI-free region, but away from
+       the nulls the MER is 6.76, -1.37 and 21.78 dB against 25.47 to 25.73
+       dB for the perfect receiver, and -0.40 dB against 30.06 dB in variant
+       D. The timing error spreads across the channel nulls (section
+       "Weaknesses"), and the stored pilots are turned by that spread.
+   * - top_near_table_160, top_near_table_190
+     - Two paths 0.22 dB apart and 160 samples apart, or 0.1 dB apart and 190
+       samples apart, mode 1 guard 1/8, 30 dB, variant S (make test,
+       run-<test> on 40339e2). The first locks on the record of window 15,
+       and locked window 17 starts 86.9 Fs samples before the ISI-free
+       region. The second never locks: TRACK times out after 32 windows and
+       the next attempt is still in TRACK at the end of the file. The
+       reference point of the delay profile moves between the two paths
+       (section "Weaknesses").
+   * - top_ioff_echo_695, top_ioff_near_494
+     - A path 0.9 dB weaker 27 samples after the first at guard 1/16, or two
+       paths 0.15 dB and 200 samples apart at guard 1/8, mode 1, 30 dB, a
+       random table of 57 or 61 entries, variant S (make test, run-<test> on
+       40339e2). Every FREQ attempt ends in the time-out, eight in each run,
+       and the block never locks. The magnitude sums of the table positions
+       follow the ripple of the channel across the band, so the right offset
+       stays below 9/8 of the runner-up (1.085 and 1.005 on three symbols in
+       the float model). top_ioff_echo_480, the first channel with another
+       table and echo phase, passes.
    * - top_d_acq, top_d_acq_quiet
      - Variant D acquisition sets, one trial per pair (make acceptance,
        run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard

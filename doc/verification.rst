@@ -328,6 +328,78 @@ top_early_echo      17        25.50 / 25.50 / 25.54 / 27.36, CSI    fail
                               promises 30.24
 =================== ========= ===================================== ========
 
+Paths of equal or nearly equal power
+====================================
+
+These tests run mode 1 at 30 dB with the reset spacing, shift and boost and a
+continual-pilot table of 56 to 64 positions drawn at random over the band,
+none a multiple of 3. The scenario carries its pilot configuration, which
+gen_signal.py writes into the run folder for the testbench (+pilots) and
+hands to the model and the perfect receiver. The carrier offset (below 0.45
+spacing) and the sampling offset (within 5 ppm) are drawn from the seed
+unless stated. Every run ends 17 windows after LOCKED and must meet the TRACK
+budget, hold every locked window inside the ISI-free region and put out at
+least 12 symbols. The MER is judged against the perfect receiver within 1.5
+dB, on all data carriers and again without those more than 10 dB below the
+mean channel power. check_top.py --csi-away-margin judges every packet on the
+data carriers kept: the data SNR that their CSI claims, (CSI + 0.5) 256 /
+CSI_SCALE / boost^2 taken as the inverse of the mean of 1 / SNR, may lie at
+most 6 dB above their MER. The claim leaves out the noise of the channel
+estimate, about 1.8 dB of MER at 30 dB. The CSI promise of the whole run
+(`Multipath channels`_) is held to the same 6 dB, because it is the pilot
+SNR, another 2.5 dB up.
+
+The table lists the tests, all variant S unless stated (make run-<test>).
+
+====================== =======================================================
+Test                   Channel
+====================== =======================================================
+top_equal_table_8,     guard 1/16, two paths of equal power 8, 23 or 39
+_23, _39               samples apart with a seeded phase
+top_d_equal_table_23   variant D, the 23-sample channel on both branches,
+                       with phases of their own on branch 1. The nulls left
+                       out are those of branch 0.
+top_near_table_160     guard 1/8, two paths 160 samples apart, the later
+                       0.22 dB stronger
+top_near_table_190     guard 1/8, two paths 190 samples apart, the earlier
+                       0.1 dB stronger
+top_ioff_echo_480,     guard 1/16, a path 0.9 dB weaker 27 samples after the
+_695                   first, carrier offset -0.094 spacing, +4.5 ppm
+top_ioff_near_494      guard 1/8, two paths 0.15 dB apart and 200 samples
+                       apart
+====================== =======================================================
+
+The top_ioff tests must find the integer offset in the first FREQ attempt,
+because a return to SEARCH before LOCKED fails the TRACK budget. Seeds 695 and
+494 draw a table and an echo phase for which the plain magnitude sums of
+three FREQ symbols put the right offset only 1.085 and 1.005 times above the
+runner-up in the float model, below the 9/8 margin.
+
+The table gives the runs on 40339e2. MER is given away from the nulls, design
+against the perfect receiver (in variant D the perfect receiver combines both
+branches). No run claimed more than 6 dB above its MER.
+
+====================== ============= ================== ======================= ======
+Test                   LOCKED        MER (dB)           Other failure           Result
+                       (record, T)
+====================== ============= ================== ======================= ======
+top_equal_table_8      14, 19.36     6.76 / 25.47       none                    fail
+top_equal_table_23     3, 8.35       -1.37 / 25.62      none                    fail
+top_equal_table_39     4, 9.70       21.78 / 25.73      none                    fail
+top_d_equal_table_23   2, 7.80       -0.40 / 30.06      none                    fail
+top_near_table_160     15, 22.01     no output          window 17 starts 86.9   fail
+                                                        Fs samples before the
+                                                        ISI-free region
+top_near_table_190     never         no output          TRACK time-out after    fail
+                                                        32 windows, then TRACK
+                                                        to the end of the file
+top_ioff_echo_480      5, 10.36      25.03 / 25.73      none                    pass
+top_ioff_echo_695      never         no output          FREQ time-out in all 8  fail
+                                                        attempts
+top_ioff_near_494      never         no output          FREQ time-out in all 8  fail
+                                                        attempts
+====================== ============= ================== ======================= ======
+
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit
 lands mid-symbol is the assertion a_land_boundary of jcs_top_chk, active in
