@@ -243,7 +243,11 @@ Features not yet built or not tested
 - jcs_acq was brought from 70,543 to 54,329 cells in variant S (the flow's
   synth step with UNIT=jcs_acq VARIANT=s, sources of e705e99 and commit
   dc7d100, 54,296 on b33d788), below the size the flow lays out on this machine, but it has not
-  been laid out (make pnr UNIT=jcs_acq VARIANT=s was not run). In variant D
+  been routed. make pnr UNIT=jcs_acq VARIANT=s on 40339e2 (54,654 cells)
+  reached global routing with no negative slack (worst setup slack +5.84
+  ps, worst hold slack +15.25 ps) and was stopped in the second iteration
+  of detailed routing, with 7,861 violations left, when the router held 21
+  GiB of the machine's 24. In variant D
   it has 66,294 cells (make synth UNIT=jcs_acq VARIANT=d on f61b4ab), above
   that size.
 - jcs_pilot (70,629 cells synthesized alone on 94e7b61 with its residue sums
