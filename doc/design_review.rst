@@ -495,3 +495,72 @@ list.
      - low
      - None.
      - Not covered.
+
+Magnitude-weighted timing error and flattened offset search
+===========================================================
+
+Two changes of jcs_pilot were planned together: a timing error from the
+angle of the summed products of adjacent scattered pilots with the circular
+power centroid of the delay profile as reference point, and an integer
+offset search that also decides on flattened scores. The plan was reviewed
+with floating-point runs of the model before its RTL was merged. The first
+change was withdrawn on DR-43 to DR-46, and only the offset search was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-43
+     - Use case 1 (mode 3, guard 1/8, -6 dB echo at 90 samples, 25 dB): the
+       magnitude-weighted reading spreads 0.085 to 0.097 samples per symbol
+       against 0.0014 for the least-squares fit, because the weights break
+       the cancellation of the pilot noise between neighbouring differences.
+       The window drift W(n) takes the spread as drift, and the model gave
+       13.4 and 14.9 dB MER against 20.5 dB and 0.10 samples RMS timing.
+     - high
+     - Change withdrawn. The least-squares fit stays.
+     - Model runs of use case 1 (not in the repository).
+   * - DR-44
+     - The reference point aliases with period N / S_p (170.67 samples in
+       mode 1). Two paths of equal power 100 to 128 samples apart at guard
+       1/16 put the centre of the ISI-free region 85 samples from the
+       reference, beyond the clip of r at Ng / 2.
+     - high
+     - Change withdrawn.
+     - Floating-point computation of the loop rules (not in the
+       repository).
+   * - DR-45
+     - The ambiguity test of guard 1/4 and the pulse side refer to the
+       strongest path, but the distances would be measured from a point that
+       lies on either side of it (two near-equal paths 180 samples apart).
+     - high
+     - Change withdrawn.
+     - Floating-point computation of the loop rules (not in the
+       repository).
+   * - DR-46
+     - Paths 80 to 91 samples apart within 1 dB in mode 1 leave the summed
+       products near zero, and the reading spreads by up to 48 samples RMS.
+     - high
+     - Change withdrawn.
+     - Floating-point study (not in the repository).
+   * - DR-47
+     - Noise alone passes the 9/8 margin of the flattened score more often
+       than that of the plain score (8 against 3 of 400 mode 1 symbols with
+       48 entries), and an accepted wrong offset ends at the TRACK time-out
+       instead of the FREQ time-out.
+     - low
+     - Listed. No noise-only unit record is accepted.
+     - pilot_s_ioff, pilot_d_ioff (noise-only records).
+   * - DR-48
+     - Two nearly equal paths about 200 samples apart ripple with a period of
+       about 10 carriers, which the second difference over three carriers
+       does not flatten. The search still missed 1 and 2 of 60 attempts in
+       the reference.
+     - medium
+     - Listed in pilot.rst and known_issues.rst.
+     - pilot_s_ioff_ripple, pilot_d_ioff_ripple.

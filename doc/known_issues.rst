@@ -140,26 +140,20 @@ The table lists the tests and figures that miss the requirements.
        the next attempt is still in TRACK at the end of the file. The
        reference point of the delay profile moves between the two paths
        (section "Weaknesses").
-   * - top_ioff_echo_695, top_ioff_near_494
-     - A path 0.9 dB weaker 27 samples after the first at guard 1/16, or two
-       paths 0.15 dB and 200 samples apart at guard 1/8, mode 1, 30 dB, a
-       random table of 57 or 61 entries, variant S (make test, run-<test> on
-       40339e2). Every FREQ attempt ends in the time-out, eight in each run,
-       and the block never locks. The magnitude sums of the table positions
-       follow the ripple of the channel across the band, so the right offset
-       stays below 9/8 of the runner-up (1.085 and 1.005 on three symbols in
-       the float model). top_ioff_echo_480, the first channel with another
-       table and echo phase, passes.
-   * - top_d_acq, top_d_acq_quiet
-     - Variant D acquisition sets, one trial per pair (make acceptance,
-       run-top_d_acq and run-top_d_acq_quiet on 0eb8e65, before guard
-       centering from both branches was merged). top_d_acq, both
-       branches at 5 dB: 11 of 12 trials lock on the right pair within 12
-       symbols. The miss is m1g2, LOCKED after 14.59 symbols, whose first
-       attempt ends in the FREQ time-out. With the magnitudes of both branches
-       added, as before, the same trial locks after 10.59 symbols (a
-       diagnostic build of this tree), so this miss is the cost of searching
-       the primary branch alone. top_d_acq_quiet, one branch at noise
+   * - top_ioff_near_494
+     - Two paths 0.15 dB and 200 samples apart at guard 1/8, mode 1, 30 dB, a
+       random table of 61 entries, variant S (make test, run-top_ioff_near_494
+       on 23002d1). The offset search accepts the right offset on the first
+       FREQ record, but TRACK returns to SEARCH after record 5 and no packet
+       is put out. The timing error and the reference point of the profile
+       fail on nearly equal paths far apart, as in top_near_table_190. On
+       40339e2, before the flattened scores, every FREQ attempt ended in the
+       time-out.
+   * - top_d_acq_quiet
+     - Variant D acquisition set, one trial per pair (make acceptance,
+       run-top_d_acq_quiet on 0eb8e65 and again on 23002d1 with the same
+       miss). top_d_acq, both branches at 5 dB, locks 12 of 12 trials within
+       12 symbols on 23002d1 (make acceptance). top_d_acq_quiet, one branch at noise
        only: 11 of 12. The miss is m1g3, LOCKED after 15.25 symbols, whose
        first attempt also ends in the FREQ time-out. Its primary branch gave
        per-symbol score ratios of 1.036, 1.052 and 1.145, and their sum stayed
@@ -643,6 +637,15 @@ Weaknesses
   in the design and the model and withdrawn, because it pulls the error
   towards the weaker of two paths within about 2 dB (up to 25 samples in mode
   3).
+  A timing error from the angle of the summed products of adjacent pilots
+  (magnitude-weighted, with the circular power centroid of the profile as
+  its reference point) was tried in the model and withdrawn after review
+  (doc/design_review.rst, DR-43 to DR-46). It reads about ten times noisier
+  than the least-squares fit on the use case 1 channel (0.097 against 0.0016
+  samples per symbol), so the model missed use case 1 (13.4 and 14.9 dB MER
+  against 20.5 dB for the perfect receiver), and its reference point aliases
+  with the period N / S_p, which guard centering cannot follow at guard
+  1/16.
 - The reference point of the delay profile weighs only lobes within 0.28 dB
   of the strongest lobe, because the phase-slope timing error holds the
   stronger of two paths once they are about 0.3 dB apart. For paths closer

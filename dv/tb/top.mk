@@ -115,7 +115,7 @@ $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 TABLE_TESTS := top_equal_table_8 top_equal_table_23 top_equal_table_39 top_near_table_160 \
                top_near_table_190 top_ioff_echo_480 top_ioff_echo_695 top_ioff_near_494
 TESTS       += $(TABLE_TESTS)
-KNOWN_FAIL  += $(filter-out top_ioff_echo_480,$(TABLE_TESTS))
+KNOWN_FAIL  += $(filter-out top_ioff_echo_480 top_ioff_echo_695,$(TABLE_TESTS))
 TABLE_CHECK := --scale $(TOP_SCALE) --min-symbols 12 --model-margin 0.5 --track-budget \
                --perfect-margin 1.5 --fade-floor 10 --csi-margin 6.0 --csi-away-margin 6.0
 
