@@ -283,15 +283,15 @@ flow.
 
 jcs_loop, jcs_csr and jcs_ddc have routed results. The table gives the state
 of each layout. The jcs_fft run was made on the RTL of commit a151b17, with
-FLOW_CORES = 2 on six of the eight cores, the jcs_csr run on cf8d1d0 with
-FLOW_CORES = 2 beside eight simulation jobs, and the jcs_ddc run on d711e26
+FLOW_CORES = 2 on six of the eight cores, the jcs_csr run on 8ff05a4 with
+FLOW_CORES = 2 on an otherwise idle machine, and the jcs_ddc run on d711e26
 with FLOW_CORES = 3 beside up to ten simulation jobs.
 
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
-jcs_csr     cf8d1d0    routed, make pnr passed (scripts/pnr_check)
+jcs_csr     8ff05a4    routed, make pnr passed (scripts/pnr_check)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
 jcs_ddc     d711e26    routed, make pnr failed on 6.6 ps of setup slack at WC
 jcs_acq     ce8a44f    globally routed (54,296 cells after synthesis), detailed routing
@@ -345,24 +345,22 @@ multiplexer or a gate. All of them keep the timing structure, and the unit
 was not laid out again after them.
 
 The table gives the jcs_csr figures of ``make pnr UNIT=jcs_csr VARIANT=s`` on
-cf8d1d0, as scripts/pnr_check prints them. The events counter of jcs_csr
-changed after that commit (one more window event, the cut window), and the
-unit was not laid out again.
+8ff05a4, as scripts/pnr_check prints them.
 
 ======================================= =====================================================
-Figure                                  jcs_csr, variant S, cf8d1d0, routed
+Figure                                  jcs_csr, variant S, 8ff05a4, routed
 ======================================= =====================================================
-Standard cells (without tap cells)      19,128
+Standard cells (without tap cells)      19,858
 Macros                                  1
-Cell area                               5,938 um\ :sup:`2`
-Utilization                             55.1%
-Routed nets                             19,261 of 19,261
+Cell area                               5,970 um\ :sup:`2`
+Utilization                             55.4%
+Routed nets                             19,995 of 19,995
 Router DRC violations                   0
-Setup WNS / TNS, WC                     +525.4 ps / 0 ps, paddr[6] to cfg.pilot[1338]
-Setup WNS / TNS, BC                     +1,132.1 ps / 0 ps, paddr[2] to shadow[131]
-Hold WNS / TNS, WC                      +65.4 ps / 0 ps, cfg.tbl_addr[2] to the macro's addr_in[2]
-Hold WNS / TNS, BC                      +3.3 ps / 0 ps, cfg.tbl_addr[2] to the macro's addr_in[2]
-Wall time                               1.90 h over 19 steps
+Setup WNS / TNS, WC                     +286.0 ps / 0 ps, paddr[6] to cfg.pilot[1011]
+Setup WNS / TNS, BC                     +1,076.8 ps / 0 ps, paddr[6] to cfg.pilot[1005]
+Hold WNS / TNS, WC                      +103.7 ps / 0 ps, u_events.counters[226] to itself
+Hold WNS / TNS, BC                      +32.4 ps / 0 ps, rst_n to u_events.counters[162]
+Wall time                               0.85 h over 19 steps
 Peak memory                             6.8 GiB, in detailed routing
 ======================================= =====================================================
 

@@ -216,11 +216,9 @@ Features not yet built or not tested
   proved at the top level.
 - Only jcs_loop and jcs_csr are laid out with no negative slack. make pnr
   UNIT=jcs_loop VARIANT=s on 8b42f6d and make pnr UNIT=jcs_csr VARIANT=s on
-  cf8d1d0 routed every net with no router DRC violation and no negative
-  slack at either corner (implementation.rst, section "Layout"). Later
-  changes of both units (two small ones in jcs_loop, the cut-window event,
-  the guard-centering gain and the count of windows in flight in jcs_csr)
-  were not laid out again. The jcs_fft layout of a151b17 had not finished
+  8ff05a4 routed every net with no router DRC violation and no negative
+  slack at either corner (implementation.rst, section "Layout"). The later
+  small changes of jcs_loop listed there were not laid out again. The jcs_fft layout of a151b17 had not finished
   routing, and no routed figure of it is given.
 - make pnr UNIT=jcs_ddc VARIANT=s on d711e26 routed every net with no router
   DRC violation but fails on one endpoint: -6.6 ps of setup slack at the slow
