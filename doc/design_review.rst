@@ -564,3 +564,54 @@ change was withdrawn on DR-43 to DR-46, and only the offset search was built.
      - medium
      - Listed in pilot.rst and known_issues.rst.
      - pilot_s_ioff_ripple, pilot_d_ioff_ripple.
+
+Bridged weak pilots and nearest strong lobe
+===========================================
+
+A second pair of changes of jcs_pilot was planned for two paths of equal or
+nearly equal power. The timing error would bridge every scattered pilot
+below 5/16 of the largest pilot within 8 pilots on either side, taking the
+wrapped difference across the gap whole with the least-squares weights kept.
+The reference point of the delay profile would be the lobe within 3 dB of
+the strongest that lies nearest profile point 0, the set-point. Both were
+built in the model and the scanner part in a branch of the RTL, and the
+model was run on the top-level scenarios before any RTL was merged. The
+model reached 24.2 to 25.1 dB away from the nulls on top_equal_table_8, _23
+and _39 (perfect receiver 25.5 to 25.7 dB, built rules -8.5 to 16.0 dB) and
+29.1 dB on top_d_equal_table_23 (perfect 29.9 dB), but the changes were not
+merged on DR-49 to DR-51.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-49
+     - A path 0.9 dB weaker 27 samples after the first (top_ioff_echo_695)
+       lies between the two fixed points of the bridged reading. In TRACK it
+       read 1 to 7 samples off, the Farrow slope average took it, and the
+       locked window crept by about 0.4 samples per symbol. The model's MER
+       away from the nulls fell from 25.5 to 17.4 dB (perfect 25.8 dB).
+     - high
+     - Not merged.
+     - Model run of top_ioff_echo_695 (not in the repository).
+   * - DR-50
+     - A bridged difference across a gap of g pilots wraps beyond about
+       N / (2 S_p g) samples. Use case 3 trial m3g0_0 (5 dB) entered TRACK
+       172 samples early and read -158, and the remaining error mixed the
+       pilot store and guard centering. The model's MER fell from 0.35 to
+       -9.0 dB (perfect 0.2 dB).
+     - high
+     - Not merged.
+     - Model run of use case 3 (not in the repository).
+   * - DR-51
+     - With both rules top_near_table_160, _190 and top_ioff_near_494 still
+       never lock in the model, so the reference rule alone does not mend
+       them.
+     - high
+     - Not merged.
+     - Model runs (not in the repository).

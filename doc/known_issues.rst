@@ -643,7 +643,10 @@ Weaknesses
   samples per symbol), so the model missed use case 1 (13.4 and 14.9 dB MER
   against 20.5 dB for the perfect receiver), and its reference point aliases
   with the period N / S_p, which guard centering cannot follow at guard
-  1/16.
+  1/16. Bridging the pilots below 5/16 of their neighbourhood, with the
+  nearest strong lobe as reference point, mended the equal-path runs in the
+  model but broke top_ioff_echo_695 and one use case 3 trial there, and was
+  not merged (doc/design_review.rst, DR-49 to DR-51).
 - The reference point of the delay profile weighs only lobes within 0.28 dB
   of the strongest lobe, because the phase-slope timing error holds the
   stronger of two paths once they are about 0.3 dB apart. For paths closer
