@@ -619,13 +619,14 @@ merged on DR-49 to DR-51.
 Folded and summed pilot differences
 ===================================
 
-Two more readings of the phase slope were computed in floating point on
-mode 1 symbols (48 symbols per case, 30 dB unless given, the least-squares
-weights of pilot.rst), before any model or RTL change. The first folds every
-wrapped difference beyond a limit back by pi, which at a limit of pi/2 is the
-slope of the squared pilots, so the pi steps at the nulls of two equal paths
-vanish. The second is the angle of the summed products of adjacent pilots,
-the power-weighted slope. Neither was built, on DR-52.
+Two more readings of the phase slope were computed in floating point, in two
+independent implementations, before any model or RTL change. Each case ran
+48 symbols of mode 1 at 30 dB unless given, with the least-squares weights
+of pilot.rst, over several noise seeds. The first reading folds every
+wrapped difference beyond a limit back by pi, which at a limit of pi/2 is
+the slope of the squared pilots, so the pi steps at the nulls of two equal
+paths vanish. The second is the angle of the summed products of adjacent
+pilots, the power-weighted slope. Neither was built, on DR-52.
 
 .. list-table::
    :header-rows: 1
@@ -637,21 +638,23 @@ the power-weighted slope. Neither was built, on DR-52.
      - Fix
      - Covered by
    * - DR-52
-     - The reading passes from one path to the other as the power ratio of
-       two paths crosses one, inside a band of about 0.3 dB that the noise
-       sets at 30 dB. On two equal paths 5 to 39 samples apart the full fold
-       spreads by 0.007 to 0.14 samples against 1.6 to 3.8 for the
-       least-squares fit, but on paths 0.3 to 0.9 dB apart and 10 to 27
-       samples apart it reads 7 to 12 samples off the stronger path with a
-       spread of 0.3 to 1.3 samples, and a single path at 5 dB spreads by
-       0.36 samples against 0.023. Folds beyond 2 pi/3, 3 pi/4 or 7 pi/8
-       still spread by 0.25 to 0.98 samples on equal paths and read 3 to 10
-       samples off on paths 0.3 dB apart. The summed products read 16.9
-       samples off the stronger path on the use case 1 channel (mode 3, a
-       -6 dB path at 90 samples, 25 dB) with a spread of 0.10 samples
-       against 0.001, and it reads two near-equal paths 160 to 224 samples
-       apart at the edge of its range, 85 samples from either path.
+     - The least-squares reading passes from one path to the other as the
+       power ratio of two paths crosses one, 90% of the way within +-0.3 dB
+       at 30 dB (+-0.1 dB at 40 dB), and inside that band it spreads by 1.3
+       to 4.5 samples on equal paths 5 to 39 samples apart. The full fold
+       spreads by 0.005 to 0.31 samples there, but reads paths 0.3 to 0.9
+       dB apart and 10 to 27 samples apart 3 to 13 samples off the stronger
+       path (about 0.45 of their distance) with a spread of 0.4 to 1.6
+       samples, and a single path at 5 dB with a spread of up to 0.41
+       samples against 0.023. Folds beyond 2 pi/3 and 3 pi/4 spread by 0.09
+       to 0.90 samples on equal paths and read paths 0.3 dB apart 3 to 12
+       samples off, and a fold beyond 7 pi/8 spreads by 0.8 to 1.25 samples.
+       The summed products read 17.0 to 17.2 samples off the stronger path
+       on the use case 1 channel (mode 3, a -6 dB path at 90 samples, 25 dB)
+       with a spread of 0.08 to 0.11 samples against 0.001, and read two
+       near-equal paths 160 to 224 samples apart in mode 1 at the edge of
+       the range, 85 samples from either path.
      - high
      - Not built. The least-squares fit stays, and the equal-path tests stay
        in the list of known failures.
-     - Floating-point study (not in the repository).
+     - Floating-point computations (not in the repository).

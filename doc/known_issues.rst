@@ -649,9 +649,9 @@ Weaknesses
   not merged (doc/design_review.rst, DR-49 to DR-51). Folding the
   differences back by pi and the angle of the summed products were computed
   in floating point and not built, because the reading of the slope passes
-  from one path to the other within about 0.3 dB of equal power, and every
-  rule examined either spreads inside that band or reads unequal paths
-  several samples off the stronger one (DR-52). The equal-path tests above
+  from one path to the other within about +-0.3 dB of equal power at 30
+  dB, and every rule examined either spreads inside that band or reads
+  unequal paths several samples off the stronger one (DR-52). The equal-path tests above
   stay failing. The best figures so far away from the nulls are those of
   the bridged rule in the model, 24.2 to 25.1 dB on top_equal_table_8, _23
   and _39 against 25.5 to 25.7 dB for the perfect receiver.
