@@ -292,7 +292,8 @@ Peak trackers
 -------------
 
 Each pair runs one tracker on its own metric, in sample order. The threshold
-factor is f = cfg.acq.threshold / 256. The run threshold of pair k is
+factor is f = cfg.acq.threshold / 256, taken from a register that follows
+the configuration one cycle later. The run threshold of pair k is
 T_k = floor(f P_k), where P_k is the last peak the pair emitted. The tracker
 holds a candidate peak and the run of samples at or above T_k around it:
 

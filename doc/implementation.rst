@@ -449,8 +449,10 @@ pnr-sta UNIT=jcs_acq VARIANT=s STAGE=5_1_grt`` gives a setup slack of +4.4
 ps at the slow corner and +925.8 ps at the fast corner, both from the
 cfg.cfg input port through the threshold multiply into the tracker ring, and
 a hold slack of +41.7 ps and -3.5 ps, from a flip-flop to the write data of
-the delay-line macro. The setup path starts with 854 ps of outside delay, so
-a routed run that loses the 4.4 ps margin needs a register on that path.
+the delay-line macro. The setup path started with 854 ps of outside delay.
+jcs_acq_peak now registers the threshold factor before both multiplies, so
+that path starts at a flip-flop. The unit was not laid out again with the
+register.
 
 Memory is set by detailed routing. Every earlier step of the jcs_ddc run
 (38,923 cells after synthesis, FLOW_CORES = 2) stayed below 1.3 GiB, and the

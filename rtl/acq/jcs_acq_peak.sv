@@ -184,9 +184,18 @@ module jcs_acq_peak
     end
   end
 
+  // Threshold factor, registered so that the configuration port does not
+  // reach the multipliers in the same cycle. A landing takes effect a cycle
+  // later, so at most one metric after it still sees the old factor.
+  logic [7:0] threshold;
+
+  always_ff @(posedge clk) begin
+    threshold <= acq_cfg.threshold;
+  end
+
   logic [METRIC_W+7:0] thr_valid_product;
 
-  assign thr_valid_product = snap_max * acq_cfg.threshold;
+  assign thr_valid_product = snap_max * threshold;
 
   always_ff @(posedge clk) begin
     thr_valid <= thr_valid_product[METRIC_W+7:8];
@@ -328,7 +337,7 @@ module jcs_acq_peak
     s2_branch    <= head.cand_branch;
   end
 
-  assign thr_run_product = s2_peak * acq_cfg.threshold;
+  assign thr_run_product = s2_peak * threshold;
 
   // Tracker ring. The run threshold of the stage 2 pair is written where that
   // pair went in the cycle before, one place further on if the ring turns.
