@@ -404,14 +404,16 @@ more in every other pair.
 Guard centering
 ===============
 
-In TRACK and LOCKED, a symbol with err.prof_ok moves r toward the center of the
-ISI-free region, which runs from the guard start of the last path to the useful
-start of the first path. With prof_first and prof_last in samples from the
-reference path,
+In TRACK and LOCKED, a record with err.prof_ok moves r toward the center of
+the ISI-free region, which runs from the guard start of the last path to the
+useful start of the first path. Guard centering is part of the timing update
+(`Updates and their timing`_), so a record without one moves no r. With f and
+l the smallest and the largest of 0, prof_first and prof_last, in samples from
+the reference path after the corrections of `Ambiguous paths at guard 1/4`_,
 
 .. math::
 
-   r^{*} = -2048\,(\mathrm{prof\_first} + \mathrm{prof\_last})
+   r^{*} = -2048\,(f + l)
 
    r_{new} = \mathrm{clip}\Bigl(r + \mathrm{clip}\bigl(\mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2^{17+m},\ 2^{17+m}\bigr),\ -2048\,N_g,\ 2048\,N_g\Bigr)
 
@@ -423,8 +425,8 @@ and that reading must stay well inside the range of +/-N/(2 spacing) samples
 change r_new - r is added to the command of the same symbol, so the window
 follows through ordinary shifts and steps.
 
-Guard centering is settled unless the last symbol with err.prof_ok since the
-entry to TRACK had
+Guard centering is settled unless the last record whose profile it used since
+the entry to TRACK had
 
 .. math::
 
@@ -455,8 +457,9 @@ PHASE.
 Guard centering is frozen while the guard-centering hold runs: a profile that
 arrives then leaves r, r_new and the settled condition unchanged. The hold is
 loaded with 8 at a jump of the error and counts down by one at every boundary.
-Eight boundaries cover the pilot store span (P at most 4) and the record by
-which the profile lags, with margin. Window shifts alone do not load the hold,
+The record whose error jumped moves no r either. Eight boundaries cover the
+pilot store span (P at most 4) and the record by which the profile lags, with
+margin. Window shifts alone do not load the hold,
 because jcs_eq turns every stored pilot by the movement of A + r since its own
 symbol, so a store that spans a shift is consistent. A channel step is not
 compensated, and its mixed store shows false paths.
@@ -472,10 +475,8 @@ Profile span
 
 ctl.profile_symbols tells jcs_eq how many of the newest symbols' pilots the
 grid transfer carries (0 for the whole store), and the path scanner of
-jcs_pilot sweeps one period of the resulting profile around the strongest path
-(the scanner's span input and jcs_eq's transfer after k passes are not on the
-integrated design yet, known_issues.rst). The
-pilots of one symbol sit on every P-th grid carrier, so their profile repeats
+jcs_pilot sweeps one period of the resulting profile around the strongest path.
+The pilots of one symbol sit on every P-th grid carrier, so their profile repeats
 every N/12 samples at a spacing of 12, against N/3 for the whole store. A
 carrier-phase difference between the symbols of the store puts aliases of the
 strongest path at multiples of N/12 into the profile of the whole store, which
@@ -484,9 +485,9 @@ after the first pass in TRACK instead of the record after the fourth.
 
 The value changes only at a boundary, so that the transfer of a symbol and
 its scan see the same value. It is 1 after the first three boundaries in TRACK
-unless a one-symbol profile has shown an ambiguous path since TRACK entry, and
-0 otherwise (LOCKED included). The passes of those three windows give the
-profiles of records 2 to 4, which the lock timeline needs. The whole store is
+unless a clean one-symbol profile has shown an ambiguous path since TRACK
+entry, and 0 otherwise (LOCKED included). The passes of those three windows
+give the profiles of records 2 to 4, which the lock timeline needs. The whole store is
 not valid before the fourth pass, so a jcs_eq that sends only whole stores
 sends nothing then, and a profile is never scanned with a span that its
 transfer did not have. The span of the profile that a record carries is the
@@ -499,8 +500,8 @@ lie N/12 (171, 341 and 683 samples) to the other side, and the pulse side
 resolves it. At guards 1/8 and 1/4 the guard spans more than one period, so
 only a single path can be read: any path further than N/1024 (2, 4 and 8
 samples, the lobe of a single path) from the reference path makes the record
-unusable whatever the pulse shows. Every one-symbol profile with an ambiguous
-path also returns the span to 0 from the next boundary, so the walk of
+unusable whatever the pulse shows. Every clean one-symbol profile with an
+ambiguous path also returns the span to 0 from the next boundary, so the walk of
 `TRACK budget`_ starts from the first clean profile of the whole store, as it
 did before one-symbol profiles were used. An echo within N/1024 of a multiple
 of N/12 from the strongest path hides under it at guards 1/8 and 1/4, and
@@ -533,10 +534,10 @@ keeps the side of the latest pulse:
 - none otherwise, and after reset and every return to SEARCH.
 
 With the side after, an ambiguous prof_first becomes prof_first + N/3. With the
-side before, an ambiguous prof_last becomes prof_last - N/3. With no side, a
-record with an ambiguous path is used as if prof_ok were low, so r holds. The
-first and last paths given to guard centering are the smallest and the largest
-of 0 and the two corrected distances, limited to -2048 .. 2047.
+side before, an ambiguous prof_last becomes prof_last - N/3. A one-symbol
+profile at guard 1/16 moves by N/12 instead (`Profile span`_). With no side, a
+record with an ambiguous path is used as if prof_ok were low, so r holds. A
+corrected distance is limited to -2048 .. 2047.
 
 Jumps of the error
 ==================
