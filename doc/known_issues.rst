@@ -130,7 +130,10 @@ The table lists the tests and figures that miss the requirements.
        the nulls the MER is 6.76, -1.37 and 21.78 dB against 25.47 to 25.73
        dB for the perfect receiver, and -0.40 dB against 30.06 dB in variant
        D. The timing error spreads across the channel nulls (section
-       "Weaknesses"), and the stored pilots are turned by that spread.
+       "Weaknesses"), and the stored pilots are turned by that spread. In
+       variant D the nulls are now taken after maximal-ratio combining, which
+       leaves none, and the 13 locked symbols give -1.56 dB against 29.97 dB
+       (make top-paths on 878be97).
    * - top_near_table_160, top_near_table_190
      - Two paths 0.22 dB apart and 160 samples apart, or 0.1 dB apart and 190
        samples apart, mode 1 guard 1/8, 30 dB, variant S (make test,
@@ -139,7 +142,28 @@ The table lists the tests and figures that miss the requirements.
        region. The second never locks: TRACK times out after 32 windows and
        the next attempt is still in TRACK at the end of the file. The
        reference point of the delay profile moves between the two paths
-       (section "Weaknesses").
+       (section "Weaknesses"). With the simulation going on past the first
+       error, all 17 locked windows of the first start 51.4 to 87.8 Fs
+       samples before the region (make top-paths on 878be97).
+   * - top_near_table_224
+     - Two paths 224 samples apart, the later 0.12 dB stronger, mode 1 guard
+       1/8 (an ISI-free region of 32 samples), 30 dB, variant S (make test,
+       run-top_near_table_224 on 878be97). LOCKED on the record of window 19
+       after 24.85 symbols, within the TRACK budget, but every one of the 17
+       locked windows starts 32.2 to 51.1 Fs samples before the ISI-free
+       region, and the 16 locked symbols give 2.06 dB against 8.99 dB for the
+       perfect receiver, 8.59 dB against 25.66 dB away from the nulls. The
+       windows in TRACK also start 19.4 to 51.6 Fs samples before it.
+   * - top_d_near_table_175
+     - Two paths 175 samples apart on both branches, the earlier 0.1 dB
+       stronger on branch 0 and the later 0.2 dB stronger on branch 1, which
+       lies 3 dB below branch 0, mode 1 guard 1/8, 30 dB, variant D (make
+       test, run-top_d_near_table_175 on 878be97). It never locks: TRACK
+       times out after 32 windows, 38.7 symbol periods after the first
+       sample, and the next attempt is still in TRACK at the end of the file.
+       The windows in TRACK start 43.0 to 181.8 Fs samples after the start
+       of the ISI-free region of 81 samples, so mostly after its end. No
+       packet is put out.
    * - top_ioff_near_494
      - Two paths 0.15 dB and 200 samples apart at guard 1/8, mode 1, 30 dB, a
        random table of 61 entries, variant S (make test, run-top_ioff_near_494

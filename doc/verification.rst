@@ -337,19 +337,31 @@ none a multiple of 3. The scenario carries its pilot configuration, which
 gen_signal.py writes into the run folder for the testbench (+pilots) and
 hands to the model and the perfect receiver. The carrier offset (below 0.45
 spacing) and the sampling offset (within 5 ppm) are drawn from the seed
-unless stated. Every run ends 17 windows after LOCKED and must meet the TRACK
-budget, hold every locked window inside the ISI-free region and put out at
-least 12 symbols. The MER is judged against the perfect receiver within 1.5
-dB, on all data carriers and again without those more than 10 dB below the
-mean channel power. check_top.py --csi-away-margin judges every packet on the
-data carriers kept: the data SNR that their CSI claims, (CSI + 0.5) 256 /
-CSI_SCALE / boost^2 taken as the inverse of the mean of 1 / SNR, may lie at
-most 6 dB above their MER. The claim leaves out the noise of the channel
-estimate, about 1.8 dB of MER at 30 dB. The CSI promise of the whole run
+unless stated. Every run ends 17 windows after LOCKED. It must meet the TRACK
+budget and keep its lock until the ADC files stop (check_top.py
+--lock-kept), and every locked window must start inside the ISI-free region
+of the truth at the instant of the timing monitor, with no tolerance
+(--isi-free). The same invariant in jcs_top_chk takes the window start from
+the strobe count and allows one Fs sample. At least 12 output symbols must
+come from windows collected in LOCKED (--locked-symbols). Their MER is judged
+against the perfect receiver within 1.5 dB, whether or not the model put the
+same symbol out, and so is the MER of the symbols that the model also has.
+Each MER is taken on all data carriers and again without the nulls, the data
+carriers more than 10 dB below the mean channel power. In variant D the nulls
+are the carriers whose SNR after maximal-ratio combining of the two channels
+lies 10 dB below its mean (--fade-combined). check_top.py --csi-away-margin
+judges every packet on the data carriers kept: the data SNR that their CSI
+claims, (CSI + 0.5) 256 / CSI_SCALE / boost^2 taken as the inverse of the
+mean of 1 / SNR, may lie at most 6 dB above their MER. The claim leaves out
+the noise of the channel estimate, about 1.8 dB of MER at 30 dB. The CSI
+promise of the locked symbols and of the symbols compared with the model
 (`Multipath channels`_) is held to the same 6 dB, because it is the pilot
-SNR, another 2.5 dB up.
+SNR, another 2.5 dB up. The simulation goes on past checker errors
+(+verilator+error+limit), so a run whose windows leave the ISI-free region
+still prints every figure, and fails.
 
-The table lists the tests, all variant S unless stated (make run-<test>).
+The table lists the tests, all variant S unless stated (make run-<test>). make
+top-paths runs them all.
 
 ====================== =======================================================
 Test                   Channel
@@ -357,12 +369,18 @@ Test                   Channel
 top_equal_table_8,     guard 1/16, two paths of equal power 8, 23 or 39
 _23, _39               samples apart with a seeded phase
 top_d_equal_table_23   variant D, the 23-sample channel on both branches,
-                       with phases of their own on branch 1. The nulls left
-                       out are those of branch 0.
+                       with phases of their own on branch 1
 top_near_table_160     guard 1/8, two paths 160 samples apart, the later
                        0.22 dB stronger
 top_near_table_190     guard 1/8, two paths 190 samples apart, the earlier
                        0.1 dB stronger
+top_near_table_224     guard 1/8, two paths 224 samples apart, the later
+                       0.12 dB stronger, an ISI-free region of 32 samples
+top_d_near_table_175   variant D, guard 1/8, two paths 175 samples apart on
+                       both branches, the earlier 0.1 dB stronger on branch 0
+                       and the later 0.2 dB stronger on branch 1, with phases
+                       of their own, branch 1 3 dB below branch 0 on the same
+                       noise floor
 top_ioff_echo_480,     guard 1/16, a path 0.9 dB weaker 27 samples after the
 _695                   first, carrier offset -0.094 spacing, +4.5 ppm
 top_ioff_near_494      guard 1/8, two paths 0.15 dB apart and 200 samples
@@ -375,30 +393,37 @@ because a return to SEARCH before LOCKED fails the TRACK budget. Seeds 695 and
 three FREQ symbols put the right offset only 1.085 and 1.005 times above the
 runner-up in the float model, below the 9/8 margin.
 
-The table gives the runs on 40339e2. MER is given away from the nulls, design
-against the perfect receiver (in variant D the perfect receiver combines both
-branches). No run claimed more than 6 dB above its MER.
+The table gives the runs of make top-paths on 878be97 with the checker of
+this tree. LOCKED gives the record and the time in symbol periods from the
+first sample. MER is that of the locked symbols, design against the perfect
+receiver (in variant D the perfect receiver combines both branches), on all
+data carriers and away from the nulls. The margin is the least distance of a
+locked window start from the nearer end of the ISI-free region, negative
+outside it. No run claimed more than 6 dB above its MER, and no run lost its
+lock before the ADC files stopped.
 
-====================== ============= ================== ======================= ======
-Test                   LOCKED        MER (dB)           Other failure           Result
-                       (record, T)
-====================== ============= ================== ======================= ======
-top_equal_table_8      14, 19.36     6.76 / 25.47       none                    fail
-top_equal_table_23     3, 8.35       -1.37 / 25.62      none                    fail
-top_equal_table_39     4, 9.70       21.78 / 25.73      none                    fail
-top_d_equal_table_23   2, 7.80       -0.40 / 30.06      none                    fail
-top_near_table_160     15, 22.01     no output          window 17 starts 86.9   fail
-                                                        Fs samples before the
-                                                        ISI-free region
-top_near_table_190     never         no output          TRACK time-out after    fail
-                                                        32 windows, then TRACK
-                                                        to the end of the file
-top_ioff_echo_480      5, 10.36      25.03 / 25.73      none                    pass
-top_ioff_echo_695      never         no output          FREQ time-out in all 8  fail
-                                                        attempts
-top_ioff_near_494      never         no output          FREQ time-out in all 8  fail
-                                                        attempts
-====================== ============= ================== ======================= ======
+====================== ============ ============= ============================= ========== ======
+Test                   LOCKED       Locked        MER all / away (dB)           Margin     Result
+                       (record, T)  symbols                                     (samples)
+====================== ============ ============= ============================= ========== ======
+top_equal_table_8      14, 19.36    15            4.45 / 7.90, 6.76 / 25.47     +58.34     fail
+top_equal_table_23     3, 8.35      14            -1.53 / 7.71, -1.22 / 25.66   +41.64     fail
+top_equal_table_39     4, 9.70      15            8.39 / 5.98, 17.84 / 25.73    +25.19     fail
+top_d_equal_table_23   2, 7.80      13            -1.56 / 29.97, no nulls       +41.99     fail
+top_near_table_160     15, 22.01    16            1.85 / 11.99, 8.35 / 25.49    -87.75     fail
+top_near_table_190     never        0             no output                     none       fail
+top_near_table_224     19, 24.85    16            2.06 / 8.99, 8.59 / 25.66     -51.12     fail
+top_d_near_table_175   never        0             no output                     none       fail
+top_ioff_echo_480      5, 10.36     15            17.22 / 17.48, 24.87 / 25.72  +49.66     pass
+top_ioff_echo_695      5, 10.68     15            17.84 / 17.92, 25.43 / 25.82  +49.66     pass
+top_ioff_near_494      never        0             no output                     none       fail
+====================== ============ ============= ============================= ========== ======
+
+top_near_table_190, top_ioff_near_494 and top_d_near_table_175 stay in TRACK
+for its 32 windows, return to SEARCH 38.1, 39.1 and 38.7 symbol periods after
+the first sample and are still in TRACK at the end of the file. Their windows
+in TRACK start between 45.7 and 155.8, -62.4 and +23.6, and 43.0 and 181.8
+samples from the start of ISI-free regions of 66, 56 and 81 samples.
 
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit

@@ -796,6 +796,197 @@ def track_budget(log, sc, failures):
         failures.append(f"LOCKED after {time:.2f} symbols, budget {bound}")
 
 
+# -----------------------------------------------------------------------------
+# Locked windows, lock kept and locked symbols
+# -----------------------------------------------------------------------------
+def combined_fades(sc, floor):
+    """Carriers whose channel SNR after combining lies floor dB below its mean.
+
+    Each branch's channel is the sum of its paths at every carrier, taken
+    relative to its own mean power and weighted by the branch SNR, as
+    maximal-ratio combining adds them. With one branch this marks the same
+    carriers as the fitted channel of known_channel.
+    """
+    n = ofdm.fft_size(sc.mode)
+    f = ofdm.carrier_offsets(sc.mode)
+    branch_paths = sc.branch_paths or [sc.paths] * sc.branches
+    snrs = getattr(sc, "branch_snr_db", None) or [sc.snr_db] * sc.branches
+    total = np.zeros(f.size)
+    for paths, snr in zip(branch_paths, snrs):
+        shape = sum(10 ** (p.gain_db / 20) * np.exp(1j * p.phase)
+                    * np.exp(-2j * np.pi * f * p.delay / n) for p in paths)
+        power = np.abs(shape) ** 2
+        total += 10 ** ((snr or 0.0) / 10) * power / np.mean(power)
+    return total < np.mean(total) * 10 ** (-floor / 10)
+
+
+def locked_isi_free(out, rows, eps, failures):
+    """Start of every locked window against the ISI-free region of the truth.
+
+    The start is the instant of the timing monitor, from the Farrow position,
+    and it must lie inside the region with no tolerance. A window beyond the
+    last symbol of the truth is left out.
+    """
+    scale = 8.0 * (1.0 + eps)
+    useful = np.array([r["useful_start"] for r in rows])
+    checked, outside, least = 0, 0, None
+    tracked = []
+    for symbol, state, start, r in read_timing(out / "timing.txt"):
+        if state < 3:
+            continue
+        tx = int(np.argmin(np.abs(useful - start)))
+        row = rows[tx]
+        if start >= row["useful_start"] + 0.5 * scale * (row["n"] + row["ng"]):
+            continue
+        early = (start - row["isi_lo"]) / scale
+        late = (row["isi_hi"] - start) / scale
+        if state == 3:
+            tracked.append((symbol, early, early + late))
+            continue
+        checked += 1
+        if least is None or min(early, late) < least[0]:
+            least = (min(early, late), symbol, tx, early, late)
+        if early < 0 or late < 0:
+            outside += 1
+            failures.append(f"locked window {symbol} (transmitted {tx}) starts "
+                            f"{-early if early < 0 else -late:.3f} Fs samples "
+                            f"{'before' if early < 0 else 'after'} the ISI-free region")
+    # Window placement in TRACK, printed only
+    if tracked:
+        low = min(tracked, key=lambda t: t[1])
+        high = max(tracked, key=lambda t: t[1])
+        print(f"windows in TRACK: {len(tracked)}, start from the ISI-free region start "
+              f"{low[1]:+.3f} (window {low[0]}) to {high[1]:+.3f} (window {high[0]}) Fs samples, "
+              f"last {tracked[-1][1]:+.3f} (window {tracked[-1][0]}), region {tracked[-1][2]:.3f} "
+              f"wide")
+    if checked == 0:
+        failures.append("no locked window record of the timing monitor")
+        return
+    _, symbol, tx, early, late = least
+    print(f"ISI-free region: {checked} locked windows from the timing monitor, {outside} "
+          f"outside; least margin {min(early, late):+.3f} Fs samples at window {symbol} "
+          f"(transmitted {tx}, {early:+.3f} from the region start, {late:+.3f} to its end, "
+          f"region {early + late:.3f} wide)")
+
+
+def lock_kept(log, out, sc, failures):
+    """State timeline, and no loss of lock after the first LOCKED.
+
+    The block ends its run when the ADC strobes stop, at the end of the file or
+    where +end_after_lock stops the files. A loss at or after the last sample
+    of the file, or logged after the stop, is that end and not a loss.
+    """
+    period = 8 * (ofdm.fft_size(sc.mode) + ofdm.guard_len(sc.mode, sc.guard))
+    with open(out / "adc_b0.hex") as f:
+        last_sample = sum(1 for _ in f)
+    stop = re.search(r"^tb: ADC files stopped", log, re.M)
+    events = [(m.start(), int(m.group(1)), "LOCKED") for m in
+              re.finditer(r"^top: LOCKED at ADC sample (\d+)", log, re.M)]
+    events += [(m.start(), int(m.group(1)), "lock lost") for m in
+               re.finditer(r"^top: lock lost at ADC sample (\d+)", log, re.M)]
+    events += [(m.start(), int(m.group(2)), f"SEARCH from state {m.group(1)}") for m in
+               re.finditer(r"^top: SEARCH from state (\d) at ADC sample (\d+)", log, re.M)]
+    events += [(m.start(), int(m.group(1)), "confirmed") for m in
+               re.finditer(r"^sync: confirmed .* at ADC sample (\d+)", log, re.M)]
+    events.sort()
+    timeline = ", ".join(f"{what} {sample / period:.2f}" for _, sample, what in events)
+    print(f"state timeline (symbol periods from the first sample): {timeline or 'none'}"
+          f"{'; ADC files stopped' if stop else ''}")
+    locked = [e for e in events if e[2] == "LOCKED"]
+    if not locked:
+        failures.append("never LOCKED, so lock kept cannot be judged")
+        return
+    ended = 0
+    for position, sample, what in events:
+        if position < locked[0][0] or what != "lock lost":
+            continue
+        if sample >= last_sample or (stop and position > stop.start()):
+            ended += 1
+            continue
+        failures.append(f"lock lost at ADC sample {sample}, {sample / period:.2f} symbol "
+                        f"periods, after LOCKED at {locked[0][1] / period:.2f}")
+    windows = [state for _, state, _, _ in read_timing(out / "timing.txt")]
+    first = windows.index(4) if 4 in windows else len(windows)
+    after = windows[first:]
+    print(f"lock kept: {sum(s == 4 for s in after)} of {len(after)} windows from the first "
+          f"locked one in LOCKED, {ended} loss at the end of the stimulus")
+
+
+def locked_symbols(out, order, packets, mapping, symbols, ideal_by_tx, faded, args, failures):
+    """Packets of locked windows against the receiver with perfect timing.
+
+    Every output symbol whose window was collected in LOCKED and that the
+    perfect receiver has is compared, whether or not the model has it. The
+    MER is judged within --perfect-margin on all data carriers and away from
+    the nulls, and the CSI promise of the same packets within --csi-margin.
+    """
+    states = {}
+    path = out / "windows.txt"
+    if path.exists():
+        for line in path.read_text().split("\n"):
+            f = line.split()
+            if len(f) >= 6:
+                states[int(f[0])] = int(f[1])
+    csi = read_csi(out / "stream.txt")
+    sums = {key: [0.0, 0.0, 0.0, 0.0] for key in ("design", "perfect")}
+    design_csi, counted, other = [], 0, []
+    for position, number in enumerate(order):
+        tx = mapping[position]
+        if states.get(number) != 4:
+            other.append(f"{number} ({states.get(number, 'no record')})")
+            continue
+        if tx >= len(symbols) or tx not in ideal_by_tx or \
+                packets[position].size != symbols[tx].carriers.size:
+            other.append(f"{number} (no perfect symbol)")
+            continue
+        sym = symbols[tx]
+        data = sym.kind == 0
+        kept = data & ~faded if faded is not None else data
+        counted += 1
+        for key, value in (("design", packets[position]),
+                           ("perfect", ideal_by_tx[tx]["carriers"])):
+            sums[key][0] += np.sum(np.abs(sym.carriers[data]) ** 2)
+            sums[key][1] += np.sum(np.abs(value[data] - sym.carriers[data]) ** 2)
+            sums[key][2] += np.sum(np.abs(sym.carriers[kept]) ** 2)
+            sums[key][3] += np.sum(np.abs(value[kept] - sym.carriers[kept]) ** 2)
+        if position in csi and csi[position].size == data.size:
+            design_csi.append(csi[position][data])
+    if other:
+        print(f"locked symbols: packets of symbols {', '.join(other)} not counted")
+    if counted < args.locked_symbols:
+        failures.append(f"{counted} output symbols of locked windows with a perfect receiver "
+                        f"symbol, {args.locked_symbols} needed")
+    if counted == 0:
+        return
+    level = {k: [10 * np.log10(v[0] / v[1]) if v[1] > 0 else float("inf"),
+                 10 * np.log10(v[2] / v[3]) if v[3] > 0 else float("inf")]
+             for k, v in sums.items()}
+    print(f"locked symbols: {counted}, MER design {level['design'][0]:.2f} dB, perfect receiver "
+          f"{level['perfect'][0]:.2f} dB; away from the nulls design {level['design'][1]:.2f} "
+          f"dB, perfect receiver {level['perfect'][1]:.2f} dB")
+    if args.perfect_margin is None:
+        failures.append("--locked-symbols needs --perfect-margin")
+    else:
+        for k, name in ((0, "on all data carriers"), (1, "away from the nulls")):
+            if k == 1 and faded is None:
+                continue
+            if not level["design"][k] >= level["perfect"][k] - args.perfect_margin:
+                failures.append(f"MER {level['design'][k]:.2f} dB {name} over {counted} locked "
+                                f"symbols, more than {args.perfect_margin} dB below the "
+                                f"perfect receiver's {level['perfect'][k]:.2f} dB")
+    if args.csi_margin is not None:
+        if len(design_csi) < counted:
+            failures.append(f"{counted - len(design_csi)} locked symbols without CSI")
+        if design_csi:
+            promised, mean = csi_claim(np.concatenate(design_csi), args.csi_scale)
+            print(f"locked symbols: CSI promises {promised:.2f} dB MER (mean CSI SNR {mean:.2f} "
+                  f"dB) over {len(design_csi)} symbols, against {level['design'][0]:.2f} dB")
+            if not promised <= level["design"][0] + args.csi_margin:
+                failures.append(f"CSI promises {promised:.2f} dB MER over {len(design_csi)} "
+                                f"locked symbols, more than {args.csi_margin} dB above the "
+                                f"{level['design'][0]:.2f} dB measured")
+
+
 def rms(values):
     return float(np.sqrt(np.mean(np.square(values)))) if values else float("nan")
 
@@ -866,6 +1057,17 @@ def main():
                         help="largest excess in dB of the data SNR that the CSI of a packet "
                         "claims away from the nulls over the MER of the same carriers, "
                         "needs --fade-floor")
+    parser.add_argument("--fade-combined", action="store_true",
+                        help="take the nulls of --fade-floor from the channel of every branch "
+                        "as maximal-ratio combining adds them")
+    parser.add_argument("--isi-free", action="store_true",
+                        help="every locked window start of the timing monitor inside the "
+                        "ISI-free region of the truth, no tolerance")
+    parser.add_argument("--lock-kept", action="store_true",
+                        help="no loss of lock after the first LOCKED before the stimulus ends")
+    parser.add_argument("--locked-symbols", type=int, default=None,
+                        help="least number of output symbols of locked windows, all judged "
+                        "against the perfect receiver whether or not the model has them")
     args = parser.parse_args()
     out = pathlib.Path(args.dir)
     failures = []
@@ -906,6 +1108,8 @@ def main():
     if args.fade_floor is not None:
         power = np.abs(gain) ** 2
         faded = power < np.mean(power) * 10 ** (-args.fade_floor / 10)
+        if args.fade_combined:
+            faded = combined_fades(sc, args.fade_floor)
     away = {"design": [0.0, 0.0], "model": [0.0, 0.0], "perfect": [0.0, 0.0]}
     csi = read_csi(out / "stream.txt") if args.csi_margin is not None else {}
     csi_design, csi_model, csi_perfect = [], [], []
@@ -1111,6 +1315,15 @@ def main():
     # Lock within the TRACK budget
     if args.track_budget:
         track_budget(log, sc, failures)
+
+    # Locked windows inside the ISI-free region, lock kept, locked symbols
+    if args.isi_free:
+        locked_isi_free(out, rows, model["eps"], failures)
+    if args.lock_kept:
+        lock_kept(log, out, sc, failures)
+    if args.locked_symbols is not None:
+        locked_symbols(out, order, packets, mapping, symbols, ideal_by_tx, faded, args,
+                       failures)
 
     # Lock time from the first sample
     if args.lock_within is not None:

@@ -94,7 +94,9 @@ $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 # written into the run folder with the scenario (+pilots). top_equal_table_*
 # run guard 1/16 with two paths of equal power 8, 23 or 39 samples apart.
 # top_near_table_* run guard 1/8 with two paths 160 samples apart, the later
-# 0.22 dB stronger, or 190 samples apart, the earlier 0.1 dB stronger.
+# 0.22 dB stronger, 190 samples apart, the earlier 0.1 dB stronger, or 224
+# samples apart, the later 0.12 dB stronger, which leaves an ISI-free region
+# of 32 samples.
 # top_ioff_echo_* (guard 1/16, a path 0.9 dB weaker 27 samples later, carrier
 # offset -0.094 spacing, +4.5 ppm) and top_ioff_near_494 (guard 1/8, 0.15 dB
 # apart and 200 samples apart) must find the integer offset in the first FREQ
@@ -103,26 +105,35 @@ $(addprefix run-,$(ECHO_TESTS)): run-top_%: $(TOP_SIM)
 # magnitude sums of three FREQ symbols in the float model put the right
 # offset only 1.085 and 1.005 times above the runner-up.
 #
-# Every run must lock within the TRACK budget, keep its locked windows inside
-# the ISI-free region and put out at least 12 symbols. The MER is judged
-# against the perfect receiver on all data carriers and again without those
-# more than 10 dB below the mean channel power. The CSI promise of the run
+# Every run must lock within the TRACK budget, keep its lock to the end of the
+# stimulus, start every locked window inside the ISI-free region by the timing
+# monitor's instant with no tolerance, and put out at least 12 symbols of
+# locked windows. The MER is judged against the perfect receiver over all of
+# these symbols, whether or not the model has them, and over those the model
+# has, on all data carriers and again without those more than 10 dB below the
+# mean channel power. The CSI promise of the run
 # and the data SNR that each packet claims away from the nulls may lie at most
 # 6 dB above the MER. The noise of the channel estimate takes about 1.8 dB
 # from the MER at 30 dB and neither counts it, and the promise is the pilot
 # SNR, a further 2.5 dB up at a boost of 4/3, so a sound output stays about
 # 1.8 dB below the claim and 4.3 dB below the promise.
 TABLE_TESTS := top_equal_table_8 top_equal_table_23 top_equal_table_39 top_near_table_160 \
-               top_near_table_190 top_ioff_echo_480 top_ioff_echo_695 top_ioff_near_494
+               top_near_table_190 top_near_table_224 top_ioff_echo_480 top_ioff_echo_695 \
+               top_ioff_near_494
 TESTS       += $(TABLE_TESTS)
 KNOWN_FAIL  += $(filter-out top_ioff_echo_480 top_ioff_echo_695,$(TABLE_TESTS))
 TABLE_CHECK := --scale $(TOP_SCALE) --min-symbols 12 --model-margin 0.5 --track-budget \
-               --perfect-margin 1.5 --fade-floor 10 --csi-margin 6.0 --csi-away-margin 6.0
+               --perfect-margin 1.5 --fade-floor 10 --csi-margin 6.0 --csi-away-margin 6.0 \
+               --isi-free --lock-kept --locked-symbols 12
+
+# The simulation goes on past checker errors, so a run whose locked windows
+# leave the ISI-free region still prints every figure, and fails.
+TABLE_SIM   := +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=12 \
+               +end_after_lock=17 +model_margin_db=100 +verilator+error+limit+1000
 
 $(addprefix run-,$(TABLE_TESTS)): run-top_%: $(TOP_SIM)
-	@scripts/run_test top_$* $(TOP_RUN) top_$* $* $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=12 \
-	  +end_after_lock=17 +model_margin_db=100 +verilator+seed+461 -- $(TABLE_CHECK)
+	@scripts/run_test top_$* $(TOP_RUN) top_$* $* $< $(TABLE_SIM) +verilator+seed+461 \
+	  -- $(TABLE_CHECK)
 
 # -----------------------------------------------------------------------------
 # CSI against the MER of every packet

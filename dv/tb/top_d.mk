@@ -262,15 +262,32 @@ run-top_d_loss_mid run-top_d_loss_gap: run-top_d_loss_%: $(TOP_SIM_D)
 	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) $(call LOSS_ARGS,$*) -- $(LOSS_CHECK)
 
 # -----------------------------------------------------------------------------
-# Paths of equal power on both branches, random continual-pilot table
+# Paths of equal or nearly equal power on both branches, random table
 # -----------------------------------------------------------------------------
 # top_equal_table_23 of top.mk with a second branch whose two paths have
-# phases of their own, judged by the same checks on the combined stream. The
-# nulls left out of the MER are those of branch 0.
-TESTS      += top_d_equal_table_23
-KNOWN_FAIL += top_d_equal_table_23
+# phases of their own, and top_d_near_table_175 at guard 1/8 with two paths 175
+# samples apart on both branches, the earlier 0.1 dB stronger on branch 0 and
+# the later 0.2 dB stronger on branch 1, which lies 3 dB below branch 0 on the
+# same noise floor. Both are judged by the checks of the table tests on the
+# combined stream. The nulls left out of the MER are the carriers whose SNR
+# after maximal-ratio combining of the two channels lies 10 dB below its mean.
+TABLE_D_TESTS := top_d_equal_table_23 top_d_near_table_175
+TESTS         += $(TABLE_D_TESTS)
+KNOWN_FAIL    += $(TABLE_D_TESTS)
+TABLE_SEED_top_d_equal_table_23 := 491
+TABLE_SEED_top_d_near_table_175 := 492
 
-run-top_d_equal_table_23: $(TOP_SIM_D)
-	@scripts/run_test top_d_equal_table_23 $(TOP_RUN) top_d_equal_table_23 d_equal_table_23 $< \
-	  +out_scale=$(TOP_SCALE) +ddc_delay=$(TOP_DELAY) +sync_trace +min_packets=12 \
-	  +end_after_lock=17 +model_margin_db=100 +verilator+seed+491 -- $(TABLE_CHECK)
+$(addprefix run-,$(TABLE_D_TESTS)): run-top_%: $(TOP_SIM_D)
+	@scripts/run_test top_$* $(TOP_RUN) top_$* $* $< $(TABLE_SIM) \
+	  +verilator+seed+$(TABLE_SEED_top_$*) -- $(TABLE_CHECK) --fade-combined
+
+# -----------------------------------------------------------------------------
+# Paths of equal or nearly equal power, both variants
+# -----------------------------------------------------------------------------
+PATH_TESTS := $(TABLE_TESTS) $(TABLE_D_TESTS)
+
+.PHONY: top-paths
+top-paths:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-,$(PATH_TESTS)) || true
+	@scripts/summary $(BUILD)/results "$(PATH_TESTS)" "$(KNOWN_FAIL)"

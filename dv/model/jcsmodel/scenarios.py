@@ -136,7 +136,8 @@ def lookup(name):
     if name.startswith("c_"):
         from . import scenarios_corner
         return scenarios_corner.lookup(name)
-    if name.startswith(("force_", "equal_", "early_", "near_", "ioff_", "d_equal_")):
+    if name.startswith(("force_", "equal_", "early_", "near_", "ioff_", "d_equal_",
+                          "d_near_")):
         from . import scenarios_multipath
         return scenarios_multipath.lookup(name)
     if name.startswith(("d_", "uc2_", "ctl_")):

@@ -116,6 +116,22 @@ def dual_equal_table(distance):
     return sc, Settings()
 
 
+def dual_near_table(distance):
+    """Variant D, guard 1/8, two paths a fraction of a dB apart on each branch.
+
+    Branch 0 has the earlier path 0.1 dB stronger and branch 1 the later one
+    0.2 dB stronger, with phases of their own, 3 dB below branch 0 on the same
+    noise floor.
+    """
+    seed = 500 + distance
+    second = [Path(0.0, -0.2, phase(seed + 3)), Path(float(distance), 0.0, phase(seed + 4))]
+    branch_paths = [paired(seed, distance, -0.1), second]
+    sc = DualScenario(mode=0, guard=1, symbols=48, snr_db=30.0, paths=branch_paths[0],
+                      branch_paths=branch_paths, branch_snr_db=[30.0, 27.0], common_noise=True,
+                      pilots=random_table(seed), seed=seed, **offsets(seed))
+    return sc, Settings()
+
+
 NAMES = {
     "force_echo": force_echo,
     "equal_paths_13": lambda: equal_paths(13),
@@ -126,10 +142,12 @@ NAMES = {
     "equal_table_39": lambda: equal_table(39),
     "near_table_160": lambda: near_table(160, 0.22),
     "near_table_190": lambda: near_table(190, -0.1),
+    "near_table_224": lambda: near_table(224, 0.12),
     "ioff_echo_480": lambda: ioff_echo(480),
     "ioff_echo_695": lambda: ioff_echo(695),
     "ioff_near_494": lambda: ioff_near(494),
     "d_equal_table_23": lambda: dual_equal_table(23),
+    "d_near_table_175": lambda: dual_near_table(175),
 }
 
 
