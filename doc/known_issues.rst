@@ -682,6 +682,14 @@ Weaknesses
   0.71 of their distance as the window moves by a fraction of a point
   (computed with the pilot unit reference on noiseless lobes). No test has
   two equal paths in mode 2 or 3.
+- Only the tests of make top-paths hold the locked windows to the ISI-free
+  region at the timing monitor's instant with no tolerance, require the lock
+  to be kept and compare every locked symbol with the perfect receiver. The
+  other top-level tests rely on jcs_top_chk, which takes the window start
+  from the strobe count (about 2 ADC samples from the monitor's instant in
+  top_ioff_echo_480) and allows one Fs sample, and their --perfect-margin
+  judges only the symbols that the model also put out (3 of 13 in
+  top_d_equal_table_23 before --locked-symbols).
 - The ambiguity tests of guard centering at guard 1/4 and for one-symbol
   profiles measure from the reference point. A folded path within 0.28 dB of
   the strongest pulls the reference towards itself and can escape the tests
