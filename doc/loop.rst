@@ -417,7 +417,8 @@ the reference path after the corrections of `Ambiguous paths at guard 1/4`_,
 
    r_{new} = \mathrm{clip}\Bigl(r + \mathrm{clip}\bigl(\mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2^{17+m},\ 2^{17+m}\bigr),\ -2048\,N_g,\ 2048\,N_g\Bigr)
 
-so r never leaves +/-Ng/2 samples and a single path drives r to zero. One
+so r never leaves +/-Ng/2 samples and a single path drives r to zero. Here r
+is the newest result of guard centering (`Updates and their timing`_). One
 update moves r by at most N/64 samples (2^(17+m) in Q.12), because the error of
 the next window reads the move of the set-point before the window follows it,
 and that reading must stay well inside the range of +/-N/(2 spacing) samples
@@ -639,6 +640,12 @@ ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
 the history holds only applied corrections.
 
+Guard centering starts from the newest r, which is ctl.r unless the result of
+a late record is still waiting for its boundary, so the record after a late one
+never undoes its move. e_abs and the set-point move fed into u take r(n), the
+value in force while the symbol was measured, and e_p does not depend on r, so
+a boundary that passes during the calculation changes none of them.
+
 Gain sets and formats
 =====================
 
@@ -826,6 +833,10 @@ settle     guard centre 3 samples away with the detectors locked,     LOCKED hel
 delay      model delay 3, 1, 0 and 2 against the plant delay of 2     settles in 13, 11, 11 and 7 symbols, overshoot
                                                                       0.3%, 25%, 25% and 0%
 late       boundary 10 cycles after four errors                       commands dropped, the loop recovers to 0.00 sample
+latemove   guard centering toward an echo at +100 samples in TRACK    r kept at -25.000 samples through two late records,
+           and +160 in LOCKED, mode 2 guard 1/8, runs of one to three r -79.62 (target -80), window 79.60 samples after
+           late records, each run ending with a record that has no    the half-guard point (target 80), lock kept
+           profile or no timing error
 limits     r driven past +/-Ng/2, a stale error, a drift of 1.27      r held at +/-32 samples, stale error ignored, rate
            samples per symbol, errors of +/-2048 samples              kept at 0, command saturated at 2047 and -2048
 ========== ========================================================== ====================================================

@@ -834,6 +834,7 @@ module jcs_loop
       .prof_first (prof_first_q),
       .prof_last  (prof_last_q),
       .r_now      (r_q),
+      .r_newest   (r_next_q),
       .rate_now   (rate_q),
       .nco_now    (nco_q),
       .applied_0  (applied_q[0]),

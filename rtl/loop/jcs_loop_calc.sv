@@ -35,6 +35,7 @@ module jcs_loop_calc
 
     // Actuators in effect and corrections applied at the last boundaries
     input logic signed [TERR_W-1:0] r_now,
+    input logic signed [TERR_W-1:0] r_newest,   // r_now or a result waiting for its boundary
     input logic signed [RATE_W-1:0] rate_now,
     input logic signed [ NCO_W-1:0] nco_now,
     input logic signed [      24:0] applied_0,  // a(n)
@@ -205,6 +206,8 @@ module jcs_loop_calc
   logic signed [     E_W-1:0] pending;
   logic signed [     E_W-1:0] work;
   logic signed [     E_W-1:0] r_limit;
+  logic signed [     E_W-1:0] r_seen;
+  logic signed [     E_W-1:0] r_from;
   logic signed [     E_W-1:0] r_move;
   logic signed [     E_W-1:0] r_goal;
   logic signed [     E_W-1:0] r_error;
@@ -261,6 +264,8 @@ module jcs_loop_calc
       pending       <= '0;
       work          <= '0;
       r_limit       <= '0;
+      r_seen        <= '0;
+      r_from        <= '0;
       r_move        <= '0;
       r_step        <= '0;
       r_goal        <= '0;
@@ -323,7 +328,13 @@ module jcs_loop_calc
             jump <= 1'b0;
             rate_ok <= 1'b0;
             nco_ok <= 1'b0;
-            r_next <= r_now;
+            // A boundary passing during the calculation can land the r of an
+            // earlier late record. Guard centering builds on that newest r so
+            // that it is not undone, and the error keeps the r it was measured
+            // with.
+            r_next <= r_newest;
+            r_seen <= E_W'(r_now);
+            r_from <= E_W'(r_newest);
             moved_sel <= (model_delay == 2'd1) ? E_W'(moved_0) :
                          (model_delay == 2'd2) ? E_W'(moved_1) : E_W'(moved_2);
             r_limit <= E_W'(guard_len(mode, guard)) <<< 11;
@@ -334,7 +345,7 @@ module jcs_loop_calc
 
         // Guard centering
         ST_PREP: begin
-          error_abs <= E_W'(terr) - E_W'(r_now);
+          error_abs <= E_W'(terr) - r_seen;
           pending   <= ((model_delay >= 2'd2) ? E_W'(applied_0) : '0) +
                        ((model_delay == 2'd3) ? E_W'(applied_1) : '0);
           work <= E_W'(prof_first) + E_W'(prof_last);
@@ -354,7 +365,7 @@ module jcs_loop_calc
           end else begin
             r_goal <= work;
           end
-          mul_operand <= MUL_W'(work - E_W'(r_now));
+          mul_operand <= MUL_W'(work - r_from);
           mul_gain    <= gains.r_k;
           mul_shift   <= 5'(GAIN_FRAC);
           mul_start   <= 1'b1;
@@ -372,12 +383,12 @@ module jcs_loop_calc
           end else begin
             r_step <= E_W'(product);
           end
-          r_error <= r_goal - E_W'(r_now);
+          r_error <= r_goal - r_from;
           step_q  <= ST_R_SUM;
         end
 
         ST_R_SUM: begin
-          work   <= E_W'(r_now) + r_step;
+          work   <= r_from + r_step;
           step_q <= ST_R_CLAMP;
         end
 
@@ -397,8 +408,8 @@ module jcs_loop_calc
 
         // Proportional term on the predicted error, set-point move fed forward
         ST_EP_SUM: begin
-          work   <= error_abs + E_W'(r_now);
-          r_move <= E_W'(r_next) - E_W'(r_now);
+          work   <= E_W'(terr);
+          r_move <= E_W'(r_next) - r_seen;
           step_q <= ST_EP_PEND;
         end
 

@@ -135,6 +135,7 @@ class LoopRef:
         self.rate = self.rate_next = 0
         self.r = self.r_next = 0
         self.r_move = 0
+        self.seen = None
         self.cmd_valid = self.shift = self.step = 0
         self.sp_phase = self.sp_phase_ok = 0
         self.timing_jump = 0
@@ -404,7 +405,8 @@ class LoopRef:
         lk = self.cfg.lock
         c = abs(e["cerr"])
         if state_at_arrival == LOCKED:
-            t, t_valid = abs(e["terr"] - self.r_move), e["terr_ok"]
+            r_move = self.r_move if self.seen is None else self.seen["r_move"]
+            t, t_valid = abs(e["terr"] - r_move), e["terr_ok"]
         else:
             t, t_valid = (abs(predicted), 1) if timed else (0, 0)
         if t_valid:
@@ -435,7 +437,11 @@ class LoopRef:
     def timing(self, e, gains, after_landing=False):
         m, g = self.mode, self.guard
         ng = guard_len(m, g)
-        eabs = e["terr"] - self.r
+        # r and rate in force while the symbol was measured, and the newest r,
+        # which a late record finds already applied by the boundary it missed
+        seen = self.seen or dict(r=self.r, rate=self.rate)
+        base = self.r_next
+        eabs = e["terr"] - seen["r"]
 
         # Jump of the open-loop error
         slope = None
@@ -445,15 +451,15 @@ class LoopRef:
             jump = int(abs(slope - self.ma) > JUMP)
 
         # Guard centering
-        rn = self.r
+        rn = base
         prof_ok, first, last = self.profile(e)
         if prof_ok and not self.hold and not jump:
             target = -((first + last) << 11)
             goal = max(-(ng << 11), min(ng << 11, target))
-            self.guard_far = int(abs(goal - self.r) > self.cfg.lock["terr_thr"])
+            self.guard_far = int(abs(goal - base) > self.cfg.lock["terr_thr"])
             self.prof_seen = 1
             step_max = 1 << (17 + m)
-            rn = self.r + max(-step_max, min(step_max, mulr(target - self.r, gains["r_k"], 14)))
+            rn = base + max(-step_max, min(step_max, mulr(target - base, gains["r_k"], 14)))
             rn = max(-(ng << 11), min(ng << 11, rn))
         self.r_next = rn
 
@@ -465,11 +471,11 @@ class LoopRef:
             pend += self.a_hist[1]
         # Drift left to the steps over the delay: open-loop slope plus the rate's
         # own movement per symbol, (N + Ng) rate 2^-20, rounded half up
-        mix = (self.rate << (2 + g)) + self.rate
+        mix = (seen["rate"] << (2 + g)) + seen["rate"]
         residual = self.ma + rshift_round(mix, 11 + g - m)
         pend += self.delay() * residual
-        ep = sat(eabs + self.r + pend, 24)
-        u = mulr(-ep, UNITY if self.first else gains["t_kp"], 14) - (rn - self.r)
+        ep = sat(e["terr"] + pend, 24)
+        u = mulr(-ep, UNITY if self.first else gains["t_kp"], 14) - (rn - seen["r"])
         self.first = 0
         u = max(-2048 * 4096, min(2047 * 4096, u))
         shift = (u + 2048) >> 12
@@ -649,23 +655,32 @@ class Bench:
 
     def late_step(self):
         """The next boundary arrives while the error of this window is processed."""
+        self.late_run([{}])
+
+    def late_run(self, overrides, after=None):
+        """A run of errors, each still processed when the boundary after it
+        comes, then the error of the next window on time."""
         r = self.ref
         x_window, cerr, symbol, shift = self.boundary_step("B")
-        e = self.make_error(x_window, cerr, symbol, {})
-        before = (list(r.a_hist), list(r.c_hist), r.last_bsym, r.prof_span)
-        x_next, cerr_next, symbol_next, shift_next = self.boundary_step("J")
-        after = (r.a_hist, r.c_hist, r.last_bsym, r.prof_span)
-        r.a_hist, r.c_hist, r.last_bsym, r.prof_span = before
-        self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
-        r.error(e)
-        r.a_hist, r.c_hist, r.last_bsym, r.prof_span = after
-        r.cmd_valid = r.shift = r.step = 0
-        self.expect()
+        for override in overrides:
+            e = self.make_error(x_window, cerr, symbol, dict(override))
+            before = (list(r.a_hist), list(r.c_hist), r.last_bsym, r.prof_span)
+            seen = dict(r=r.r, rate=r.rate, r_move=r.r_move)
+            x_next, cerr_next, symbol_next, shift_next = self.boundary_step("J")
+            after_boundary = (r.a_hist, r.c_hist, r.last_bsym, r.prof_span)
+            r.a_hist, r.c_hist, r.last_bsym, r.prof_span = before
+            r.seen = seen
+            self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
+            r.error(e)
+            r.seen = None
+            r.a_hist, r.c_hist, r.last_bsym, r.prof_span = after_boundary
+            r.cmd_valid = r.shift = r.step = r.timing_jump = 0
+            self.expect()
+            self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
+            x_window, cerr, symbol, shift = x_next, cerr_next, symbol_next, shift_next
+        e = self.make_error(x_window, cerr, symbol, dict(after or {}))
+        self.error(e)
         self.trace.append((symbol, r.state, x_window / 2 ** 32, shift, r.rate, r.nco, r.r))
-        e_next = self.make_error(x_next, cerr_next, symbol_next, {})
-        self.error(e_next)
-        self.trace.append((symbol_next, r.state, x_next / 2 ** 32, shift_next, r.rate, r.nco,
-                           r.r))
 
     def error(self, e):
         self.lines.append("E " + " ".join(str(e[k]) for k in ERR_KEYS))
@@ -1155,6 +1170,49 @@ def scenario_late(b, fails):
     check(r.state == LOCKED, "lock kept through late errors", fails)
 
 
+def scenario_latemove(b, fails):
+    r = b.ref
+    # TRACK: guard centering walks r toward an echo at +100 samples
+    b.prof = (1, 0, 100)
+    b.acquire(1, 1, 0, 0, 2.0)
+    for _ in range(4):
+        b.symbol_step(prof_ok=0)
+    r_a = r.r
+    b.late_run([{}, dict(prof_ok=0)], after=dict(terr_ok=0))
+    r_b = r.r_next
+    b.symbol_step(prof_ok=0)
+    print("  TRACK: r %.3f, late move to %.3f, r after the late run %.3f samples" %
+          (r_a / 4096, r_b / 4096, r.r / 4096))
+    check(r_b != r_a and r.r == r_b, "TRACK: late record keeps the move of the one before", fails)
+    for _ in range(20):
+        b.symbol_step()
+    check(r.state == LOCKED, "LOCKED after the late run in TRACK", fails)
+    # LOCKED: tracking r_k toward an echo at +160, runs of two and three late
+    # records, a late record followed by one on time, and the chain ending with
+    # a profile
+    b.prof = (1, 0, 160)
+    runs = [([{}, dict(prof_ok=0)], dict(terr_ok=0)),
+            ([{}, {}, dict(prof_ok=0)], dict(prof_ok=0)),
+            ([{}], dict(prof_ok=0)),
+            ([dict(prof_ok=0), {}], dict(terr_ok=0))]
+    for run, after in runs:
+        b.symbol_step()
+        held = r.r
+        b.late_run(run, after=after)
+        landed = r.r_next
+        b.symbol_step(prof_ok=0)
+        print("  LOCKED: late run of %d, r %.3f to %.3f samples" %
+              (len(run), held / 4096, landed / 4096))
+    for _ in range(60):
+        b.symbol_step()
+    check(abs(r.r + 80 * 4096) < 4096, "echo at +160: r = %.2f samples (target -80)" %
+          (r.r / 4096), fails)
+    check(r.state == LOCKED, "lock kept through late records while r moves", fails)
+    x = b.trace[-1][2]
+    check(abs(x - 80) < 0.5, "window start %.2f samples after the half-guard point (target 80)" %
+          x, fails)
+
+
 def scenario_limits(b, fails):
     r = b.ref
     b.acquire(0, 3, 0, 0, 0.0)
@@ -1640,6 +1698,7 @@ SCENARIOS = {
     "quality": scenario_quality,
     "limits": scenario_limits,
     "late": scenario_late,
+    "latemove": scenario_latemove,
     "delay": scenario_delay,
     "states": scenario_states,
     "step": scenario_step,

@@ -5,7 +5,7 @@ LOOP_RTL   := $(RTL_BASE) $(sort $(wildcard rtl/loop/*.sv))
 LOOP_SRC   := $(LOOP_RTL) dv/checkers/jcs_loop_chk.sv dv/unit/loop/tb_loop.sv
 LOOP_SIM   := $(BUILD)/loop/Vtb_loop
 LOOP_REF   := dv/unit/loop/loop_ref.py
-LOOP_TESTS := states step clip gain lock carrier guard follow settle delay late limits \
+LOOP_TESTS := states step clip gain lock carrier guard follow settle delay late latemove limits \
               exits timeline short jump quality ambiguous lag waitprof force dropout
 
 $(LOOP_SIM): $(LOOP_SRC)
