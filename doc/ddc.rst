@@ -81,8 +81,9 @@ its reset value is 0x3000_0000 (1.5 Fs). W is recomputed in the cycle after
 each sync.boundary, because jcs_loop registers its new correction at the
 boundary, and in every cycle in which sync.collecting is low, from the nominal
 word (the landing value in the cycle of a landing) and ctl.nco_corr of that
-cycle. A word computed in cycle t applies to every ADC strobe on the pins in
-cycle t or later. The phase is cleared only by rst_n and cfg.restart, so every
+cycle. The NCO registers these inputs first, so a word computed from the
+inputs of cycle t applies to every ADC strobe on the pins in cycle t + 1 or
+later. The phase is cleared only by rst_n and cfg.restart, so every
 change of frequency is phase continuous.
 
 The sine table holds one quarter wave of 1024 entries,

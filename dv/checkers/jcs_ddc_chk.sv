@@ -94,13 +94,15 @@ module jcs_ddc_chk
   // ---------------------------------------------------------------------------
   // The word is recomputed in the cycle after a boundary and while no window is
   // collected, from the nominal word (the landing value in a landing cycle) and
-  // the loop's correction, and it applies from the next cycle on. The phase is
+  // the loop's correction. The NCO registers these inputs, so the word applies
+  // from the second cycle after the one that computes it. The phase is
   // cleared only by reset and soft restart and otherwise adds the word in force
   // at every accepted sample.
   localparam logic [NCO_W-1:0] IF_RESET = 32'h3000_0000;
 
   logic [NCO_W-1:0] nominal;
   logic [NCO_W-1:0] nominal_next;
+  logic [NCO_W-1:0] word_due;
   logic [NCO_W-1:0] word;
   logic [NCO_W-1:0] phase_due;
   logic             boundary_late;
@@ -109,6 +111,8 @@ module jcs_ddc_chk
   logic [NCO_W-1:0] retune_word;
   logic             retune_check;
   logic [NCO_W-1:0] retune_expect;
+  logic             retune_late;
+  logic [NCO_W-1:0] retune_late_expect;
   int unsigned      landings_checked;
 
   assign nominal_next = land ? if_word : nominal;
@@ -117,12 +121,14 @@ module jcs_ddc_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nominal       <= IF_RESET;
+      word_due      <= IF_RESET;
       word          <= IF_RESET;
       boundary_late <= 1'b0;
     end else begin
       boundary_late <= boundary;
       nominal       <= nominal_next;
-      if (recompute) word <= nominal_next + correction;
+      if (recompute) word_due <= nominal_next + correction;
+      word <= word_due;
     end
   end
 
@@ -136,9 +142,12 @@ module jcs_ddc_chk
     if (!rst_n) begin
       retune_due   <= 1'b0;
       retune_check <= 1'b0;
+      retune_late  <= 1'b0;
     end else begin
-      if (retune_check) landings_checked <= landings_checked + 1;
-      retune_check <= 1'b0;
+      if (retune_late) landings_checked <= landings_checked + 1;
+      retune_late        <= retune_check;
+      retune_late_expect <= retune_expect;
+      retune_check       <= 1'b0;
       if (land) begin
         retune_due  <= !recompute;
         retune_word <= if_word;
@@ -169,10 +178,10 @@ module jcs_ddc_chk
            $past(phase_due));
 
   a_retune_keeps_correction :
-  assert property (retune_check |-> nco_word == retune_expect)
+  assert property (retune_late |-> nco_word == retune_late_expect)
   else
     $error("jcs_ddc: word 0x%08h after an IF retune, new IF word plus correction give 0x%08h",
-           nco_word, retune_expect);
+           nco_word, retune_late_expect);
 
 endmodule
 

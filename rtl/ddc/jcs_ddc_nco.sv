@@ -18,15 +18,37 @@ module jcs_ddc_nco
     output logic        [NCO_W-1:0] phase
 );
 
-  logic [NCO_W-1:0] nominal;
-  logic [NCO_W-1:0] nominal_next;
-  logic [NCO_W-1:0] word;
-  logic [NCO_W-1:0] accumulator;
+  logic                    land_q;
+  logic                    update_q;
+  logic        [NCO_W-1:0] if_word_q;
+  logic signed [NCO_W-1:0] correction_q;
+  logic        [NCO_W-1:0] nominal;
+  logic        [NCO_W-1:0] nominal_next;
+  logic        [NCO_W-1:0] word;
+  logic        [NCO_W-1:0] accumulator;
 
   // ---------------------------------------------------------------------------
   // Frequency word
   // ---------------------------------------------------------------------------
-  assign nominal_next = land ? if_word : nominal;
+  // All four word inputs are registered together, so that no input port
+  // reaches the 32-bit adder and a landing stays in step with its update. The
+  // word therefore takes effect one cycle later than its inputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land_q   <= 1'b0;
+      update_q <= 1'b0;
+    end else begin
+      land_q   <= land;
+      update_q <= update;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if_word_q    <= if_word;
+    correction_q <= correction;
+  end
+
+  assign nominal_next = land_q ? if_word_q : nominal;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -34,8 +56,8 @@ module jcs_ddc_nco
       word    <= IF_RESET;
     end else begin
       nominal <= nominal_next;
-      if (update) begin
-        word <= nominal_next + correction;
+      if (update_q) begin
+        word <= nominal_next + correction_q;
       end
     end
   end

@@ -193,6 +193,7 @@ class Model:
         lost = False
         lost_pulse = False
         nominal = IF_RESET
+        word_due = IF_RESET
         word = IF_RESET
         rate_active = 0
         pending = 0
@@ -264,11 +265,13 @@ class Model:
                 lost = lost or declare
 
             nominal_next = int(sig["ifw"][c]) if land else nominal
+            # the NCO registers its word inputs, so the word lags the rate by a cycle
             if rst:
-                nominal, word, rate_active = IF_RESET, IF_RESET, 0
+                nominal, word_due, word, rate_active = IF_RESET, IF_RESET, IF_RESET, 0
             else:
+                word = word_due
                 if boundary_late or not collecting:
-                    word = (nominal_next + int(sig["corr"][c])) & 0xFFFF_FFFF
+                    word_due = (nominal_next + int(sig["corr"][c])) & 0xFFFF_FFFF
                     rate_active = int(sig["rate"][c])
                 nominal = nominal_next
             if rst or restart:
