@@ -300,6 +300,21 @@ Features not yet built or not tested
 Weaknesses
 ==========
 
+- The rate and carrier updates of a record build on the rate and NCO
+  correction in force when its calculation starts, not on the newest
+  results. A record that is on time after a late one therefore overwrites
+  the late record's rate and carrier results, and a boundary that passes
+  between the two rate steps of a calculation mixes two rates. The unit
+  reference behaves the same way, so no test shows it, and the late
+  boundary of the loop unit tests always falls 10 cycles after err.valid.
+  Only the guard-centering offset r is carried from a late record
+  (loop_latemove).
+- A FREQ record that carries ioff_ok, phase_ok, terr_ok and cerr_ok
+  together would let its carrier update overwrite the integer carrier
+  correction (a loop unit probe with ioff = 3 in mode 2 left nco_corr at 44
+  instead of 393,260). jcs_pilot never sets terr_ok on a FREQ record, so
+  the integrated design cannot reach it, but the interface of jcs_loop
+  allows it.
 - Use case 1 at +20 ppm passed with a small margin during this release
   (0.0592 samples RMS against 1/16 on 886405c, 0.0811 on 98862a1), the error
   being largest in the first symbols after lock while the Farrow rate still
