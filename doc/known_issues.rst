@@ -408,8 +408,12 @@ Weaknesses
 - The delay profile shows false paths on a single-path channel at 5 dB
   (first -1365, last +683 samples in top_uc3_m3g3_1), because the scanner
   threshold is set for the SNR of tracking, and guard centering then moves r
-  by the full N/64 clip. top_uc3_m3g3_1 does not lock for that reason, after
-  a false mode 1 confirmation that the offset search correctly rejects.
+  by the full N/64 clip. top_uc3_m3g3_1 failed to lock for that reason on
+  an earlier build, after a false mode 1 confirmation that the offset search
+  correctly rejects. make test on 878be97 locked it after 9.21 symbols, and
+  whether its profiles still show the false paths was not checked. The one
+  use case 3 miss there is top_uc3_m1g1_1, which returned from FREQ to
+  SEARCH once and locked after 14.37 symbols (acceptance.rst).
 - The summed offset scores of jcs_pilot are 33 bits wide (eight symbols of
   256 entries of 22-bit magnitudes), so each of the 35 score adders is one bit
   wider than the 32-bit add per stage of the timing budget. The band sum A

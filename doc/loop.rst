@@ -238,23 +238,26 @@ integer correction, whenever LOCKED comes on the record of window 4 or
 earlier. In the second row its packet leaves during window 8, within 14 T of
 the first sample.
 
-The table gives the lock times measured on use case 3 (run-top_uc3_<pair>_<trial>)
-with one-symbol profiles, on a build that connects the scanner's span input and
-lets jcs_eq send a transfer after k passes (known_issues.rst). The figures in
-symbols are counted from the first sample.
+The table gives the lock times of use case 3 with one-symbol profiles, as
+make test measured them on 878be97 (run-top_uc3_<pair>_<trial>), in symbols
+from the first sample. Trial 1 of mode 1 guard 1/8 locks after 14.37
+symbols, beyond the 12 of the requirement (known_issues.rst).
 
 ============== ==========================================
 Pair           LOCKED after, trials 0 to 5 (symbols)
 ============== ==========================================
-mode 1, 1/4    10.81 9.68 7.34 9.88 9.79 10.64
-mode 1, 1/8    11.21 9.31 7.91 10.18 10.34 9.12
-mode 2, 1/4    9.64 9.46 7.49 9.69 9.06 9.51
-mode 2, 1/8    9.15 10.58 8.04 9.81 9.31 9.92
-mode 3, 1/4    9.89 9.67 9.35 9.24 9.96 9.38
-mode 3, 1/8    9.91 9.78 9.23 9.36 10.03 9.28
-mode 3, 1/16   9.98 10.04 9.94 9.49 9.65 9.29
-mode 3, 1/32   9.73, never, 9.82 9.52 10.04 9.33
-mode 2, 1/32   9.37 10.99 7.44 (trials 3 to 5 not run)
+mode 1, 1/4    9.70 10.03 7.33 10.17 9.47 9.16
+mode 1, 1/8    9.57 14.37 7.22 10.45 11.55 10.58
+mode 1, 1/16   10.88 9.77 8.44 9.57 9.70 9.93
+mode 1, 1/32   9.24 10.04 9.05 10.44 9.81 11.39
+mode 2, 1/4    9.32 9.29 7.81 9.80 9.37 11.17
+mode 2, 1/8    9.51 9.88 9.73 9.46 9.84 9.87
+mode 2, 1/16   9.27 9.28 9.23 9.69 9.23 9.28
+mode 2, 1/32   9.31 10.30 7.86 9.76 9.58 9.27
+mode 3, 1/4    10.00 9.39 9.41 9.31 9.77 9.18
+mode 3, 1/8    9.58 9.13 9.71 9.31 10.22 9.97
+mode 3, 1/16   9.77 9.70 9.23 9.86 9.37 9.79
+mode 3, 1/32   9.20 9.21 9.41 9.39 9.75 9.23
 ============== ==========================================
 
 A single path is the only channel that this timeline covers. With a second path the one-symbol profile either places it
