@@ -142,35 +142,17 @@ longest runs first, make formal runs its proofs JOBS at a time, and make
 mutants builds each mutant's unit at -O1 and takes the unmutated results from
 make test when no tracked file changed after them.
 
-CI must finish within 75 minutes on two cores with JOBS=2. The table gives
-the runs of .ci/run made on commit 875586c from a clean clone with an empty
-HOME, each pinned to its own cores with taskset. The two-core run had its
-cores to itself, while the six-core run shared its cores with a layout and a
-make acceptance run. In both runs make test failed on five tests, since fixed
-in the model or listed as known issues, so make formal, make mutants and, on
-six cores, make coverage were run after it on the same clone.
-
-| Run | Cores | Wall time | CPU time |
-| --- | --- | --- | --- |
-| lint, elab and make test | 6 | 30.7 minutes | 125 CPU-minutes |
-| make formal and make mutants | 6 | 6.0 minutes | 14.5 CPU-minutes |
-| make coverage | 6 | 12.5 minutes | 38 CPU-minutes |
-| lint, elab and make test, JOBS=2 | 2 | 77.9 minutes | 142 CPU-minutes |
-| make formal and make mutants, JOBS=2 | 2 | 8.9 minutes | 14.5 CPU-minutes |
-
-On two cores .ci/run therefore takes about 87 minutes without make coverage,
-which it leaves out there, and misses the 75-minute limit. The use-case
-figures at full size take most of make test: the 72 use case 3 trials alone
-take about 50 CPU-minutes. On ea0d25d, an earlier commit of this release,
-.ci/run on six cores passed from start to end in 50.2 minutes. On f88f7f4,
-whose RTL and tests are those of this tree, .ci/run on six cores shared with
-four layouts was still in make test after 85 minutes when this README was
-written, with every test outside the known-issues list passed up to then.
-On a08d840 .ci/run on eight cores passed from start to end in 34.5 minutes
-and 219 CPU-minutes, make coverage included, and on d8738f4 in 37.7 minutes
-(CPU time not recorded), with 187 tests in make test. No two-core run was
-made on this tree, whose make test has 19 more top-level runs of about one
-CPU-minute each than that of 875586c.
+CI must finish within 75 minutes on two cores with JOBS=2. On 878be97,
+.ci/run from a clean clone with an empty HOME, pinned to two cores with
+taskset, passed from start to end in 53.1 minutes: lint, elab, make test
+(193 passed, the 10 tests of the known-issues list failing), make formal and
+make mutants. It leaves out make coverage on fewer than four cores. The other
+six cores of the machine ran a layout and simulations at the same time, which
+were not kept off the two cores. This tree adds three tests of under one
+CPU-minute each to make test. On eight cores the same .ci/run took 21 minutes
+on e4afed0, make coverage included. The use-case figures at full size take
+most of make test, and the 72 use case 3 trials alone take about 50
+CPU-minutes.
 
 ## Measured results
 
