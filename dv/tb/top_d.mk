@@ -131,14 +131,15 @@ run-top_d_hold_m3: $(TOP_SIM_D)
 # Reset and soft restart alone in mid-packet, a strobe, an APB setup phase
 # and TREADY in the first cycle after each; a distant IF word after reset
 # (DR-2); five refused configurations in operation. The model never resets, so
-# the reset tests compare no symbol with it. The variant S reset file holds 64
-# symbols, so that three acquisitions and their packets fit whatever the lock
-# time.
+# the reset tests compare no symbol with it. The reset files hold 64 symbols in
+# variant S and 80 in variant D, so that three acquisitions and their packets
+# fit. Each variant D run reaches LOCKED about 18 symbol periods after it
+# starts, which left the last run of a 64-symbol file without a packet.
 run-top_reset_ports: $(TOP_SIM)
 	$(call top_d_run,top_reset_ports,ctl_s_reset,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+52,--min-symbols 6 --no-mer --allow-cut,,$(TOP_SIM))
 
 run-top_d_reset_ports: $(TOP_SIM_D)
-	$(call top_d_run,top_d_reset_ports,ctl_d,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
+	$(call top_d_run,top_d_reset_ports,ctl_d_reset,+port_reset +model_margin_db=100 +min_packets=6 +verilator+seed+53,--min-symbols 6 --no-mer --allow-cut)
 
 run-top_dr2: $(TOP_SIM)
 	$(call top_d_run,top_dr2,ctl_s,+distant_if=20000000 +min_packets=6 +end_after_lock=12 +verilator+seed+54,--min-symbols 6 --model-margin 0.5,,$(TOP_SIM))

@@ -202,6 +202,7 @@ NAMES = {
     "ctl_s": lambda: control(1),
     "ctl_d": lambda: control(2),
     "ctl_s_reset": lambda: control(1, 64),
+    "ctl_d_reset": lambda: control(2, 80),
     "ctl_loss_s": lambda: loss_all(1),
     "ctl_restart_s": lambda: restart(1),
     "ctl_restart_d": lambda: restart(2),
