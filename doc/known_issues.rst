@@ -85,18 +85,6 @@ The table lists the tests and figures that miss the requirements.
        which W(n) also carries the movement that the Farrow rate adds to the
        next window raises transmitted symbols 13 to 17 by 3 to 6 dB but lowers
        symbol 12 by 6.7 dB in m2g1, so it is no fix as it stands.
-   * - top_d_reset_ports
-     - Variant D port resets and a soft restart on one file (make
-       acceptance, run-top_d_reset_ports on 4158cb4 and f61b4ab). The run leaves 5
-       packets against its minimum of 6. The ADC file ends 1.8 symbols after
-       the last LOCKED, and the block now ends its run when every branch in
-       use stops (lock lost at the last ADC sample of the file). On cf8d1d0,
-       before that rule, the same run put out 6 packets with LOCKED at the
-       same ADC sample. The probable cause, not traced, is that the symbol of
-       the last complete window is still on its way through jcs_fft and jcs_eq
-       when synchronization returns to SEARCH, and is dropped as unlocked. The
-       run stops at the scoreboard's packet check before the window counts
-       are printed, so the drop was not read from the counters.
    * - top_early_echo
      - A -6 dB path 452 samples before the stronger one, mode 1 guard 1/4, 30
        dB, variant S (make test, run-top_early_echo on 7c9f4b4). Design and
@@ -363,6 +351,21 @@ Weaknesses
   in use.
 - A branch that stops without an abort makes jcs_fft release its symbol only
   when the next window starts, and that recovery path is not simulated.
+- When every branch in use stops, the last complete window of the run is
+  counted and dropped, not put out, which stream.rst allows for a window
+  whose pass has not started in LOCKED (section "Loss of every branch"). In
+  run-top_d_reset_ports on 6388da2 the last run counts 31 windows and puts
+  out 16 symbols from its first LOCKED window (14). Window 30, whose last
+  sample lies about 580 ADC samples before the end of the file by the window
+  monitor, is dropped (48 windows, 19 symbols and 29 drops since the reset).
+  Which drop counter took it was not read. run-top_reset_ports drops its last
+  window in the same way. The variant D test ran on the 64-symbol file of
+  ctl_d before. There the first LOCKED window of the last run is also its
+  last complete window (about 584 ADC samples before the end), so the runs
+  put out 2, 3 and 0 packets, 5 against the minimum of 6 (dv/tb/run_top with
+  ctl_d and the arguments of run-top_d_reset_ports on 6388da2, as in make
+  acceptance on 4158cb4 and f61b4ab). Why cf8d1d0 put out 6 from that file
+  was not traced.
 - jcs_pilot takes the window drift W(n) for the next symbol from the last
   change of the timing error that A(n) + r does not explain (pilot.rst,
   section "Window drift"), so W(n) is one symbol late when that change moves,

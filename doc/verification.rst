@@ -202,7 +202,9 @@ top_shift_commit    a commit requested while an integer window shift is
                     pending, both landing at the same boundary
 top_reset_ports,    reset alone and soft restart alone in mid-packet, with an
 top_d_reset_ports   ADC strobe, an APB setup phase and TREADY high in the
-                    first cycle after each, status read in that access
+                    first cycle after each, status read in that access, at
+                    least 6 packets over the three runs (mode 1, guard 1/8,
+                    25 dB, files of 64 symbols in S and 80 in D)
 top_dr2             the block first runs at an IF word that puts the signal
                     out of band, then the right word lands at once and the
                     block locks (DR-2)
@@ -262,6 +264,20 @@ The restart tests are run by dv/tb/jcs_tb_restart.svh, which sees a boundary
 only as the step of CNT_WINDOWS in a poll of back-to-back reads, a few cycles
 after sync.boundary. The model never restarts, so no symbol of these tests is
 compared with it.
+
+The reset tests are run by dv/tb/jcs_tb_extra.svh. Each run of variant D
+reaches LOCKED about 18 symbol periods after it starts, so its file holds 80
+symbols. The run that the file ends drops its last complete window
+(stream.rst, section "Loss of every branch"). The table gives the results of
+run-top_reset_ports and run-top_d_reset_ports on 6388da2.
+
+================= ======= ===================== ============== ======= ======
+Test              Symbols LOCKED after start    Packets per    Packets Result
+                          (symbol periods)      run
+================= ======= ===================== ============== ======= ======
+top_reset_ports   64      14.3, 15.0, 15.0      2, 3, 9        14      pass
+top_d_reset_ports 80      18.1, 18.0, 18.0      2, 3, 16       21      pass
+================= ======= ===================== ============== ======= ======
 
 The loss tests are run by dv/tb/jcs_tb_events.svh and check_top.py. The
 model never loses the signal, so check_top.py runs it again on the file from

@@ -248,8 +248,9 @@ none of these is done. In short:
   stays 1.86 dB below a receiver that knows the channel, and its CSI promises
   4.74 dB more than the MER (top_early_echo).
 - The 12-tap interpolator doubled jcs_eq to 158,096 cells in variant S.
-- When every branch in use stops, the symbol of the last complete window is
-  not put out (top_d_reset_ports, at the end of its file).
+- When every branch in use stops, the last complete window is counted and
+  dropped, not put out (top_reset_ports and top_d_reset_ports, at the end of
+  their files).
 - The symbols whose pilot store spans a step of the channel are equalized
   with pilots of both channels and come out near 0 dB, unflagged, in design
   and model alike.
