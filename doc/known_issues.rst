@@ -366,6 +366,10 @@ Weaknesses
   ctl_d and the arguments of run-top_d_reset_ports on 6388da2, as in make
   acceptance on 4158cb4 and f61b4ab). Why cf8d1d0 put out 6 from that file
   was not traced.
+- In each of the three runs of run-top_d_reset_ports on 6388da2 the first
+  LOCKED window is 14, about 18 symbol periods after the reset, against
+  window 11 in the model (variant S, run-top_reset_ports: 11 against 10).
+  The difference was not investigated.
 - jcs_pilot takes the window drift W(n) for the next symbol from the last
   change of the timing error that A(n) + r does not explain (pilot.rst,
   section "Window drift"), so W(n) is one symbol late when that change moves,
