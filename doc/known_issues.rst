@@ -289,8 +289,8 @@ Weaknesses
 ==========
 
 - The rate and carrier updates of a record build on the rate and NCO
-  correction in force when its calculation starts, not on the newest
-  results. A record that is on time after a late one therefore overwrites
+  correction in force when they are read during its calculation, not on
+  the newest results. A record that is on time after a late one therefore overwrites
   the late record's rate and carrier results, and a boundary that passes
   between the two rate steps of a calculation mixes two rates. The unit
   reference behaves the same way, so no test shows it, and the late

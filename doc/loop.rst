@@ -425,8 +425,10 @@ is the newest result of guard centering (`Updates and their timing`_). One
 update moves r by at most N/64 samples (2^(17+m) in Q.12), because the error of
 the next window reads the move of the set-point before the window follows it,
 and that reading must stay well inside the range of +/-N/(2 spacing) samples
-(a move of 400 samples at mode 3 guard 1/4 wrapped it). The
-change r_new - r is added to the command of the same symbol, so the window
+(a move of 400 samples at mode 3 guard 1/4 wrapped it). When the result of
+a late record lands at the same boundary as the next one, the set-point
+moves by up to N/32 samples there (64 in mode 1), still inside the range of
+N/24 at a spacing of 12. The change r_new - r is added to the command of the same symbol, so the window
 follows through ordinary shifts and steps.
 
 Guard centering is settled unless the last record whose profile it used since
@@ -471,8 +473,8 @@ compensated, and its mixed store shows false paths.
 The loop's own moves of r never count as a jump. The error of the window after
 a move reads the move of the set-point (the window follows one boundary later),
 and e_abs subtracts the same r, so the open-loop slope does not see it. Because
-a move is at most N/64 samples, the reading stays inside the range of terr and
-does not wrap.
+the set-point moves by at most N/32 samples at one boundary, the reading stays
+inside the range of terr and does not wrap.
 
 Profile span
 ------------
@@ -641,7 +643,10 @@ cycles) waits for it. The measured longest time from err.valid to the results
 is 104 cycles (make run-loop_guard). If a boundary passes before the results are
 ready, the shift and step of that error are dropped, and its rate, r and NCO
 results land one boundary later. The next error commands the rest, because
-the history holds only applied corrections.
+the history holds only applied corrections. Its rate and NCO updates build on
+ctl.rate and ctl.nco_corr as they are when read during its calculation, so an
+on-time record after a late one replaces the late rate and NCO results
+(known_issues.rst).
 
 Guard centering starts from the newest r, which is ctl.r unless the result of
 a late record is still waiting for its boundary, so the record after a late one
