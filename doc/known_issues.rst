@@ -297,6 +297,13 @@ Weaknesses
   boundary of the loop unit tests always falls 10 cycles after err.valid.
   Only the guard-centering offset r is carried from a late record
   (loop_latemove).
+- When the guard-centering result of a late record lands at the same
+  boundary as that of the next record, the set-point moves by up to N/32
+  samples at once (a loop reference scenario outside make test, mode 1
+  guard 1/4, moved r by 53.5 samples at one boundary). At pilot spacings
+  above 16 that move exceeds the range of the timing error, N / (2
+  spacing), and the reading of the next window wraps. The clip of each
+  update at N/64 does not bound the sum. No test covers it.
 - A FREQ record that carries ioff_ok, phase_ok, terr_ok and cerr_ok
   together would let its carrier update overwrite the integer carrier
   correction (a loop unit probe with ioff = 3 in mode 2 left nco_corr at 44

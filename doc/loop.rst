@@ -427,8 +427,9 @@ the next window reads the move of the set-point before the window follows it,
 and that reading must stay well inside the range of +/-N/(2 spacing) samples
 (a move of 400 samples at mode 3 guard 1/4 wrapped it). When the result of
 a late record lands at the same boundary as the next one, the set-point
-moves by up to N/32 samples there (64 in mode 1), still inside the range of
-N/24 at a spacing of 12. The change r_new - r is added to the command of the same symbol, so the window
+moves by up to N/32 samples there (64 in mode 1), inside the range of N/24
+at a spacing of 12 but beyond it at spacings above 16. The change r_new - r
+is added to the command of the same symbol, so the window
 follows through ordinary shifts and steps.
 
 Guard centering is settled unless the last record whose profile it used since
@@ -472,9 +473,9 @@ compensated, and its mixed store shows false paths.
 
 The loop's own moves of r never count as a jump. The error of the window after
 a move reads the move of the set-point (the window follows one boundary later),
-and e_abs subtracts the same r, so the open-loop slope does not see it. Because
-the set-point moves by at most N/32 samples at one boundary, the reading stays
-inside the range of terr and does not wrap.
+and e_abs subtracts the same r, so the open-loop slope does not see it. At
+spacings up to 16 the set-point moves by less than the range of terr at one
+boundary, so the reading does not wrap.
 
 Profile span
 ------------
