@@ -284,8 +284,8 @@ flow.
 jcs_loop, jcs_csr and jcs_ddc have routed results. The table gives the state
 of each layout. The jcs_fft run was made on the RTL of commit a151b17, with
 FLOW_CORES = 2 on six of the eight cores, the jcs_csr run on 8ff05a4 with
-FLOW_CORES = 2 on an otherwise idle machine, and the jcs_ddc run on d711e26
-with FLOW_CORES = 3 beside up to ten simulation jobs.
+FLOW_CORES = 2 on an otherwise idle machine, and the jcs_ddc run on b8fbd4f
+with FLOW_CORES = 2 beside simulations on the other cores.
 
 =========== ========== ==================================================================
 Unit        Commit     State
@@ -293,7 +293,7 @@ Unit        Commit     State
 jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
 jcs_csr     8ff05a4    routed, make pnr passed (scripts/pnr_check)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
-jcs_ddc     d711e26    routed, make pnr failed on 6.6 ps of setup slack at WC
+jcs_ddc     b8fbd4f    routed, make pnr passed (scripts/pnr_check)
 jcs_acq     ce8a44f    globally routed (54,296 cells after synthesis), detailed routing
                        not started, for lack of memory
 =========== ========== ==================================================================
@@ -369,33 +369,35 @@ routing on 7f810a1 are repaired in the routed design, so no hold margin is
 set in config.mk.
 
 The table gives the jcs_ddc figures of ``make pnr UNIT=jcs_ddc VARIANT=s`` on
-d711e26, as scripts/pnr_check prints them. The sources of jcs_ddc are the
+b8fbd4f, as scripts/pnr_check prints them. The sources of jcs_ddc are the
 same in this tree.
 
 ======================================= =====================================================
-Figure                                  jcs_ddc, variant S, d711e26, routed
+Figure                                  jcs_ddc, variant S, b8fbd4f, routed
 ======================================= =====================================================
-Standard cells (without tap cells)      38,500
+Standard cells (without tap cells)      38,724
 Macros                                  0
-Cell area                               5,035 um\ :sup:`2`
+Cell area                               5,064 um\ :sup:`2`
 Utilization                             41.0%
-Routed nets                             38,417 of 38,417
+Routed nets                             38,644 of 38,644
 Router DRC violations                   0
-Setup WNS / TNS, WC                     -6.6 ps / -6.6 ps, cfg.cfg[307] to u_nco.word[31]
-Setup WNS / TNS, BC                     +953.9 ps / 0 ps, cfg.cfg[307] to u_nco.word[31]
-Hold WNS / TNS, WC                      +65.4 ps / 0 ps, inside u_mixer (sample_1 to sample_2)
-Hold WNS / TNS, BC                      +20.8 ps / 0 ps, adc_valid to adc_strobe
-Wall time                               1.76 h over 19 steps
-Peak memory                             11.6 GiB, in detailed routing
+Setup WNS / TNS, WC                     +29.7 ps / 0 ps, sync.boundary to u_farrow.pending[8]
+Setup WNS / TNS, BC                     +967.4 ps / 0 ps, sync.boundary to u_farrow.pending[8]
+Hold WNS / TNS, WC                      +66.4 ps / 0 ps, u_mixer.base[6] to u_mixer.address[6]
+Hold WNS / TNS, BC                      +31.5 ps / 0 ps, u_mixer.base[6] to u_mixer.address[6]
+Wall time                               1.11 h over 19 steps
+Peak memory                             10.8 GiB, in detailed routing
 ======================================= =====================================================
 
-The one failing endpoint is bit 31 of the NCO frequency word, the sum of the
-IF word from the configuration port and the carrier correction. The path
-starts with the 854 ps of outside delay of an input port, and 19 hold
-buffers (about 540 ps) share it with a 32-bit ripple-carry adder. The buffers are there
-because the same port has only 20 ps of outside delay for hold against 212
-ps of clock insertion delay in the unit. Every other path meets timing at
-both corners. The unit was not laid out again.
+The earlier run on d711e26 failed on one endpoint, bit 31 of the NCO
+frequency word, by 6.6 ps of setup slack at WC. That path ran from the IF
+word port, with 854 ps of outside delay and 19 hold buffers for the 20 ps
+hold budget of the port, through the 32-bit word adder. jcs_ddc_nco now
+registers the IF word, the landing, the correction and the update before the
+adder, and on b8fbd4f the word has +955.8 ps of setup slack at WC (timed on
+the routed design with the flow's STA, outside make pnr). The tightest path
+is now sync.boundary into the Farrow pending adder, an input port straight
+into an adder like the old one, with 29.7 ps to spare.
 
 The first jcs_csr run stopped at the floorplan, because a core sized from the
 cell area was 121 um square and the macro is 166.6 um tall (IFP-0002). With

@@ -226,19 +226,17 @@ Features not yet built or not tested
   between two boundaries and none while the controller still works on the
   previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
   proved at the top level.
-- Only jcs_loop and jcs_csr are laid out with no negative slack. make pnr
-  UNIT=jcs_loop VARIANT=s on 8b42f6d and make pnr UNIT=jcs_csr VARIANT=s on
-  8ff05a4 routed every net with no router DRC violation and no negative
-  slack at either corner (implementation.rst, section "Layout"). The later
+- Only jcs_loop, jcs_csr and jcs_ddc are laid out with no negative slack.
+  make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d, UNIT=jcs_csr on 8ff05a4 and
+  UNIT=jcs_ddc on b8fbd4f routed every net with no router DRC violation and
+  no negative slack at either corner (implementation.rst, section
+  "Layout"). The later
   small changes of jcs_loop listed there were not laid out again. The jcs_fft layout of a151b17 had not finished
   routing, and no routed figure of it is given.
-- make pnr UNIT=jcs_ddc VARIANT=s on d711e26 routed every net with no router
-  DRC violation but fails on one endpoint: -6.6 ps of setup slack at the slow
-  corner, from the IF word of the configuration port through the 32-bit
-  adder of the NCO frequency word, a path that also carries 19 hold buffers
-  (about 540 ps) for the 20 ps hold budget of the input port
-  (implementation.rst). This is the first routed attempt at jcs_ddc, and it
-  was not repeated.
+- make pnr UNIT=jcs_ddc VARIANT=s on b8fbd4f passes with +29.7 ps of setup
+  slack at WC, on a path from the sync.boundary input port into the Farrow
+  pending adder. The port carries 854 ps of outside delay, so a small change
+  of that path or of the constraints can turn it negative.
 - After global routing jcs_fft shows -3.9 ps of hold slack at the fast
   corner, from a datapath flip-flop to a macro's write data (make pnr-sta
   UNIT=jcs_fft VARIANT=s STAGE=5_1_grt, commit 293add7). The routed jcs_csr
