@@ -163,9 +163,9 @@ The table lists the tests and figures that miss the requirements.
        time-out.
    * - top_d_acq_quiet
      - Variant D acquisition set, one trial per pair (make acceptance,
-       run-top_d_acq_quiet on 0eb8e65 and again on 23002d1 with the same
+       run-top_d_acq_quiet on 0eb8e65, 23002d1 and d5a49c5 with the same
        miss). top_d_acq, both branches at 5 dB, locks 12 of 12 trials within
-       12 symbols on 23002d1 (make acceptance). top_d_acq_quiet, one branch at noise
+       12 symbols on 23002d1 and d5a49c5 (make acceptance). top_d_acq_quiet, one branch at noise
        only: 11 of 12. The miss is m1g3, LOCKED after 15.25 symbols, whose
        first attempt also ends in the FREQ time-out. Its primary branch gave
        per-symbol score ratios of 1.036, 1.052 and 1.145, and their sum stayed
