@@ -256,7 +256,7 @@ class DualModel(sync.SyncModel):
         return self.eq
 
     # Measurements over the branches in use ---------------------------------------
-    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
+    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0, look=0.0):
         errors = np.zeros(self.count)
         values = np.zeros(self.count)
         spread = [np.zeros(0)] * self.count
@@ -266,8 +266,10 @@ class DualModel(sync.SyncModel):
         follows = (self.last_stack is not None and self.last_symbol == symbol - 1
                    and not self.set_changed and not landed)
         for b in self.present:
-            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r)
-            spread[b] = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r)
+            state = self.slope_states.setdefault(b, sync.SlopeState())
+            errors[b] = sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r, look,
+                                          state)
+            spread[b] = pilot_terms(carriers[b], cfg, mode, guard, symbol, phase, r - look)
             values[b] = coherence(spread[b])
 
         # Continual-pilot changes set the variance when the symbol has a previous one.
@@ -291,10 +293,17 @@ class DualModel(sync.SyncModel):
         self.good = self.coherent
         self.coherent = [b for b in self.present if values[b] >= self.threshold]
         self.log.append((symbol, tuple(self.present), values.copy(), errors.copy()))
+        self.deep = any(self.slope_states[b].deep for b in self.present if self.weights[b])
+        self.any_coherent = bool(self.coherent)
         total = np.sum(self.weights)
         if total == 0:
             return 0.0
         return float(np.sum(self.weights * errors) / total)
+
+    def note_symbol(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
+        for b in self.present:
+            sync.timing_error(carriers[b], cfg, mode, guard, symbol, phase, r, 0.0,
+                              self.slope_states.setdefault(b, sync.SlopeState()))
 
     def measure_carrier(self, rotated, previous, table):
         total = np.sum(self.weights)

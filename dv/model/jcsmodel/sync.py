@@ -54,6 +54,7 @@ class Settings:
     phase_margin: float = 5 / 4
     ioff_sum: int = 8        # FREQ symbols whose offset scores are summed
     drift_limit: float = 0.5  # samples, largest change taken as window drift
+    drift_mean: int = 4      # changes averaged at deep fades
     short_profiles: int = 3  # TRACK boundaries with one-symbol profiles
     jump_thr: float = 8.0    # samples, open-loop slope against its average
     hold_symbols: int = 8    # guard centering held after a jump
@@ -225,17 +226,74 @@ def slope_weights(count):
     return i * (count + 1 - i) * 6.0 / (count * (count + 1) * (count + 2))
 
 
-def timing_error(carriers, cfg, mode, guard, symbol, phase, r=0.0):
+FORCE_LIMIT = 2 * np.pi / 3    # differences this large vote on the winding at deep fades
+
+
+class SlopeState:
+    """What the timing error of one branch keeps from symbol to symbol."""
+
+    def __init__(self):
+        self.threshold = None      # weak pilot, below 1/8 of the previous mean magnitude
+        self.sign = 0              # winding of the large differences, 0 until the first vote
+        self.deep = False          # deep fades in the last symbol
+
+
+def slope_terms(pilots, theta, state):
+    """Differences of the least-squares fit, with weak pilots bridged and, at deep
+    fades, the large differences turned to the winding of the majority."""
+    mag = np.abs(pilots)
+    angle = np.angle(pilots)
+    count = pilots.size - 1
+    terms = np.zeros(count)
+    kept = np.zeros(count, dtype=bool)
+    anchor, gap = angle[0], 0
+    for i in range(1, pilots.size):
+        if state.threshold is not None and mag[i] < state.threshold:
+            gap += 1
+            continue
+        terms[i - 1] = wrap(angle[i] - anchor + (gap + 1) * theta)
+        kept[i - 1] = True
+        anchor, gap = angle[i], 0
+    large = kept & (np.abs(terms) >= FORCE_LIMIT)
+    above = int(np.sum(large & (terms > 0)))
+    below = int(np.sum(large & (terms < 0)))
+    if above > below + 1:
+        sign = 1
+    elif below > above + 1:
+        sign = -1
+    elif state.sign:
+        sign = state.sign
+    else:
+        sign = 1 if above >= below else -1
+    reduced = np.floor(mag / 64.0)
+    state.deep = 16 * pilots.size * np.sum(reduced ** 2) >= 19 * np.sum(reduced) ** 2
+    if state.deep:
+        terms = np.where(large & (np.sign(terms) != sign), terms + 2 * np.pi * sign, terms)
+    if count:
+        state.sign = sign
+    state.threshold = np.mean(mag) / 8
+    return terms
+
+
+def timing_error(carriers, cfg, mode, guard, symbol, phase, r=0.0, look=0.0, state=None):
+    """Timing error in samples, wrapped around the predicted reading look."""
     n = ofdm.fft_size(mode)
     ng = ofdm.guard_len(mode, guard)
     sp = np.flatnonzero(ofdm.sp_mask(cfg, mode, symbol, phase))
     signs = np.sign(ofdm.pilot_values(cfg, mode)[sp])
     pilots = carriers[sp] * signs
-    diff = np.angle(pilots[1:] * np.conj(pilots[:-1]))
-    theta_r = 2 * np.pi * (ng / 2 + r) * cfg.spacing / n
-    terms = wrap(diff + theta_r)
+    theta = 2 * np.pi * (ng / 2 + r - look) * cfg.spacing / n
+    terms = slope_terms(pilots, theta, state if state is not None else SlopeState())
     slope = np.sum(slope_weights(terms.size) * terms)
-    return slope * n / (2 * np.pi * cfg.spacing)
+    return slope * n / (2 * np.pi * cfg.spacing) + look
+
+
+def coherent(carriers, cfg, mode, guard, symbol, phase, r=0.0, threshold=0.25):
+    """Coherence of the adjacent scattered-pilot differences at the threshold."""
+    sp = np.flatnonzero(ofdm.sp_mask(cfg, mode, symbol, phase))
+    pilots = carriers[sp] * np.sign(ofdm.pilot_values(cfg, mode)[sp])
+    diff = np.angle(pilots[1:] * np.conj(pilots[:-1]))
+    return diff.size > 0 and abs(np.mean(np.exp(1j * diff))) >= threshold
 
 
 def pattern_energy(carriers, cfg, mode, symbol):
@@ -249,25 +307,23 @@ def round_away(value):
     return int(np.sign(value) * np.floor(abs(value) + 0.5))
 
 
-def delay_profile(store, cfg, mode, threshold, period=2048):
-    """Significant paths in samples from the reference, folded into one period.
+def delay_profile(store, cfg, mode, threshold, period=2048, held=0.0):
+    """Significant paths in samples from the point that the timing error holds.
 
-    The profile of one symbol's pilots repeats every 2048 / P points, so its
-    sweep covers that period around the strongest point. The reference is the
-    centroid of the sweep weighted by max(0, 16 q - 15 q_ref), with q the power
-    of three neighbouring points, so only lobes within about 0.28 dB of the
-    strongest one pull it and two equal paths give their midpoint.
+    held is the timing error of the profile's symbol, which puts that point
+    at -held samples from the set-point. The profile of one symbol's pilots
+    repeats every 2048 / P points, so its sweep covers that period around the
+    strongest point and the point is taken within it.
     """
     size = 2048
     power = np.abs(np.fft.ifft(store, size) * size) ** 2
     strongest = int(np.argmax(power))
     peak = power[strongest]
-    lobe = power + np.roll(power, 1) + np.roll(power, -1)
     offsets = np.arange(-(period // 2), period - period // 2)
     points = (strongest + offsets) % size
-    weight = np.maximum(0.0, 16 * lobe[points] - 15 * lobe[strongest])
-    centre = round_away(np.sum(weight * offsets) / np.sum(weight)) if peak > 0 else 0
     scale = (1 << mode) / cfg.shift
+    point = round_away(-held / scale)
+    centre = (point - strongest + period // 2) % period - period // 2
     return [round_away((o - centre) * scale) for o in offsets[power[points] >= threshold * peak]]
 
 
@@ -388,7 +444,6 @@ class SyncModel:
     """Down-converter, window generator, pilots, loops and equalizer."""
 
     # Per-symbol measurements, replaced by combine.DualModel in variant D
-    measure_timing = staticmethod(timing_error)
     measure_offset = staticmethod(offset_scores)
     measure_pattern = staticmethod(pattern_energy)
     measure_energy = staticmethod(energy_ratio)
@@ -415,6 +470,9 @@ class SyncModel:
         self.keep_raw = False
         self.trace = []
         self.gain_force = self.s.gain_force
+        self.slope_states = {}
+        self.deep = False
+        self.any_coherent = True
 
     # Timeline --------------------------------------------------------------
     def rotation(self, index):
@@ -471,6 +529,19 @@ class SyncModel:
         if state == TRACK:
             gains = dataclasses.replace(gains, r_k=self.s.gain_acq.r_k)
         return gains
+
+    def measure_timing(self, carriers, cfg, mode, guard, symbol, phase, r=0.0, look=0.0):
+        state = self.slope_states.setdefault(0, SlopeState())
+        terr = timing_error(carriers, cfg, mode, guard, symbol, phase, r, look, state)
+        self.deep = state.deep
+        self.any_coherent = coherent(carriers, cfg, mode, guard, symbol, phase, r)
+        return terr
+
+    def note_symbol(self, carriers, cfg, mode, guard, symbol, phase, r=0.0):
+        """jcs_pilot forms a timing error from every symbol, so the magnitude
+        reference and the winding of each branch follow symbols outside TRACK too."""
+        timing_error(carriers, cfg, mode, guard, symbol, phase, r, 0.0,
+                     self.slope_states.setdefault(0, SlopeState()))
 
     # Main loop ---------------------------------------------------------------
     def run(self, max_windows=None, max_runs=4):
@@ -571,7 +642,9 @@ class SyncModel:
         settled = True
         drift = 0.0           # W(n), samples
         drift_step = 0.0      # e
+        changes = []          # accepted changes, for the mean at deep fades
         previous_terr = None  # (window, terr, A + r) of the last record
+        look_from = None      # (window, terr, A + r + W) of the last coherent record
         detectors = [LockDetector(s) for _ in range(3)]
         eq = self.make_equalizer(self.cfg, mode)
         number = 0
@@ -652,7 +725,9 @@ class SyncModel:
                         phase_from = number + 2
                         state, in_state = PHASE, 0
                 drift_step = 0.0
+                changes = []
                 previous_terr = None
+                look_from = None
             elif state == PHASE:
                 if number >= phase_from:
                     energy = self.measure_pattern(carriers, self.cfg, mode, number)
@@ -661,7 +736,9 @@ class SyncModel:
                         state, in_state = TRACK, 0
                         landing = None
                 drift_step = 0.0
+                changes = []
                 previous_terr = None
+                look_from = None
             if state == TRACK and record.state != TRACK and record.state != LOCKED:
                 # Entry to TRACK
                 for d in detectors:
@@ -674,8 +751,17 @@ class SyncModel:
                 profile = None
                 gc_used, settled = False, True
 
+            if not tracking:
+                self.note_symbol(carriers, self.cfg, mode, guard, number, phase, r)
             if tracking:
-                terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r)
+                # The reading is wrapped around the one predicted from the
+                # last record, so it keeps the path that the loop holds
+                look = 0.0
+                if look_from is not None and look_from[0] == number - 1:
+                    look = look_from[1] + moved - look_from[2]
+                terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r,
+                                           look)
+                look_from = (number, terr, moved) if self.any_coherent else None
                 # No carrier error across a timing discontinuity of this window
                 cerr = None
                 discontinuity = abs(record.shift) > 8 or (number - 2) in jumps
@@ -688,7 +774,11 @@ class SyncModel:
                 if previous_terr is not None and previous_terr[0] == number - 1:
                     change = terr - previous_terr[1] - (acc + r - previous_terr[2])
                     if abs(change) <= s.drift_limit:
-                        drift_step = change
+                        changes = (changes + [change])[-s.drift_mean:]
+                        # At deep fades the reading's bias changes with the pilot
+                        # pattern, and the mean over the pattern period removes it
+                        drift_step = (float(np.mean(changes))
+                                      if self.deep and len(changes) == s.drift_mean else change)
                 previous_terr = (number, terr, acc + r)
                 drift += drift_step
 
@@ -710,10 +800,10 @@ class SyncModel:
                     one = np.zeros_like(eq.store)
                     one[eq.last_slot] = eq.store[eq.last_slot]
                     new_profile = (delay_profile(one, self.cfg, mode, s.gc_threshold,
-                                                 one_period), True)
+                                                 one_period, terr), True)
                 elif profile_symbols == 0 and eq.profile_ready:
-                    new_profile = (delay_profile(eq.store, self.cfg, mode, s.gc_threshold),
-                                   False)
+                    new_profile = (delay_profile(eq.store, self.cfg, mode, s.gc_threshold,
+                                                 held=terr), False)
 
                 # A channel step shows as a jump of the open-loop slope. Its
                 # store is mixed, and guard centering holds for the store span
