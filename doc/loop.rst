@@ -238,6 +238,14 @@ integer correction, whenever LOCKED comes on the record of window 4 or
 earlier. In the second row its packet leaves during window 8, within 14 T of
 the first sample.
 
+LOCKED means that the detectors agree, not that the loops have settled. The
+first packets after LOCKED are equalized with pilot stores collected while
+the Farrow rate, the window drift W(n) and the carrier loop still move, and
+their MER is not bounded by the design until those have settled. Their CSI is
+provisional as well (eq.rst, section "Noise power"). The requirements bound
+only the MER over the 40 symbols after lock of use case 1, which the README
+reports.
+
 The table gives the lock times of use case 3 with one-symbol profiles, as
 make test measured them on 878be97 (run-top_uc3_<pair>_<trial>), in symbols
 from the first sample. Trial 1 of mode 1 guard 1/8 locks after 14.37
