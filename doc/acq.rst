@@ -368,9 +368,9 @@ while its noise changes by one product term per sample. The apex therefore
 moves by a few samples at 5 dB SNR, whereas the crossings of the threshold
 at half height move by tens of samples in the long guards. With multipath the
 highest apex is that of the strongest path. The timing loop's set-point
-refers to the reference path of the delay profile (pilot.rst, section
-"Delay-profile scanner"), which is the strongest path unless another path lies
-within 0.28 dB of it, and lies between such paths otherwise. The pulse center
+refers to the path that the timing error holds (pilot.rst, sections "Timing
+error" and "Delay-profile scanner"), which of two paths of nearly equal power
+can be either. The pulse center
 still drives the streak, because it stays put when two paths of nearly equal
 power take turns at the top.
 

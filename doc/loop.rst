@@ -305,12 +305,11 @@ Timing controller
 =================
 
 All timing quantities are Fs samples with 12 fractional bits (Q.12). The
-window start is measured from the half-guard point of the reference path, the
-reference point of the delay profile (pilot.rst, section "Delay-profile
-scanner"). The
-set-point lies r samples before that point, which is the reading of
-theta_r = 2 pi (Ng/2 + r) spacing / N, and err.terr is the window start minus
-the set-point. ctl.r positive therefore moves the window earlier.
+window start is measured from the half-guard point of the path that the timing
+error holds, which is also the reference point of the delay profile (pilot.rst,
+sections "Predicted reading" and "Delay-profile scanner"). The set-point lies r
+samples before that point, and err.terr is the window start minus the
+set-point. ctl.r positive therefore moves the window earlier.
 
 Correction history
 ------------------
@@ -419,8 +418,8 @@ In TRACK and LOCKED, a record with err.prof_ok moves r toward the center of
 the ISI-free region, which runs from the guard start of the last path to the
 useful start of the first path. Guard centering is part of the timing update
 (`Updates and their timing`_), so a record without one moves no r. With f and
-l the smallest and the largest of 0, prof_first and prof_last, in samples from
-the reference path after the corrections of `Ambiguous paths at guard 1/4`_,
+l the smaller and the larger of prof_first and prof_last, in samples from
+the reference point after the corrections of `Ambiguous paths at guard 1/4`_,
 
 .. math::
 
@@ -428,7 +427,9 @@ the reference path after the corrections of `Ambiguous paths at guard 1/4`_,
 
    r_{new} = \mathrm{clip}\Bigl(r + \mathrm{clip}\bigl(\mathrm{mulr}(r^{*} - r,\ r\_k,\ 14),\ -2^{17+m},\ 2^{17+m}\bigr),\ -2048\,N_g,\ 2048\,N_g\Bigr)
 
-so r never leaves +/-Ng/2 samples and a single path drives r to zero. Here r
+so r never leaves +/-Ng/2 samples and a single path drives r to zero. The
+reference point is not always a path (the timing error can hold an alias of a
+path N / S_p away), so 0 is not taken as a path. Here r
 is the newest result of guard centering (`Updates and their timing`_). One
 update moves r by at most N/64 samples (2^(17+m) in Q.12), because the error of
 the next window reads the move of the set-point before the window follows it,
@@ -533,11 +534,8 @@ inside the guard (DR-15). At the other guards the second position is outside
 the guard, so the report is taken as it is.
 
 The distances of these tests and of `Profile span`_ are prof_first and
-prof_last, taken from the reference path. That is the strongest path unless
-another path lies within 0.28 dB of it. A folded path of such power pulls the
-reference toward itself by up to half its folded distance, so it can pass the
-tests unflagged, and guard centering then centres the folded paths
-(known_issues.rst).
+prof_last, taken from the reference point, the path that the timing error
+holds. Of two paths of nearly equal power that can be either of them.
 
 The side comes from the guard correlation of the confirmed pair, which jcs_acq
 reports once per symbol (acq.pulse_valid) as the extents of the correlation

@@ -161,24 +161,81 @@ Timing error
 ============
 
 For each branch, let k_0 < k_1 < ... < k_M be the scattered pilots of the
-symbol and a_i the vectoring angle of pilot i with 2^17 added when w is 1. The
-reference angle is
+symbol, a_i the vectoring angle of pilot i with 2^17 added when w is 1, and
+m_i its vectoring magnitude. The look reference is
 
 .. math::
 
-   \theta_r = \mathrm{round}\left(\frac{(2048\,N_g + r) \cdot S_p}{2^{5+m}}\right) \bmod 2^{18}
+   \theta = \mathrm{round}\left(\frac{(2048\,N_g + r - p) \cdot S_p}{2^{5+m}}\right) \bmod 2^{18}
 
-which is 2 pi (Ng/2 + r) S_p / N in angle LSB, rounded half up, with r =
-ctl.r in Q11.12 samples. Each difference is wrapped after the reference is
-added,
+which is 2 pi (Ng/2 + r - p) S_p / N in angle LSB, rounded half up, with r =
+ctl.r and the predicted reading p of section "Predicted reading", both in
+Q11.12 samples. Without a prediction (p = 0) it is the reference of a window
+on its set-point.
+
+Weak pilots
+-----------
+
+Across a null of the channel the pilot angle turns by about pi within one or
+two pilots, and a pilot near the null has an angle set by noise. Such a pilot
+is bridged. The unit keeps, per branch, the sum S and the count n of the
+magnitudes of the scattered pilots of the previous symbol that carried the
+branch, and its block exponent e'. Pilot i >= 1 of a symbol with exponent e is
+weak when
 
 .. math::
 
-   d_i = \mathrm{wrap}_{18}(a_i - a_{i-1} + \theta_r), \quad i = 1 .. M
+   8\,n\,m_i\,2^{e - e'} < S, \qquad |e - e'| \le 3
 
-where wrap_18 keeps the two's complement value of 18 bits (+-2^17). The slope is
-the least-squares fit of the accumulated angles, which weights the differences
-with i (M + 1 - i), zero beyond both ends:
+that is, below 1/8 of the previous mean magnitude. Reset and cfg.restart clear
+the reference, and without one no pilot is weak. Pilot 0 is never weak.
+
+The unit keeps the angle a_s of the last pilot that was not weak and the number
+g of weak pilots since. A weak pilot i contributes d_i = 0 and increments g.
+Every other pilot contributes the difference across the gap, taken whole,
+
+.. math::
+
+   d_i = \mathrm{wrap}_{18}\bigl(a_i - a_s + (g + 1)\,\theta\bigr), \quad i = 1 .. M
+
+and sets a_s = a_i and g = 0. wrap_18 keeps the two's complement value of 18
+bits (+-2^17). (g + 1) theta is formed by adding theta once per weak pilot.
+Weak pilots at the end of the symbol keep d_i = 0.
+
+Winding at deep fades
+---------------------
+
+Two paths of equal power turn the pilot angle by exactly pi at every null, and
+noise decides whether a difference near a null reads +pi or -pi. Each such
+choice moves the least-squares slope by a fraction of the distance between
+the paths, so the reading would spread by samples from symbol to symbol. The
+unit counts the differences of pilots that were not weak with d_i >= T and
+with d_i <= -T, n_+ and n_-, where T = 87382 (120 degrees), and keeps one sign
+s_b per branch:
+
+* s = +1 when n_+ > n_- + 1, and s = -1 when n_- > n_+ + 1;
+* otherwise the kept s_b, or +1 when n_+ >= n_- if none is kept yet.
+
+s_b takes s after every symbol of the branch with at least one difference, and
+reset and cfg.restart clear it. The symbol has deep fades when its pilot
+magnitudes spread by at least 19/16 in power,
+
+.. math::
+
+   16\,(M + 1) \sum_i {m'_i}^2 \ge 19 \Bigl(\sum_i m'_i\Bigr)^2, \qquad m'_i = \lfloor m_i / 64 \rfloor
+
+over all pilots of the branch, which two paths within a few dB of each other
+reach (1.21 to 1.39 in the model runs of the path tests) and a single path in
+noise down to 5 dB does not (1.07 to 1.11, use case 3). With deep fades every
+difference of a pilot that was not weak with \|d_i\| >= T and the sign opposite
+to s counts as d_i + s 2^18, so all nulls turn the same way. Without deep fades
+the differences are used as they are.
+
+Least-squares slope
+-------------------
+
+The slope is the least-squares fit of the accumulated differences, which
+weights d_i with i (M + 1 - i), zero beyond both ends:
 
 .. math::
 
@@ -194,35 +251,60 @@ has no multiplier per weight. For every difference it updates
    C_i = C_{i-1} + d_i, \quad G_i = G_{i-1} + C_{i-1} + i\,d_i, \quad
    N_i = N_{i-1} + G_i - T_{i-1}, \quad T_i = T_{i-1} + C_i
 
-from zero, so that N_M = 2 sum (i - M/2) C_i, the numerator above. N is kept
-per branch in 50 bits and is added in two 25-bit halves. The denominator S_p
-Q_6 of the lead branch is built by additions too (S_p i, then S_p i (i+1) / 2,
-then S_p Q_6). With the branch weights of the next section, 1 for the best
-branch b and 2^-k for the other branch o when both are used, the result is
+from zero, so that N_M = sum i (M + 1 - i) d_i. The forced differences are
+added after the last pilot, as s 2^18 (M + 1) A_1 - s 2^18 A_2, where A_1 and
+A_2 are the sums of i and i^2 over the differences of the opposite sign that
+reached T. N is kept per branch in 50 bits and is added in two 25-bit halves.
+The denominator S_p Q_6 of the lead branch is built by additions too (S_p i,
+then S_p i (i+1) / 2, then S_p Q_6). With the branch weights of the next
+section, 1 for the best branch b and 2^-k for the other branch o when both are
+used, the fit is
 
 .. math::
 
-   \mathrm{terr} = \pm\,\mathrm{round}\left(\frac{|N_b + \lfloor N_o\, 2^{-k} \rfloor| \cdot 2^{5+m}}
+   f = \pm\,\mathrm{round}\left(\frac{|N_b + \lfloor N_o\, 2^{-k} \rfloor| \cdot 2^{5+m}}
                     {S_p Q_6 + \lfloor S_p Q_6\, 2^{-k} \rfloor}\right)
 
-in Q11.12 samples, rounded half away from zero and saturated to +-(2^23 - 1).
-With one branch used, the terms of o are absent. It is computed by the serial
-divider in 28 cycles. A quotient that does not fit the divider's 28 bits, which
-needs a lead branch with fewer differences than the other, gives terr = 0 with
-terr_ok low. A positive terr means that the window starts late. The
-set-point lies Ng/2 + r samples before the start of the useful part, so a
-positive r moves it earlier. The valid range is
-+-N / (2 S_p) samples, +-170.67 in mode 2 with spacing 12, and the reading
-wraps beyond it. err.terr_ok is set when ctl.sp_phase_ok was set at the first
-carrier, M is at least 1 and the quotient fits.
+in Q11.12 samples, rounded half away from zero, and the reported timing error
+is terr = f + p, saturated to +-(2^23 - 1). With one branch used, the terms of
+o are absent. The quotient is computed by the serial divider in 28 cycles. A
+quotient that does not fit the divider's 28 bits, which needs a lead branch
+with fewer differences than the other, gives terr = 0 with terr_ok low. A
+positive terr means that the window starts late. The set-point lies Ng/2 + r
+samples before the useful part of the path that the timing error holds, so a
+positive r moves it earlier. The reading lies within +-N / (2 S_p) samples of
+p, +-170.67 in mode 2 with spacing 12, and wraps beyond. err.terr_ok is set
+when ctl.sp_phase_ok was set at the first carrier, M is at least 1 and the
+quotient fits.
 
 The angles used here are taken before the rotator, so the loop never sees its
 own corrections in them.
 
+Predicted reading
+-----------------
+
+Of two paths of nearly equal power, the fit holds the one nearer to the look
+reference. The reference is therefore placed where the path held by the last
+record is expected, so that a move of the window or of r does not hand the
+reading over to the other path:
+
+.. math::
+
+   p(n) = \mathrm{terr}(n-1) + \mathrm{wrap}_{25}\bigl(\mathrm{acc}(n) - \mathrm{acc}(n-1)\bigr)
+
+with acc = rot.desc.acc = A + r + W of section "Rotator". p(n) is 0 unless the
+record of symbol n - 1 was formed in ST_TRACK or ST_LOCKED with terr_ok set
+and at least one coherent branch, in the same mode, desc.symbol(n) =
+desc.symbol(n-1) + 1, and symbol n carries no desc.disc.restart. In variant D
+terr is the combined value, so both branches share the reference. Reset and
+cfg.restart clear the kept record, and p is saturated to +-(2^23 - 1).
+
 Branch coherence and weights
 ============================
 
-Every wrapped difference d_i of a branch is also turned into a unit phasor
+The coherence and the weights use the plain difference of adjacent pilots,
+wrap_18(a_i - a_(i-1) + theta), without bridging or forced winding. Every such
+difference d_i of a branch is turned into a unit phasor
 p_i: d_i is rounded half up to 7 bits (128 steps per turn, modulo 128) and
 the phasor is read from a quarter-wave table of 64 cos(j pi / 64), j = 0 ..
 32, rounded, which is generated by dv/unit/pilot/pilot_ref.py (function
@@ -327,11 +409,17 @@ change in 1/4096 sample is
    u(n) = \mathrm{terr}(n) - \mathrm{terr}(n-1) - \mathrm{wrap}_{25}\big(A(n) + r(n) - A(n-1) - r(n-1)\big)
 
 A change of more than half a sample is a channel step, a clipped shift or a
-wrapped reading and is left out. Otherwise it becomes the estimate e for the
-next symbol. The last change is taken rather than an average because the
-remainder that the steps carry shrinks within a few symbols once the Farrow
-rate moves, and the timing error is precise enough (a few thousandths of a
-sample at 25 dB) that averaging buys little.
+wrapped reading and is left out. Otherwise it is accepted and becomes the
+estimate e for the next symbol. The last change is taken rather than an
+average because the remainder that the steps carry shrinks within a few
+symbols once the Farrow rate moves, and on a channel without deep fades the
+timing error is precise enough (a few thousandths of a sample at 25 dB) that
+averaging buys little. With deep fades (section "Winding at deep fades", in
+any branch used for the record) the reading carries a bias that changes with
+the scattered-pilot pattern, by a few hundredths of a sample, so once four
+changes have been accepted since e was last cleared, e is the mean of the
+last four, (sum + 2) >>> 2, which spans the pattern period at P = 4. The
+history of four changes is cleared with e.
 
 Every record in ST_TRACK or ST_LOCKED then adds the estimate to W, modulo
 2^25, and the next symbol latches W at its first carrier. A record in another state, after a restart or in another mode sets e
@@ -564,36 +652,25 @@ with k = ctl.profile_symbols and P latched at the first point, where 0 and
 values at or above P count as P, so a whole-store profile is swept over j = 0
 .. 2047. Paths more than h points away from the strongest one are folded back.
 
-The reference point of the profile lies c points from the strongest one. It
-is formed from the three-point power
+The reference point of the profile is the point that the timing error holds,
+so that guard centering measures the paths from where the loop keeps the
+window. A path that the timing error of the profile's symbol reads as terr
+samples late lies at -terr samples from point 0 of that symbol's profile, so
+the point is
 
 .. math::
 
-   q(t) = p(t - 1) + p(t) + p(t + 1)
+   t_h = \mathrm{round}\left(\frac{-\mathrm{terr} \cdot s}{2^{12+m}}\right)
 
-with the points taken modulo 2048. q(t_max) is read just before the sweep,
-and the sweep reads one more point at each end. Every swept point t_j gets the
-weight
-
-.. math::
-
-   w(j) = \max\bigl(0,\ 16\,q(t_j) - 15\,q(t_{max})\bigr)
-
-so only points whose three-point power lies within 0.28 dB of that of the
-strongest point count, and a weight falls continuously to zero there. The
-reference is the weighted centroid of the sweep,
-
-.. math::
-
-   c = \mathrm{round}\left(\frac{\sum_j w(j)\,(j - 1024)}{\sum_j w(j)}\right)
-
-rounded half away from zero. A single path, or a path more than 0.28 dB
-stronger than every other, gives the centre of its own lobe. Two paths
-within 0.28 dB of each other give a point between them, their midpoint at
-equal power, which moves continuously as their powers change, so the
-reference never jumps from one path to the other. A profile of zeros has no
-weight and c = 0. The two sums (35 and 46 bits) are formed during the sweep,
-and c takes one division on a second serial divider after it.
+profile points from point 0, rounded half away from zero, where terr is err.terr
+of the record of the symbol whose grid the profile comes from (the symbol whose
+mode and shift the scanner takes below), or 0 when that record had terr_ok
+low or is not among the last two records. The reference lies c points from the
+strongest one, c = (t_h - t_max) taken modulo 2h into [-h, h), so it lies
+inside the sweep. A profile of one symbol repeats every 2h points, and any of
+the points that the timing error could hold gives the same paths there. Of two
+paths of nearly equal power the reference is the one that the loop holds,
+whichever it is, and it moves only when the loop moves to the other path.
 
 A point is significant when
 
@@ -602,9 +679,9 @@ A point is significant when
    256\, p(t) \ge \mathrm{gc\_threshold} \cdot p(t_{max})
 
 with cfg.cfg.gc_threshold read live. The strongest point is always
-significant. A weighted point need not be significant, so the reference point
-can lie outside the first and last significant points, for example with a
-high gc_threshold, and prof_first and prof_last then have the same sign. The
+significant. While the loop settles, and where the timing error holds an alias
+of a path N / S_p away, the reference point can lie outside the first and last
+significant points, and prof_first and prof_last then have the same sign. The
 first and last significant points, at j_f and j_l, are converted to Fs samples
 from the reference point, with 2^m / shift samples per point:
 
@@ -681,11 +758,8 @@ at its first point with 0 and values at or above P counting as P. jcs_loop
 ignores the unclean profiles of the newest symbol by a rule of its own, which
 counts records and equals this one for P = 4 (loop.rst, section "Guard
 centering"). The scanner applies its rule to the kept profile, which the
-loop may have ignored. The union assumes that the timing loop holds the reference point of branch 0 at the set-point, which
-holds when both branches see the same paths at the same relative powers. Two
-paths within 0.28 dB of each other that the branches see in opposite order
-put the two reference points between the paths, each nearer its own
-branch's stronger path.
+loop may have ignored. The reference points of both branches are the point
+that the combined timing error holds, so the union measures both from it.
 
 With both branches coherent from TRACK entry and no integer correction, the
 profile of the landing window is reported alone with the record of window
