@@ -655,6 +655,91 @@ pilots, the power-weighted slope. Neither was built, on DR-52.
        near-equal paths 160 to 224 samples apart in mode 1 at the edge of
        the range, 85 samples from either path.
      - high
-     - Not built. The least-squares fit stays, and the equal-path tests stay
-       in the list of known failures.
+     - Neither reading was built. The fit of the next section keeps the
+       least-squares weights and removes the spread by other means.
      - Floating-point computations (not in the repository).
+
+Bridged pilots, forced winding and the held reference point
+===========================================================
+
+The timing error of pilot.rst (sections "Weak pilots", "Winding at deep fades"
+and "Predicted reading"), the reference point of the delay profile at the
+point that the timing error holds, the mean of four drift changes at deep
+fades and guard centering without the point 0 were built after the rules
+were run in the floating-point model of the closed loop on every top-level
+scenario and the 72 trials of use case 3. The findings of that review, each
+with the run that showed it, are listed here. Runs marked "model" used the
+model with the acquisition of the design (the model's own pulse centre lands
+700 samples early on the paths 160 to 224 samples apart).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-53
+     - Bridged and forced, the fit holds the path nearest its look reference.
+       A guard-centering move of r puts the reference of the next record up
+       to N/64 off while the window has not followed, between two equal
+       paths 39 samples apart, and the reading changed path every record
+       (model, top_equal_table_39: a two-record oscillation of 23 samples,
+       no LOCKED).
+     - high
+     - The look reference is the reading predicted from the previous record
+       and the movement of A + r + W since (pilot.rst, "Predicted reading").
+     - top_equal_table_39, top_equal_paths_13
+   * - DR-54
+     - Forced winding at 5 dB without multipath turns the noise outliers of
+       single pilots, which come in pairs of opposite sign, and two use case
+       3 trials (m2g0_2, m3g2_0) never locked in the model.
+     - high
+     - Forcing only at deep fades, a spread of the pilot magnitudes of at
+       least 19/16 in power (1.21 to 1.39 on the path tests, 1.07 to 1.11 in
+       use case 3, 1.10 on use case 1).
+     - top_uc3
+   * - DR-55
+     - The bridged reading of equal paths 8 samples apart changes with the
+       scattered-pilot pattern by about 0.05 sample. W(n), which took the
+       last change, turned the stored pilots by it, and the model stayed 2.4
+       dB below the perfect receiver away from the nulls. The mean of four
+       changes everywhere cost 4 to 9 dB of MER on the clean pair runs, whose
+       drift changes fast while the Farrow rate settles.
+     - medium
+     - The mean of the last four accepted changes at deep fades only.
+     - top_equal_table_8, top_pair_m1g0 to top_pair_m3g3
+   * - DR-56
+     - With paths 160 to 224 samples apart the timing error holds an alias of
+       one path N / S_p (170.67 samples) away, while the centroid reference
+       of the profile sat on a path. Guard centering then placed the window
+       one alias period off (model, top_near_table_224: 168 samples before
+       the ISI-free region).
+     - high
+     - The reference point of the profile is the point that the timing error
+       of the profile's symbol holds, and guard centering no longer takes 0
+       as a path.
+     - top_near_table_160, top_near_table_190, top_near_table_224,
+       top_ioff_near_494
+   * - DR-57
+     - A first record in TRACK without a magnitude reference was read without
+       bridging, 1.6 samples off the next one. That first slope entered the
+       Farrow average whole, every later slope differed from it by more than
+       a sample and was replaced by it, and the rate went 700 ppm off (model,
+       top_d_equal_table_23, which ran the timing error only in TRACK).
+     - high
+     - The magnitude reference and the winding follow every symbol, as
+       jcs_pilot forms a record from every symbol. The rule that keeps the
+       first slope in the average is unchanged and listed.
+     - top_d_equal_table_23
+   * - DR-58
+     - Two paths 175 samples apart in mode 1 lie 4.3 samples apart at the
+       pilot spacing, and every pattern sees them at another relative phase.
+       The model's reading moved by 5 to 10 samples from record to record in
+       LOCKED on one branch alone (a -0.1 dB and a +0.2 dB later path).
+     - high
+     - Not mended. Listed in known_issues.rst.
+     - top_d_near_table_175
+
