@@ -15,6 +15,7 @@ module jcs_pilot_slope
     input  logic                           in_valid,
     input  car_rec_t                       in_rec,
     input  logic        [       ANG_W-1:0] in_angle,
+    input  logic        [       MAG_W-1:0] in_mag,
     output logic                           done,
     output logic        [       NUM_W-1:0] num_mag,
     output logic                           num_neg,
@@ -22,6 +23,7 @@ module jcs_pilot_slope
     output logic        [       SPQ_W-1:0] spq,
     output logic        [MAX_BRANCHES-1:0] coherent,
     output logic        [MAX_BRANCHES-1:0] use_branch,
+    output logic        [MAX_BRANCHES-1:0] deep,
     output logic        [    BRANCH_W-1:0] best_branch,
     output logic        [      WEXP_W-1:0] other_shift,
     input  logic                           cp_ok,
@@ -46,6 +48,27 @@ module jcs_pilot_slope
   localparam int TAIL = 11;
   localparam int PSQ_W = 14;  // |phasor|^2
   localparam int PSUM_W = PSQ_W + DIFF_W;
+  localparam int PILOT_W = DIFF_W + 1;  // pilots per branch, M + 1
+  localparam int SUM_W = MAG_W + PILOT_W;
+  localparam int LEVEL_W = MAG_W + PILOT_W;
+  localparam int ALIGN_MAX = 3;  // largest exponent step between references
+  localparam int CMP_W = LEVEL_W + 3 + ALIGN_MAX;
+  localparam logic signed [EXP_W:0] STEP_MAX = (EXP_W + 1)'(ALIGN_MAX);
+  localparam int FINE_SHIFT = 6;
+  localparam int FINE_W = MAG_W - FINE_SHIFT;
+  localparam int FINE_SUM_W = FINE_W + PILOT_W;
+  localparam int FINE_SQ_W = 2 * FINE_W;
+  localparam int SQUARE_SUM_W = FINE_SQ_W + PILOT_W;
+  localparam int INDEX_SQ_W = 2 * DIFF_W;
+  localparam int A1_W = 2 * DIFF_W;
+  localparam int A2_W = 3 * DIFF_W;
+  localparam int WIND_W = PILOT_W + A1_W;
+  localparam int POWER_W = PILOT_W + SQUARE_SUM_W + 4;  // 16 (M+1) Q
+  localparam int SPREAD_W = 2 * FINE_SUM_W + 5;  // 19 P^2
+  localparam int FADE_W = (POWER_W > SPREAD_W) ? POWER_W : SPREAD_W;
+  localparam int TURN_BIT = ANG_W;  // a forced slot moves by 2^18
+  localparam int FORCE_W = NUM_W - TURN_BIT;
+  localparam logic signed [ANG_W-1:0] WIND_LIMIT = ANG_W'(87382);  // 120 degrees, ceil(2^18 / 3)
 
   // ---------------------------------------------------------------------------
   // Stage 1: wrapped differences
@@ -62,26 +85,35 @@ module jcs_pilot_slope
   assign have           = !in_rec.sos && have_prev[branch];
 
   logic                       s1_valid;
+  logic                       s1_pilot;
   logic                       s1_lead;
   logic        [BRANCH_W-1:0] s1_branch;
   logic signed [   ANG_W-1:0] s1_diff;
+  logic signed [   ANG_W-1:0] s1_bridge;
+  logic        [   ANG_W-1:0] s1_angle;
   logic        [  DIFF_W-1:0] s1_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       have_prev <= '0;
       s1_valid  <= 1'b0;
+      s1_pilot  <= 1'b0;
     end else begin
       if (in_valid && in_rec.sos) begin
         have_prev <= '0;
       end
       s1_valid <= 1'b0;
+      s1_pilot <= in_valid && in_rec.sp;
       if (in_valid && in_rec.sp) begin
         have_prev[branch] <= 1'b1;
         s1_valid          <= have;
       end
     end
   end
+
+  // Bridged difference from the anchor, the last pilot that was not weak
+  logic [ANG_W-1:0] anchor      [BRANCHES];
+  logic [ANG_W-1:0] bridge_theta[BRANCHES];
 
   always_ff @(posedge clk) begin
     if (in_valid && in_rec.sos) begin
@@ -97,8 +129,101 @@ module jcs_pilot_slope
     end
     s1_branch <= branch;
     s1_lead   <= in_rec.lead;
+    s1_angle  <= unsigned_angle;
     s1_diff   <= $signed(unsigned_angle - prev_angle[branch] + sym.theta_r);
+    s1_bridge <= $signed(unsigned_angle - anchor[branch] + bridge_theta[branch]);
     s1_index  <= count[branch] + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weak pilots
+  // ---------------------------------------------------------------------------
+  // Pilot i >= 1 is weak when 8 n m_i 2^(e - e_prev) < S of the reference,
+  // the previous symbol of the branch.
+  logic        [    SUM_W-1:0] mag_sum     [BRANCHES];
+  logic        [    EXP_W-1:0] exponent    [BRANCHES];
+  logic        [ BRANCHES-1:0] carried;
+  logic        [ BRANCHES-1:0] ref_valid;
+  logic        [    SUM_W-1:0] ref_sum     [BRANCHES];
+  logic        [  PILOT_W-1:0] ref_pilots  [BRANCHES];
+  logic        [    EXP_W-1:0] ref_exponent[BRANCHES];
+  logic signed [      EXP_W:0] exp_step;
+
+  logic                        s1_near;
+  logic        [          1:0] s1_up;
+  logic        [          1:0] s1_down;
+  logic        [  LEVEL_W-1:0] s1_level;
+  logic        [    MAG_W-1:0] s1_mag;
+  logic        [   FINE_W-1:0] s1_fine;
+  logic        [FINE_SQ_W-1:0] s1_fine_sq;
+  logic        [   FINE_W-1:0] fine;
+  logic        [    CMP_W-1:0] level;
+  logic        [    CMP_W-1:0] limit;
+  logic                        weak_pilot;
+
+  assign exp_step = $signed({1'b0, in_rec.exponent}) - $signed({1'b0, ref_exponent[branch]});
+  assign fine     = FINE_W'(in_mag >> FINE_SHIFT);
+
+  always_ff @(posedge clk) begin
+    s1_near    <= ref_valid[branch] && (exp_step <= STEP_MAX) && (exp_step >= -STEP_MAX);
+    s1_up      <= (exp_step > 0) ? 2'(exp_step) : '0;
+    s1_down    <= (exp_step < 0) ? 2'(-exp_step) : '0;
+    s1_level   <= LEVEL_W'(ref_pilots[branch]) * LEVEL_W'(in_mag);
+    s1_mag     <= in_mag;
+    s1_fine    <= fine;
+    s1_fine_sq <= FINE_SQ_W'(fine) * FINE_SQ_W'(fine);
+  end
+
+  assign level = CMP_W'({s1_level, 3'b000}) << s1_up;
+  assign limit = CMP_W'(ref_sum[s1_branch]) << s1_down;
+  assign weak_pilot = s1_valid && s1_near && (level < limit);
+
+  // Same-branch pilots are at least three cycles apart, so the anchor written
+  // here is in place before the next pilot of the branch reads it.
+  always_ff @(posedge clk) begin
+    if (s1_pilot) begin
+      if (weak_pilot) begin
+        bridge_theta[s1_branch] <= bridge_theta[s1_branch] + sym.theta_r;
+      end else begin
+        anchor[s1_branch]       <= s1_angle;
+        bridge_theta[s1_branch] <= sym.theta_r;
+      end
+    end
+  end
+
+  // Magnitude sums of the symbol
+  logic [  FINE_SUM_W-1:0] fine_sum  [BRANCHES];
+  logic [SQUARE_SUM_W-1:0] square_sum[BRANCHES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carried <= '0;
+    end else begin
+      if (in_valid && in_rec.sos) begin
+        carried <= '0;
+      end
+      if (in_valid) begin
+        carried[branch] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      exponent[branch] <= in_rec.exponent;
+    end
+    if (in_valid && in_rec.sos) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        mag_sum[b]    <= '0;
+        fine_sum[b]   <= '0;
+        square_sum[b] <= '0;
+      end
+    end
+    if (s1_pilot) begin
+      mag_sum[s1_branch]    <= mag_sum[s1_branch] + SUM_W'(s1_mag);
+      fine_sum[s1_branch]   <= fine_sum[s1_branch] + FINE_SUM_W'(s1_fine);
+      square_sum[s1_branch] <= square_sum[s1_branch] + SQUARE_SUM_W'(s1_fine_sq);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -107,6 +232,13 @@ module jcs_pilot_slope
   logic                          s2_valid;
   logic        [   BRANCH_W-1:0] s2_branch;
   logic signed [      ANG_W-1:0] s2_diff;
+  logic                          s2_weak;
+  logic                          s2_high;
+  logic                          s2_low;
+  logic        [     DIFF_W-1:0] s2_index;
+  logic        [ INDEX_SQ_W-1:0] s2_index_sq;
+  logic        [ INDEX_SQ_W-1:0] index_sq      [BRANCHES];
+  logic        [ INDEX_SQ_W-1:0] next_index_sq;
   logic signed [        C_W-1:0] s2_prod;
   logic        [PHASOR_BITS-1:0] s1_step;
   logic signed [            7:0] s2_cos;
@@ -118,13 +250,29 @@ module jcs_pilot_slope
   assign s1_step = PHASOR_BITS'((s1_diff + ANG_W'(1 << (ANG_W - PHASOR_BITS - 1))) >>
                                 (ANG_W - PHASOR_BITS));
 
+  // i^2 kept as a running value, (i-1)^2 + 2i - 1
+  assign next_index_sq = index_sq[s1_branch] + INDEX_SQ_W'({s1_index, 1'b0}) - 1'b1;
+
   always_ff @(posedge clk) begin
-    s2_branch <= s1_branch;
-    s2_diff   <= s1_diff;
-    s2_prod   <= $signed({1'b0, s1_index}) * s1_diff;
-    s2_cos    <= s1_cos;
-    s2_sin    <= s1_sin;
-    s2_power  <= PSQ_W'(s1_cos * s1_cos) + PSQ_W'(s1_sin * s1_sin);
+    if (s1_valid) begin
+      index_sq[s1_branch] <= next_index_sq;
+    end
+    if (in_valid && in_rec.sos) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        index_sq[b] <= '0;
+      end
+    end
+    s2_branch   <= s1_branch;
+    s2_diff     <= s1_bridge;
+    s2_weak     <= weak_pilot;
+    s2_high     <= (s1_bridge >= WIND_LIMIT);
+    s2_low      <= (s1_bridge <= -WIND_LIMIT);
+    s2_index    <= s1_index;
+    s2_index_sq <= next_index_sq;
+    s2_prod     <= $signed({1'b0, s1_index}) * s1_bridge;
+    s2_cos      <= s1_cos;
+    s2_sin      <= s1_sin;
+    s2_power    <= PSQ_W'(s1_cos * s1_cos) + PSQ_W'(s1_sin * s1_sin);
   end
 
   assign s1_cos = phasor_cos(s1_step);
@@ -135,12 +283,12 @@ module jcs_pilot_slope
   // ---------------------------------------------------------------------------
   // Per difference i: C += d, G += C_old + i*d (G = i*C), N += G - T_old,
   // T += C. Same-branch pilots are at least three cycles apart.
-  logic signed [     C_W-1:0] acc_c     [BRANCHES];
-  logic signed [     G_W-1:0] acc_g     [BRANCHES];
-  logic signed [     G_W-1:0] acc_t     [BRANCHES];
-  logic signed [   COH_W-1:0] sum_cos   [BRANCHES];
-  logic signed [   COH_W-1:0] sum_sin   [BRANCHES];
-  logic        [  PSUM_W-1:0] sum_power [BRANCHES];
+  logic signed [     C_W-1:0] acc_c        [BRANCHES];
+  logic signed [     G_W-1:0] acc_g        [BRANCHES];
+  logic signed [     G_W-1:0] acc_t        [BRANCHES];
+  logic signed [   COH_W-1:0] sum_cos      [BRANCHES];
+  logic signed [   COH_W-1:0] sum_sin      [BRANCHES];
+  logic        [  PSUM_W-1:0] sum_power    [BRANCHES];
 
   logic                       s3_valid;
   logic        [BRANCH_W-1:0] s3_branch;
@@ -152,14 +300,21 @@ module jcs_pilot_slope
   logic        [BRANCH_W-1:0] s5_branch;
   logic signed [       G_W:0] s5_delta;
 
+  // A weak slot enters the recursion with the difference 0
+  logic signed [   ANG_W-1:0] s2_slot;
+  logic signed [     C_W-1:0] s2_slot_prod;
+
+  assign s2_slot      = s2_weak ? '0 : s2_diff;
+  assign s2_slot_prod = s2_weak ? '0 : s2_prod;
+
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      acc_c[s2_branch] <= acc_c[s2_branch] + C_W'(s2_diff);
+      acc_c[s2_branch] <= acc_c[s2_branch] + C_W'(s2_slot);
       sum_cos[s2_branch] <= sum_cos[s2_branch] + COH_W'(s2_cos);
       sum_sin[s2_branch] <= sum_sin[s2_branch] + COH_W'(s2_sin);
       sum_power[s2_branch] <= sum_power[s2_branch] + PSUM_W'(s2_power);
     end
-    s3_sum    <= (C_W + 1)'(acc_c[s2_branch]) + (C_W + 1)'(s2_prod);
+    s3_sum    <= (C_W + 1)'(acc_c[s2_branch]) + (C_W + 1)'(s2_slot_prod);
     s3_branch <= s2_branch;
 
     if (s3_valid) begin
@@ -216,6 +371,40 @@ module jcs_pilot_slope
     s6_carry    <= lo_sum[LO_W];
     s6_branch   <= s5_branch;
     s6_delta_hi <= HI_W'(s5_delta >>> LO_W);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots beyond 120 degrees
+  // ---------------------------------------------------------------------------
+  logic [DIFF_W-1:0] high_count[BRANCHES];
+  logic [DIFF_W-1:0] low_count [BRANCHES];
+  logic [  A1_W-1:0] high_a1   [BRANCHES];
+  logic [  A1_W-1:0] low_a1    [BRANCHES];
+  logic [  A2_W-1:0] high_a2   [BRANCHES];
+  logic [  A2_W-1:0] low_a2    [BRANCHES];
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_rec.sos) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        high_count[b] <= '0;
+        low_count[b]  <= '0;
+        high_a1[b]    <= '0;
+        low_a1[b]     <= '0;
+        high_a2[b]    <= '0;
+        low_a2[b]     <= '0;
+      end
+    end else if (s2_valid && !s2_weak) begin
+      if (s2_high) begin
+        high_count[s2_branch] <= high_count[s2_branch] + 1'b1;
+        high_a1[s2_branch]    <= high_a1[s2_branch] + A1_W'(s2_index);
+        high_a2[s2_branch]    <= high_a2[s2_branch] + A2_W'(s2_index_sq);
+      end
+      if (s2_low) begin
+        low_count[s2_branch] <= low_count[s2_branch] + 1'b1;
+        low_a1[s2_branch]    <= low_a1[s2_branch] + A1_W'(s2_index);
+        low_a2[s2_branch]    <= low_a2[s2_branch] + A2_W'(s2_index_sq);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -285,6 +474,150 @@ module jcs_pilot_slope
       tail        <= {tail[TAIL-2:0], square_pipe[STEPS]};
       done        <= tail[TAIL-1];
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Winding sign, deep fade and forced slots, one branch per cycle
+  // ---------------------------------------------------------------------------
+  // Runs after the numerators are captured. A forced slot counts as
+  // d_i + s 2^18, so a deep branch adds s 2^18 sum i (M + 1 - i) over its
+  // forced slots, (M + 1) A1 - A2, to its numerator.
+  logic                    fold_busy;
+  logic [    BRANCH_W-1:0] fold_branch;
+  logic [    BRANCHES-1:0] sign_valid;
+  logic [    BRANCHES-1:0] sign_negative;
+  logic                    fold_negative;
+  logic [MAX_BRANCHES-1:0] deep_now;
+
+  logic                    f1_valid;
+  logic [    BRANCH_W-1:0] f1_branch;
+  logic                    f1_negative;
+  logic                    f1_present;
+  logic [     PILOT_W-1:0] f1_pilots;
+  logic [  FINE_SUM_W-1:0] f1_fine_sum;
+  logic [SQUARE_SUM_W-1:0] f1_square_sum;
+  logic [        A1_W-1:0] f1_a1;
+  logic [        A2_W-1:0] f1_a2;
+
+  logic                    f2_valid;
+  logic [    BRANCH_W-1:0] f2_branch;
+  logic                    f2_negative;
+  logic                    f2_present;
+  logic [     POWER_W-1:0] f2_power;
+  logic [2*FINE_SUM_W-1:0] f2_spread;
+  logic [      WIND_W-1:0] f2_weight;
+  logic [        A2_W-1:0] f2_a2;
+
+  logic                    f3_valid;
+  logic [    BRANCH_W-1:0] f3_branch;
+  logic                    f3_negative;
+  logic                    f3_present;
+  logic [      FADE_W-1:0] f3_power;
+  logic [      FADE_W-1:0] f3_spread;
+  logic [     FORCE_W-1:0] f3_wind;
+
+  logic                    f4_valid;
+  logic [    BRANCH_W-1:0] f4_branch;
+  logic                    f4_deep;
+  logic [     FORCE_W-1:0] f4_wind;
+
+  // Reference of the next symbol, for every branch this symbol carried
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_valid <= '0;
+    end else if (eos_pipe[DRAIN-1]) begin
+      ref_valid <= ref_valid | carried;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eos_pipe[DRAIN-1]) begin
+      for (int b = 0; b < BRANCHES; b++) begin
+        if (carried[b]) begin
+          ref_sum[b]      <= mag_sum[b];
+          ref_pilots[b]   <= have_prev[b] ? PILOT_W'(count[b]) + 1'b1 : '0;
+          ref_exponent[b] <= exponent[b];
+        end
+      end
+    end
+  end
+
+  // Winding sign
+  always_comb begin
+    if ((DIFF_W + 1)'(high_count[fold_branch]) > (DIFF_W + 1)'(low_count[fold_branch]) + 1'b1) begin
+      fold_negative = 1'b0;
+    end else if ((DIFF_W + 1)'(low_count[fold_branch]) >
+                 (DIFF_W + 1)'(high_count[fold_branch]) + 1'b1) begin
+      fold_negative = 1'b1;
+    end else if (sign_valid[fold_branch]) begin
+      fold_negative = sign_negative[fold_branch];
+    end else begin
+      fold_negative = (high_count[fold_branch] < low_count[fold_branch]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_busy     <= 1'b0;
+      fold_branch   <= '0;
+      sign_valid    <= '0;
+      sign_negative <= '0;
+      f1_valid      <= 1'b0;
+      f2_valid      <= 1'b0;
+      f3_valid      <= 1'b0;
+      f4_valid      <= 1'b0;
+    end else begin
+      f1_valid <= fold_busy;
+      f2_valid <= f1_valid;
+      f3_valid <= f2_valid;
+      f4_valid <= f3_valid;
+      if (eos_pipe[DRAIN-1]) begin
+        fold_busy   <= 1'b1;
+        fold_branch <= '0;
+      end else if (fold_busy) begin
+        if (fold_branch == BRANCH_W'(BRANCHES - 1)) begin
+          fold_busy   <= 1'b0;
+          fold_branch <= '0;
+        end else begin
+          fold_branch <= fold_branch + 1'b1;
+        end
+      end
+      if (fold_busy && (count[fold_branch] != '0)) begin
+        sign_valid[fold_branch]    <= 1'b1;
+        sign_negative[fold_branch] <= fold_negative;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // fold
+    f1_branch     <= fold_branch;
+    f1_negative   <= fold_negative;
+    f1_present    <= (count[fold_branch] != '0);
+    f1_pilots     <= PILOT_W'(count[fold_branch]) + 1'b1;
+    f1_fine_sum   <= fine_sum[fold_branch];
+    f1_square_sum <= square_sum[fold_branch];
+    f1_a1         <= fold_negative ? high_a1[fold_branch] : low_a1[fold_branch];
+    f1_a2         <= fold_negative ? high_a2[fold_branch] : low_a2[fold_branch];
+    // f1
+    f2_branch     <= f1_branch;
+    f2_negative   <= f1_negative;
+    f2_present    <= f1_present;
+    f2_power      <= (POWER_W'(f1_pilots) * POWER_W'(f1_square_sum)) << 4;
+    f2_spread     <= (2 * FINE_SUM_W)'(f1_fine_sum) * (2 * FINE_SUM_W)'(f1_fine_sum);
+    f2_weight     <= WIND_W'(f1_pilots) * WIND_W'(f1_a1);
+    f2_a2         <= f1_a2;
+    // f2
+    f3_branch     <= f2_branch;
+    f3_negative   <= f2_negative;
+    f3_present    <= f2_present;
+    f3_power      <= FADE_W'(f2_power);
+    f3_spread     <= (FADE_W'(f2_spread) << 4) + (FADE_W'(f2_spread) << 1) + FADE_W'(f2_spread);
+    f3_wind       <= FORCE_W'(f2_weight - WIND_W'(f2_a2));
+    // f3
+    f4_branch     <= f3_branch;
+    f4_deep       <= f3_present && (f3_power >= f3_spread);
+    f4_wind       <= f3_negative ? -f3_wind : f3_wind;
   end
 
   // ---------------------------------------------------------------------------
@@ -460,6 +793,13 @@ module jcs_pilot_slope
         var_count[b] <= from_cp ? DIFF_W'(cp_count[b]) : count[b];
       end
       diff_count <= count[lead_branch];
+    end else if (f4_valid && f4_deep) begin
+      end_num[f4_branch][NUM_W-1:TURN_BIT] <= end_num[f4_branch][NUM_W-1:TURN_BIT] + f4_wind;
+    end
+    if (eos_pipe[DRAIN-1]) begin
+      deep_now <= '0;
+    end else if (f4_valid) begin
+      deep_now[f4_branch] <= f4_deep;
     end
     for (int b = 0; b < MAX_BRANCHES; b++) begin
       // tail[0]
@@ -505,6 +845,7 @@ module jcs_pilot_slope
     if (tail[5]) begin
       coherent    <= coherent_now;
       use_branch  <= selected;
+      deep        <= deep_now;
       other_shift <= '0;
       best_branch <= '0;
       if (BRANCHES > 1) begin
