@@ -29,13 +29,17 @@ module jcs_pilot_chk
     input logic        [MAX_BRANCHES-1:0] sym_branches,
     input logic                           prof_valid,
     input logic                           prof_ready,
+    input logic                           prof_last,
     input logic                           front_valid,
     input logic                           table_pending,
     input logic                           head_valid,
+    input logic                           sym_start,
+    input logic                           late_valid,
     input logic                           scan_busy
 );
 
   localparam int MIN_GAP = 512;
+  localparam int THETA_SETTLE = 8;
 
   // A unit test that drives a profile into a running sweep on purpose sets
   // +pilot_profile_overlap, which turns the overlap check off
@@ -55,6 +59,10 @@ module jcs_pilot_chk
   int unsigned                symbols_in;
   int unsigned                records_out;
   int unsigned                symbols_out;
+  int unsigned                symbols_read;
+  int unsigned                read_at_profile;
+  logic                       in_profile;
+  int unsigned                since_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -64,7 +72,15 @@ module jcs_pilot_chk
       symbols_in  <= 0;
       records_out <= 0;
       symbols_out <= 0;
+      symbols_read <= 0;
+      in_profile   <= 1'b0;
+      since_start  <= 0;
     end else begin
+      if (sym_start) begin
+        since_start <= 1;
+      end else if (since_start < MIN_GAP) begin
+        since_start <= since_start + 1;
+      end
       if (since_eos < MIN_GAP) begin
         since_eos <= since_eos + 1;
       end
@@ -73,9 +89,13 @@ module jcs_pilot_chk
         symbols_in <= symbols_in + 1;
       end
       if (car_valid && car_eos) begin
-        in_symbol <= 1'b0;
-        seen_eos  <= 1'b1;
-        since_eos <= 0;
+        in_symbol    <= 1'b0;
+        seen_eos     <= 1'b1;
+        since_eos    <= 0;
+        symbols_read <= symbols_read + 1;
+      end
+      if (prof_valid && prof_ready) begin
+        in_profile <= !prof_last;
       end
       if (err_valid) begin
         records_out <= records_out + 1;
@@ -93,6 +113,9 @@ module jcs_pilot_chk
     end
     if (car_valid && car_sos) begin
       symbol_desc <= car_desc;
+    end
+    if (prof_valid && prof_ready && !in_profile) begin
+      read_at_profile <= symbols_read;
     end
   end
 
@@ -130,6 +153,20 @@ module jcs_pilot_chk
     car_valid && (BRANCHES > 1) |-> car_desc.branches[car_branch])
   else $error("jcs_pilot: carrier of branch %0d outside the branch set", car_branch);
 
+  // The look reference of a symbol is formed at its start from the record of
+  // the symbol before
+  a_record_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    car_valid && car_sos |-> records_out == symbols_in)
+  else $error("jcs_pilot: symbol starts before the record of the previous one");
+
+  // The reference angle of the slope unit settles eight cycles after the
+  // start from the look reference
+  a_theta_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    late_valid |-> !sym_start && since_start >= THETA_SETTLE)
+  else $error("jcs_pilot: carrier reaches the slope unit %0d cycles after the start", since_start);
+
   // ---------------------------------------------------------------------------
   // Table prefetch and profile
   // ---------------------------------------------------------------------------
@@ -142,6 +179,13 @@ module jcs_pilot_chk
   assert property (@(posedge clk) disable iff (!rst_n || restart || overlap_allowed)
     prof_valid && prof_ready |-> !scan_busy)
   else $error("jcs_pilot: delay profile arrives while the previous one is scanned");
+
+  // The reference point of a profile is taken from the record of its source
+  // symbol at the last point
+  a_profile_source :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    prof_valid && prof_ready && prof_last && in_profile |-> records_out >= read_at_profile)
+  else $error("jcs_pilot: profile ends before the record of its source symbol");
 
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |=> !prof_ready)
@@ -210,8 +254,11 @@ bind jcs_pilot jcs_pilot_chk #(
     .sym_branches  (sym.desc.branches),
     .prof_valid    (prof.valid),
     .prof_ready    (prof.ready),
+    .prof_last     (prof.last),
     .front_valid   (c6_valid),
     .table_pending (table_pending),
     .head_valid    (head_valid),
+    .sym_start     (sym_start),
+    .late_valid    (late_valid),
     .scan_busy     (u_scan.state != u_scan.SCAN_IDLE && u_scan.state != u_scan.SCAN_COLLECT)
 );

@@ -497,10 +497,8 @@ module jcs_loop
 
       // Without a side, an ambiguous profile leaves r alone
       prof_ok_q <= err_prof_ok_q && store_clean && !unresolved;
-      prof_first_q <= SHIFT_W'((first_path < last_path) ? ((first_path < 0) ? first_path : '0)
-                                                        : ((last_path < 0) ? last_path : '0));
-      prof_last_q  <= SHIFT_W'((first_path > last_path) ? ((first_path > 0) ? first_path : '0)
-                                                        : ((last_path > 0) ? last_path : '0));
+      prof_first_q <= SHIFT_W'((first_path < last_path) ? first_path : last_path);
+      prof_last_q <= SHIFT_W'((first_path > last_path) ? first_path : last_path);
     end
   end
 

@@ -93,13 +93,14 @@ module jcs_pilot
   // ---------------------------------------------------------------------------
   // Symbol parameters and continual-pilot table
   // ---------------------------------------------------------------------------
-  sym_t             sym;
-  logic             sym_start;
-  logic [ACC_W-1:0] drift;
-  logic             head_valid;
-  logic [CAR_W-1:0] head;
-  logic             head_pop;
-  logic             table_pending;
+  sym_t                     sym;
+  logic                     sym_start;
+  logic        [ ACC_W-1:0] drift;
+  logic                     head_valid;
+  logic        [ CAR_W-1:0] head;
+  logic                     head_pop;
+  logic                     table_pending;
+  logic signed [TERR_W-1:0] look;
 
   assign sym_start = c1_valid && c1_sos;
 
@@ -115,6 +116,7 @@ module jcs_pilot
       .r            (c1_r),
       .coh_threshold(c1_coh_threshold),
       .drift        (drift),
+      .look         (look),
       .sym          (sym)
   );
 
@@ -283,6 +285,7 @@ module jcs_pilot
   logic        [MAX_BRANCHES-1:0] use_branch;
   logic        [    BRANCH_W-1:0] best_branch;
   logic        [      WEXP_W-1:0] other_shift;
+  logic        [MAX_BRANCHES-1:0] deep;
 
   logic                           cp_done;
   logic                           cp_ok;
@@ -301,6 +304,7 @@ module jcs_pilot
       .in_valid   (late_valid),
       .in_rec     (late_rec),
       .in_angle   (late_angle),
+      .in_mag     (late_mag),
       .done       (slope_done),
       .num_mag    (num_mag),
       .num_neg    (num_neg),
@@ -310,6 +314,7 @@ module jcs_pilot
       .use_branch (use_branch),
       .best_branch(best_branch),
       .other_shift(other_shift),
+      .deep       (deep),
       .cp_ok      (cp_ok),
       .cp_count   (cp_count),
       .cp_cos     (cp_cos),
@@ -464,28 +469,32 @@ module jcs_pilot
   assign prof.ready = prof_ready;
 
   jcs_pilot_scan u_scan (
-      .clk          (clk),
-      .rst_n        (unit_rst_n),
-      .in_valid     (prof.valid && prof_ready),
-      .in_index     (prof.index[GRID_W-1:0]),
-      .in_last      (prof.last),
-      .in_i         (prof.i),
-      .in_q         (prof.q),
-      .threshold    (cfg.cfg.gc_threshold),
-      .mode         (read_mode),
-      .shift        (read_shift),
-      .period       (sym.period),
-      .span         (ctl.profile_symbols),
-      .branch       (read_branch),
-      .pair         (read_pair),
-      .symbol       (read_symbol),
-      .acc          (read_acc),
-      .landing_valid(landing_valid),
-      .landing      (landing),
-      .taken        (prof_taken),
-      .result_new   (prof_new),
-      .first        (prof_first),
-      .last         (prof_last)
+      .clk           (clk),
+      .rst_n         (unit_rst_n),
+      .in_valid      (prof.valid && prof_ready),
+      .in_index      (prof.index[GRID_W-1:0]),
+      .in_last       (prof.last),
+      .in_i          (prof.i),
+      .in_q          (prof.q),
+      .threshold     (cfg.cfg.gc_threshold),
+      .mode          (read_mode),
+      .shift         (read_shift),
+      .period        (sym.period),
+      .span          (ctl.profile_symbols),
+      .branch        (read_branch),
+      .pair          (read_pair),
+      .symbol        (read_symbol),
+      .acc           (read_acc),
+      .landing_valid (landing_valid),
+      .landing       (landing),
+      .record        (err.valid),
+      .record_symbol (err.symbol),
+      .record_terr   (err.terr),
+      .record_terr_ok(err.terr_ok),
+      .taken         (prof_taken),
+      .result_new    (prof_new),
+      .first         (prof_first),
+      .last          (prof_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -509,6 +518,7 @@ module jcs_pilot
       .use_branch    (use_branch),
       .best_branch   (best_branch),
       .other_shift   (other_shift),
+      .look          (look),
       .cp_done       (cp_done),
       .cp_ok         (cp_ok),
       .cp_sum        (cp_sum),
@@ -543,15 +553,20 @@ module jcs_pilot
       .err_coherent  (err.coherent)
   );
 
-  // Window drift left to the phase steps, from consecutive timing errors
+  // Window drift left to the phase steps and the look reference, from
+  // consecutive records
   jcs_pilot_drift u_drift (
-      .clk    (clk),
-      .rst_n  (unit_rst_n),
-      .sym    (sym),
-      .record (err.valid),
-      .terr   (err.terr),
-      .terr_ok(err.terr_ok),
-      .drift  (drift)
+      .clk     (clk),
+      .rst_n   (unit_rst_n),
+      .sym     (sym),
+      .start   (sym_start),
+      .record  (err.valid),
+      .terr    (err.terr),
+      .terr_ok (err.terr_ok),
+      .coherent(err.coherent),
+      .deep    (|(use_branch & deep)),
+      .drift   (drift),
+      .look    (look)
   );
 
 endmodule

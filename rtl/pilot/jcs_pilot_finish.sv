@@ -14,15 +14,16 @@ module jcs_pilot_finish
     input logic rst_n,
     input sym_t sym,
 
-    input logic                    slope_done,
-    input logic [       NUM_W-1:0] num_mag,
-    input logic                    num_neg,
-    input logic [      DIFF_W-1:0] diff_count,
-    input logic [       SPQ_W-1:0] spq,
-    input logic [MAX_BRANCHES-1:0] coherent,
-    input logic [MAX_BRANCHES-1:0] use_branch,
-    input logic [    BRANCH_W-1:0] best_branch,
-    input logic [      WEXP_W-1:0] other_shift,
+    input logic                           slope_done,
+    input logic        [       NUM_W-1:0] num_mag,
+    input logic                           num_neg,
+    input logic        [      DIFF_W-1:0] diff_count,
+    input logic        [       SPQ_W-1:0] spq,
+    input logic        [MAX_BRANCHES-1:0] coherent,
+    input logic        [MAX_BRANCHES-1:0] use_branch,
+    input logic        [    BRANCH_W-1:0] best_branch,
+    input logic        [      WEXP_W-1:0] other_shift,
+    input logic signed [      TERR_W-1:0] look,
 
     input logic                    cp_done,
     input logic                    cp_ok,
@@ -238,21 +239,55 @@ module jcs_pilot_finish
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  localparam logic [QW:0] TERR_MAX = (QW + 1)'((1 << (TERR_W - 1)) - 1);
+  localparam int FIT_W = QW + 3;
+  localparam logic signed [FIT_W-1:0] TERR_MAX = FIT_W'((1 << (TERR_W - 1)) - 1);
+
+  logic                    fit_valid;
+  logic                    sum_valid;
+  logic                    fit_ok;
+  logic signed [FIT_W-1:0] fit;
+  logic signed [FIT_W-1:0] fit_look;
+
+  // Fit plus look reference
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fit_valid <= 1'b0;
+      sum_valid <= 1'b0;
+    end else begin
+      fit_valid <= div_done && (state == FIN_TERR);
+      sum_valid <= fit_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (div_done && (state == FIN_TERR)) begin
+      fit_ok <= sym.sp_phase_ok && (diff_count != '0) && !div_overflow;
+      fit    <= num_neg ? -$signed(FIT_W'(rounded)) : $signed(FIT_W'(rounded));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fit_look <= fit + FIT_W'(look);
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      err_terr_ok <= fit_ok;
+      if (!fit_ok) begin
+        err_terr <= '0;
+      end else if (fit_look > TERR_MAX) begin
+        err_terr <= TERR_W'(TERR_MAX);
+      end else if (fit_look < -TERR_MAX) begin
+        err_terr <= -TERR_W'(TERR_MAX);
+      end else begin
+        err_terr <= TERR_W'(fit_look);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (div_done) begin
       case (state)
-        FIN_TERR: begin
-          err_terr_ok <= sym.sp_phase_ok && (diff_count != '0) && !div_overflow;
-          if ((diff_count == '0) || div_overflow) begin
-            err_terr <= '0;
-          end else if (rounded > TERR_MAX) begin
-            err_terr <= num_neg ? -TERR_W'(TERR_MAX) : TERR_W'(TERR_MAX);
-          end else begin
-            err_terr <= num_neg ? -TERR_W'(rounded) : TERR_W'(rounded);
-          end
-        end
         FIN_CERR: begin
           err_cerr_ok <= cp_ok && (cp_den != '0) && !div_overflow;
           if (!cp_ok || (cp_den == '0) || div_overflow) begin

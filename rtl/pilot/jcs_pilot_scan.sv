@@ -22,6 +22,10 @@ module jcs_pilot_scan
     input  logic        [   ACC_W-1:0] acc,
     input  logic                       landing_valid,
     input  logic        [   SYM_W-1:0] landing,
+    input  logic                       record,
+    input  logic        [   SYM_W-1:0] record_symbol,
+    input  logic signed [  TERR_W-1:0] record_terr,
+    input  logic                       record_terr_ok,
     input  logic                       taken,
     output logic                       result_new,
     output logic signed [ SHIFT_W-1:0] first,
@@ -37,12 +41,9 @@ module jcs_pilot_scan
   localparam int QW = 14;
   localparam int BW = GRID_W + 3;  // path extents of the union, bins
   localparam int MOVE_W = ACC_W + PSHIFT_W + 1;
-  localparam int LW = PW + 2;  // power of three points
-  localparam int WW = LW + 4;
-  localparam int PRODUCT_W = WW + GRID_W;
-  localparam int WSUM_W = WW + GRID_W;
-  localparam int MOMENT_W = WW + 2 * GRID_W;
-  localparam int CQ_W = GRID_W + 1;  // twice the centre, points
+  localparam int HOLD_W = TERR_W + PSHIFT_W;  // terr * shift
+  localparam int POINT_W = HOLD_W - 10;  // held point and its distance, points
+  localparam int FOLD_STEPS = POINT_W - GRID_W;
 
   // ---------------------------------------------------------------------------
   // Pass 1: power, store and strongest point
@@ -94,7 +95,6 @@ module jcs_pilot_scan
   typedef enum logic [2:0] {
     SCAN_IDLE,
     SCAN_COLLECT,
-    SCAN_LOBE,
     SCAN_SWEEP,
     SCAN_CENTRE,
     SCAN_UNION,
@@ -118,8 +118,7 @@ module jcs_pilot_scan
   // Pass 2: one sweep in delay order around the strongest point
   // ---------------------------------------------------------------------------
   // A profile from the newest k of P symbols repeats every GRID_N k / P bins,
-  // so the sweep covers one period centred on the strongest bin. It reads one
-  // more point at each end for the three-point powers.
+  // so the sweep covers one period centred on the strongest bin.
   function automatic logic [GRID_W:0] sweep_half(logic [2:0] p, logic [1:0] k);
     case ({
       p, k
@@ -137,16 +136,10 @@ module jcs_pilot_scan
   logic [  GRID_W:0] half_span;
   logic [  GRID_W:0] sweep_first;
   logic [  GRID_W:0] sweep_end;
-  logic [  GRID_W:0] sweep_stop;
   logic [  GRID_W:0] sweep;
   logic              sweep_read;
   logic [       1:0] read_pipe;
   logic [GRID_W-1:0] read_offset  [2];
-  logic [       1:0] read_inner;
-  logic [       1:0] read_centre;
-  logic [       2:0] lobe_step;
-  logic              lobe_read;
-  logic [       1:0] lobe_pipe;
   logic [    PW-1:0] ram_rdata;
   logic [    PW-1:0] read_power;
   logic              found;
@@ -159,15 +152,11 @@ module jcs_pilot_scan
 
   assign sweep_first = (GRID_W + 1)'(HALF) - half_span;
   assign sweep_end = (GRID_W + 1)'(HALF) + half_span;
-  assign sweep_stop = sweep_end + (GRID_W + 1)'(2);
-  assign sweep_read = (state == SCAN_SWEEP) && (sweep < sweep_stop);
-  assign lobe_read = (state == SCAN_LOBE) && (lobe_step < 3'd3);
+  assign sweep_read = (state == SCAN_SWEEP) && (sweep < sweep_end);
   assign significant = ({read_power, 8'd0} >= peak_threshold);
-  assign ram_en = p3_valid || sweep_read || lobe_read;
+  assign ram_en = p3_valid || sweep_read;
   assign ram_we = p3_valid;
-  assign ram_addr    = p3_valid  ? p3_index :
-                       lobe_read ? (peak_index + GRID_W'(lobe_step) - 1'b1) :
-                                   (peak_index + GRID_W'(HALF) + sweep[GRID_W-1:0] - 1'b1);
+  assign ram_addr = p3_valid ? p3_index : (peak_index + GRID_W'(HALF) + sweep[GRID_W-1:0]);
 
   jcs_ram_sp #(
       .DEPTH(GRID_N),
@@ -183,143 +172,125 @@ module jcs_pilot_scan
 
   always_ff @(posedge clk) begin
     read_power     <= ram_rdata;
-    read_offset[0] <= sweep[GRID_W-1:0] - 1'b1;
+    read_offset[0] <= sweep[GRID_W-1:0];
     read_offset[1] <= read_offset[0];
-    read_inner[0]  <= (sweep > sweep_first) && (sweep <= sweep_end);
-    read_inner[1]  <= read_inner[0];
-    read_centre[0] <= (sweep >= sweep_first + (GRID_W + 1)'(2));
-    read_centre[1] <= read_centre[0];
   end
 
   // ---------------------------------------------------------------------------
-  // Reference point: centroid of the lobes within 0.28 dB of the strongest
+  // Reference point: the point that the timing error holds
   // ---------------------------------------------------------------------------
-  logic        [       LW-1:0] lobe_reference;
-  logic        [       WW-1:0] lobe_limit;
-  logic        [       PW-1:0] power_before    [2];
-  logic                        lobe_valid;
-  logic        [       LW-1:0] lobe;
-  logic signed [   GRID_W-1:0] lobe_position;
-  logic signed [       WW+1:0] excess;
-  logic                        weight_valid;
-  logic        [       WW-1:0] weight;
-  logic signed [   GRID_W-1:0] position;
-  logic                        product_valid;
-  logic        [       WW-1:0] product_weight;
-  logic signed [PRODUCT_W-1:0] product;
-  logic        [   WSUM_W-1:0] weight_sum;
-  logic signed [ MOMENT_W-1:0] moment;
-  logic        [ MOMENT_W-1:0] moment_size;
-  logic                        moment_negative;
-  logic        [          2:0] centre_step;
-  logic                        centre_start;
-  logic                        centre_done;
-  logic                        centre_valid;
-  logic        [     CQ_W-1:0] centre_quotient;
-  logic                        centre_overflow;
-  logic        [     CQ_W-1:0] centre_size;
-  logic signed [     GRID_W:0] centre;
-  logic        [   GRID_W-1:0] point_index;
-  logic signed [     GRID_W:0] own_first;
-  logic signed [     GRID_W:0] own_last;
+  // The records of the last two symbols are kept, because the record of the
+  // next symbol can be formed while the profile arrives. They are looked up
+  // at the last point, by which the record of the source symbol is formed
+  // (the pilot checker asserts it).
+  localparam int FOLD_START = 7;
+  localparam int FOLD_END = FOLD_START + FOLD_STEPS;
+  localparam int REFER_DONE = FOLD_END + 2;
 
-  // Three-point power of the strongest point, read ahead of the sweep
-  always_ff @(posedge clk) begin
-    if (state != SCAN_LOBE) begin
-      lobe_step <= '0;
-    end else begin
-      lobe_step <= lobe_step + 1'b1;
-    end
-    if (state == SCAN_COLLECT) begin
-      lobe_reference <= '0;
-    end else if (lobe_pipe[1]) begin
-      lobe_reference <= lobe_reference + LW'(read_power);
-    end
-    lobe_limit <= {lobe_reference, 4'd0} - WW'(lobe_reference);
-  end
-
-  assign excess = $signed({2'b0, lobe, 4'd0}) - $signed({2'b0, lobe_limit});
+  logic        [        1:0] record_valid;
+  logic        [  SYM_W-1:0] record_symbols[2];
+  logic signed [ TERR_W-1:0] record_errors [2];
+  logic        [        1:0] record_ok;
+  logic signed [ TERR_W-1:0] source_terr;
+  logic signed [ HOLD_W-1:0] held_product;
+  logic                      held_negative;
+  logic        [ HOLD_W-1:0] held_size;
+  logic        [POINT_W-1:0] held_round;
+  logic signed [POINT_W-1:0] held_point;
+  logic signed [POINT_W-1:0] peak_offset;
+  logic signed [POINT_W-1:0] peak_distance;
+  logic        [        4:0] refer_step;
+  logic                      fold_negative;
+  logic        [POINT_W-1:0] fold_rest;
+  logic        [POINT_W-1:0] fold_divisor;
+  logic        [   GRID_W:0] full_span;
+  logic signed [   GRID_W:0] centre;
+  logic                      centre_valid;
+  logic        [ GRID_W-1:0] point_index;
+  logic signed [   GRID_W:0] own_first;
+  logic signed [   GRID_W:0] own_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lobe_valid    <= 1'b0;
-      weight_valid  <= 1'b0;
-      product_valid <= 1'b0;
-    end else begin
-      lobe_valid    <= (state == SCAN_SWEEP) && read_pipe[1] && read_centre[1];
-      weight_valid  <= lobe_valid;
-      product_valid <= weight_valid;
+      record_valid <= '0;
+    end else if (record) begin
+      record_valid <= {record_valid[0], 1'b1};
     end
   end
 
-  // Lobes, weights, products and sums
   always_ff @(posedge clk) begin
-    if (read_pipe[1]) begin
-      power_before[0] <= read_power;
-      power_before[1] <= power_before[0];
+    if (record) begin
+      record_symbols[0] <= record_symbol;
+      record_symbols[1] <= record_symbols[0];
+      record_errors[0]  <= record_terr;
+      record_errors[1]  <= record_errors[0];
+      record_ok         <= {record_ok[0], record_terr_ok};
     end
-    lobe           <= LW'(power_before[1]) + LW'(power_before[0]) + LW'(read_power);
-    lobe_position  <= $signed(read_offset[1] - GRID_W'(HALF + 1));
-    weight         <= excess[WW+1] ? '0 : WW'(excess);
-    position       <= lobe_position;
-    product_weight <= weight;
-    product        <= PRODUCT_W'($signed({1'b0, weight}) * position);
-    if (state == SCAN_COLLECT) begin
-      weight_sum <= '0;
-      moment     <= '0;
-    end else if (product_valid) begin
-      weight_sum <= weight_sum + WSUM_W'(product_weight);
-      moment     <= moment + MOMENT_W'(product);
-    end
-    moment_negative <= moment[MOMENT_W-1];
-    moment_size     <= moment[MOMENT_W-1] ? MOMENT_W'(-moment) : MOMENT_W'(moment);
   end
 
-  // The last product lands two cycles after the sweep, and the magnitude one
-  // cycle later
   always_ff @(posedge clk) begin
-    if (state != SCAN_CENTRE) begin
-      centre_step <= '0;
-    end else if (centre_step != 3'd7) begin
-      centre_step <= centre_step + 1'b1;
+    if ((state == SCAN_COLLECT) && p3_valid && p3_last) begin
+      if (record_valid[0] && (record_symbols[0] == held_symbol)) begin
+        source_terr <= record_ok[0] ? record_errors[0] : '0;
+      end else if (record_valid[1] && (record_symbols[1] == held_symbol)) begin
+        source_terr <= record_ok[1] ? record_errors[1] : '0;
+      end else begin
+        source_terr <= '0;
+      end
     end
   end
 
-  assign centre_start = (state == SCAN_CENTRE) && (centre_step == 3'd3);
-  assign centre_size  = CQ_W'(((GRID_W + 2)'(centre_quotient) + 1'b1) >> 1);
+  // Held point -terr * shift / 2^(12 + mode) in points, rounded half away
+  // from zero, and its distance from the strongest point plus h
+  assign full_span = half_span << 1;
 
-  jcs_pilot_div #(
-      .DW(MOMENT_W + 1),
-      .VW(WSUM_W),
-      .QW(CQ_W)
-  ) u_centre_div (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (centre_start),
-      .dividend({moment_size, 1'b0}),
-      .divisor (weight_sum),
-      .done    (centre_done),
-      .quotient(centre_quotient),
-      .overflow(centre_overflow)
-  );
+  always_ff @(posedge clk) begin
+    held_product <= HOLD_W'(source_terr) * $signed({1'b0, held_shift});
+    held_negative <= held_product[HOLD_W-1];
+    held_size <= held_product[HOLD_W-1] ? HOLD_W'(-held_product) : HOLD_W'(held_product);
+    held_round    <= POINT_W'((held_size + (HOLD_W'(1) << (11 + int'(held_mode)))) >>
+                              (12 + int'(held_mode)));
+    held_point <= held_negative ? $signed(held_round) : -$signed(held_round);
+    peak_offset <= $signed(POINT_W'(half_span)) - $signed(POINT_W'(peak_index));
+    peak_distance <= held_point + peak_offset;
+  end
+
+  // The distance is folded into one period 2h by restoring subtraction of
+  // 2h * 2^k, and c = (distance mod 2h) - h lies in [-h, h)
+  always_ff @(posedge clk) begin
+    if ((state != SCAN_SWEEP) && (state != SCAN_CENTRE)) begin
+      refer_step <= '0;
+    end else if (refer_step != 5'(REFER_DONE)) begin
+      refer_step <= refer_step + 1'b1;
+    end
+    if (refer_step == 5'(FOLD_START)) begin
+      fold_negative <= peak_distance[POINT_W-1];
+      fold_rest <= peak_distance[POINT_W-1] ? POINT_W'(-peak_distance) : POINT_W'(peak_distance);
+      fold_divisor <= POINT_W'(full_span) << (FOLD_STEPS - 1);
+    end else if ((refer_step > 5'(FOLD_START)) && (refer_step <= 5'(FOLD_END))) begin
+      if (fold_rest >= fold_divisor) begin
+        fold_rest <= fold_rest - fold_divisor;
+      end
+      fold_divisor <= fold_divisor >> 1;
+    end else if (refer_step == 5'(FOLD_END + 1)) begin
+      if (fold_negative && (fold_rest != '0)) begin
+        fold_rest <= POINT_W'(full_span) - fold_rest;
+      end
+    end
+    if (refer_step == 5'(REFER_DONE)) begin
+      centre <= $signed((GRID_W + 1)'(fold_rest)) - $signed(half_span);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       centre_valid <= 1'b0;
     end else begin
-      centre_valid <= (state == SCAN_CENTRE) && centre_done;
+      centre_valid <= (state == SCAN_CENTRE) && (refer_step == 5'(REFER_DONE));
     end
   end
 
-  // A profile of zeros has no weight and keeps its strongest point
   always_ff @(posedge clk) begin
-    if (centre_done) begin
-      if ((weight_sum == '0) || centre_overflow) begin
-        centre <= '0;
-      end else begin
-        centre <= moment_negative ? -$signed(centre_size) : $signed(centre_size);
-      end
-    end
     if (centre_valid) begin
       point_index <= peak_index + GRID_W'(centre);
       own_first   <= $signed({1'b0, first_offset}) - (GRID_W + 1)'(HALF) - centre;
@@ -480,13 +451,11 @@ module jcs_pilot_scan
       state       <= SCAN_IDLE;
       result_new  <= 1'b0;
       read_pipe   <= '0;
-      lobe_pipe   <= '0;
       conv_start  <= 1'b0;
       conv_second <= 1'b0;
       found       <= 1'b0;
     end else begin
       read_pipe  <= {read_pipe[0], sweep_read};
-      lobe_pipe  <= {lobe_pipe[0], lobe_read};
       conv_start <= 1'b0;
       if (taken) begin
         result_new <= 1'b0;
@@ -499,19 +468,14 @@ module jcs_pilot_scan
         case (state)
           SCAN_COLLECT: begin
             if (p3_valid && p3_last) begin
-              state <= SCAN_LOBE;
-            end
-          end
-          SCAN_LOBE: begin
-            if (lobe_step == 3'd4) begin
               state <= SCAN_SWEEP;
             end
           end
           SCAN_SWEEP: begin
-            if (read_pipe[1] && read_inner[1] && significant) begin
+            if (read_pipe[1] && significant) begin
               found <= 1'b1;
             end
-            if ((sweep >= sweep_stop) && (read_pipe == '0)) begin
+            if ((sweep >= sweep_end) && (read_pipe == '0)) begin
               state <= SCAN_CENTRE;
             end
           end
@@ -579,7 +543,7 @@ module jcs_pilot_scan
     end else if (sweep_read) begin
       sweep <= sweep + 1'b1;
     end
-    if (state == SCAN_SWEEP && read_pipe[1] && read_inner[1] && significant) begin
+    if (state == SCAN_SWEEP && read_pipe[1] && significant) begin
       if (!found) begin
         first_offset <= read_offset[1];
       end

@@ -16,10 +16,11 @@ module jcs_pilot_setup
     input  logic signed [TERR_W-1:0] r,
     input  logic        [       7:0] coh_threshold,
     input  logic        [ ACC_W-1:0] drift,
+    input  logic signed [TERR_W-1:0] look,
     output sym_t                     sym
 );
 
-  localparam int REF_W = TERR_W + 2;  // (Ng/2 + r) in 1/4096 sample
+  localparam int REF_W = TERR_W + 2;  // (Ng/2 + r - p) in 1/4096 sample
   localparam int PROD_W = REF_W + SPACING_W + 1;
 
   function automatic logic [1:0] mod_period(logic [2:0] value, logic [2:0] period);
@@ -120,6 +121,18 @@ module jcs_pilot_setup
   end
 
   // ---------------------------------------------------------------------------
+  // Look reference
+  // ---------------------------------------------------------------------------
+  // The look reference p arrives five cycles after the start, so the
+  // reference angle settles eight cycles after it, well ahead of the second
+  // scattered pilot that the slope unit first needs it for.
+  logic signed [REF_W-1:0] reference_look;
+
+  always_ff @(posedge clk) begin
+    reference_look <= reference - REF_W'(look);
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 2
   // ---------------------------------------------------------------------------
   logic        [SPACING_W-1:0] sp_residue;
@@ -131,7 +144,7 @@ module jcs_pilot_setup
 
   always_ff @(posedge clk) begin
     sp_residue     <= SPACING_W'(held_pilot.shift) * SPACING_W'(pattern_mod);
-    reference_prod <= PROD_W'(reference) * $signed({1'b0, held_pilot.spacing});
+    reference_prod <= PROD_W'(reference_look) * $signed({1'b0, held_pilot.spacing});
     ramp_part_a    <= (ramp_step << 1) - (ramp_step << 6);
     ramp_part_b    <= (ramp_step << 7) + (ramp_step << 9);
     cp_part_a      <= (cp_step << 1) - (cp_step << 6);
