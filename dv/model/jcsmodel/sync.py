@@ -775,10 +775,11 @@ class SyncModel:
                     change = terr - previous_terr[1] - (acc + r - previous_terr[2])
                     if abs(change) <= s.drift_limit:
                         changes = (changes + [change])[-s.drift_mean:]
-                        # At deep fades the reading's bias changes with the pilot
-                        # pattern, and the mean over the pattern period removes it
-                        drift_step = (float(np.mean(changes))
-                                      if self.deep and len(changes) == s.drift_mean else change)
+                        drift_step = change
+                # At deep fades the reading's bias changes with the pilot
+                # pattern, and the mean over the pattern period removes it
+                if self.deep and len(changes) == s.drift_mean:
+                    drift_step = float(np.mean(changes))
                 previous_terr = (number, terr, acc + r)
                 drift += drift_step
 
