@@ -73,6 +73,18 @@ module jcs_pilot_drift
   logic        [       3:0] look_step;
   logic                     look_follows;
   logic signed [ ACC_W-1:0] acc_change;
+
+  // A(n) counts modulo N samples, so a change of the accumulated offset is
+  // taken within +-N/2
+  function automatic logic signed [ACC_W-1:0] wrap_period(logic [ACC_W-1:0] value, mode_e mode);
+    logic [ACC_W-1:0] result;
+    case (mode)
+      MODE_1: result = ACC_W'($signed(value[22:0]));
+      MODE_2: result = ACC_W'($signed(value[23:0]));
+      default: result = value;
+    endcase
+    return $signed(result);
+  endfunction
   logic signed [LOOK_W-1:0] look_sum;
 
   always_ff @(posedge clk) begin
@@ -85,7 +97,7 @@ module jcs_pilot_drift
 
   always_ff @(posedge clk) begin
     if (look_step[1]) begin
-      acc_change <= $signed(sym.rot_acc - prev_acc);
+      acc_change <= wrap_period(sym.rot_acc - prev_acc, sym.desc.mode);
       look_follows <= prev_look_ok && (sym.desc.mode == prev_mode) &&
                       (sym.desc.symbol == prev_symbol + 1'b1) && !sym.desc.disc.restart;
     end

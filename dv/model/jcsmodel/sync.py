@@ -205,11 +205,12 @@ def acquire(r, settings):
         while hi < metric.size - 1 and metric[hi + 1] >= 0.5 * value:
             hi += 1
         centre = 0.5 * (lo + hi)
-        centres.append(centre - b * period)
+        centres.append(centre)
         corr += p[int(round(centre))]
-    ref = np.mean(centres)
-    last_block = recent[-1][3]
-    centre = ref + last_block * period
+    # A pulse that straddles a block boundary has its centres on both sides,
+    # so each is taken within half a period of the last one
+    last = centres[-1]
+    centre = last + np.mean([(c - last + period / 2) % period - period / 2 for c in centres])
     frac = np.angle(corr) / (2 * np.pi)
     return time, mode, guard, centre, frac
 
