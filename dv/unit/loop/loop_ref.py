@@ -277,7 +277,7 @@ class LoopRef:
             first = clip(first + period)
         if amb_last and self.side == SIDE_BEFORE:
             last = clip(last - period)
-        return ok, min(0, first, last), max(0, first, last)
+        return ok, min(first, last), max(first, last)
 
     def boundary(self, shift_applied, step_applied, symbol):
         rate_old = self.rate
@@ -1072,6 +1072,17 @@ def scenario_guard(b, fails):
     for _ in range(80):
         b.symbol_step()
     check(abs(r.r - 30 * 4096) < 4096, "pre-echo at -60: r = %.2f samples (target 30)" %
+          (r.r / 4096), fails)
+    # The held point can lie outside the paths, and centering takes the paths alone
+    b.prof = (1, 20, 100)
+    for _ in range(80):
+        b.symbol_step()
+    check(abs(r.r + 60 * 4096) < 4096, "paths at +20 and +100: r = %.2f samples (target -60)" %
+          (r.r / 4096), fails)
+    b.prof = (1, -100, -20)
+    for _ in range(80):
+        b.symbol_step()
+    check(abs(r.r - 60 * 4096) < 4096, "paths at -100 and -20: r = %.2f samples (target 60)" %
           (r.r / 4096), fails)
 
 

@@ -10,7 +10,6 @@ discrete. The carrier streams for the testbench are written here as well.
 """
 import math
 import sys
-from fractions import Fraction
 
 import numpy as np
 
@@ -301,6 +300,230 @@ def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0
     return value
 
 
+# -----------------------------------------------------------------------------
+# Timing error across symbols: weak pilots, forced winding, look reference
+# -----------------------------------------------------------------------------
+FORCE_TURN = 87382                    # a third of a turn, 2^18 LSB per turn
+DEEP_RATIO = (19, 16)                 # 16 (M + 1) Q >= 19 P^2
+MAG_SLACK = 2                         # vectoring magnitude against |y| K_v, LSB
+ANGLE_SLACK = 8                       # slot difference against the unit's, LSB
+TERR_LIMIT = ((1 << 23) - 1) / 4096.0
+TRACKED = (3, 4)                      # ST_TRACK, ST_LOCKED
+
+
+def vector_magnitude(yc):
+    """Vectoring magnitude of every carrier, K_v |y| rounded."""
+    return np.round(VEC_GAIN * np.abs(yc)).astype(np.int64)
+
+
+def weak_flags(mag, exponent, memory):
+    """Weak pilots and the ones whose decision lies within the magnitude error
+    of the vectoring CORDIC. Pilot 0 is never weak."""
+    count = len(mag)
+    weak = np.zeros(count, dtype=bool)
+    near = np.zeros(count, dtype=bool)
+    if memory is None:
+        return weak, near
+    total, number, previous = memory
+    gap = exponent - previous
+    if abs(gap) > 3:
+        return weak, near
+    for i in range(1, count):
+        left = 8 * number * int(mag[i])
+        right = total
+        slack = 8 * number * MAG_SLACK
+        if gap >= 0:
+            left <<= gap
+            slack <<= gap
+        else:
+            right <<= -gap
+        slack += number * MAG_SLACK * (1 << max(0, -gap))
+        weak[i] = left < right
+        near[i] = abs(left - right) <= slack
+    return weak, near
+
+
+def deep_flag(mag):
+    """Deep-fade flag from the magnitudes m >> 6, and whether it lies within
+    the magnitude error."""
+    def flag(values):
+        p = int(np.sum(values))
+        q = int(np.sum(values * values))
+        return DEEP_RATIO[1] * len(values) * q >= DEEP_RATIO[0] * p * p
+    reduced = mag >> 6
+    low = np.maximum(mag - MAG_SLACK, 0) >> 6
+    high = (mag + MAG_SLACK) >> 6
+    state = flag(reduced)
+    # spread the reduced values apart and together for the two bounds
+    centre = np.mean(reduced)
+    apart = np.where(reduced >= centre, high, low)
+    together = np.where(reduced >= centre, low, high)
+    return state, flag(apart) != state or flag(together) != state
+
+
+def bridged_slots(alpha, weak, theta, deep, sign):
+    """Slot differences of one branch in radians with weak pilots bridged, the
+    sign of the winding and the slots forced at a deep fade."""
+    count = len(alpha)
+    slots = np.zeros(count - 1)
+    live = np.zeros(count - 1, dtype=bool)
+    anchor, gap, bridged = alpha[0], 0, 0
+    for i in range(1, count):
+        if weak[i]:
+            gap += 1
+            continue
+        slots[i - 1] = wrap(alpha[i] - anchor + (gap + 1) * theta)
+        live[i - 1] = True
+        bridged += int(gap > 0)
+        anchor, gap = alpha[i], 0
+    limit = FORCE_TURN * 2 * math.pi / ANG_TURN
+    n_pos = int(np.sum(live & (slots >= limit)))
+    n_neg = int(np.sum(live & (slots <= -limit)))
+    if n_pos > n_neg + 1:
+        s = 1
+    elif n_neg > n_pos + 1:
+        s = -1
+    elif sign is not None:
+        s = sign
+    else:
+        s = 1 if n_pos >= n_neg else -1
+    forced = np.zeros(count - 1, dtype=bool)
+    slack = ANGLE_SLACK * 2 * math.pi / ANG_TURN
+    edge = live & (np.abs(np.abs(slots) - math.pi) <= slack)
+    if deep:
+        forced = live & ((slots <= -limit) if s > 0 else (slots >= limit))
+        edge |= live & (np.abs(np.abs(slots) - limit) <= slack)
+        slots = slots + forced * s * 2 * math.pi
+    return slots, s, bridged, int(np.sum(forced)), edge
+
+
+def edge_spread(edge):
+    """Largest change of the fit, in radians per slot, when the slots on a
+    wrap or forcing edge turn by a whole turn."""
+    m = len(edge)
+    i = np.arange(1, m + 1)
+    w = i * (m + 1 - i)
+    return float(2 * math.pi * np.sum(w * edge) / np.sum(w)) if m else 0.0
+
+
+class TimingRef:
+    """Timing error of the symbols in the order the testbench feeds them.
+
+    Per branch it keeps the pilot magnitudes of the previous symbol of the
+    branch and the winding sign, and for the look reference p the previous
+    record. W follows the records as the drift unit forms it. Pilot magnitudes
+    are K_v |y|, within the CORDIC's error of the unit's, so a weak or deep
+    decision that this error can turn is counted as borderline and the
+    estimate is also formed with it turned; spread is the largest change that
+    gives."""
+
+    def __init__(self, threshold=0x40):
+        self.threshold = threshold
+        self.totals = dict(weak=0, bridged=0, forced=0, deep=0, borderline=0)
+        self.clear()
+
+    def clear(self):
+        self.memory = {}
+        self.sign = {}
+        self.last = None
+        self.drift = DriftRef()
+
+    def look(self, symbol, mode, acc, disc):
+        last = self.last
+        if last is None or disc & 8 or last["mode"] != mode or \
+                (last["symbol"] + 1) % 65536 != symbol or last["state"] not in TRACKED or \
+                not last["terr_ok"] or not any(last["coherent"]):
+            return 0.0
+        change = (acc - last["acc"] + (1 << 24)) % (1 << 25) - (1 << 24)
+        return float(np.clip(last["terr"] + change / 4096, -TERR_LIMIT, TERR_LIMIT))
+
+    def symbol(self, branches, pilots, mode, guard, count, phase, phase_ok, symbol, state,
+               disc=0, acc=0, r_q12=0, cp_sets=None):
+        """branches: list of (branch number, complex mantissas, exponent)."""
+        drift = self.drift.drift
+        acc_rot = (acc + r_q12 + drift) % (1 << 25)
+        p = self.look(symbol, mode, acc_rot, disc)
+        r_samples = r_q12 / 4096 - p
+        theta = theta_r(mode, guard, pilots.spacing, r_samples)
+        sp = np.nonzero(pilots.sp_mask(mode, count, phase))[0]
+        bits = pilots.lfsr_bits(mode)
+        scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
+        plain, fits, alternatives, deep = [], [], [], []
+        counts = dict(weak=0, bridged=0, forced=0, deep=0, borderline=0)
+        for b, yc, exponent in branches:
+            alpha = np.angle(yc[sp]) + math.pi * bits[sp]
+            mag = vector_magnitude(yc[sp])
+            weak, near = weak_flags(mag, exponent, self.memory.get(b))
+            is_deep, deep_near = deep_flag(mag)
+            plain.append(wrap(np.diff(alpha) + theta))
+            self.memory[b] = (int(mag.sum()), len(mag), exponent)
+            deep.append(is_deep)
+            if len(sp) < 2:
+                fits.append(0.0)
+                alternatives.append([0.0])
+                continue
+            slots, s, bridged, forced, edge = bridged_slots(alpha, weak, theta, is_deep,
+                                                            self.sign.get(b))
+            fits.append(ls_mean(slots))
+            others = []
+            if near.any():
+                others.append(bridged_slots(alpha, weak ^ near, theta, is_deep,
+                                            self.sign.get(b))[0])
+            if deep_near:
+                others.append(bridged_slots(alpha, weak, theta, not is_deep,
+                                            self.sign.get(b))[0])
+            turned = edge_spread(edge)
+            alternatives.append([fits[-1], fits[-1] + turned] + [ls_mean(x) for x in others])
+            self.sign[b] = s
+            counts["weak"] += int(weak.sum())
+            counts["bridged"] += bridged
+            counts["forced"] += forced
+            counts["deep"] += int(is_deep)
+            counts["borderline"] += int(near.sum()) + int(deep_near) + int(edge.sum())
+        coherent, weights = branch_weights(plain, self.threshold, cp_sets)
+        total = sum(weights)
+        terr_ok = bool(phase_ok) and len(sp) >= 2
+        value = sum(w * f for w, f in zip(weights, fits)) / total * scale + p if total else p
+        spread = 0.0
+        for b, options in enumerate(alternatives):
+            if total and weights[b]:
+                spread += weights[b] / total * scale * max(abs(x - fits[b]) for x in options)
+        value = float(np.clip(value, -TERR_LIMIT, TERR_LIMIT))
+        if not terr_ok:
+            value = 0.0
+        deep_used = any(d and w > 0 for d, w in zip(deep, weights))
+        record = dict(symbol=symbol, mode=mode, state=state, terr=value, terr_ok=terr_ok,
+                      coherent=coherent, weights=weights, p=p, acc=acc_rot, drift=drift,
+                      alone=[f * scale + p for f in fits], deep=deep, spread=spread,
+                      counts=counts)
+        for key, number in counts.items():
+            self.totals[key] += number
+        self.last = record
+        self.drift.record(symbol, mode, (acc + r_q12) % (1 << 25), int(round(value * 4096)),
+                          tracked=state in TRACKED, restart=bool(disc & 8), terr_ok=terr_ok,
+                          deep=deep_used)
+        return record
+
+    def report(self):
+        t = self.totals
+        return (f"weak pilots {t['weak']}, bridged gaps {t['bridged']}, forced differences "
+                f"{t['forced']}, deep branch symbols {t['deep']}, borderline decisions "
+                f"{t['borderline']}")
+
+
+def held_point(terr, mode, shift, tolerance=0.002):
+    """Profile point that the timing error of the source record holds,
+    round(-terr s / 2^m) half away from zero, with both candidates where the
+    reference's terr lies within the tolerance of a rounding step."""
+    x = -terr * shift / (1 << mode)
+    margin = tolerance * shift / (1 << mode)
+    size = abs(x)
+    below = math.floor(size + 0.5 - margin)
+    above = math.floor(size + 0.5 + margin)
+    sign = -1 if x < 0 else 1
+    return sorted({sign * below, sign * above})
+
+
 def ramp(mode, guard, offset):
     """Rotator angle theta_k in radians for the offset Ng/2 + offset samples."""
     n = fft_size(mode)
@@ -327,8 +550,10 @@ def cp_terms(prev_branches, branches, pilots, mode, prev_acc, acc, guard):
 class DriftRef:
     """Window drift W(n) that A(n) + r does not carry, from consecutive timing
     errors: the last unexplained change within half a sample is the estimate,
-    and W advances by it at every tracked record, so the value after symbol n
-    applies to symbol n + 1."""
+    or the mean of the last four accepted changes when the record is deep and
+    four have been accepted since the estimate was cleared. W advances by the
+    estimate at every tracked record, so the value after symbol n applies to
+    symbol n + 1."""
 
     LIMIT = 2048
 
@@ -336,22 +561,30 @@ class DriftRef:
         self.estimate = 0
         self.drift = 0
         self.prev = None
+        self.history = []
 
-    def record(self, symbol, mode, moved, terr_lsb, tracked=True, restart=False):
+    def record(self, symbol, mode, moved, terr_lsb, tracked=True, restart=False, terr_ok=True,
+               deep=False):
         if not tracked:
             self.estimate = 0
+            self.history = []
             self.prev = None
             return
         fresh = restart or (self.prev is not None and self.prev[1] != mode)
         if fresh:
             self.estimate = 0
-        elif self.prev is not None and self.prev[0] + 1 == symbol:
+            self.history = []
+        elif self.prev is not None and (self.prev[0] + 1) % 65536 == symbol and terr_ok \
+                and self.prev[4]:
             change = (moved - self.prev[2] + (1 << 24)) % (1 << 25) - (1 << 24)
             unexplained = terr_lsb - self.prev[3] - change
             if abs(unexplained) <= self.LIMIT:
+                self.history = (self.history + [unexplained])[-4:]
                 self.estimate = unexplained
+            if deep and len(self.history) == 4:
+                self.estimate = (sum(self.history) + 2) >> 2
         self.drift = (self.drift + self.estimate) % (1 << 25)
-        self.prev = (symbol, mode, moved, terr_lsb)
+        self.prev = (symbol, mode, moved, terr_lsb, terr_ok)
 
 
 def cerr_ref(prev_branches, branches, pilots, mode, prev_acc, acc, guard, weights=None):
@@ -499,34 +732,20 @@ def profile_power(pi, pq):
     return (a * a + b * b) >> 15
 
 
-def reference_offset(power, peak_index, half=1024):
-    """Reference point in points from the strongest one: the centroid of the
-    sweep with the weights max(0, 16 q - 15 q_ref) of the three-point powers
-    q, rounded half away from zero."""
-    p = [int(v) for v in power]
-    lobe = [p[(t - 1) % 2048] + p[t] + p[(t + 1) % 2048] for t in range(2048)]
-    lobe_ref = lobe[peak_index]
-    moment = 0
-    total = 0
-    for j in range(-half, half):
-        weight = max(0, 16 * lobe[(peak_index + j) % 2048] - 15 * lobe_ref)
-        moment += weight * j
-        total += weight
-    if total == 0:
-        return 0
-    centre = Fraction(moment, total)
-    size = math.floor(abs(centre) + Fraction(1, 2))
-    return -size if centre < 0 else size
+def reference_offset(peak_index, held, half=1024):
+    """Reference point in points from the strongest one: the held point
+    taken modulo 2 half into [-half, half)."""
+    return (held - peak_index + half) % (2 * half) - half
 
 
-def scan_bins(pi, pq, threshold, half=1024):
+def scan_bins(pi, pq, threshold, half=1024, held=0):
     """Reference point and the first and last significant points from it."""
     power = profile_power(pi, pq)
     peak_index = int(np.argmax(power))
     peak = int(power[peak_index])
     offsets = [j for j in range(-half, half)
                if 256 * int(power[(peak_index + j) % 2048]) >= peak * threshold]
-    centre = reference_offset(power, peak_index, half)
+    centre = reference_offset(peak_index, held, half)
     return (peak_index + centre) % 2048, offsets[0] - centre, offsets[-1] - centre
 
 
@@ -535,10 +754,10 @@ def bins_to_samples(bins, mode, shift):
     return -value if bins < 0 else value
 
 
-def scan_ref(pi, pq, threshold, mode, shift):
+def scan_ref(pi, pq, threshold, mode, shift, held=0):
     """Reference point and the first and last significant paths in samples
     from it, over the whole profile."""
-    point, first, last = scan_bins(pi, pq, threshold)
+    point, first, last = scan_bins(pi, pq, threshold, held=held)
     return point, bins_to_samples(first, mode, shift), bins_to_samples(last, mode, shift)
 
 
@@ -554,9 +773,9 @@ class UnionRef:
         k = self.period if span == 0 or span >= self.period else span
         return 1024 * k // self.period
 
-    def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span):
+    def profile(self, pi, pq, threshold, branch, pair, symbol, acc, span, held=0):
         """Returns (reported, first, last) in samples."""
-        point, first, last = scan_bins(pi, pq, threshold, self.half(span))
+        point, first, last = scan_bins(pi, pq, threshold, self.half(span), held)
         length = self.period if span == 0 or span >= self.period else span
         clean = self.landing is None or (symbol - self.landing) % 65536 >= length
         other = self.kept.get(1 - branch)
@@ -602,17 +821,21 @@ class Stimulus:
                     self.file.write(f"T {bank} {CP_BASE[mode] + j} {k}\n")
         self.file.write(f"G {threshold}\n")
         self.file.write(f"K {coherence}\n")
+        self.timing = TimingRef(coherence)
+        self.record = None
 
     def symbol(self, branches, symbol, mode, guard, acc=0, bank=0, disc=0, shift=0,
                state=ST_TRACK, phase=0, phase_ok=1, r_q12=0, restart_at=None, mask=None,
-               reset_at=None, pattern=None, exponents=None, primary=None):
+               reset_at=None, pattern=None, exponents=None, primary=None, cp_sets=None):
         """One symbol; branches is a list of (branch number, yi, yq).
 
         With restart_at (reset_at), a soft restart (rst_n) is pulsed after that
         carrier index and no error record is awaited. mask overrides the descriptor
         branch set. pattern is the window count mod P, by default the symbol
         number mod P. exponents gives each branch's block exponent (default 3).
-        primary sets ctl.primary from this symbol on (None keeps it)."""
+        primary sets ctl.primary from this symbol on (None keeps it). cp_sets
+        are the continual-pilot changes for the branch weights (cp_terms).
+        Returns the timing record of the reference, None for a cut symbol."""
         if mask is None:
             mask = 0
             for b, _, _ in branches:
@@ -638,11 +861,28 @@ class Stimulus:
                 lines.append("H\n")
         self.file.writelines(lines)
         self.file.write("W\n" if restart_at is None and reset_at is None else "X\n")
+        if restart_at is not None or reset_at is not None:
+            self.timing.clear()
+            self.record = None
+            return None
+        parts = [(b, yi + 1j * yq, e) for (b, yi, yq), e in zip(branches, exponents)]
+        self.record = self.timing.symbol(parts, self.banks[bank], mode, guard, pattern, phase,
+                                         phase_ok, symbol, state, disc, acc, r_q12, cp_sets)
+        self.record["shift"] = self.banks[bank].shift
+        return self.record
 
     def profile(self, pi, pq, idle=2248):
-        """A 2048-point profile followed by `idle` cycles."""
+        """A 2048-point profile followed by `idle` cycles. Returns the
+        candidates of the held point from the source symbol's record."""
         self.file.write(f"F {idle}\n")
         self.file.writelines(f"Q {j} {pi[j]} {pq[j]}\n" for j in range(len(pi)))
+        return self.held()
+
+    def held(self):
+        record = self.record
+        if record is None or not record["terr_ok"]:
+            return [0]
+        return held_point(record["terr"], record["mode"], record["shift"])
 
     def grid(self, branch, span):
         """ctl.primary and ctl.profile_symbols for the next symbols."""
@@ -650,6 +890,8 @@ class Stimulus:
 
     def restart(self):
         self.file.write("R\nX\n")
+        self.timing.clear()
+        self.record = None
 
     def close(self):
         self.file.write("E\n")

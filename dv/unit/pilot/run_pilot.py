@@ -98,10 +98,9 @@ def test_setpoint(args):
                 y = ref.receive(x, mode, -(ng / 2 + r), snr_db=30, common=rng.uniform(0, 6.3),
                                 rng=rng)
                 parts.append(ref.quantize(y))
-            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase,
-                        r_q12=int(round(r * Q12)))
-            expected.append((symbol, mode, guard,
-                             ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, phase, r)))
+            record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
+                                 phase=phase, r_q12=int(round(r * Q12)))
+            expected.append((symbol, mode, guard, record["terr"]))
             symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "setpoint", args.seed)
@@ -146,11 +145,12 @@ def test_pullin(args):
             x = ref.transmit(pilots, mode, symbol, phase, rng)
             y = ref.receive(x, mode, start, snr_db=30, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-        stim.symbol(branch_list(parts, count), symbol, mode, guard, phase=phase,
-                    r_q12=int(round(r * Q12)), mask=(1 << args.branches) - 1)
-        want = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, phase, r)
-        expected.append((mode, guard, true, want))
-        symbol += 1
+        record = stim.symbol(branch_list(parts, count), symbol, mode, guard, phase=phase,
+                             r_q12=int(round(r * Q12)), mask=(1 << args.branches) - 1)
+        expected.append((mode, guard, true, record["terr"]))
+        # a skipped symbol number keeps the look reference at zero, so every
+        # reading is the fit of its own symbol
+        symbol += 2
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "pullin", args.seed)
     check = Check("timing error pull-in readings across +-90% of the range")
@@ -184,11 +184,10 @@ def test_echo(args):
                             paths=((0.0, 1.0), (delay, 0.5 * np.exp(1j * rng.uniform(0, 6.3)))),
                             snr_db=40, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
+        record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
         equal = np.mean([np.mean(ref.slope_terms(y, pilots, mode, guard, symbol, phase, 0.0))
                          for y in complex_of(parts)]) * ref.fft_size(mode) / (2 * math.pi * 12)
-        expected.append((delay, ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                             phase, 0.0), equal))
+        expected.append((delay, record["terr"], equal))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "echo", args.seed)
     check = Check("timing error with a -6 dB echo in mode 3")
@@ -587,11 +586,10 @@ def test_phase(args):
                             snr_db=snr, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
         ctl_phase = true_phase if tracking else int(rng.integers(0, pilots.period))
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
-                    state=ref.ST_TRACK if tracking else ref.ST_PHASE, phase=ctl_phase,
-                    phase_ok=int(tracking), primary=primary)
-        _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                        ctl_phase, 0.0, detail=True)
+        record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
+                             state=ref.ST_TRACK if tracking else ref.ST_PHASE, phase=ctl_phase,
+                             phase_ok=int(tracking), primary=primary)
+        weights = record["weights"]
         energy = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase, weights)
         want, ratio = ref.phase_ref(searched(complex_of(parts), primary), pilots, mode,
                                     symbol % pilots.period, detail=True)
@@ -634,7 +632,7 @@ def test_rotator(args):
     pilots = ref.PilotSet()
     stim = ref.Stimulus(os.path.join(args.work, "rotator.stim"), pilots, gap_prob=0.05)
     rng = np.random.default_rng(16)
-    drift = ref.DriftRef()
+    drift = stim.timing.drift
     plan = []
     symbol = 300
     step = 0.0021
@@ -660,24 +658,19 @@ def test_rotator(args):
                                 common=common + 0.7 * b, rng=rng)
                 parts.append(ref.quantize(y))
             r_q12 = int(rng.integers(-64 * 4096, 64 * 4096)) if reach > 2 else 0
-            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, acc=acc,
-                        bank=bank, disc=disc, phase=phase, r_q12=r_q12)
             position_now = (acc + drift.drift) % (1 << 25)
-            cerr = None
+            cerr = cp_sets = None
             continuous = prev is not None and disc == 0 and prev[3] == bank
-            terr, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                               phase, r_q12 / 4096, detail=True)
             if continuous:
                 cp_sets = ref.cp_terms(complex_of(prev[0]), complex_of(parts), pilots, mode,
                                        prev[1], position_now, guard)
-                terr, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard,
-                                                   symbol, phase, r_q12 / 4096, detail=True,
-                                                   cp_sets=cp_sets)
+            record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, acc=acc,
+                                 bank=bank, disc=disc, phase=phase, r_q12=r_q12, cp_sets=cp_sets)
+            if continuous:
                 cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
-                                    prev[1], position_now, guard, weights)
+                                    prev[1], position_now, guard, record["weights"])
             want_acc = (position_now + r_q12) % (1 << 25)
             plan.append((symbol, mode, guard, want_acc, phase, parts, cerr, r_q12))
-            drift.record(symbol, mode, (acc + r_q12) % (1 << 25), int(round(terr * 4096)))
             prev = (parts, position_now, symbol, bank)
             symbol += 1
             move = int(rng.integers(-reach, reach)) * 4096 + int(rng.integers(-4096, 4096))
@@ -702,15 +695,13 @@ def test_rotator(args):
                 x = ref.transmit(pilots, mode, symbol, 0, rng)
                 y = ref.receive(x, mode, start, snr_db=30, common=common + b, rng=rng)
                 parts.append(ref.quantize(y))
-            stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc, mask=3)
             position_now = (acc + drift.drift) % (1 << 25)
+            stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc, mask=3)
             cerr = None
             if number == 2:
                 cerr = ref.cerr_ref(complex_of(prev[0]), complex_of(parts), pilots, mode,
                                     prev[1], position_now, guard)
             plan.append((symbol, mode, guard, position_now, 0, parts, cerr, 0))
-            terr = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, 0, 0.0)
-            drift.record(symbol, mode, acc, int(round(terr * 4096)))
             prev = (parts, position_now)
             symbol += 1
             common += step * 2 * math.pi
@@ -821,6 +812,11 @@ def lobe_points(rng, paths, carriers=469, noise=30, same_phase=False):
     return np.round(pi).astype(int), np.round(pq).astype(int)
 
 
+def scan_options(pi, pq, threshold, mode, shift, held):
+    """The scanner's results for every candidate of the held point."""
+    return [ref.scan_ref(pi, pq, threshold, mode, shift, h) for h in held]
+
+
 def test_profile(args):
     pilots = ref.PilotSet()
     rng = np.random.default_rng(17)
@@ -845,10 +841,10 @@ def test_profile(args):
             y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
             stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
             if s == 0:
-                stim.profile(pi, pq)
+                held = stim.profile(pi, pq)
         stim.close()
         files.append(f"profile{number}")
-        expected.append(ref.scan_ref(pi, pq, threshold, mode, pilots.shift))
+        expected.append(scan_options(pi, pq, threshold, mode, pilots.shift, held))
     # A symbol of another mode and pilot shift starts while the profile is
     # swept, and the conversion must keep the mode and shift of the symbol
     # before the profile.
@@ -860,11 +856,11 @@ def test_profile(args):
         y = ref.receive(x, mode_s, -ref.guard_len(mode_s, 1) / 2, snr_db=30, rng=rng)
         stim.symbol([(0, *ref.quantize(y))], symbol + s, mode_s, 1, bank=bank)
         if s == 0:
-            stim.profile(pi, pq, idle=100)
+            held = stim.profile(pi, pq, idle=100)
     stim.close()
     files.append("profile_own")
     cases.append((26, "mode 1 shift 3 profile, mode 3 shift 4 symbol during the sweep"))
-    expected.append(ref.scan_ref(pi, pq, 26, 0, 3))
+    expected.append(scan_options(pi, pq, 26, 0, 3, held))
     # A second profile arrives 600 cycles into the sweep of the first, which
     # is abandoned
     stim = ref.Stimulus(os.path.join(args.work, "profile_overlap.stim"), pilots, threshold=40)
@@ -876,11 +872,11 @@ def test_profile(args):
         stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
         if s == 0:
             stim.profile(first_pi, first_pq, idle=600)
-            stim.profile(pi, pq)
+            held = stim.profile(pi, pq)
     stim.close()
     files.append("profile_overlap")
     cases.append((40, "second profile 600 cycles into the sweep of the first"))
-    expected.append(ref.scan_ref(pi, pq, 40, mode, pilots.shift))
+    expected.append(scan_options(pi, pq, 40, mode, pilots.shift, held))
 
     # Paths as lobes at fractional points, 3 points per sample: a single path
     # between two points, two paths of equal power and phase 13 samples apart,
@@ -903,33 +899,36 @@ def test_profile(args):
             y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
             stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
             if s == 0:
-                stim.profile(pi, pq)
+                held = stim.profile(pi, pq)
         stim.close()
         files.append(f"profile_lobe{number}")
         cases.append((threshold, name))
-        expected.append(ref.scan_ref(pi, pq, threshold, mode, pilots.shift))
+        expected.append(scan_options(pi, pq, threshold, mode, pilots.shift, held))
 
     check = Check("delay-profile scanner")
     for number, name in enumerate(files):
         plusargs = ("+pilot_profile_overlap",) if name == "profile_overlap" else ()
         _, err, _ = simulate(args.binary, args.work, name, args.seed, plusargs)
-        peak, first, last = expected[number]
+        options = expected[number]
+        peak, first, last = options[0]
         check.expect(len(err) == 3, f"{len(err)} records")
         if len(err) != 3:
             continue
         e = [ref.err_dict(row) for row in err]
         print(f"case {number} ({name}): threshold {cases[number][0]:3d} reference point {peak:4d}: "
               f"first {e[1]['prof_first']:+5d} last {e[1]['prof_last']:+5d} "
-              f"(reference {first:+5d} {last:+5d}) prof_ok {[x['prof_ok'] for x in e]}")
+              f"(reference {first:+5d} {last:+5d}{' or another held point' * (len(options) > 1)}) "
+              f"prof_ok {[x['prof_ok'] for x in e]}")
         check.expect(e[0]["prof_ok"] == 0 and e[1]["prof_ok"] == 1 and e[2]["prof_ok"] == 0,
                      "prof_ok sequence")
-        check.expect(e[1]["prof_first"] == first and e[1]["prof_last"] == last,
-                     f"case {number}: extents")
+        check.expect(any(e[1]["prof_first"] == f and e[1]["prof_last"] == l
+                         for _, f, l in options), f"case {number}: extents")
 
     # Soft restart between two profiles. The first ends on its strongest bin,
     # which the port still holds during the restart, and the second is weaker.
     # Nothing of the first may reach the peak search of the second.
     stim = ref.Stimulus(os.path.join(args.work, "profile_restart.stim"), pilots, threshold=40)
+    held_at = {}
     profiles = {0: profile_points(rng, [(2047, 1.0), (600, 0.5)]),
                 3: profile_points(rng, [(300, 0.6), (330, 0.3), (280, 0.25)])}
     for s in range(6):
@@ -939,7 +938,7 @@ def test_profile(args):
         y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2, snr_db=30, rng=rng)
         stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
         if s in profiles:
-            stim.profile(*profiles[s])
+            held_at[s] = stim.profile(*profiles[s])
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "profile_restart", args.seed)
     e = [ref.err_dict(row) for row in err]
@@ -947,22 +946,23 @@ def test_profile(args):
                  f"restart case: prof_ok {[x['prof_ok'] for x in e]}")
     if len(e) == 6:
         for number, s in ((1, 0), (4, 3)):
-            peak, first, last = ref.scan_ref(*profiles[s], 40, mode, pilots.shift)
+            options = scan_options(*profiles[s], 40, mode, pilots.shift, held_at[s])
+            peak, first, last = options[0]
             print(f"restart case, record {number}: reference point {peak:4d}: "
                   f"first {e[number]['prof_first']:+5d} last {e[number]['prof_last']:+5d} "
                   f"(reference {first:+5d} {last:+5d})")
-            check.expect(e[number]["prof_first"] == first and e[number]["prof_last"] == last,
-                         f"restart case, record {number}: extents")
+            check.expect(any(e[number]["prof_first"] == f and e[number]["prof_last"] == l
+                             for _, f, l in options), f"restart case, record {number}: extents")
     profile_sequence(args, pilots, rng, check)
     return check.finish()
 
 
 def profile_sequence(args, pilots, rng, check):
     """Two paths of equal phase 13 samples apart in consecutive profiles, the
-    stronger one (by 0.01 dB) alternating between them. The reference stays
-    between the paths, so the centre of the extents (the target of guard
-    centering) moves by less than a sample, where the path distance would be
-    a jump."""
+    stronger one (by 0.01 dB) alternating between them, placed either side
+    of the point that the timing error holds. The reference is that point,
+    so the centre of the extents (the target of guard centering) moves by
+    less than a sample, where the strongest path would jump by 13."""
     mode, threshold, first_symbol, count = 0, 16, 900, 8
     stim = ref.Stimulus(os.path.join(args.work, "profile_sequence.stim"), pilots,
                         threshold=threshold)
@@ -973,11 +973,11 @@ def profile_sequence(args, pilots, rng, check):
         stim.symbol([(0, *ref.quantize(y))], first_symbol + s, mode, 2)
         if s < count:
             early, late = (1.0, 0.999) if s % 2 == 0 else (0.999, 1.0)
-            pi, pq = lobe_points(rng, [(1000.0, early), (1039.0, late)], same_phase=True)
-            stim.profile(pi, pq)
+            pi, pq = lobe_points(rng, [(2028.5, early), (19.5, late)], same_phase=True)
+            held = stim.profile(pi, pq)
             power = ref.profile_power(pi, pq)
-            expected.append((int(np.argmax(power)), *ref.scan_ref(pi, pq, threshold, mode,
-                                                                  pilots.shift)))
+            expected.append((int(np.argmax(power)),
+                             scan_options(pi, pq, threshold, mode, pilots.shift, held)))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "profile_sequence", args.seed)
     e = [ref.err_dict(row) for row in err]
@@ -988,14 +988,16 @@ def profile_sequence(args, pilots, rng, check):
     centres = []
     for n in range(count):
         got = e[n + 1]
-        peak, point, first, last = expected[n]
+        peak, options = expected[n]
+        point, first, last = options[0]
         strongest.add(peak)
         centres.append(got["prof_first"] + got["prof_last"])
         print(f"sequence record {n + 1}: strongest point {peak:4d} reference point {point:4d}: "
               f"first {got['prof_first']:+4d} last {got['prof_last']:+4d} "
               f"(reference {first:+4d} {last:+4d})")
-        check.expect(got["prof_ok"] == 1 and got["prof_first"] == first
-                     and got["prof_last"] == last, f"sequence record {n + 1}: extents")
+        check.expect(got["prof_ok"] == 1 and any(got["prof_first"] == f and got["prof_last"] == l
+                                                 for _, f, l in options),
+                     f"sequence record {n + 1}: extents")
     check.expect(len(strongest) == 2, f"sequence case: strongest points {sorted(strongest)}")
     check.expect(all(abs(c) <= 1 for c in centres),
                  f"sequence case: first + last {centres}, more than one sample off centre")
@@ -1005,8 +1007,9 @@ def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
     """Symbols of two branches in mode 1 guard 1/32 with the grid branch as
     planned, the window moving 2 samples per symbol against the signal.
     channel(b) gives the carriers' paths of branch b, and profile_paths(grid,
-    main) the profile paths of the grid branch with its first path at point
-    main. Returns the records and the reference's reports, or None."""
+    held) the profile paths of the grid branch around the point that the
+    reference's timing error holds. Returns the records and the reference's
+    reports, or None."""
     pilots = ref.PilotSet()
     mode, guard = 0, 3
     first_symbol = 700
@@ -1026,14 +1029,13 @@ def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
             parts.append(ref.quantize(y))
         stim.grid(grid, span)
         acc = round(moved * Q12)
-        stim.symbol(branch_list(parts, 2), symbol, mode, guard, acc=acc, state=state)
+        record = stim.symbol(branch_list(parts, 2), symbol, mode, guard, acc=acc, state=state)
         if state == ref.ST_FREQ:
             profiles.append(None)
             continue
-        main_bin = 40 - moved * pilots.shift / 2 ** mode
-        pi, pq = profile_paths(grid, main_bin)
-        stim.profile(pi, pq)
-        profiles.append((pi, pq, grid, symbol, acc, span))
+        pi, pq = profile_paths(grid, -record["terr"] * pilots.shift / 2 ** mode)
+        held = stim.profile(pi, pq)
+        profiles.append((pi, pq, grid, symbol, record["acc"], span, held))
     stim.close()
     _, err, _ = simulate(args.binary, args.work, name, args.seed)
     if len(err) != len(plan):
@@ -1052,8 +1054,11 @@ def pair_run(args, name, rng, plan, channel, profile_paths, threshold=26):
         if previous == ref.ST_FREQ and e[n - 1]["ioff_ok"] and e[n - 1]["ioff"] != 0:
             union.landing = profile[3]
         pair = previous in (ref.ST_TRACK, ref.ST_LOCKED) and e[n - 1]["coherent"] == 3
-        pi, pq, grid, symbol, acc, span = profile
-        expected.append(union.profile(pi, pq, threshold, grid, pair, symbol, acc, span))
+        pi, pq, grid, symbol, acc, span, held = profile
+        want = union.profile(pi, pq, threshold, grid, pair, symbol, acc, span, held[0])
+        # a held point within the reference's tolerance of a rounding step
+        # leaves the extents unchecked
+        expected.append(want if len(held) == 1 else (want[0], None, None))
     return e, expected
 
 
@@ -1067,6 +1072,10 @@ def check_pair_reports(check, plan, e, expected):
         if want is None:
             print(text + " (no profile)")
             check.expect(got["prof_ok"] == 0, f"record {n}: prof_ok without a profile")
+            continue
+        if want[1] is None:
+            print(text + f" (reference {int(want[0])}, held point on a rounding step)")
+            check.expect(got["prof_ok"] == int(want[0]), f"record {n}: prof_ok")
             continue
         print(text + f" (reference {int(want[0])} {want[1]:+4d} {want[2]:+4d})")
         check.expect(got["prof_ok"] == int(want[0]), f"record {n}: prof_ok")
@@ -1098,8 +1107,8 @@ def test_profile_pair(args):
             (ref.ST_LOCKED, 0, 0, 0, False),  # not a pair symbol, reported alone
             (ref.ST_LOCKED, 0, 0, 0, False)]
 
-    def echo_profile(grid, main):
-        main_bin = round(main) % 2048
+    def echo_profile(grid, held):
+        main_bin = round(held) % 2048
         paths = [(main_bin, 1.0)]
         if amplitudes[grid] ** 2 * 256 >= threshold:
             paths.append(((main_bin + echo_bins) % 2048, amplitudes[grid]))
@@ -1118,14 +1127,14 @@ def test_profile_pair(args):
             check.expect(e[n]["coherent"] == (1 if quiet else 3), f"record {n}: coherent flags")
     check_pair_reports(check, plan, e, expected)
     # The union must show the echo of branch 1 wherever it is reported in a pair
-    last_samples = [w[2] for w in expected[2:8] if w is not None and w[0]]
+    last_samples = [w[2] for w in expected[2:8] if w is not None and w[0] and w[2] is not None]
     check.expect(len(last_samples) >= 3 and all(v == 58 for v in last_samples),
                  f"echo at 57.6 samples in the pair reports {last_samples}")
 
     # Two paths of equal phase 13 samples apart, the first 0.01 dB stronger on
-    # branch 0 and the second on branch 1, so the strongest paths of the
-    # branches differ by the path distance while their reference points lie
-    # close together between the paths
+    # branch 0 and the second on branch 1, either side of the held point, so
+    # the strongest paths of the branches differ by the path distance while
+    # both reference points are the held point
     equal_plan = [(ref.ST_TRACK, 0, 0, 0, False),
                   (ref.ST_TRACK, 0, 1, 0, False),
                   (ref.ST_TRACK, 0, 0, 0, False),
@@ -1135,9 +1144,9 @@ def test_profile_pair(args):
                   (ref.ST_LOCKED, 0, 0, 0, False)]
     levels = {0: (1.0, 0.999), 1: (0.999, 1.0)}
 
-    def equal_profile(grid, main):
+    def equal_profile(grid, held):
         early, late = levels[grid]
-        return lobe_points(rng, [(main % 2048, early), ((main + 39) % 2048, late)],
+        return lobe_points(rng, [((held - 19.5) % 2048, early), ((held + 19.5) % 2048, late)],
                            same_phase=True)
 
     print("two paths of nearly equal power, strongest path alternating with the branch")
@@ -1149,7 +1158,7 @@ def test_profile_pair(args):
     e, expected = run
     check_pair_reports(check, equal_plan, e, expected)
     pairs = [(g["prof_first"], g["prof_last"]) for g, w in zip(e[1:], expected)
-             if w is not None and w[0] and g["prof_ok"]]
+             if w is not None and w[0] and w[1] is not None and g["prof_ok"]]
     check.expect(len(pairs) >= 4 and all(abs(f + l) <= 1 for f, l in pairs),
                  f"equal paths: extents {pairs}, centre more than one sample from the reference")
     return check.finish()
@@ -1226,9 +1235,9 @@ def test_patterns(args, first=1000):
                 y = ref.receive(x, mode, start, snr_db=10 if searching else 30,
                                 common=rng.uniform(0, 6.3), rng=rng)
                 parts.append(ref.quantize(y))
-            stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, bank=bank,
-                        state=ref.ST_PHASE if searching else ref.ST_TRACK, phase=true_phase)
-            want = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol, true_phase, 0.0)
+            want = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, bank=bank,
+                               state=ref.ST_PHASE if searching else ref.ST_TRACK,
+                               phase=true_phase)["terr"]
             plan.append((bank, pilots, symbol, mode, true_phase, searching, true, want))
             symbol += 1
     stim.close()
@@ -1296,7 +1305,6 @@ def test_coherence(args):
     # consecutive symbols of one mode, so the unit takes every symbol after the
     # first as continuous with the one before, also across the cases
     last = None
-    drift = ref.DriftRef()
     for name, level in cases:
         base = int(rng.integers(0, n * 4096))
         acc = base
@@ -1324,16 +1332,15 @@ def test_coherence(args):
                 exps = [3, 0]
             else:
                 parts = [ref.quantize(y_b)]
-            stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc,
-                        exponents=exps, disc=int(number == 0))
             comp = complex_of(parts)
-            position = (acc + drift.drift) % (1 << 25)
+            position = (acc + stim.timing.drift.drift) % (1 << 25)
             cp_sets = None
             if number > 0:
                 cp_sets = ref.cp_terms(last[0], comp, pilots, mode, last[1], position, guard)
-            combined, coherent, weights, alone = ref.terr_ref(comp, pilots, mode, guard, symbol,
-                                                              0, 0.0, detail=True, cp_sets=cp_sets)
-            drift.record(symbol, mode, acc, int(round(combined * Q12)))
+            record = stim.symbol(branch_list(parts, len(parts)), symbol, mode, guard, acc=acc,
+                                 exponents=exps, disc=int(number == 0), cp_sets=cp_sets)
+            combined, coherent = record["terr"], record["coherent"]
+            weights, alone = record["weights"], record["alone"]
             last = (comp, position)
             cerr = cerr_a = None
             if prev is not None:
@@ -1417,9 +1424,8 @@ def test_seeds(args):
             y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + true, snr_db=25,
                             common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
-        plan.append((symbol, mode, phase, true, ref.terr_ref(complex_of(parts), pilots, mode,
-                                                             guard, symbol, phase, 0.0)))
+        record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, phase=phase)
+        plan.append((symbol, mode, phase, true, record["terr"]))
         symbol += 1
     stim.close()
     rot, err, _ = simulate(args.binary, args.work, "seeds", args.seed)
@@ -1466,10 +1472,9 @@ def test_wrap(args):
             y = ref.receive(x, mode, -ref.guard_len(mode, guard) / 2 + true,
                             snr_db=10 if searching else 30, common=rng.uniform(0, 6.3), rng=rng)
             parts.append(ref.quantize(y))
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, pattern=count,
-                    state=ref.ST_PHASE if searching else ref.ST_TRACK,
-                    phase=0 if searching else true_phase)
-        want = ref.terr_ref(complex_of(parts), pilots, mode, guard, count, true_phase, 0.0)
+        want = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, pattern=count,
+                           state=ref.ST_PHASE if searching else ref.ST_TRACK,
+                           phase=0 if searching else true_phase)["terr"]
         plan.append((symbol, count, searching, true, want))
         symbol = (symbol + 1) % 65536
         window += 1
@@ -1526,13 +1531,12 @@ def test_exponent(args):
         true_b = complex_of([part_b])[0] * 2.0 ** exp_b
         parts = [part_a, part_b][:args.branches]
         values = [true_a, true_b][:args.branches]
-        stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, state=state,
-                    phase=true_phase if state == ref.ST_TRACK else 0,
-                    phase_ok=int(state == ref.ST_TRACK),
-                    exponents=[exp_a, exp_b][:args.branches])
+        record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard, state=state,
+                             phase=true_phase if state == ref.ST_TRACK else 0,
+                             phase_ok=int(state == ref.ST_TRACK),
+                             exponents=[exp_a, exp_b][:args.branches])
         ctl_phase = true_phase if state == ref.ST_TRACK else 0
-        _, _, weights, _ = ref.terr_ref(complex_of(parts), pilots, mode, guard, symbol,
-                                        ctl_phase, 0.0, detail=True)
+        weights = record["weights"]
         energy = ref.energy_ref(values, pilots, mode, symbol, ctl_phase, weights)
         mantissa = ref.energy_ref(complex_of(parts), pilots, mode, symbol, ctl_phase)
         plan.append((symbol, mode, state, d, true_phase, energy, mantissa,
@@ -1564,6 +1568,79 @@ def test_exponent(args):
     return check.finish()
 
 
+# -----------------------------------------------------------------------------
+# Timing error at channel nulls, window held on one path
+# -----------------------------------------------------------------------------
+NULL_SYMBOLS = 12
+
+
+def test_nulls(args):
+    pilots = ref.PilotSet()
+    stim = ref.Stimulus(os.path.join(args.work, "nulls.stim"), pilots, gap_prob=0.02)
+    rng = np.random.default_rng(35)
+    mode, guard = 0, 1
+    ng = ref.guard_len(mode, guard)
+    # (name, delay of the second path, its level in dB, path the window holds)
+    cases = [("equal paths 8 apart", 8, 0.0, 0), ("equal paths 20 apart", 20, 0.0, 1),
+             ("equal paths 40 apart", 40, 0.0, 0), ("0.2 dB, 12 apart", 12, -0.2, 1),
+             ("0.2 dB, 16 apart", 16, -0.2, 1)]
+    plan = []
+    symbol = 3000
+    for name, delay, level, held in cases:
+        phase = int(rng.integers(0, pilots.period))
+        turns = [rng.uniform(0, 6.3) for _ in range(args.branches)]
+        common = rng.uniform(0, 6.3)
+        before = dict(stim.timing.totals)
+        for number in range(NULL_SYMBOLS):
+            parts = []
+            for b in range(args.branches):
+                x = ref.transmit(pilots, mode, symbol, phase, rng)
+                paths = ((0.0, 1.0), (delay, 10 ** (level / 20) * np.exp(1j * turns[b])))
+                y = ref.receive(x, mode, -ng / 2 + held * delay, paths=paths, snr_db=30,
+                                common=common + 0.9 * b, rng=rng)
+                parts.append(ref.quantize(y))
+            record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
+                                 phase=phase, state=ref.ST_LOCKED)
+            plan.append((name, symbol, record))
+            symbol += 1
+        counts = {k: stim.timing.totals[k] - before[k] for k in before}
+        print(f"{name}: weak pilots {counts['weak']}, bridged gaps {counts['bridged']}, "
+              f"forced differences {counts['forced']}, deep branch symbols {counts['deep']}, "
+              f"borderline decisions {counts['borderline']}")
+        # a skipped symbol number starts the next case without a look reference
+        symbol += 1
+    totals = stim.timing.totals
+    print(f"stimulus: {stim.timing.report()}")
+    stim.close()
+    _, err, _ = simulate(args.binary, args.work, "nulls", args.seed)
+    check = Check("timing error at channel nulls, window held on one path")
+    check.expect(totals["weak"] > 0 and totals["bridged"] > 0 and totals["forced"] > 0,
+                 "stimulus without weak pilots, bridged gaps or forced differences")
+    check.expect(len(err) == len(plan), f"{len(err)} records for {len(plan)} symbols")
+    worst = 0.0
+    widened = 0
+    for row, (name, symbol, record) in zip(err, plan):
+        e = ref.err_dict(row)
+        got = e["terr"] / Q12
+        want = record["terr"]
+        bound = 0.002 + record["spread"]
+        widened += int(record["spread"] > 0)
+        want_flags = sum(int(c) << b for b, c in enumerate(record["coherent"]))
+        c = record["counts"]
+        print(f"{name} symbol {symbol}: terr {got:+9.4f} reference {want:+9.4f} "
+              f"(look {record['p']:+9.4f}, bound {bound:.4f}), coherent {e['coherent']:02b} "
+              f"reference {want_flags:02b}, weak {c['weak']} bridged {c['bridged']} "
+              f"forced {c['forced']} deep {[int(d) for d in record['deep']]}")
+        check.expect(e["symbol"] == symbol and e["terr_ok"] == 1, f"symbol {symbol}: {e}")
+        check.expect(e["coherent"] == want_flags, f"symbol {symbol}: coherent flags")
+        check.expect(abs(got - want) <= bound, f"symbol {symbol}: terr {got} vs {want}")
+        if record["spread"] == 0:
+            worst = max(worst, abs(got - want))
+    print(f"largest difference from the reference {worst:.5f} samples where no decision is "
+          f"borderline, {widened} of {len(plan)} records with a widened bound")
+    return check.finish()
+
+
 TESTS = {
     "setpoint": test_setpoint,
     "pullin": test_pullin,
@@ -1582,6 +1659,7 @@ TESTS = {
     "seeds": test_seeds,
     "wrap": test_wrap,
     "exponent": test_exponent,
+    "nulls": test_nulls,
     # P = 3 with symbol numbers crossing 2^14, where (symbol + phase) mod 3
     # needs every bit of the symbol number
     "patterns_high": lambda args: test_patterns(args, first=16381),

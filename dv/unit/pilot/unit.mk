@@ -16,9 +16,9 @@ $(BUILD)/pilot/cordic/Vtb_pilot_cordic: $(PILOT_CORE)
 	$(call vbuild,$(BUILD)/pilot/cordic,tb_pilot_cordic,$(PILOT_CORE))
 
 PILOT_S_TESTS := setpoint pullin echo ioff ioff_sum ioff_ripple ioff_rule phase rotator profile patterns \
-                 patterns_high seeds wrap coherence
+                 patterns_high seeds wrap coherence nulls
 PILOT_D_TESTS := setpoint pullin echo ioff ioff_sum ioff_ripple ioff_rule phase rotator patterns seeds wrap \
-                 coherence exponent profile_pair
+                 coherence exponent profile_pair nulls
 TESTS += pilot_cordic $(addprefix pilot_s_,$(PILOT_S_TESTS)) $(addprefix pilot_d_,$(PILOT_D_TESTS))
 
 run-pilot_cordic: $(BUILD)/pilot/cordic/Vtb_pilot_cordic
