@@ -1591,6 +1591,7 @@ def test_nulls(args):
         turns = [rng.uniform(0, 6.3) for _ in range(args.branches)]
         common = rng.uniform(0, 6.3)
         before = dict(stim.timing.totals)
+        last = None
         for number in range(NULL_SYMBOLS):
             parts = []
             for b in range(args.branches):
@@ -1599,9 +1600,17 @@ def test_nulls(args):
                 y = ref.receive(x, mode, -ng / 2 + held * delay, paths=paths, snr_db=30,
                                 common=common + 0.9 * b, rng=rng)
                 parts.append(ref.quantize(y))
+            # the branch weights of a continuous symbol come from the
+            # continual-pilot changes
+            position = stim.timing.drift.drift
+            cp_sets = None
+            if last is not None:
+                cp_sets = ref.cp_terms(last[0], complex_of(parts), pilots, mode, last[1],
+                                       position, guard)
             record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
-                                 phase=phase, state=ref.ST_LOCKED)
+                                 phase=phase, state=ref.ST_LOCKED, cp_sets=cp_sets)
             plan.append((name, symbol, record))
+            last = (complex_of(parts), position)
             symbol += 1
         counts = {k: stim.timing.totals[k] - before[k] for k in before}
         print(f"{name}: weak pilots {counts['weak']}, bridged gaps {counts['bridged']}, "
