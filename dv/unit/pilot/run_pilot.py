@@ -1303,7 +1303,10 @@ def test_coherence(args):
     cases = [("noise", 0.0), ("faded", 0.1), ("echo", 0.05)] if args.branches == 2 else \
         [("noise", 0.0)]
     # consecutive symbols of one mode, so the unit takes every symbol after the
-    # first as continuous with the one before, also across the cases
+    # first of a case as continuous with the one before. A skipped symbol
+    # number between the cases keeps the look reference at zero on the first
+    # symbol of a case, whose A(n) starts from a new base that the window
+    # does not follow.
     last = None
     for name, level in cases:
         base = int(rng.integers(0, n * 4096))
@@ -1357,6 +1360,7 @@ def test_coherence(args):
             acc = (acc + int(rng.integers(-3, 4)) * 4096 + int(rng.integers(-900, 900))) % \
                 (n * 4096)
             common += step * 2 * math.pi
+        symbol += 1
     stim.close()
     _, err, _ = simulate(args.binary, args.work, "coherence", args.seed)
     check = Check("branch coherence and weights")
