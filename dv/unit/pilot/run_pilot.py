@@ -1625,7 +1625,7 @@ def test_nulls(args):
     totals = stim.timing.totals
     print(f"stimulus: {stim.timing.report()}")
     stim.close()
-    _, err, _ = simulate(args.binary, args.work, "nulls", args.seed)
+    rot, err, _ = simulate(args.binary, args.work, "nulls", args.seed)
     check = Check("timing error at channel nulls, window held on one path")
     check.expect(totals["weak"] > 0 and totals["bridged"] > 0 and totals["forced"] > 0,
                  "stimulus without weak pilots, bridged gaps or forced differences")
@@ -1651,6 +1651,23 @@ def test_nulls(args):
             worst = max(worst, abs(got - want))
     print(f"largest difference from the reference {worst:.5f} samples where no decision is "
           f"borderline, {widened} of {len(plan)} records with a widened bound")
+
+    # W is a discrete rule on the records, so it is followed exactly from the
+    # reported timing errors and the reference's deep flags
+    drift = ref.DriftRef()
+    rows = [row for row in rot if row[7] == 1]
+    averaged = 0
+    check.expect(len(rows) == len(plan), f"{len(rows)} first carriers for {len(plan)} symbols")
+    for row, first, (name, symbol, record) in zip(err, rows, plan):
+        e = ref.err_dict(row)
+        check.expect(first[10] == symbol and first[11] == drift.drift,
+                     f"symbol {symbol}: rot.desc.acc {first[11]} for W {drift.drift}")
+        deep = any(d and w > 0 for d, w in zip(record["deep"], record["weights"]))
+        averaged += int(deep and len(drift.history) >= 3)
+        drift.record(symbol, 0, 0, e["terr"], tracked=True, terr_ok=bool(e["terr_ok"]),
+                     deep=deep)
+    print(f"rot.desc.acc against W from the records: {len(rows)} symbols, {averaged} estimates "
+          f"from the mean of four changes")
     return check.finish()
 
 
