@@ -1576,6 +1576,9 @@ def test_exponent(args):
 # Timing error at channel nulls, window held on one path
 # -----------------------------------------------------------------------------
 NULL_SYMBOLS = 12
+# block exponents of the symbols of a case: steps of up to 3, which scale the
+# weak-pilot compare, and of 4, which leave the reference out
+NULL_EXPONENTS = [3, 3, 4, 3, 2, 5, 3, 3, 7, 3, 3, 3]
 
 
 def test_nulls(args):
@@ -1612,7 +1615,8 @@ def test_nulls(args):
                 cp_sets = ref.cp_terms(last[0], complex_of(parts), pilots, mode, last[1],
                                        position, guard)
             record = stim.symbol(branch_list(parts, args.branches), symbol, mode, guard,
-                                 phase=phase, state=ref.ST_LOCKED, cp_sets=cp_sets)
+                                 phase=phase, state=ref.ST_LOCKED, cp_sets=cp_sets,
+                                 exponents=[NULL_EXPONENTS[number]] * args.branches)
             plan.append((name, symbol, record))
             last = (complex_of(parts), position)
             symbol += 1
