@@ -1593,7 +1593,13 @@ def test_nulls(args):
              ("0.2 dB, 16 apart", 16, -0.2, 1)]
     plan = []
     symbol = 3000
+    restarted = None
     for name, delay, level, held in cases:
+        if delay == 16:
+            # a soft restart leaves the first symbol without pilot reference,
+            # winding sign and look reference
+            stim.restart()
+            restarted = symbol
         phase = int(rng.integers(0, pilots.period))
         turns = [rng.uniform(0, 6.3) for _ in range(args.branches)]
         common = rng.uniform(0, 6.3)
@@ -1664,6 +1670,8 @@ def test_nulls(args):
     check.expect(len(rows) == len(plan), f"{len(rows)} first carriers for {len(plan)} symbols")
     for row, first, (name, symbol, record) in zip(err, rows, plan):
         e = ref.err_dict(row)
+        if symbol == restarted:
+            drift = ref.DriftRef()
         check.expect(first[10] == symbol and first[11] == drift.drift,
                      f"symbol {symbol}: rot.desc.acc {first[11]} for W {drift.drift}")
         deep = any(d and w > 0 for d, w in zip(record["deep"], record["weights"]))
