@@ -284,22 +284,6 @@ def branch_weights(term_sets, threshold=0x40, variance_sets=None):
     return coherent, weights
 
 
-def terr_ref(branches, pilots, mode, guard, count, phase, r_samples, threshold=0x40, detail=False,
-             cp_sets=None):
-    """Timing error in samples, coherence-weighted mean of the branch estimates.
-
-    cp_sets are the continual-pilot changes since the previous symbol when the
-    unit sees the two symbols as continuous (cp_terms)."""
-    terms = [slope_terms(yc, pilots, mode, guard, count, phase, r_samples) for yc in branches]
-    coherent, weights = branch_weights(terms, threshold, cp_sets)
-    slopes = [ls_mean(d) for d in terms]
-    scale = fft_size(mode) / (2 * math.pi * pilots.spacing)
-    value = sum(w * s for w, s in zip(weights, slopes)) / sum(weights) * scale
-    if detail:
-        return value, coherent, weights, [s * scale for s in slopes]
-    return value
-
-
 # -----------------------------------------------------------------------------
 # Timing error across symbols: weak pilots, forced winding, look reference
 # -----------------------------------------------------------------------------
