@@ -905,6 +905,32 @@ def test_profile(args):
         cases.append((threshold, name))
         expected.append(scan_options(pi, pq, threshold, mode, pilots.shift, held))
 
+    # A window 7.3 samples late holds point -22: the whole store, and one
+    # symbol's span (h = 256) whose strongest path lies more than h from the
+    # held point, which folds the reference into the sweep
+    for number, (span, paths) in enumerate([(0, [(2026.0, 1.0), (90.0, 0.8)]),
+                                           (1, [(500.0, 1.0), (520.0, 0.5)])]):
+        stim = ref.Stimulus(os.path.join(args.work, f"profile_held{number}.stim"), pilots,
+                            threshold=16)
+        stim.grid(0, span)
+        pi, pq = lobe_points(rng, paths)
+        for s in range(3):
+            x = ref.transmit(pilots, mode, symbol + s, 0, rng)
+            y = ref.receive(x, mode, -ref.guard_len(mode, 1) / 2 + 7.3, snr_db=30, rng=rng)
+            stim.symbol([(0, *ref.quantize(y))], symbol + s, mode, 1)
+            if s == 0:
+                held = stim.profile(pi, pq)
+        stim.close()
+        files.append(f"profile_held{number}")
+        cases.append((16, f"window 7.3 samples late, span {span}, held point {held}"))
+        half = 1024 if span == 0 else 1024 // pilots.period
+        options = []
+        for h in held:
+            point, first, last = ref.scan_bins(pi, pq, 16, half, h)
+            options.append((point, ref.bins_to_samples(first, mode, pilots.shift),
+                            ref.bins_to_samples(last, mode, pilots.shift)))
+        expected.append(options)
+
     check = Check("delay-profile scanner")
     for number, name in enumerate(files):
         plusargs = ("+pilot_profile_overlap",) if name == "profile_overlap" else ()
