@@ -74,7 +74,7 @@ $(addprefix run-,$(TOP_PAIRS) $(M3_PAIRS)): run-top_pair_m%: $(TOP_SIM)
 # MER is judged a second time without the carriers 10 dB below the mean.
 ECHO_TESTS := top_force_echo top_equal_paths_13 top_equal_paths_47 top_early_echo
 TESTS      += $(ECHO_TESTS)
-KNOWN_FAIL += top_equal_paths_47 top_early_echo
+KNOWN_FAIL += top_early_echo
 
 ECHO_CHECK_force_echo     := --track-budget --perfect-margin 1.5
 ECHO_CHECK_equal_paths_13 := --track-budget --perfect-margin 1.5 --fade-floor 10
@@ -121,7 +121,7 @@ TABLE_TESTS := top_equal_table_8 top_equal_table_23 top_equal_table_39 top_near_
                top_near_table_190 top_near_table_224 top_ioff_echo_480 top_ioff_echo_695 \
                top_ioff_near_494
 TESTS       += $(TABLE_TESTS)
-KNOWN_FAIL  += $(filter-out top_ioff_echo_480 top_ioff_echo_695,$(TABLE_TESTS))
+KNOWN_FAIL  += top_equal_table_8 top_equal_table_39 top_near_table_160
 TABLE_CHECK := --scale $(TOP_SCALE) --min-symbols 12 --model-margin 0.5 --track-budget \
                --perfect-margin 1.5 --fade-floor 10 --csi-margin 6.0 --csi-away-margin 6.0 \
                --isi-free --lock-kept --locked-symbols 12

@@ -274,7 +274,7 @@ run-top_d_loss_mid run-top_d_loss_gap: run-top_d_loss_%: $(TOP_SIM_D)
 # after maximal-ratio combining of the two channels lies 10 dB below its mean.
 TABLE_D_TESTS := top_d_equal_table_23 top_d_near_table_175
 TESTS         += $(TABLE_D_TESTS)
-KNOWN_FAIL    += $(TABLE_D_TESTS)
+KNOWN_FAIL    += top_d_near_table_175
 TABLE_SEED_top_d_equal_table_23 := 491
 TABLE_SEED_top_d_near_table_175 := 492
 
