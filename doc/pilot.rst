@@ -290,9 +290,11 @@ reading over to the other path:
 
 .. math::
 
-   p(n) = \mathrm{terr}(n-1) + \mathrm{wrap}_{25}\bigl(\mathrm{acc}(n) - \mathrm{acc}(n-1)\bigr)
+   p(n) = \mathrm{terr}(n-1) + \mathrm{wrap}_N\bigl(\mathrm{acc}(n) - \mathrm{acc}(n-1)\bigr)
 
-with acc = rot.desc.acc = A + r + W of section "Rotator". p(n) is 0 unless the
+with acc = rot.desc.acc = A + r + W of section "Rotator". A(n) counts modulo
+N samples, so wrap_N takes the change within +-N/2 samples (the two's
+complement value of 23 + m bits). p(n) is 0 unless the
 record of symbol n - 1 was formed in ST_TRACK or ST_LOCKED with terr_ok set
 and at least one coherent branch, in the same mode, desc.symbol(n) =
 desc.symbol(n-1) + 1, and symbol n carries no desc.disc.restart. In variant D
@@ -695,7 +697,7 @@ to +-2047. m and s are those of the last symbol read completely when the
 profile's first point arrives, which is the symbol whose grid channel the
 profile comes from, and they are kept even if another symbol starts during
 the sweep. The result is ready
-72 + 2h cycles after the last point and is reported with err.prof_ok set in
+49 + 2h cycles after the last point and is reported with err.prof_ok set in
 the next error record, after which prof_ok is 0 again until another profile
 is reported. A profile must not start while the previous scan runs, which
 jcs_fft meets because profiles are a symbol apart, and the checker asserts it.
@@ -798,7 +800,7 @@ prof_last   12 signed last significant path, samples from the reference point
 =========== ========= ============================================================
 
 The fields are read with err.valid. They hold their values until the next
-record is formed, which writes terr and terr_ok 121 cycles and cerr and
+record is formed, which writes terr and terr_ok 119 cycles and cerr and
 cerr_ok 91 cycles ahead of its pulse, and the other fields in the cycle before
 it. The table lists the latencies, measured by the unit tests.
 
@@ -807,8 +809,8 @@ Path                               Cycles         Measured in
 ================================== ============== ==============================================
 car to rot, every carrier          21             make run-pilot_s_rotator
 car.eos to err.valid               230 to 247     every pilot unit test
-prof.last to scan result           72 + 2h        make run-pilot_s_profile (2,120 at h = 1024),
-                                                  make run-pilot_d_profile_pair (584 at h = 256)
+prof.last to scan result           49 + 2h        make run-pilot_s_profile (2,097 at h = 1024),
+                                                  make run-pilot_d_profile_pair (561 at h = 256)
 ================================== ============== ==============================================
 
 Implementation floor
@@ -882,7 +884,8 @@ pilot_cordic     no   20,000 vectors, magnitudes 2^6 to 2^17.5, and random angle
 setpoint         yes  all twelve mode and guard pairs at the set-point, 30 dB,    within 0.002 samples of the reference and
                       r of 0, 3.25 and -7.5 samples                               within 0.05 of zero
 pullin           yes  mode 2 at every guard, -90% to +90% of the range in seven   within 0.005 of the reference and 0.1 of the
-                      steps, and +-90% in modes 1 and 3, 30 dB                    true error
+                      steps, and +-90% in modes 1 and 3, 30 dB, symbol numbers    true error
+                      two apart so that every reading has no prediction
 echo             yes  mode 3 guard 1/8, -6 dB echo at 16 to 1000 samples, 40 dB   within 0.005 of the reference, error under
                                                                                   1/16 sample
 ioff             yes  offsets -16 .. +16 in all modes at 5 dB SNR and one         ioff_ok as the reference's decision on M and F
@@ -911,14 +914,21 @@ rotator          yes  rotated carriers and flags in all modes with random A(n)  
                       window drifts 0.037 samples per symbol against A(n)
 phase            yes  pattern phase in PHASE at 5 dB across the symbol wrap,      phase_ok as the reference's margin, phase right
                       energy in TRACK at 20 dB, two noise-only symbols            when set, none on noise, energy within 2%
-profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence,
-                      a mode 3 symbol of another shift during the sweep of a      first + last within one sample in the eight
-                      mode 1 profile, a profile 600 cycles into a sweep, paths    profiles of two equal paths
+profile          no   six profiles with thresholds 0 to 255 and wrapped paths,    first and last exact, prof_ok sequence
+                      a mode 3 symbol of another shift during the sweep of a
+                      mode 1 profile, a profile 600 cycles into a sweep, paths
                       as lobes of 469 carriers (a single path between two
                       points, two equal paths 13 samples apart, paths 60
                       samples apart at 0.1, 0.2 and 0.5 dB), a profile of
-                      zeros, eight profiles of two paths 13 samples apart
-                      whose stronger one (by 0.01 dB) alternates
+                      zeros, two equal paths either side of the held point,
+                      a held point of -22 samples on the whole store and
+                      folded into a one-symbol span
+nulls            yes  mode 1 guard 1/8 at 30 dB in ST_LOCKED, five runs of 12     within 0.002 samples of the reference, widened
+                      consecutive symbols on a held window: equal paths 8, 20     by the change of a decision of the reference
+                      and 40 samples apart, paths 0.2 dB apart 12 and 16 samples  that lies within that error of its limit (weak,
+                      apart held on the weaker one, exponent steps up to 4, a     deep, wrap, forcing); rot.desc.acc exact
+                      soft restart before the last run (S: 385 weak pilots, 304
+                      bridged gaps, 30 forced differences)
 patterns         yes  banks with spacing and shift 9 and 3, 8 and 4, 5 and 5,     flags exact, terr within 0.002 of the reference
                       all modes, timing within +-50% of the range, phase at 10 dB and 0.05 of the truth, phase equals the truth
 patterns_high    no   as patterns, symbol numbers across 2^14                     as patterns

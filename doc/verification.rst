@@ -326,19 +326,19 @@ top_early_echo      guard 1/4, a -6 dB path 452 samples before the stronger
                     channel, CSI promise within 3 dB
 =================== ===========================================================
 
-The table gives the figures of the runs on 7c9f4b4 (make run-<test>), the
-equal-path runs and top_early_echo with the checker of this tree. MER
-away from the nulls leaves out the data carriers 10 dB below the mean channel
-power.
+The table gives the figures of the runs on 7c9f4b4 (make run-<test>) for
+top_force_echo and top_early_echo, and of make test on cc79ce1 for the
+equal-path runs. MER away from the nulls leaves out the data carriers 10 dB
+below the mean channel power.
 
 =================== ========= ===================================== ========
 Test                LOCKED    MER design / model / perfect / known  Result
                     (record)  (dB)
 =================== ========= ===================================== ========
 top_force_echo      17        25.36 / 25.39 / 25.42 / -             pass
-top_equal_paths_13  4         24.55 / -3.50 / 25.59 / -, away from  pass
+top_equal_paths_13  4         24.84 / 25.15 / 25.62 / -, away from  pass
                               the nulls
-top_equal_paths_47  4         21.32 / -4.01 / 25.66 / -, away from  fail
+top_equal_paths_47  8         25.03 / 25.10 / 25.59 / -, away from  pass
                               the nulls
 top_early_echo      17        25.50 / 25.50 / 25.54 / 27.36, CSI    fail
                               promises 30.24
@@ -409,37 +409,40 @@ because a return to SEARCH before LOCKED fails the TRACK budget. Seeds 695 and
 three FREQ symbols put the right offset only 1.085 and 1.005 times above the
 runner-up in the float model, below the 9/8 margin.
 
-The table gives the runs of make top-paths on 878be97 with the checker of
-this tree. LOCKED gives the record and the time in symbol periods from the
-first sample. MER is that of the locked symbols, design against the perfect
-receiver (in variant D the perfect receiver combines both branches), on all
-data carriers and away from the nulls. The margin is the least distance of a
-locked window start from the nearer end of the ISI-free region, negative
-outside it. No run claimed more than 6 dB above its MER, and no run lost its
-lock before the ADC files stopped.
+The table gives the runs of make test on cc79ce1. LOCKED gives the record and
+the time in symbol periods from the first sample. MER is that of the locked
+symbols, design against the perfect receiver (in variant D the perfect
+receiver combines both branches), on all data carriers and away from the
+nulls. The margin is the least distance of a locked window start from the
+nearer end of the ISI-free region, negative outside it. No run lost its lock
+before the ADC files stopped.
 
 ====================== ============ ============= ============================= ========== ======
 Test                   LOCKED       Locked        MER all / away (dB)           Margin     Result
                        (record, T)  symbols                                     (samples)
 ====================== ============ ============= ============================= ========== ======
-top_equal_table_8      14, 19.36    15            4.45 / 7.90, 6.76 / 25.47     +58.34     fail
-top_equal_table_23     3, 8.35      14            -1.53 / 7.71, -1.22 / 25.66   +41.64     fail
-top_equal_table_39     4, 9.70      15            8.39 / 5.98, 17.84 / 25.73    +25.19     fail
-top_d_equal_table_23   2, 7.80      13            -1.56 / 29.97, no nulls       +41.99     fail
-top_near_table_160     15, 22.01    16            1.85 / 11.99, 8.35 / 25.49    -87.75     fail
-top_near_table_190     never        0             no output                     none       fail
-top_near_table_224     19, 24.85    16            2.06 / 8.99, 8.59 / 25.66     -51.12     fail
-top_d_near_table_175   never        0             no output                     none       fail
-top_ioff_echo_480      5, 10.36     15            17.22 / 17.48, 24.87 / 25.72  +49.66     pass
-top_ioff_echo_695      5, 10.68     15            17.84 / 17.92, 25.43 / 25.82  +49.66     pass
-top_ioff_near_494      never        0             no output                     none       fail
+top_equal_table_8      3, 8.36      14            8.62 / -3.99, 23.77 / 25.55   +59.04     fail
+top_equal_table_23     5, 10.35     15            8.76 / 7.75, 24.94 / 25.65    +51.74     pass
+top_equal_table_39     6, 11.69     15            8.67 / 6.09, 24.27 / 25.68    +43.89     fail
+top_d_equal_table_23   8, 13.80     15            29.18 / 29.92, no nulls       +51.80     pass
+top_near_table_160     16, 23.05    16            12.01 / 12.09, 25.32 / 25.49  +47.39     fail
+top_near_table_190     11, 17.18    16            9.33 / 4.38, 24.69 / 25.66    +32.64     pass
+top_near_table_224     10, 15.88    16            9.68 / 9.71, 24.76 / 25.55    +15.32     pass
+top_d_near_table_175   14, 20.93    15            26.74 / 28.55, no nulls       +39.49     fail
+top_ioff_echo_480      5, 10.36     15            17.47 / 17.48, 25.59 / 25.72  +49.67     pass
+top_ioff_echo_695      5, 10.68     15            17.85 / 17.92, 25.45 / 25.82  +49.67     pass
+top_ioff_near_494      11, 17.24    16            9.38 / 6.29, 24.55 / 25.69    +26.34     pass
 ====================== ============ ============= ============================= ========== ======
 
-top_near_table_190, top_ioff_near_494 and top_d_near_table_175 stay in TRACK
-for its 32 windows, return to SEARCH 38.1, 39.1 and 38.7 symbol periods after
-the first sample and are still in TRACK at the end of the file. Their windows
-in TRACK start between 45.7 and 155.8, -62.4 and +23.6, and 43.0 and 181.8
-samples from the start of ISI-free regions of 66, 56 and 81 samples.
+Four runs fail, each listed in known_issues.rst. top_equal_table_8 stays 1.78
+dB below the perfect receiver away from the nulls (limit 1.5 dB), because its
+first four packets after LOCKED lie at 22.4, 20.0, 21.7 and 23.7 dB before the
+loops settle, and the later ones at 24.4 to 25.4 dB. The CSI of
+top_equal_table_39 promises 15.05 dB against the 8.85 dB measured on all data
+carriers (limit 6 dB), the model's 10.94 against 7.85 dB. top_near_table_160
+and top_d_near_table_175 meet the figures above except the 1.81 dB of the
+latter, but the model does not lock on their channels, so no symbol can be
+compared with it.
 
 TREADY held low for more than a symbol is covered by top_stream
 (150,000 cycles against a symbol of 101,376). The invariant that no commit

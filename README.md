@@ -40,9 +40,11 @@ whole block, including the APB4 register port and the stream.
   detection, rotation by the window's intended offset, the window drift left
   to phase steps, branch weights from pilot
   coherence and the delay-profile scanner over one period of a profile of
-  one symbol or of the whole store, whose paths are measured from a
-  reference point weighted over the lobes within 0.28 dB of the strongest
-  (jcs_pilot).
+  one symbol or of the whole store, whose paths are measured from the point
+  that the timing error holds. The timing error bridges pilots in deep
+  fades, keeps the winding of the pilot phase at nulls and is read around
+  the value predicted from the last record, so two paths of equal power
+  give a stable reading (jcs_pilot).
 - Synchronization state machine with a time-out and a reacquisition exit in
   every acquisition state, type 2 timing controller with proportional,
   differential and Smith-predictor terms, PI carrier loop, two gain sets with
@@ -185,7 +187,8 @@ taken on another commit names it.
 | Mutants | every row killed or proved equal | 27 killed, 3 proved equal, none waived (CI run) | mutants |
 | Loss of every branch in use, in a window and between windows (S / D) | no hang, commits decided, SEARCH with the events of a lost lock, reacquired, every symbol out or counted | pass: SEARCH 5 ADC slots after the cut, LOCKED 7.11 / 7.21 symbol periods after the enable landed, packets after it at 49.5 to 52.1 dB against the fresh model's 46.4 to 48.8 dB (dev runs on 652390f) | run-top_loss_mid, run-top_loss_gap, run-top_d_loss_mid, run-top_d_loss_gap |
 | Tracking gain set forced before LOCKED, -6 dB echo at 221 samples, guard 1/4 | LOCKED within the TRACK budget (record of window 19) | record of window 17, 25.36 dB against the model's 25.39 dB (CI run) | run-top_force_echo |
-| Two paths of equal power, 13 / 47 samples apart, guard 1/16 | LOCKED within the TRACK budget, window in the ISI-free region, MER away from the nulls within 1.5 dB of the perfect receiver | both lock on the record of window 4 inside the region; 13 apart passes, 47 apart gives 21.29 dB against 25.66 dB, missed (CI run) | run-top_equal_paths_13, run-top_equal_paths_47 |
+| Two paths of equal power, 13 / 47 samples apart, guard 1/16 | LOCKED within the TRACK budget, window in the ISI-free region, MER away from the nulls within 1.5 dB of the perfect receiver | pass: records of windows 4 and 8, 24.84 and 25.03 dB against 25.62 and 25.59 dB (make test on cc79ce1) | run-top_equal_paths_13, run-top_equal_paths_47 |
+| Two paths of equal or nearly equal power with a random continual-pilot table: 8 / 23 / 39 samples at guard 1/16, 160 / 190 / 224 samples at guard 1/8, 175 samples in variant D, and the offset searches | LOCKED within the TRACK budget, every locked window in the ISI-free region, 12 locked symbols within 1.5 dB of the perfect receiver away from the nulls, CSI within 6 dB | 7 of 11 pass; every run locks within the budget inside the region; top_equal_table_8 1.78 dB below, top_equal_table_39 CSI 6.20 dB above, top_near_table_160 and top_d_near_table_175 without model symbols (make test on cc79ce1, doc/verification.rst) | top-paths |
 | -6 dB path 452 samples early, guard 1/4 | within 1.5 dB of a receiver that knows the channel, CSI promise within 3 dB of the MER | 25.50 dB (model 25.50, perfect receiver 25.54) against the known channel's 27.36 dB, CSI promises 30.24 dB, both missed; 4.77 dB before the least-squares interpolator (CI run) | run-top_early_echo |
 | CSI after an integer carrier correction (S at +1.2 and -1.2 spacings, D at +1.2) and across a 76-sample path step inside a window or between windows, mode 1, no noise | the CSI claim of every packet from the first at most a factor 8 below its own MER | pass, 0 packets low out of 9 / 9 / 9 and 20 / 21 / 20 / 21, where four packets read CSI 1 to 15 at 17 to 53 dB MER on d711e26 (CI run) | run-top_csi_ioff_pos, _neg, run-top_d_csi_ioff_pos, run-top_csi_step_in_pos, _neg, run-top_csi_step_gap_pos, _neg |
 | Soft restart with a window in jcs_fft or jcs_pilot (S / D), six restarts from FREQ to LOCKED and 13 around a boundary | CNT_WINDOWS = CNT_SYMBOLS + the three drop counters after every restart | pass, 0 windows unaccounted after every restart, 41 windows = 4 symbols + 31 unlocked + 6 flushed in each variant (CI run); race runs pass (make acceptance on f61b4ab) | run-top_restart_s, _d, run-top_restart_flight, run-top_d_restart_flight, run-top_restart_race_s, _d |
@@ -222,10 +225,12 @@ none of these is done. In short:
 - In variant D one mode 1 trial of each acquisition set locks after 12
   symbols. The weak-branch use case 1 runs of variant D miss their CSI check
   (1.24 and 1.85 dB against 1 dB in make acceptance on f61b4ab).
-- Two paths of equal power leave the phase-slope timing error noisy at the
-  channel nulls. top_equal_paths_47 locks inside the ISI-free region but
-  22.5 samples off its centre and 4.3 dB below the perfect receiver away from
-  the nulls.
+- Of the path tests, top_equal_table_8 stays 1.78 dB below the perfect
+  receiver over its locked symbols (the first four packets before the loops
+  settle), the CSI of top_equal_table_39 promises 0.2 dB more than its limit
+  on all carriers, and on top_near_table_160 and top_d_near_table_175 the
+  model does not lock, so they cannot be compared with it (doc/known_issues.rst).
+- top_clean_m2 falls 1.09 dB below the model (limit 1 dB).
 - On an echo 452 samples early at guard 1/4 the design equals the model but
   stays 1.86 dB below a receiver that knows the channel, and its CSI promises
   4.74 dB more than the MER (top_early_echo).
