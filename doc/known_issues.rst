@@ -98,69 +98,54 @@ The table lists the tests and figures that miss the requirements.
        CSI_SCALE (eq.rst, section "Equalizer and combining"), 2.5 dB above the
        data SNR at a boost of 4/3, without the estimate noise. Neither gap
        closes while design and model follow eq.rst.
-   * - top_equal_paths_47
-     - Two paths of equal power 47 samples apart, mode 1 guard 1/16, 30 dB,
-       variant S (make test, run-top_equal_paths_47 on 7c9f4b4). LOCKED on
-       the record of window 4 and inside the ISI-free region, but every
-       locked window starts about 18 samples into the region of 81, 22.5
-       samples before its centre. Away from the nulls the MER is 21.32 dB
-       against 25.66 dB for the perfect receiver. The model gives -4.01 dB
-       there, so it is no reference on this channel (section "Weaknesses",
-       the timing error on equal paths). Cause of the placement not known.
-       top_equal_paths_13 passes (24.55 dB against 25.59 dB away from the
-       nulls).
-   * - top_equal_table_8, top_equal_table_23, top_equal_table_39,
-       top_d_equal_table_23
-     - Two paths of equal power 8, 23 or 39 samples apart, mode 1 guard 1/16,
-       30 dB, a random table of 56 to 64 entries, variant S and, for 23
-       samples, variant D (make test, run-<test> on 40339e2). Every run locks
-       within the TRACK budget and inside the ISI-free region, but away from
-       the nulls the MER is 6.76, -1.37 and 21.78 dB against 25.47 to 25.73
-       dB for the perfect receiver, and -0.40 dB against 30.06 dB in variant
-       D. The timing error spreads across the channel nulls (section
-       "Weaknesses"), and the stored pilots are turned by that spread. In
-       variant D the nulls are now taken after maximal-ratio combining, which
-       leaves none, and the 13 locked symbols give -1.56 dB against 29.97 dB
-       (make top-paths on 878be97).
-   * - top_near_table_160, top_near_table_190
-     - Two paths 0.22 dB apart and 160 samples apart, or 0.1 dB apart and 190
-       samples apart, mode 1 guard 1/8, 30 dB, variant S (make test,
-       run-<test> on 40339e2). The first locks on the record of window 15,
-       and locked window 17 starts 86.9 Fs samples before the ISI-free
-       region. The second never locks: TRACK times out after 32 windows and
-       the next attempt is still in TRACK at the end of the file. The
-       reference point of the delay profile moves between the two paths
-       (section "Weaknesses"). With the simulation going on past the first
-       error, all 17 locked windows of the first start 51.4 to 87.8 Fs
-       samples before the region (make top-paths on 878be97).
-   * - top_near_table_224
-     - Two paths 224 samples apart, the later 0.12 dB stronger, mode 1 guard
-       1/8 (an ISI-free region of 32 samples), 30 dB, variant S (make test,
-       run-top_near_table_224 on 878be97). LOCKED on the record of window 19
-       after 24.85 symbols, within the TRACK budget, but every one of the 17
-       locked windows starts 32.2 to 51.1 Fs samples before the ISI-free
-       region, and the 16 locked symbols give 2.06 dB against 8.99 dB for the
-       perfect receiver, 8.59 dB against 25.66 dB away from the nulls. The
-       windows in TRACK also start 19.4 to 51.6 Fs samples before it.
+   * - top_equal_table_8
+     - Two paths of equal power 8 samples apart, mode 1 guard 1/16, 30 dB, a
+       random table of 56 to 64 entries, variant S (make test on cc79ce1).
+       LOCKED on the record of window 3 after 8.36 symbols, every locked window
+       inside the ISI-free region (least margin 59.0 samples), but the 14
+       locked symbols give 23.77 dB against 25.55 dB for the perfect receiver
+       away from the nulls, 1.78 dB below against the 1.5 dB of the test. The
+       first four packets after LOCKED come at 22.4, 20.0, 21.7 and 23.7 dB
+       while the loops settle, the later ones at 24.4 to 25.4 dB. The model
+       gives 24.19 dB on the symbols both put out (design 23.89 dB).
+   * - top_equal_table_39
+     - Two paths of equal power 39 samples apart, mode 1 guard 1/16, 30 dB,
+       variant S (make test on cc79ce1). LOCKED after 11.69 symbols inside the
+       ISI-free region, 24.27 dB against 25.68 dB away from the nulls, but on
+       all data carriers the CSI promises 15.05 dB against the 8.85 dB measured,
+       6.20 dB above it against the 6 dB of the test (model 10.94 dB against
+       7.85 dB, perfect receiver 8.82 dB against 5.92 dB). The carriers in the
+       nulls set both figures, and the design's CSI there lies above the
+       model's.
+   * - top_near_table_160
+     - Two paths 160 samples apart, the later 0.22 dB stronger, mode 1 guard
+       1/8, 30 dB, variant S (make test on cc79ce1). The design meets the
+       figures of the test: LOCKED on the record of window 16 after 23.05
+       symbols, within the TRACK budget, every locked window inside the
+       ISI-free region (least margin 47.4 samples), 25.32 dB against 25.49 dB
+       away from the nulls. The model never locks on this channel, so no
+       symbol can be compared with it and the test fails. The model holds the
+       earlier, weaker path after its own acquisition, and its readings then
+       move by up to 6 samples from record to record in TRACK (DR-58).
    * - top_d_near_table_175
      - Two paths 175 samples apart on both branches, the earlier 0.1 dB
        stronger on branch 0 and the later 0.2 dB stronger on branch 1, which
        lies 3 dB below branch 0, mode 1 guard 1/8, 30 dB, variant D (make
-       test, run-top_d_near_table_175 on 878be97). It never locks: TRACK
-       times out after 32 windows, 38.7 symbol periods after the first
-       sample, and the next attempt is still in TRACK at the end of the file.
-       The windows in TRACK start 43.0 to 181.8 Fs samples after the start
-       of the ISI-free region of 81 samples, so mostly after its end. No
-       packet is put out.
-   * - top_ioff_near_494
-     - Two paths 0.15 dB and 200 samples apart at guard 1/8, mode 1, 30 dB, a
-       random table of 61 entries, variant S (make test, run-top_ioff_near_494
-       on 23002d1). The offset search accepts the right offset on the first
-       FREQ record, but TRACK returns to SEARCH after record 5 and no packet
-       is put out. The timing error and the reference point of the profile
-       fail on nearly equal paths far apart, as in top_near_table_190. On
-       40339e2, before the flattened scores, every FREQ attempt ended in the
-       time-out.
+       test on cc79ce1). LOCKED on the record of window 14 after 20.93
+       symbols inside the ISI-free region (least margin 39.5 samples), but
+       the 15 locked symbols give 26.74 dB against 28.55 dB for the perfect
+       receiver, 1.81 dB below. The model does not lock, so no symbol can be
+       compared with it. At the pilot spacing the two paths lie 4.3 samples
+       apart, and every scattered-pilot pattern sees them at another relative
+       phase (DR-58).
+   * - top_clean_m2
+     - One path, no noise, mode 2 guard 1/8, variant S (make test on
+       cc79ce1). 55.18 dB against the model's 56.27 dB, 1.09 dB below against
+       the 1 dB of the test, where 5160190 gave 55.37 dB. The records of design
+       and model agree to 0.001 sample in terr and one LSB in cerr, so the
+       difference lies in the rounding of the look reference of the timing
+       error at this level. The earlier difference of the first window and
+       carrier error (below) remains.
    * - top_d_acq_quiet
      - Variant D acquisition set, one trial per pair (make acceptance,
        run-top_d_acq_quiet on 0eb8e65, 23002d1 and d5a49c5 with the same
@@ -442,7 +427,10 @@ Weaknesses
   echo later than Ng/2 leaves the first windows inside its guard until guard
   centering has moved r. Neither case has a unit test. The timing loop
   removes the offset of the first window in TRACK on two paths of equal
-  power (top_equal_paths_13 and top_equal_paths_47).
+  power (top_equal_paths_13 and top_equal_paths_47). The model's acquisition
+  averages the half-height pulse centres rather than the candidates that
+  jcs_acq averages, so it can start its first window elsewhere on such
+  channels.
 - The 24-bit sample timeline of jcs_acq wraps after 2^24 samples (2.06 s).
   Every comparison on it is modular, but no test crosses the wrap. acq_pattern
   reaches the 16-bit symbol wrap through a testbench preset of the symbol
@@ -675,52 +663,34 @@ Weaknesses
   port and the units, so it needs a buffer tree that fits in the part of the
   period left after its input delay.
 - In variant D the scanner refers the union of the two branches' paths to
-  the reference point of branch 0 (pilot.rst, section "Paths of two
-  branches"). Where the branches' reference points differ, guard centering
-  is placed as if the timing loop held branch 0's reference path at the
-  set-point, which no test checks. The model guards from one branch's
-  profile, so top_d_dr18 compares MER only (design 25.32 dB, model 23.64 dB).
-- With two paths of equal power the channel has nulls, and the pilot
-  differences across a null read +pi or -pi with a sign set by noise. The
-  timing error then spreads by 2.0 to 5.4 samples RMS even with the window
-  at the centre of the ISI-free region (model, mode 1 guard 1/16, 30 dB, 13
-  to 60 samples apart, runs outside the make targets). The Farrow rate and
-  the window drift W(n) take part of that spread as drift, so stored pilots
-  are turned wrongly. A mask of the differences beside weak pilots was tried
-  in the design and the model and withdrawn, because it pulls the error
-  towards the weaker of two paths within about 2 dB (up to 25 samples in mode
-  3).
-  A timing error from the angle of the summed products of adjacent pilots
-  (magnitude-weighted, with the circular power centroid of the profile as
-  its reference point) was tried in the model and withdrawn after review
-  (doc/design_review.rst, DR-43 to DR-46). It reads about ten times noisier
-  than the least-squares fit on the use case 1 channel (0.097 against 0.0016
-  samples per symbol), so the model missed use case 1 (13.4 and 14.9 dB MER
-  against 20.5 dB for the perfect receiver), and its reference point aliases
-  with the period N / S_p, which guard centering cannot follow at guard
-  1/16. Bridging the pilots below 5/16 of their neighbourhood, with the
-  nearest strong lobe as reference point, mended the equal-path runs in the
-  model but broke top_ioff_echo_695 and one use case 3 trial there, and was
-  not merged (doc/design_review.rst, DR-49 to DR-51). Folding the
-  differences back by pi and the angle of the summed products were computed
-  in floating point and not built, because the reading of the slope passes
-  from one path to the other within about +-0.3 dB of equal power at 30
-  dB, and every rule examined either spreads inside that band or reads
-  unequal paths several samples off the stronger one (DR-52). The equal-path tests above
-  stay failing. The best figures so far away from the nulls are those of
-  the bridged rule in the model, 24.2 to 25.1 dB on top_equal_table_8, _23
-  and _39 against 25.5 to 25.7 dB for the perfect receiver.
-- The reference point of the delay profile weighs only lobes within 0.28 dB
-  of the strongest lobe, because the phase-slope timing error holds the
-  stronger of two paths once they are about 0.3 dB apart. For paths closer
-  than that in power the window can be placed off the ISI-free centre by up
-  to half their distance (49.5 samples outside the region at mode 1 guard
-  1/8 with paths 200 samples and 0.1 dB apart, a floating-point computation
-  of the rules, not a simulation). In modes 2 and 3 a lobe spans about one
-  profile point, so the reference of two equal paths moves between 0.29 and
-  0.71 of their distance as the window moves by a fraction of a point
-  (computed with the pilot unit reference on noiseless lobes). No test has
-  two equal paths in mode 2 or 3.
+  the point that the combined timing error holds (pilot.rst, section "Paths of
+  two branches"). The model guards from one branch's profile, so top_d_dr18
+  compares MER only (design 25.32 dB, model 23.64 dB).
+- The timing error holds the path nearest its predicted reading. Of two
+  paths within about 1 dB of each other it can hold the weaker one, and on
+  two paths that lie a few samples apart at the pilot spacing (paths 160 or
+  175 samples apart in mode 1, near a multiple of N / S_p) every pattern sees
+  them at another relative phase and the reading of the model moves by 5 to
+  10 samples from record to record (DR-58).
+- The forced winding acts only where the pilot magnitudes spread by at least
+  19/16 in power (pilot.rst, section "Winding at deep fades"). Two paths more
+  than about 3 dB apart stay below it and are read by the plain fit, which
+  holds the stronger path there. Between those limits, and below 5 dB SNR,
+  no run of the model or the design measured the reading.
+- The predicted reading p(n) is cleared by desc.disc.restart only. A record
+  after a window jump of more than N / (2 S_p) samples that the loop did not
+  command (desc.disc.timing) is read around a stale prediction and wraps.
+  The loop commands every shift it applies, so A(n) carries them, and only
+  a channel step of that size leaves p stale (top_range_pos steps by 90% of
+  the range and passes).
+- The first open-loop slope of TRACK enters the Farrow average whole, and a
+  later slope that differs from the average by more than a sample is
+  replaced by it (loop.rst, section "Farrow rate"). A wrong first reading
+  therefore holds the rate off until the average has turned over (DR-57).
+- The change u(n) of jcs_pilot_drift takes the movement of A(n) + r within
+  +-4096 samples, while A(n) counts modulo N, so the record after A(n) wraps
+  leaves a jump of N that the half-sample limit rejects. The predicted
+  reading takes the change within +-N/2.
 - Only the tests of make top-paths hold the locked windows to the ISI-free
   region at the timing monitor's instant with no tolerance, require the lock
   to be kept and compare every locked symbol with the perfect receiver. The
@@ -730,9 +700,10 @@ Weaknesses
   judges only the symbols that the model also put out (3 of 13 in
   top_d_equal_table_23 before --locked-symbols).
 - The ambiguity tests of guard centering at guard 1/4 and for one-symbol
-  profiles measure from the reference point. A folded path within 0.28 dB of
-  the strongest pulls the reference towards itself and can escape the tests
-  (loop.rst, section "Ambiguous paths at guard 1/4"). No test covers it.
+  profiles measure from the point that the timing error holds. Where it holds
+  an alias of a path N / S_p away, the distances of the tests are shifted by
+  that alias (loop.rst, section "Ambiguous paths at guard 1/4"). No test
+  covers it.
 - A path below the significance threshold of guard centering (a -13 dB path
   452 samples early at guard 1/4) lies outside both the guard centering and
   the passband of the interpolator, so its carriers are estimated with an
