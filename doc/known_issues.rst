@@ -138,14 +138,6 @@ The table lists the tests and figures that miss the requirements.
        compared with it. At the pilot spacing the two paths lie 4.3 samples
        apart, and every scattered-pilot pattern sees them at another relative
        phase (DR-58).
-   * - top_clean_m2
-     - One path, no noise, mode 2 guard 1/8, variant S (make test on
-       cc79ce1). 55.18 dB against the model's 56.27 dB, 1.09 dB below against
-       the 1 dB of the test, where 5160190 gave 55.37 dB. The records of design
-       and model agree to 0.001 sample in terr and one LSB in cerr, so the
-       difference lies in the rounding of the look reference of the timing
-       error at this level. The earlier difference of the first window and
-       carrier error (below) remains.
    * - top_d_acq_quiet
      - Variant D acquisition set, one trial per pair (make acceptance,
        run-top_d_acq_quiet on 0eb8e65, 23002d1 and d5a49c5 with the same

@@ -284,9 +284,11 @@ Predicted reading
 -----------------
 
 Of two paths of nearly equal power, the fit holds the one nearer to the look
-reference. The reference is therefore placed where the path held by the last
-record is expected, so that a move of the window or of r does not hand the
-reading over to the other path:
+reference. On a channel with deep fades the reference is therefore placed
+where the path held by the last record is expected, so that a move of the
+window or of r does not hand the reading over to the other path. Elsewhere
+the fit holds the strongest path wherever the reference lies, and the
+reference stays on the set-point:
 
 .. math::
 
@@ -295,8 +297,9 @@ reading over to the other path:
 with acc = rot.desc.acc = A + r + W of section "Rotator". A(n) counts modulo
 N samples, so wrap_N takes the change within +-N/2 samples (the two's
 complement value of 23 + m bits). p(n) is 0 unless the
-record of symbol n - 1 was formed in ST_TRACK or ST_LOCKED with terr_ok set
-and at least one coherent branch, in the same mode, desc.symbol(n) =
+record of symbol n - 1 was formed in ST_TRACK or ST_LOCKED with terr_ok set,
+at least one coherent branch and deep fades in a branch used for it (section
+"Winding at deep fades"), in the same mode, desc.symbol(n) =
 desc.symbol(n-1) + 1, and symbol n carries no desc.disc.restart. In variant D
 terr is the combined value, so both branches share the reference. Reset and
 cfg.restart clear the kept record, and p is saturated to +-(2^23 - 1).

@@ -10,7 +10,7 @@ TESTS         += $(SYNC_TESTS)
 ACCEPTANCE    += top_d_acq top_d_acq_quiet
 
 # Failing, each with its line in doc/known_issues.rst
-KNOWN_FAIL    += top_d_acq_quiet top_clean_m2
+KNOWN_FAIL    += top_d_acq_quiet
 
 .PHONY: top-sync top-d-acq
 top-sync:

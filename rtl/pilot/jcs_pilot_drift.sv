@@ -50,7 +50,7 @@ module jcs_pilot_drift
       prev_look_ok <= 1'b0;
     end else if (record) begin
       prev_ok      <= terr_ok && tracking;
-      prev_look_ok <= terr_ok && tracking && (coherent != '0);
+      prev_look_ok <= terr_ok && tracking && (coherent != '0) && deep;
     end
   end
 

@@ -762,7 +762,7 @@ class SyncModel:
                     look = look_from[1] + moved - look_from[2]
                 terr = self.measure_timing(carriers, self.cfg, mode, guard, number, phase, r,
                                            look)
-                look_from = (number, terr, moved) if self.any_coherent else None
+                look_from = (number, terr, moved) if self.any_coherent and self.deep else None
                 # No carrier error across a timing discontinuity of this window
                 cerr = None
                 discontinuity = abs(record.shift) > 8 or (number - 2) in jumps

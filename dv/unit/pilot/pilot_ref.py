@@ -416,9 +416,10 @@ class TimingRef:
         last = self.last
         if last is None or disc & 8 or last["mode"] != mode or \
                 (last["symbol"] + 1) % 65536 != symbol or last["state"] not in TRACKED or \
-                not last["terr_ok"] or not any(last["coherent"]):
+                not last["terr_ok"] or not any(last["coherent"]) or not last["deep_used"]:
             return 0.0
-        change = (acc - last["acc"] + (1 << 24)) % (1 << 25) - (1 << 24)
+        half = 1 << (22 + mode)
+        change = (acc - last["acc"] + half) % (2 * half) - half
         return float(np.clip(last["terr"] + change / 4096, -TERR_LIMIT, TERR_LIMIT))
 
     def symbol(self, branches, pilots, mode, guard, count, phase, phase_ok, symbol, state,
@@ -478,7 +479,8 @@ class TimingRef:
         deep_used = any(d and w > 0 for d, w in zip(deep, weights))
         record = dict(symbol=symbol, mode=mode, state=state, terr=value, terr_ok=terr_ok,
                       coherent=coherent, weights=weights, p=p, acc=acc_rot, drift=drift,
-                      alone=[f * scale + p for f in fits], deep=deep, spread=spread,
+                      alone=[f * scale + p for f in fits], deep=deep, deep_used=deep_used,
+                      spread=spread,
                       counts=counts)
         for key, number in counts.items():
             self.totals[key] += number

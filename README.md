@@ -230,7 +230,6 @@ none of these is done. In short:
   settle), the CSI of top_equal_table_39 promises 0.2 dB more than its limit
   on all carriers, and on top_near_table_160 and top_d_near_table_175 the
   model does not lock, so they cannot be compared with it (doc/known_issues.rst).
-- top_clean_m2 falls 1.09 dB below the model (limit 1 dB).
 - On an echo 452 samples early at guard 1/4 the design equals the model but
   stays 1.86 dB below a receiver that knows the channel, and its CSI promises
   4.74 dB more than the MER (top_early_echo).
