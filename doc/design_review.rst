@@ -742,4 +742,13 @@ model with the acquisition of the design (the model's own pulse centre lands
      - high
      - Not mended. Listed in known_issues.rst.
      - top_d_near_table_175
+   * - DR-59
+     - With the predicted reading on every channel, the look reference moves
+       with every record, and its rounding to the angle LSB moved the
+       readings of a clean channel by up to 0.001 sample. top_clean_m2 fell
+       from 55.37 to 55.18 dB against the model's 56.27 dB (limit 1 dB).
+     - low
+     - The prediction follows only a record with deep fades. Elsewhere the
+       fit holds the strongest path wherever its reference lies.
+     - top_clean_m2, top_pair_m1g0 to top_pair_m3g3
 
