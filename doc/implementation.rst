@@ -290,7 +290,7 @@ with FLOW_CORES = 2 beside simulations on the other cores.
 =========== ========== ==================================================================
 Unit        Commit     State
 =========== ========== ==================================================================
-jcs_loop    8b42f6d    routed, make pnr passed (scripts/pnr_check)
+jcs_loop    5160190    routed, make pnr passed (scripts/pnr_check)
 jcs_csr     8ff05a4    routed, make pnr passed (scripts/pnr_check)
 jcs_fft     293add7    globally routed, detailed routing not started, for lack of memory
 jcs_ddc     b8fbd4f    routed, make pnr passed (scripts/pnr_check)
@@ -298,33 +298,28 @@ jcs_acq     ce8a44f    globally routed (54,296 cells after synthesis), detailed 
                        not started, for lack of memory
 =========== ========== ==================================================================
 
-The jcs_loop run started at the flow's synthesis with FLOW_CORES = 4 on a
-machine shared with eight simulation jobs, at a load average of 8 to 47 on
-its eight cores. Global routing took 24 minutes and detailed routing 1.6
-hours, in which the router's violations fell from 4,977 after its first
-iteration to none. The unit has 2,305 port pins on a die of 86.3 um square,
-one pin per 0.15 um of its edge.
+The jcs_loop run started at the flow's synthesis with FLOW_CORES = 2 beside
+model runs and simulations on the other cores.
 
 The table gives the jcs_loop figures of ``make pnr UNIT=jcs_loop VARIANT=s``,
 as scripts/pnr_check prints them from the routed design with parasitics
 estimated by the flow. Wall time and memory come from the flow's logs.
 
 ======================================= =====================================================
-Figure                                  jcs_loop, variant S, 8b42f6d, routed
+Figure                                  jcs_loop, variant S, 5160190, routed
 ======================================= =====================================================
-Standard cells (without tap cells)      23,590
+Standard cells (without tap cells)      24,495
 Macros                                  0
-Cell area                               3,020 um\ :sup:`2`
-Utilization                             42.7% of a 7,074 um\ :sup:`2` core (86.3 um square die)
-Ports                                   2,305 pins
-Routed nets                             23,931 of 23,931
+Cell area                               3,122 um\ :sup:`2`
+Utilization                             43.1%
+Routed nets                             24,836 of 24,836
 Router DRC violations                   0
-Setup WNS / TNS, WC                     +368.1 ps / 0 ps, sync.boundary to u_calc.pending[24]
-Setup WNS / TNS, BC                     +1,104.0 ps / 0 ps, sync.boundary to u_calc.pending[24]
-Hold WNS / TNS, WC                      +76.2 ps / 0 ps, inside u_calc.u_mul (shift_q)
-Hold WNS / TNS, BC                      +33.3 ps / 0 ps, rst_n to ctl.error_symbol[11]
-Wall time                               2.38 h over 19 steps
-Peak memory                             7.3 GiB, in detailed routing
+Setup WNS / TNS, WC                     +378.8 ps / 0 ps, sync.boundary to u_calc.pending[23]
+Setup WNS / TNS, BC                     +1,134.2 ps / 0 ps, sync.boundary to u_calc.pending[23]
+Hold WNS / TNS, WC                      +63.4 ps / 0 ps, err.valid to terr_abs_q[2]
+Hold WNS / TNS, BC                      +22.6 ps / 0 ps, err.valid to terr_abs_q[2]
+Wall time                               0.74 h over 19 steps
+Peak memory                             7.1 GiB, in detailed routing
 ======================================= =====================================================
 
 The worst setup paths start at input ports, which carry 854 ps of outside
@@ -336,13 +331,9 @@ placement). The routed design repairs it, and no hold margin was set in
 config.mk. make pnr-sta now estimates the wires of the 5_1_grt stage from the
 global routes (route.guide), as the flow's own repair does.
 
-Two later changes of jcs_loop are not in this layout: the grid branch that
-alternates between coherent branches (seven lines of jcs_loop.sv) and the
-record after the integer-offset landing that starts no slope of the Farrow
-rate (one register and one gate in jcs_loop_calc). Neither are the
-acquisition r_k of TRACK and the lost-lock term of acq.dropout, each a
-multiplexer or a gate. All of them keep the timing structure, and the unit
-was not laid out again after them.
+One later change of jcs_loop is not in this layout: guard centering takes the
+smaller and the larger of prof_first and prof_last without 0 (two
+comparisons in jcs_loop.sv). The unit was not laid out again after it.
 
 The table gives the jcs_csr figures of ``make pnr UNIT=jcs_csr VARIANT=s`` on
 8ff05a4, as scripts/pnr_check prints them.

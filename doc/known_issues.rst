@@ -204,11 +204,11 @@ Features not yet built or not tested
   previous one. Both are asserted in simulation (jcs_loop_act_chk) but not
   proved at the top level.
 - Only jcs_loop, jcs_csr and jcs_ddc are laid out with no negative slack.
-  make pnr UNIT=jcs_loop VARIANT=s on 8b42f6d, UNIT=jcs_csr on 8ff05a4 and
+  make pnr UNIT=jcs_loop VARIANT=s on 5160190, UNIT=jcs_csr on 8ff05a4 and
   UNIT=jcs_ddc on b8fbd4f routed every net with no router DRC violation and
   no negative slack at either corner (implementation.rst, section
   "Layout"). The later
-  small changes of jcs_loop listed there were not laid out again. The jcs_fft layout of a151b17 had not finished
+  small change of jcs_loop listed there was not laid out again. The jcs_fft layout of a151b17 had not finished
   routing, and no routed figure of it is given.
 - make pnr UNIT=jcs_ddc VARIANT=s on b8fbd4f passes with +29.7 ps of setup
   slack at WC, on a path from the sync.boundary input port into the Farrow
