@@ -150,7 +150,7 @@ taskset, passed from start to end in 53.1 minutes: lint, elab, make test
 (193 passed, the 10 tests of the known-issues list failing), make formal and
 make mutants. It leaves out make coverage on fewer than four cores. The other
 six cores of the machine ran a layout and simulations at the same time, which
-were not kept off the two cores. This tree adds seven tests of under one
+were not kept off the two cores. This tree adds five tests of under one
 CPU-minute each to make test, and the two-core run was not repeated. On eight cores the same .ci/run took 21 minutes
 on e4afed0, make coverage included. The use-case figures at full size take
 most of make test, and the 72 use case 3 trials alone take about 50
