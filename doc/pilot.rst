@@ -61,12 +61,12 @@ jcs_pilot_cptab      continual-pilot table prefetch through cfg.tbl
 jcs_pilot_pos        pilot positions, LFSR signs, table match, rotator phase
 jcs_pilot_vector     CORDIC vectoring, angle and magnitude
 jcs_pilot_rotate     CORDIC rotation with gain correction and saturation
-jcs_pilot_slope      least-squares phase slope, branch coherence and branch weights
+jcs_pilot_slope      least-squares slope with bridged pilots, coherence and weights
 jcs_pilot_cpdiff     continual-pilot angle store and phase change between symbols
 jcs_pilot_search     exponent alignment, integer offset search, pattern energies, margins
 jcs_pilot_div        serial restoring divider, one quotient bit per cycle
 jcs_pilot_finish     per-symbol divisions and the error record
-jcs_pilot_drift      window drift W(n) from consecutive timing errors
+jcs_pilot_drift      window drift W(n) and predicted reading from consecutive records
 jcs_pilot_scan       delay-profile store, sweep, reference point, conversion to samples
 jcs_pilot_delay      fixed delay line
 ==================== =================================================================
@@ -210,11 +210,11 @@ noise decides whether a difference near a null reads +pi or -pi. Each such
 choice moves the least-squares slope by a fraction of the distance between
 the paths, so the reading would spread by samples from symbol to symbol. The
 unit counts the differences of pilots that were not weak with d_i >= T and
-with d_i <= -T, n_+ and n_-, where T = 87382 (120 degrees), and keeps one sign
+with d_i <= -T, n_pos and n_neg, where T = 87382 (120 degrees), and keeps one sign
 s_b per branch:
 
-* s = +1 when n_+ > n_- + 1, and s = -1 when n_- > n_+ + 1;
-* otherwise the kept s_b, or +1 when n_+ >= n_- if none is kept yet.
+* s = +1 when n_pos > n_neg + 1, and s = -1 when n_neg > n_pos + 1;
+* otherwise the kept s_b, or +1 when n_pos >= n_neg if none is kept yet.
 
 s_b takes s after every symbol of the branch with at least one difference, and
 reset and cfg.restart clear it. The symbol has deep fades when its pilot
