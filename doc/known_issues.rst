@@ -17,8 +17,13 @@ The table lists the tests and figures that miss the requirements.
 
    * - Test or target
      - Issue and reason
-   * - top_d_uc1_low, top_d_uc1_agc
-     - Both passed every check on 7caca0b, with the first carrier update
+   * - top_d_uc1_low
+     - make acceptance on b0c01fc: 20.54 dB against the model's 20.30 dB and
+       20.62 dB for the ideal receiver, RMS timing error 0.0101 samples, but
+       CSI against the model 2.00 dB RMS against the 1 dB limit (1.24 dB on
+       d5a49c5). The model's own windows read 0.0329 samples RMS there against
+       the design's 0.0101. top_d_uc1_agc passes in the same run (CSI spread
+       0.31 dB, 20.54 dB, 0.0104 samples) and left this list. Both passed every check on 7caca0b, with the first carrier update
        of TRACK taking the whole offset: CSI spread 0.75 dB (low) and 0.85 dB
        (agc), RMS timing error 0.0092 and 0.0098 samples (run-top_d_uc1_low,
        run-top_d_uc1_agc). They stay on this list until make acceptance

@@ -521,8 +521,10 @@ lines were rewritten, and M31 (jcs_pilot_scan) and M32 (jcs_eq_grid) were
 drawn in their place. In this release the correlator of jcs_acq was
 rewritten: the line of M24 is gone and the text of M09 now appears five
 times in its file, so both rows left, and M33 (jcs_acq, control) and M34
-(jcs_acq_corr, data) were drawn in their place. Rows whose lines only moved
-keep their text and carry the new line number.
+(jcs_acq_corr, data) were drawn in their place. The look reference of the
+timing error rewrote the line of M04 (jcs_pilot_setup), which left, and M35
+(jcs_pilot_search, control) was drawn in its place. Rows whose lines only
+moved keep their text and carry the new line number.
 
 make mutants on b1edcf4, from a clean clone on eight cores, took 8 minutes.
 Every listed test passed on the unmutated copy. M33 survived the first run on

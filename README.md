@@ -169,7 +169,7 @@ taken on another commit names it.
 | Use case 1, variant S, RMS timing error (+20 / -20 ppm) | under 1/16 sample | 0.0098 / 0.0099 samples (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant S, MER against the model / the perfect receiver (+20 / -20 ppm) | within 0.5 dB / 1.5 dB | 20.42 / 20.42 dB against the model's 20.44 / 20.42 dB and the perfect receiver's 20.52 / 20.49 dB (CI run) | run-top_uc1_pos, run-top_uc1_neg |
 | Use case 1, variant D, +20 ppm | as variant S, CSI within 1 dB RMS of the model | 24.70 dB against the model's 24.67 and the ideal maximal-ratio receiver's 24.89 dB, RMS 0.0093 samples, CSI spread 0.12 dB (CI run) | run-top_d_uc1_pos |
-| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0095 / 0.0100 samples, 20.49 dB against the ideal receiver's 20.61 dB; CSI against the model 1.24 / 1.85 dB RMS, missed (make acceptance on f61b4ab and again on d5a49c5) | run-top_d_uc1_low, run-top_d_uc1_agc |
+| Use case 1, variant D, branch B 20 dB below A / behind its own gain control | as above | RMS timing error 0.0101 / 0.0104 samples, 20.54 dB against the ideal receiver's 20.62 dB; CSI against the model 2.00 dB RMS for low, missed, and 0.31 dB for agc, pass (make acceptance on b0c01fc) | run-top_d_uc1_low, run-top_d_uc1_agc |
 | Use case 1, variant D, one branch at noise only | as above | branch 1: 21.36 dB, model 21.35, ideal 21.40 (CI run); branch 0: pass (make acceptance on f61b4ab) | run-top_d_quiet_b1, run-top_d_quiet_b0 |
 | Use case 2, reconfiguration under random backpressure (S / D) | each change at the next boundary and flagged | 14 / 14 landings at their boundaries with the first symbol flagged, NCO word and phase checked at every sample (CI run) | run-top_uc2, run-top_d_uc2 |
 | Use case 2, guard change by the broadcaster | reacquired within 16 symbols | 11.10 symbols, then 21.26 dB against the perfect receiver's 21.31 dB (CI run) | run-top_uc2_guard |
@@ -179,8 +179,8 @@ taken on another commit names it.
 | Weak echo, -10 dB at 90% of guard 1/32, mode 1, 5 dB | no locked window outside the ISI-free region | none outside (CI run) | run-top_echo_m1g32_weak |
 | Clean channel MER, modes 1 / 2 / 3 | model margin 1 dB | 53.89 / 55.37 / 51.19 dB against the model's 50.45 / 56.27 / 42.89 dB (CI run) | run-top_clean_m1, _m2, _m3 |
 | Farrow skip and repeat aimed at a pending commit, variant S | landing at its own boundary, flagged, shift right | pass, window moves within 0.014 samples of the truth, MER equal to the model | run-top_cross_s_skip, run-top_cross_s_repeat |
-| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on f61b4ab and d5a49c5) | run-top_c_drift_steps |
-| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 12 of 12 / 11 of 12, right pair in all; the miss, mode 1 guard 1/32 with one branch at noise only, locks after 15.25 symbols (make acceptance on d5a49c5), missed | run-top_d_acq, run-top_d_acq_quiet |
+| Drift carried by phase steps, 500 symbols | within 1.5 dB of the perfect receiver | 22.47 dB against 22.78 dB (make acceptance on f61b4ab, d5a49c5 and b0c01fc) | run-top_c_drift_steps |
+| Variant D acquisition, 12 pairs at 5 dB / one branch at noise only | LOCKED within 12 symbols | 12 of 12 / 11 of 12, right pair in all; the miss, mode 1 guard 1/32 with one branch at noise only, locks after 15.25 symbols (make acceptance on d5a49c5 and b0c01fc), missed | run-top_d_acq, run-top_d_acq_quiet |
 | FFT work per symbol, variant D, mode 1 guard 1/32 | every result before the next window ends (plan estimate 40%) | 40.7%, every result in time | run-fft_d_b2b |
 | Proofs | closed | nine proofs, all unbounded, every one in the CI run; the longest, csr_tables, 127 s | formal |
 | Line / branch coverage, lowest unit | 90% | 92.9% lines and 93.2% branches (jcs_loop), every unit at 90% or more; 70 of 73 test-plan cover points, the 3 holes waived with their reasons in dv/coverage_waivers.txt (CI run) | coverage |
@@ -219,9 +219,10 @@ through the top-level test, and neither is done. In short:
 - The netlist has no verdict in the top-level test (make gate-top).
 - The mode 2 pair run top_pair_m2g3 falls more than 1 dB below the model on
   its first locked symbols.
-- In variant D one mode 1 trial of each acquisition set locks after 12
-  symbols. The weak-branch use case 1 runs of variant D miss their CSI check
-  (1.24 and 1.85 dB against 1 dB in make acceptance on f61b4ab).
+- In variant D one mode 1 trial of the acquisition set with one quiet branch
+  locks after 12 symbols. The use case 1 run of variant D with branch B 20 dB
+  below A misses its CSI check (2.00 dB against 1 dB in make acceptance on
+  b0c01fc).
 - Of the path tests, top_equal_table_8 stays 1.78 dB below the perfect
   receiver over its locked symbols (the first four packets before the loops
   settle), the CSI of top_equal_table_39 promises 0.2 dB more than its limit
