@@ -526,7 +526,7 @@ timing error rewrote the line of M04 (jcs_pilot_setup), which left, and M35
 (jcs_pilot_search, control) was drawn in its place. Rows whose lines only
 moved keep their text and carry the new line number.
 
-make mutants on b1edcf4, from a clean clone on eight cores, took 8 minutes.
+make mutants on b1edcf4, from a clean clone on eight cores, took 8 minutes, and M35 was run on ff02828 (killed by pilot_s_ioff).
 Every listed test passed on the unmutated copy. M33 survived the first run on
 this tree, because only a branch that joins a running timeline reaches its
 line, and acq_rejoin, which kills it, was added to the acquisition tests of
