@@ -310,17 +310,38 @@ module jcs_eq_est
     grid_value_t         value;
   } rotate_tag_t;
 
-  logic                                   fetch_valid;
-  logic                                   fetch_write;
-  rotate_tag_t                            fetch_tag;
-  rotate_tag_t                            rotate_tag;
-  grid_value_t                            fetch_value;
-  logic        [BRANCHES-1:0][TURN_W-1:0] turn;
-  logic        [  TURN_W-1:0]             fetch_turn;
-  logic                                   rotated_valid;
-  rotate_tag_t                            rotated_tag;
-  grid_value_t                            rotated_value;
-  logic                                   rotate_busy;
+  typedef struct packed {
+    logic                keep;
+    logic [BRANCH_W-1:0] branch;
+    logic [GRID_W-1:0]   grid;
+    grid_value_t         value;
+  } centre_tag_t;
+
+  typedef struct packed {
+    logic        keep;
+    beat_t       beat;
+    grid_value_t value;
+  } back_tag_t;
+
+  // The three rotators carry tags of one width, so that a layout in blocks
+  // places one rotator macro three times. A centre tag is a rotate tag
+  // without the pilot flag.
+  localparam int GRID_TAG_W = $bits(rotate_tag_t);
+  localparam int BEAT_TAG_W = $bits(back_tag_t);
+  localparam int ROTATE_TAG_W = (BEAT_TAG_W > GRID_TAG_W) ? BEAT_TAG_W : GRID_TAG_W;
+
+  logic                                       fetch_valid;
+  logic                                       fetch_write;
+  rotate_tag_t                                fetch_tag;
+  rotate_tag_t                                rotate_tag;
+  grid_value_t                                fetch_value;
+  logic        [    BRANCHES-1:0][TURN_W-1:0] turn;
+  logic        [      TURN_W-1:0]             fetch_turn;
+  logic                                       rotated_valid;
+  rotate_tag_t                                rotated_tag;
+  logic        [ROTATE_TAG_W-1:0]             rotated_tag_wide;
+  grid_value_t                                rotated_value;
+  logic                                       rotate_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -358,24 +379,26 @@ module jcs_eq_est
   end
 
   jcs_eq_rotate #(
-      .TAG_W($bits(rotate_tag_t))
+      .TAG_W(ROTATE_TAG_W)
   ) u_rotate (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
       .in_valid    (fetch_valid),
-      .in_tag      (rotate_tag),
+      .in_tag      (ROTATE_TAG_W'(rotate_tag)),
       .in_i        (fetch_value.i),
       .in_q        (fetch_value.q),
       .in_exponent (fetch_value.exponent),
       .in_turn     (fetch_turn[TURN_W-1-:ROTATE_TURN_W]),
       .out_valid   (rotated_valid),
-      .out_tag     (rotated_tag),
+      .out_tag     (rotated_tag_wide),
       .out_i       (rotated_value.i),
       .out_q       (rotated_value.q),
       .out_exponent(rotated_value.exponent),
       .busy        (rotate_busy)
   );
+
+  assign rotated_tag = rotated_tag_wide[GRID_TAG_W-1:0];
 
   always_comb begin
     write_back_push = '0;
@@ -400,25 +423,19 @@ module jcs_eq_est
   // The paths sit about delay -r after the rotator, so every grid value is
   // turned by -theta(g s) before the filter and the estimate back by
   // theta(k). A zero turn passes the value unchanged.
-  typedef struct packed {
-    logic                keep;
-    logic [BRANCH_W-1:0] branch;
-    logic [GRID_W-1:0]   grid;
-    grid_value_t         value;
-  } centre_tag_t;
-
-  logic        [  TURN_W-1:0]             base_negated;
-  logic        [  TURN_W-1:0]             grid_rate_high;
-  logic        [  TURN_W-1:0]             grid_rate_low;
-  logic        [  TURN_W-1:0]             grid_rate_negated;
-  logic        [BRANCHES-1:0][TURN_W-1:0] centre_turn;
-  logic        [  TURN_W-1:0]             ring_turn;
-  grid_value_t                            ring_value;
-  centre_tag_t                            centre_in_tag;
-  centre_tag_t                            centre_out_tag;
-  grid_value_t                            centred_value;
-  logic                                   centred_valid;
-  logic                                   centre_busy;
+  logic        [      TURN_W-1:0]             base_negated;
+  logic        [      TURN_W-1:0]             grid_rate_high;
+  logic        [      TURN_W-1:0]             grid_rate_low;
+  logic        [      TURN_W-1:0]             grid_rate_negated;
+  logic        [    BRANCHES-1:0][TURN_W-1:0] centre_turn;
+  logic        [      TURN_W-1:0]             ring_turn;
+  grid_value_t                                ring_value;
+  centre_tag_t                                centre_in_tag;
+  centre_tag_t                                centre_out_tag;
+  logic        [ROTATE_TAG_W-1:0]             centre_out_tag_wide;
+  grid_value_t                                centred_value;
+  logic                                       centred_valid;
+  logic                                       centre_busy;
 
   // Pass constants, settled long before the first grid value
   always_ff @(posedge clk) begin
@@ -445,24 +462,26 @@ module jcs_eq_est
   end
 
   jcs_eq_rotate #(
-      .TAG_W($bits(centre_tag_t))
+      .TAG_W(ROTATE_TAG_W)
   ) u_centre (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
       .in_valid    (rotated_valid),
-      .in_tag      (centre_in_tag),
+      .in_tag      (ROTATE_TAG_W'(centre_in_tag)),
       .in_i        (ring_value.i),
       .in_q        (ring_value.q),
       .in_exponent (ring_value.exponent),
       .in_turn     (ring_turn[TURN_W-1-:ROTATE_TURN_W]),
       .out_valid   (centred_valid),
-      .out_tag     (centre_out_tag),
+      .out_tag     (centre_out_tag_wide),
       .out_i       (centred_value.i),
       .out_q       (centred_value.q),
       .out_exponent(centred_value.exponent),
       .busy        (centre_busy)
   );
+
+  assign centre_out_tag = centre_out_tag_wide[$bits(centre_tag_t)-1:0];
 
   always_ff @(posedge clk) begin
     if (centred_valid) begin
@@ -702,19 +721,14 @@ module jcs_eq_est
   // ---------------------------------------------------------------------------
   // Estimate turned back from the passband centre
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic        keep;
-    beat_t       beat;
-    grid_value_t value;
-  } back_tag_t;
-
-  logic                     back_first;
-  logic        [TURN_W-1:0] back_sum;
-  logic        [TURN_W-1:0] back_turn;
-  back_tag_t                back_in_tag;
-  back_tag_t                back_out_tag;
-  grid_value_t              back_value;
-  logic                     back_busy;
+  logic                           back_first;
+  logic        [      TURN_W-1:0] back_sum;
+  logic        [      TURN_W-1:0] back_turn;
+  back_tag_t                      back_in_tag;
+  back_tag_t                      back_out_tag;
+  logic        [ROTATE_TAG_W-1:0] back_out_tag_wide;
+  grid_value_t                    back_value;
+  logic                           back_busy;
 
   assign back_turn = back_first ? centre_base : back_sum;
 
@@ -742,24 +756,26 @@ module jcs_eq_est
   end
 
   jcs_eq_rotate #(
-      .TAG_W($bits(back_tag_t))
+      .TAG_W(ROTATE_TAG_W)
   ) u_back (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
       .in_valid    (filter_valid),
-      .in_tag      (back_in_tag),
+      .in_tag      (ROTATE_TAG_W'(back_in_tag)),
       .in_i        (filter_i),
       .in_q        (filter_q),
       .in_exponent (filter_exponent),
       .in_turn     (back_turn[TURN_W-1-:ROTATE_TURN_W]),
       .out_valid   (out_valid),
-      .out_tag     (back_out_tag),
+      .out_tag     (back_out_tag_wide),
       .out_i       (back_value.i),
       .out_q       (back_value.q),
       .out_exponent(back_value.exponent),
       .busy        (back_busy)
   );
+
+  assign back_out_tag = back_out_tag_wide[BEAT_TAG_W-1:0];
 
   assign out_h_i = back_out_tag.keep ? back_out_tag.value.i : back_value.i;
   assign out_h_q = back_out_tag.keep ? back_out_tag.value.q : back_value.q;

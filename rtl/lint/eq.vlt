@@ -19,3 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'write_back_c
 
 // The last register-file macro of a row is wider than the words it holds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jcs_ram_rf.sv" -match "*'tile_rdata'*"
+
+// The rotators carry the widest of the three tags, the narrower two tie off
+// the upper bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'rotated_tag_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eq/jcs_eq_est.sv" -match "*'centre_out_tag_wide'*"
